@@ -1,0 +1,426 @@
+// Shared widths, codes and inter-unit bundles
+package uv_pkg;
+
+  // Builds
+  typedef enum logic {
+    BUILD_PROTEIN    = 1'b0,
+    BUILD_NUCLEOTIDE = 1'b1
+  } uv_build_e;
+
+  localparam int unsigned PesProtein = 128;
+  localparam int unsigned PesNucleotide = 512;
+
+  function automatic int unsigned build_pes(uv_build_e build);
+    return (build == BUILD_NUCLEOTIDE) ? PesNucleotide : PesProtein;
+  endfunction
+
+  // Slot latency of the array in advances, element 0 input to element P-1 output
+  function automatic int unsigned array_latency(int unsigned pes);
+    return 2 * pes;
+  endfunction
+
+  // Bus widths
+  localparam int unsigned AddrW = 48;
+  localparam int unsigned DataW = 128;
+  localparam int unsigned StrbW = DataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned BeatOffW = $clog2(BeatBytes);
+  localparam int unsigned BurstMax = 16;
+  localparam int unsigned BurstLenW = $clog2(BurstMax);
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned MaxReadsOutstanding = 16;
+  localparam int unsigned MaxWritesOutstanding = 8;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // Residues and scores
+  localparam int unsigned ResW = 5;
+  localparam int unsigned NucResW = 3;
+  localparam int unsigned AlphaMax = 32;
+  localparam int unsigned AlphaSizeW = 6;
+  localparam int unsigned SubW = 6;
+  localparam int unsigned ScoreW = 10;
+  localparam logic [ScoreW-1:0] ScoreMax = '1;
+  localparam int unsigned GapW = 6;
+  localparam int unsigned QueryLenW = 14;
+  localparam int unsigned QueryLenMax = 8192;
+  localparam int unsigned SeqLenW = 16;
+  localparam int unsigned ColW = 16;
+  localparam int unsigned RowW = 14;
+  localparam int unsigned DbIndexW = 32;
+  localparam int unsigned SegCountW = 16;
+  localparam int unsigned RingSizeW = 24;
+  localparam int unsigned TagW = 32;
+  localparam int unsigned TopK = 64;
+  localparam int unsigned RankW = $clog2(TopK);
+  localparam int unsigned StripW = 7;
+
+  // Query row width entering the array's row chain
+  function automatic int unsigned row_bits(uv_build_e build);
+    return (build == BUILD_NUCLEOTIDE) ? 1 + NucResW : 1 + AlphaMax * SubW;
+  endfunction
+
+  // Nucleotide codes
+  localparam logic [NucResW-1:0] NucA = 3'd0;
+  localparam logic [NucResW-1:0] NucC = 3'd1;
+  localparam logic [NucResW-1:0] NucG = 3'd2;
+  localparam logic [NucResW-1:0] NucT = 3'd3;
+  localparam logic [NucResW-1:0] NucN = 3'd4;
+
+  // Traceback engine
+  localparam int unsigned TbPes = 32;
+  localparam int unsigned TbScoreW = 16;
+  localparam int unsigned TbBandMargin = 16;
+  localparam int unsigned TbRunW = 14;
+  localparam int unsigned TbOpsPerRecord = 15;
+
+  // Queues and ring formats
+  localparam int unsigned NumQueues = 4;
+  localparam int unsigned QueueW = $clog2(NumQueues);
+  localparam int unsigned QueueIdxW = 16;
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned DescBeats = DescBytes / BeatBytes;
+  localparam int unsigned RecBytes = 32;
+  localparam int unsigned RecW = RecBytes * 8;
+  localparam int unsigned RecBeats = RecBytes / BeatBytes;
+  localparam int unsigned SegEntryBytes = 16;
+  localparam int unsigned SpillEntryBytes = 4;
+
+  // Completion and error codes
+  typedef enum logic [7:0] {
+    ERR_NONE            = 8'h00,
+    ERR_BAD_DESCRIPTOR  = 8'h01,
+    ERR_BAD_LENGTH      = 8'h02,
+    ERR_INVALID_RESIDUE = 8'h03,
+    ERR_BUS             = 8'h04,
+    ERR_SPILL_OVERFLOW  = 8'h05,
+    ERR_RING_OVERFLOW   = 8'h06,
+    ERR_ABORTED         = 8'h07
+  } uv_err_e;
+
+  // Bus clients, also the failing-client field of the error capture
+  typedef enum logic [3:0] {
+    CLIENT_CMD       = 4'd0,
+    CLIENT_PROFILE   = 4'd1,
+    CLIENT_STREAM_HD = 4'd2,
+    CLIENT_STREAM_A  = 4'd3,
+    CLIENT_STREAM_B  = 4'd4,
+    CLIENT_REFILL    = 4'd5,
+    CLIENT_TB_READ   = 4'd6,
+    CLIENT_SPILL     = 4'd8,
+    CLIENT_TB_WRITE  = 4'd9,
+    CLIENT_RESULT    = 4'd10
+  } uv_client_e;
+
+  // DMA client ports, index is the ARID or AWID
+  localparam int unsigned NumRdClients = 7;
+  localparam int unsigned RdCmd = 0;
+  localparam int unsigned RdProfile = 1;
+  localparam int unsigned RdStreamHd = 2;
+  localparam int unsigned RdStreamA = 3;
+  localparam int unsigned RdStreamB = 4;
+  localparam int unsigned RdRefill = 5;
+  localparam int unsigned RdTraceback = 6;
+
+  localparam int unsigned NumWrClients = 3;
+  localparam int unsigned WrSpill = 0;
+  localparam int unsigned WrScratch = 1;
+  localparam int unsigned WrResult = 2;
+
+  // Traceback selection and strands
+  typedef enum logic [1:0] {
+    TB_NONE    = 2'd0,
+    TB_HITS    = 2'd1,
+    TB_TOPLIST = 2'd2,
+    TB_INVALID = 2'd3
+  } uv_tb_sel_e;
+
+  typedef enum logic {
+    STRAND_FWD = 1'b0,
+    STRAND_REV = 1'b1
+  } uv_strand_e;
+
+  // Record types in the result ring
+  typedef enum logic [7:0] {
+    REC_HIT        = 8'h01,
+    REC_LIST       = 8'h02,
+    REC_TRANSCRIPT = 8'h03,
+    REC_OPS        = 8'h04,
+    REC_COMPLETION = 8'h80
+  } uv_rec_type_e;
+
+  typedef enum logic [1:0] {
+    OP_MATCH  = 2'd0,
+    OP_INSERT = 2'd1,
+    OP_DELETE = 2'd2
+  } uv_tb_op_e;
+
+  // Job descriptor as laid out in memory, 512 bits, byte 0 in bits 7:0
+  typedef struct packed {
+    logic [103:0]          rsvd_408;
+    logic [RingSizeW-1:0]  ring_size;
+    logic [15:0]           rsvd_368;
+    logic [AddrW-1:0]      ring_base;
+    logic [15:0]           rsvd_304;
+    logic [AddrW-1:0]      matrix_addr;
+    logic [SegCountW-1:0]  seg_count;
+    logic [AddrW-1:0]      seg_addr;
+    logic [15:0]           rsvd_176;
+    logic [AddrW-1:0]      query_addr;
+    logic [TagW-1:0]       tag;
+    logic [9:0]            rsvd_86;
+    logic [SubW-1:0]       n_score;
+    logic [1:0]            rsvd_78;
+    logic [SubW-1:0]       mismatch;
+    logic [1:0]            rsvd_70;
+    logic [SubW-1:0]       match;
+    logic [5:0]            rsvd_58;
+    logic [ScoreW-1:0]     threshold;
+    logic [1:0]            rsvd_46;
+    logic [GapW-1:0]       gap_ext;
+    logic [1:0]            rsvd_38;
+    logic [GapW-1:0]       gap_open;
+    logic [1:0]            rsvd_30;
+    logic [QueryLenW-1:0]  query_len;
+    logic [1:0]            rsvd_14;
+    logic [AlphaSizeW-1:0] alpha_size;
+    logic [3:0]            rsvd_4;
+    logic                  strand_rev;
+    logic                  strand_fwd;
+    uv_tb_sel_e            tb_sel;
+  } uv_desc_t;
+
+  // Segment list entry as laid out in memory
+  typedef struct packed {
+    logic [31:0]      rsvd_96;
+    logic [31:0]      bytes;
+    logic [15:0]      rsvd_48;
+    logic [AddrW-1:0] addr;
+  } uv_seg_entry_t;
+
+  // Hit and list record as laid out in the result ring
+  typedef struct packed {
+    logic [31:0]      rsvd_224;
+    logic [TagW-1:0]  tag;
+    logic [15:0]      rsvd_176;
+    logic [AddrW-1:0] seq_addr;
+    logic [23:0]      rsvd_104;
+    logic [7:0]       rank;
+    logic [SeqLenW-1:0] seq_len;
+    logic [ColW-1:0]  end_col;
+    logic [DbIndexW-1:0] db_index;
+    logic [5:0]       rsvd_26;
+    logic [ScoreW-1:0] score;
+    logic [5:0]       rsvd_10;
+    logic             saturated;
+    uv_strand_e       strand;
+    uv_rec_type_e     rec_type;
+  } uv_hit_rec_t;
+
+  // Transcript header record
+  typedef struct packed {
+    logic [31:0]      rsvd_224;
+    logic [TagW-1:0]  tag;
+    logic [31:0]      rsvd_160;
+    logic [31:0]      op_count;
+    logic [1:0]       rsvd_126;
+    logic [RowW-1:0]  end_row;
+    logic [1:0]       rsvd_110;
+    logic [RowW-1:0]  start_row;
+    logic [ColW-1:0]  end_col;
+    logic [ColW-1:0]  start_col;
+    logic [DbIndexW-1:0] db_index;
+    logic [TbScoreW-1:0] score;
+    logic [4:0]       rsvd_11;
+    logic             score_limit;
+    logic             band_exit;
+    uv_strand_e       strand;
+    uv_rec_type_e     rec_type;
+  } uv_tx_rec_t;
+
+  typedef struct packed {
+    uv_tb_op_e         op;
+    logic [TbRunW-1:0] run;
+  } uv_tb_run_t;
+
+  // Transcript operations record, run k in bits 16+16k
+  typedef struct packed {
+    uv_tb_run_t [TbOpsPerRecord-1:0] runs;
+    logic [7:0]   count;
+    uv_rec_type_e rec_type;
+  } uv_ops_rec_t;
+
+  // Completion entry in slot 0
+  typedef struct packed {
+    logic [111:0]         rsvd_144;
+    logic [QueueIdxW-1:0] desc_index;
+    logic [31:0]          hit_count;
+    logic [31:0]          rec_count;
+    logic [TagW-1:0]      tag;
+    logic [13:0]          rsvd_18;
+    logic [QueueW-1:0]    queue;
+    uv_err_e              code;
+    uv_rec_type_e         rec_type;
+  } uv_cmpl_rec_t;
+
+  // Job configuration, held stable by the command processor for the whole job
+  typedef struct packed {
+    logic [QueueW-1:0]     queue;
+    logic [QueueIdxW-1:0]  desc_index;
+    logic [TagW-1:0]       tag;
+    uv_tb_sel_e            tb_sel;
+    logic                  strand_fwd;
+    logic                  strand_rev;
+    logic [AlphaSizeW-1:0] alpha_size;
+    logic [QueryLenW-1:0]  query_len;
+    logic [StripW-1:0]     num_strips;
+    logic [GapW-1:0]       gap_open;
+    logic [GapW-1:0]       gap_ext;
+    logic [ScoreW-1:0]     threshold;
+    logic [SubW-1:0]       match;
+    logic [SubW-1:0]       mismatch;
+    logic [SubW-1:0]       n_score;
+    logic [AddrW-1:0]      query_addr;
+    logic [AddrW-1:0]      seg_addr;
+    logic [SegCountW-1:0]  seg_count;
+    logic [AddrW-1:0]      matrix_addr;
+    logic [AddrW-1:0]      ring_base;
+    logic [RingSizeW-1:0]  ring_size;
+    logic [AddrW-1:0]      spill_base;
+    logic [AddrW-1:0]      spill_size;
+    logic [AddrW-1:0]      scratch_base;
+    logic [AddrW-1:0]      scratch_size;
+  } uv_job_cfg_t;
+
+  // Per-queue ring configuration from the registers
+  typedef struct packed {
+    logic [AddrW-1:0]     base;
+    logic [QueueIdxW-1:0] size;
+    logic [QueueIdxW-1:0] tail;
+  } uv_queue_cfg_t;
+
+  // Per-queue state reported to the registers
+  typedef struct packed {
+    logic [QueueIdxW-1:0] head;
+    logic                 halted;
+    uv_err_e              halt_code;
+    logic [QueueIdxW-1:0] halt_index;
+  } uv_queue_state_t;
+
+  // Job end reported to the registers
+  typedef struct packed {
+    logic [QueueW-1:0]    queue;
+    uv_err_e              code;
+    uv_client_e           client;
+    logic [QueueIdxW-1:0] desc_index;
+    logic                 reg_only;
+  } uv_job_end_t;
+
+  // Error report from a unit to the command processor
+  typedef struct packed {
+    logic       valid;
+    uv_err_e    code;
+    uv_client_e client;
+  } uv_unit_err_t;
+
+  // DMA client bundles
+  typedef struct packed {
+    logic [AddrW-1:0]     addr;
+    logic [BurstLenW-1:0] len;
+  } uv_dma_req_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic             last;
+    logic             err;
+  } uv_dma_rdata_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic             last;
+  } uv_dma_wdata_t;
+
+  typedef struct packed {
+    logic err;
+  } uv_dma_wresp_t;
+
+  // Streamer to boundary: one residue of one stream
+  typedef struct packed {
+    logic [ResW-1:0] code;
+    logic            first;
+    logic            last;
+  } uv_res_t;
+
+  // Streamer to boundary: one sequence of one stream, sent before its first residue
+  typedef struct packed {
+    logic [DbIndexW-1:0] db_index;
+    uv_strand_e          strand;
+    logic [SeqLenW-1:0]  seq_len;
+    logic [AddrW-1:0]    seq_addr;
+    logic [AddrW-1:0]    spill_addr;
+  } uv_seq_info_t;
+
+  // Boundary to array, element 0 input slot
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic [ResW-1:0]   code;
+    logic [ScoreW-1:0] h;
+    logic [ScoreW-1:0] f;
+  } uv_slot_in_t;
+
+  // Array to boundary, element P-1 output slot
+  typedef struct packed {
+    logic              valid;
+    logic              first;
+    logic [ScoreW-1:0] h;
+    logic [ScoreW-1:0] f;
+    logic [ScoreW-1:0] col_max;
+  } uv_slot_out_t;
+
+  // Query row entering the array's row chain
+  typedef struct packed {
+    logic                            active;
+    logic [AlphaMax-1:0][SubW-1:0]   scores;
+  } uv_prot_row_t;
+
+  typedef struct packed {
+    logic               active;
+    logic [NucResW-1:0] code;
+  } uv_nuc_row_t;
+
+  // Boundary to hit filter: final result of one sequence and strand
+  typedef struct packed {
+    logic [DbIndexW-1:0] db_index;
+    uv_strand_e          strand;
+    logic [ScoreW-1:0]   score;
+    logic                saturated;
+    logic [ColW-1:0]     end_col;
+    logic [SeqLenW-1:0]  seq_len;
+    logic [AddrW-1:0]    seq_addr;
+  } uv_result_t;
+
+  // Record to the result writer, memory layout of one ring slot
+  typedef logic [RecW-1:0] uv_rec_t;
+
+  // Completion request from the command processor to the result writer
+  typedef struct packed {
+    uv_err_e code;
+  } uv_cmpl_req_t;
+
+  // Performance events, one cycle each
+  typedef struct packed {
+    logic                  busy;
+    logic                  in_pass;
+    logic                  advance;
+    logic                  stall_in;
+    logic                  stall_out;
+    logic [$clog2(PesNucleotide):0] cells;
+    logic                  seq_done;
+    logic                  hit;
+    logic                  tb_busy;
+  } uv_perf_t;
+
+endpackage
