@@ -1,0 +1,392 @@
+// Read side of the DMA. A client request is taken only when the client has
+// landing room for the whole burst, so R is always accepted: each beat lands in
+// the client's region of a shared RAM, and the regions drain one beat per cycle
+// into a small output buffer per client. Room comes back as a beat leaves the
+// RAM. A request is taken in the cycle it wins the round-robin, so ready
+// depends on the client's valid and length in that cycle.
+`include "uv_assert.svh"
+
+module uv_dma_rd
+  import uv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Read clients
+    input  logic          [NumRdClients-1:0] rd_req_valid_i,
+    output logic          [NumRdClients-1:0] rd_req_ready_o,
+    input  uv_dma_req_t   [NumRdClients-1:0] rd_req_i,
+    output logic          [NumRdClients-1:0] rd_data_valid_o,
+    input  logic          [NumRdClients-1:0] rd_data_ready_i,
+    output uv_dma_rdata_t [NumRdClients-1:0] rd_data_o,
+
+    // AXI4 read address
+    output logic [ AxiIdW-1:0] axi_arid_o,
+    output logic [  AddrW-1:0] axi_araddr_o,
+    output logic [AxiLenW-1:0] axi_arlen_o,
+    output logic [        2:0] axi_arsize_o,
+    output logic [        1:0] axi_arburst_o,
+    output logic               axi_arlock_o,
+    output logic [        3:0] axi_arcache_o,
+    output logic [        2:0] axi_arprot_o,
+    output logic [        3:0] axi_arqos_o,
+    output logic               axi_arvalid_o,
+    input  logic               axi_arready_i,
+
+    // AXI4 read data
+    input  logic [AxiIdW-1:0] axi_rid_i,
+    input  logic [ DataW-1:0] axi_rdata_i,
+    input  logic [       1:0] axi_rresp_i,
+    input  logic              axi_rlast_i,
+    input  logic              axi_rvalid_i,
+    output logic              axi_rready_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned ClientW = $clog2(NumRdClients);
+  localparam int unsigned RoomMax = 64;
+  localparam int unsigned RoomW = $clog2(RoomMax + 1);
+  localparam int unsigned PendW = $clog2(MaxReadsOutstanding + 1);
+  localparam int unsigned LandTagW = 2;
+
+  // Landing region of each client, in beats
+  function automatic int unsigned land_depth(int unsigned client);
+    case (client)
+      RdCmd: return 16;
+      RdRefill: return 64;
+      RdTraceback: return 48;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned land_base(int unsigned client);
+    int unsigned base = 0;
+    for (int unsigned k = 0; k < client; k++) begin
+      base += land_depth(k);
+    end
+    return base;
+  endfunction
+
+  // The refill client needs more than a third of a beat per cycle
+  function automatic int unsigned out_depth(int unsigned client);
+    return (client == RdRefill) ? 2 : 1;
+  endfunction
+
+  localparam int unsigned LandDepth = land_base(NumRdClients);
+  localparam int unsigned LandAddrW = $clog2(LandDepth);
+
+  // Request side
+  logic          [NumRdClients-1:0]                req_fits;
+  logic          [NumRdClients-1:0]                ar_gnt;
+  logic          [     ClientW-1:0]                ar_gnt_idx;
+  logic                                            ar_gnt_valid;
+  logic                                            ar_load_ok;
+  logic                                            ar_take;
+  logic          [NumRdClients-1:0]                accept;
+  logic          [       PendW-1:0]                pend_q;
+
+  logic                                            ar_valid_q;
+  logic          [     ClientW-1:0]                ar_id_q;
+  logic          [       AddrW-1:0]                ar_addr_q;
+  logic          [   BurstLenW-1:0]                ar_len_q;
+
+  // Landing side
+  logic                                            rready_q;
+  logic                                            r_valid_q;
+  logic          [      AxiIdW-1:0]                r_id_q;
+  logic          [       DataW-1:0]                r_data_q;
+  logic                                            r_err_q;
+  logic                                            r_last_q;
+  logic          [NumRdClients-1:0]                r_hit;
+
+  logic          [NumRdClients-1:0][    RoomW-1:0] room_q;
+  logic          [NumRdClients-1:0][    RoomW-1:0] landed_q;
+  logic          [NumRdClients-1:0][LandAddrW-1:0] wr_ptr_q;
+  logic          [NumRdClients-1:0][LandAddrW-1:0] rd_ptr_q;
+  logic          [NumRdClients-1:0][          1:0] credit_q;
+
+  logic                                            land_wr_en;
+  logic          [   LandAddrW-1:0]                land_wr_addr;
+  logic                                            land_rd_en;
+  logic          [   LandAddrW-1:0]                land_rd_addr;
+  logic          [       DataW-1:0]                land_rd_data;
+  logic          [    LandTagW-1:0]                land_rd_tag;
+  logic          [    LandTagW-1:0]                land_tag_q     [LandDepth];
+
+  // Drain side
+  logic          [NumRdClients-1:0]                drain_req;
+  logic          [NumRdClients-1:0]                drain_gnt;
+  logic          [     ClientW-1:0]                drain_idx;
+  logic                                            drain_valid;
+  logic                                            fetch_valid_q;
+  logic          [     ClientW-1:0]                fetch_client_q;
+  logic          [   LandAddrW-1:0]                fetch_addr_q;
+  logic          [NumRdClients-1:0]                out_pop;
+  logic          [NumRdClients-1:0]                out_empty;
+  uv_dma_rdata_t                                   fetch_data;
+
+  // Client requests that fit their landing room
+  for (genvar k = 0; k < NumRdClients; k++) begin : gen_fit
+    assign req_fits[k] = rd_req_valid_i[k] && (room_q[k] > RoomW'(rd_req_i[k].len));
+  end
+
+  // The AR register is refilled only once empty, so at most one AR per two cycles
+  assign ar_load_ok = !ar_valid_q && (pend_q < PendW'(MaxReadsOutstanding));
+  assign ar_take = ar_load_ok && ar_gnt_valid;
+  assign accept = ar_load_ok ? ar_gnt : '0;
+  assign rd_req_ready_o = accept;
+
+  uv_arbiter #(
+      .N(NumRdClients)
+  ) u_ar_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (req_fits),
+      .take_i     (ar_take),
+      .gnt_o      (ar_gnt),
+      .gnt_idx_o  (ar_gnt_idx),
+      .gnt_valid_o(ar_gnt_valid)
+  );
+
+  // AR register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_id_q    <= '0;
+      ar_len_q   <= '0;
+    end else if (ar_take) begin
+      ar_valid_q <= 1'b1;
+      ar_id_q    <= ar_gnt_idx;
+      ar_len_q   <= rd_req_i[ar_gnt_idx].len;
+    end else if (axi_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take) begin
+      ar_addr_q <= rd_req_i[ar_gnt_idx].addr;
+    end
+  end
+
+  assign axi_arid_o    = AxiIdW'(ar_id_q);
+  assign axi_araddr_o  = ar_addr_q;
+  assign axi_arlen_o   = AxiLenW'(ar_len_q);
+  assign axi_arsize_o  = 3'(BeatOffW);
+  assign axi_arburst_o = 2'b01;
+  assign axi_arlock_o  = 1'b0;
+  assign axi_arcache_o = 4'b0011;
+  assign axi_arprot_o  = 3'b000;
+  assign axi_arqos_o   = 4'b0000;
+  assign axi_arvalid_o = ar_valid_q;
+
+  // Bursts granted and not yet ended by RLAST
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_q + PendW'(ar_take) - PendW'(r_valid_q && r_last_q);
+    end
+  end
+
+  // R is registered before it lands
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q  <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      rready_q  <= 1'b1;
+      r_valid_q <= axi_rvalid_i && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (axi_rvalid_i && rready_q) begin
+      r_id_q   <= axi_rid_i;
+      r_data_q <= axi_rdata_i;
+      r_err_q  <= (axi_rresp_i != 2'b00);
+      r_last_q <= axi_rlast_i;
+    end
+  end
+
+  assign axi_rready_o = rready_q;
+
+  always_comb begin
+    land_wr_addr = '0;
+    for (int unsigned k = 0; k < NumRdClients; k++) begin
+      r_hit[k] = r_valid_q && (r_id_q == AxiIdW'(k));
+      if (r_hit[k]) begin
+        land_wr_addr = wr_ptr_q[k];
+      end
+    end
+  end
+
+  assign land_wr_en = |r_hit;
+
+  // Landing RAM
+  uv_ram_1r1w #(
+      .Width(DataW),
+      .Depth(LandDepth)
+  ) u_land_data (
+      .clk_i    (clk_i),
+      .wr_en_i  (land_wr_en),
+      .wr_addr_i(land_wr_addr),
+      .wr_data_i(r_data_q),
+      .rd_en_i  (land_rd_en),
+      .rd_addr_i(land_rd_addr),
+      .rd_data_o(land_rd_data)
+  );
+
+  // The last and err tags stay in flops, read in the cycle after the data RAM
+  // read from the registered address. A tag array behind the RAM wrapper would
+  // put its 256-to-1 read mux behind the drain arbiter in one cycle.
+  always_ff @(posedge clk_i) begin
+    if (land_wr_en) begin
+      land_tag_q[land_wr_addr] <= {r_last_q, r_err_q};
+    end
+  end
+
+  assign land_rd_tag = land_tag_q[fetch_addr_q];
+
+  // Drain: one landed beat per cycle to a client whose output buffer has room
+  for (genvar k = 0; k < NumRdClients; k++) begin : gen_drain_req
+    assign drain_req[k] = (landed_q[k] != '0) && (credit_q[k] != '0);
+  end
+
+  uv_arbiter #(
+      .N(NumRdClients)
+  ) u_drain_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (drain_req),
+      .take_i     (drain_valid),
+      .gnt_o      (drain_gnt),
+      .gnt_idx_o  (drain_idx),
+      .gnt_valid_o(drain_valid)
+  );
+
+  assign land_rd_en   = drain_valid;
+  assign land_rd_addr = rd_ptr_q[drain_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q  <= 1'b0;
+      fetch_client_q <= '0;
+    end else begin
+      fetch_valid_q  <= drain_valid;
+      fetch_client_q <= drain_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_valid) begin
+      fetch_addr_q <= land_rd_addr;
+    end
+  end
+
+  assign fetch_data = '{data: land_rd_data, last: land_rd_tag[1], err: land_rd_tag[0]};
+
+  // Per-client counters, pointers and output buffers
+  for (genvar k = 0; k < NumRdClients; k++) begin : gen_client
+    localparam int unsigned Base = land_base(k);
+    localparam int unsigned Size = land_depth(k);
+    localparam int unsigned OutDepth = out_depth(k);
+
+    logic [RoomW-1:0] take_beats;
+
+    assign take_beats = accept[k] ? RoomW'(rd_req_i[k].len) + 1'b1 : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        room_q[k]   <= RoomW'(Size);
+        landed_q[k] <= '0;
+        wr_ptr_q[k] <= LandAddrW'(Base);
+        rd_ptr_q[k] <= LandAddrW'(Base);
+        credit_q[k] <= 2'(OutDepth);
+      end else begin
+        room_q[k]   <= room_q[k] - take_beats + RoomW'(drain_gnt[k]);
+        landed_q[k] <= landed_q[k] + RoomW'(r_hit[k]) - RoomW'(drain_gnt[k]);
+        credit_q[k] <= credit_q[k] + 2'(out_pop[k]) - 2'(drain_gnt[k]);
+        if (r_hit[k]) begin
+          wr_ptr_q[k] <= (wr_ptr_q[k] == LandAddrW'(Base + Size - 1)) ?
+              LandAddrW'(Base) : wr_ptr_q[k] + 1'b1;
+        end
+        if (drain_gnt[k]) begin
+          rd_ptr_q[k] <= (rd_ptr_q[k] == LandAddrW'(Base + Size - 1)) ?
+              LandAddrW'(Base) : rd_ptr_q[k] + 1'b1;
+        end
+      end
+    end
+
+    uv_dma_outbuf #(
+        .Width($bits(uv_dma_rdata_t)),
+        .Depth(OutDepth)
+    ) u_out (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (fetch_valid_q && (fetch_client_q == ClientW'(k))),
+        .in_data_i  (fetch_data),
+        .out_valid_o(rd_data_valid_o[k]),
+        .out_ready_i(rd_data_ready_i[k]),
+        .out_data_o (rd_data_o[k]),
+        .empty_o    (out_empty[k])
+    );
+
+    assign out_pop[k] = rd_data_valid_o[k] && rd_data_ready_i[k];
+
+    `UV_ASSERT_HANDSHAKE(ReqHandshake, rd_req_valid_i[k], rd_req_ready_o[k], rd_req_i[k])
+    `UV_ASSERT(ReqAligned, rd_req_valid_i[k] |-> (rd_req_i[k].addr[BeatOffW-1:0] == '0))
+    `UV_ASSERT(ReqNoPageCross,
+               rd_req_valid_i[k] |->
+        ({1'b0, rd_req_i[k].addr[11:BeatOffW]} + 9'(rd_req_i[k].len) < 9'(PageBytes / BeatBytes)))
+    `UV_ASSERT_HANDSHAKE(DataHandshake, rd_data_valid_o[k], rd_data_ready_i[k], rd_data_o[k])
+    `UV_ASSERT(RoomInRange, room_q[k] <= RoomW'(Size))
+    `UV_ASSERT(LandedInRoom, landed_q[k] <= RoomW'(Size) - room_q[k])
+    `UV_ASSERT(CreditInRange, credit_q[k] <= 2'(OutDepth))
+    `UV_ASSERT_KNOWN(ReqValidKnown, rd_req_valid_i[k])
+    `UV_ASSERT_KNOWN(DataReadyKnown, rd_data_ready_i[k])
+  end
+
+  // Idle once every landing region has its full room back and no beat is on
+  // its way to a client. Room is held from the grant until the beat leaves the
+  // RAM, so this also covers the AR register and every burst in flight.
+  always_comb begin
+    idle_o = !fetch_valid_q && (&out_empty);
+    for (int unsigned k = 0; k < NumRdClients; k++) begin
+      idle_o &= (room_q[k] == RoomW'(land_depth(k)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Beats the memory still owes each client, from the AR handshake
+  logic [NumRdClients-1:0][RoomW-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumRdClients; k++) begin
+        owed_q[k] <= owed_q[k] - RoomW'(r_hit[k]) +
+            ((axi_arvalid_o && axi_arready_i && (ar_id_q == ClientW'(k))) ?
+            RoomW'(ar_len_q) + 1'b1 : '0);
+      end
+    end
+  end
+`endif
+
+  `UV_ASSERT_HANDSHAKE(ArHandshake, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o,
+                                                                   axi_arlen_o})
+  `UV_ASSERT(
+      ArNoPageCross,
+      axi_arvalid_o |-> ({1'b0, axi_araddr_o[11:BeatOffW]} + 9'(axi_arlen_o) < 9'(PageBytes / BeatBytes)))
+  `UV_ASSERT(ReadsInLimit, pend_q <= PendW'(MaxReadsOutstanding))
+  `UV_ASSERT(RReadyHigh, 1'b1 |=> axi_rready_o)
+  `UV_ASSERT(RForKnownId, r_valid_q |-> (r_id_q < AxiIdW'(NumRdClients)))
+  `UV_ASSERT(ROwed, r_valid_q && (r_id_q < AxiIdW'(NumRdClients)) |-> (owed_q[r_id_q] != '0))
+  `UV_ASSERT(OneGrant, $onehot0(accept))
+  `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0) && !r_valid_q)
+  `UV_ASSERT_KNOWN(ArValidKnown, axi_arvalid_o)
+  `UV_ASSERT_KNOWN(RValidKnown, axi_rvalid_i)
+
+endmodule

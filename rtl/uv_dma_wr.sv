@@ -1,0 +1,457 @@
+// Write side of the DMA. Clients push beats into their own region of a shared
+// staging RAM, and a request is taken only once its whole burst is staged.
+// Bursts queue for W in AW order, and the W engine reads their beats from the
+// RAM into a registered output buffer, so W never waits on a client. Each client
+// has a small response FIFO with room reserved when its AW is issued, so BREADY
+// stays high. Data and requests are taken in the cycle they win the round-robin.
+`include "uv_assert.svh"
+
+module uv_dma_wr
+  import uv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Write clients
+    input  logic          [NumWrClients-1:0] wr_req_valid_i,
+    output logic          [NumWrClients-1:0] wr_req_ready_o,
+    input  uv_dma_req_t   [NumWrClients-1:0] wr_req_i,
+    input  logic          [NumWrClients-1:0] wr_data_valid_i,
+    output logic          [NumWrClients-1:0] wr_data_ready_o,
+    input  uv_dma_wdata_t [NumWrClients-1:0] wr_data_i,
+    output logic          [NumWrClients-1:0] wr_resp_valid_o,
+    input  logic          [NumWrClients-1:0] wr_resp_ready_i,
+    output uv_dma_wresp_t [NumWrClients-1:0] wr_resp_o,
+
+    // AXI4 write address
+    output logic [ AxiIdW-1:0] axi_awid_o,
+    output logic [  AddrW-1:0] axi_awaddr_o,
+    output logic [AxiLenW-1:0] axi_awlen_o,
+    output logic [        2:0] axi_awsize_o,
+    output logic [        1:0] axi_awburst_o,
+    output logic               axi_awlock_o,
+    output logic [        3:0] axi_awcache_o,
+    output logic [        2:0] axi_awprot_o,
+    output logic [        3:0] axi_awqos_o,
+    output logic               axi_awvalid_o,
+    input  logic               axi_awready_i,
+
+    // AXI4 write data
+    output logic [DataW-1:0] axi_wdata_o,
+    output logic [StrbW-1:0] axi_wstrb_o,
+    output logic             axi_wlast_o,
+    output logic             axi_wvalid_o,
+    input  logic             axi_wready_i,
+
+    // AXI4 write response
+    input  logic [AxiIdW-1:0] axi_bid_i,
+    input  logic [       1:0] axi_bresp_i,
+    input  logic              axi_bvalid_i,
+    output logic              axi_bready_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned ClientW = $clog2(NumWrClients);
+  localparam int unsigned StageMax = 32;
+  localparam int unsigned StageCntW = $clog2(StageMax + 1);
+  localparam int unsigned PendW = $clog2(MaxWritesOutstanding + 1);
+  localparam int unsigned WOutDepth = 3;
+  localparam int unsigned WCreditW = $clog2(WOutDepth + 1);
+
+  // Staging region of each client, in beats
+  function automatic int unsigned stage_depth(int unsigned client);
+    return (client == WrSpill) ? 32 : 16;
+  endfunction
+
+  function automatic int unsigned stage_base(int unsigned client);
+    int unsigned base = 0;
+    for (int unsigned k = 0; k < client; k++) begin
+      base += stage_depth(k);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned StageDepth = stage_base(NumWrClients);
+  localparam int unsigned StageAddrW = $clog2(StageDepth);
+
+  typedef struct packed {
+    logic [ClientW-1:0]   id;
+    logic [BurstLenW-1:0] len;
+  } w_burst_t;
+
+  // Staging
+  logic     [NumWrClients-1:0]                 push_req;
+  logic     [NumWrClients-1:0]                 push_gnt;
+  logic     [     ClientW-1:0]                 push_idx;
+  logic                                        push_valid;
+
+  logic     [NumWrClients-1:0][ StageCntW-1:0] stage_room_q;
+  logic     [NumWrClients-1:0][ StageCntW-1:0] staged_q;
+  logic     [NumWrClients-1:0][StageAddrW-1:0] wr_ptr_q;
+  logic     [NumWrClients-1:0][StageAddrW-1:0] rd_ptr_q;
+  logic     [NumWrClients-1:0][     PendW-1:0] resp_used_q;
+
+  // AW
+  logic     [NumWrClients-1:0]                 req_ready;
+  logic     [NumWrClients-1:0]                 aw_gnt;
+  logic     [     ClientW-1:0]                 aw_gnt_idx;
+  logic                                        aw_gnt_valid;
+  logic                                        aw_load_ok;
+  logic                                        aw_take;
+  logic     [NumWrClients-1:0]                 accept;
+  logic     [       PendW-1:0]                 pend_q;
+
+  logic                                        aw_valid_q;
+  logic     [     ClientW-1:0]                 aw_id_q;
+  logic     [       AddrW-1:0]                 aw_addr_q;
+  logic     [   BurstLenW-1:0]                 aw_len_q;
+  logic                                        aw_done;
+
+  // W
+  logic                                        wq_ready;
+  logic                                        wq_valid;
+  logic     [       PendW-1:0]                 wq_count;
+  w_burst_t                                    wq_head;
+  logic     [   BurstLenW-1:0]                 w_beat_q;
+  logic                                        w_issue;
+  logic                                        w_last;
+  logic     [    WCreditW-1:0]                 w_credit_q;
+  logic                                        w_fetch_q;
+  logic                                        w_fetch_last_q;
+  logic     [       DataW-1:0]                 stage_rd_data;
+  logic                                        w_pop;
+  logic                                        w_out_empty;
+
+  // B
+  logic                                        bready_q;
+  logic                                        b_valid_q;
+  logic     [      AxiIdW-1:0]                 b_id_q;
+  logic                                        b_err_q;
+  logic     [NumWrClients-1:0]                 b_hit;
+  logic     [NumWrClients-1:0]                 resp_pop;
+  logic     [NumWrClients-1:0]                 resp_push_ready;
+
+  // Data pushes, one client per cycle
+  for (genvar k = 0; k < NumWrClients; k++) begin : gen_push_req
+    assign push_req[k] = wr_data_valid_i[k] && (stage_room_q[k] != '0);
+  end
+
+  uv_arbiter #(
+      .N(NumWrClients)
+  ) u_push_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (push_req),
+      .take_i     (push_valid),
+      .gnt_o      (push_gnt),
+      .gnt_idx_o  (push_idx),
+      .gnt_valid_o(push_valid)
+  );
+
+  assign wr_data_ready_o = push_gnt;
+
+  uv_ram_1r1w #(
+      .Width(DataW),
+      .Depth(StageDepth)
+  ) u_stage (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_valid),
+      .wr_addr_i(wr_ptr_q[push_idx]),
+      .wr_data_i(wr_data_i[push_idx].data),
+      .rd_en_i  (w_issue),
+      .rd_addr_i(rd_ptr_q[wq_head.id]),
+      .rd_data_o(stage_rd_data)
+  );
+
+  // Requests whose beats are all staged and whose response has room
+  for (genvar k = 0; k < NumWrClients; k++) begin : gen_req_ready
+    assign req_ready[k] = wr_req_valid_i[k] &&
+        (staged_q[k] > StageCntW'(wr_req_i[k].len)) &&
+        (resp_used_q[k] != PendW'(MaxWritesOutstanding));
+  end
+
+  assign aw_load_ok = !aw_valid_q && (pend_q < PendW'(MaxWritesOutstanding));
+  assign aw_take = aw_load_ok && aw_gnt_valid;
+  assign accept = aw_load_ok ? aw_gnt : '0;
+  assign wr_req_ready_o = accept;
+
+  uv_arbiter #(
+      .N(NumWrClients)
+  ) u_aw_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (req_ready),
+      .take_i     (aw_take),
+      .gnt_o      (aw_gnt),
+      .gnt_idx_o  (aw_gnt_idx),
+      .gnt_valid_o(aw_gnt_valid)
+  );
+
+  // AW register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_id_q    <= '0;
+      aw_len_q   <= '0;
+    end else if (aw_take) begin
+      aw_valid_q <= 1'b1;
+      aw_id_q    <= aw_gnt_idx;
+      aw_len_q   <= wr_req_i[aw_gnt_idx].len;
+    end else if (axi_awready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      aw_addr_q <= wr_req_i[aw_gnt_idx].addr;
+    end
+  end
+
+  assign axi_awid_o    = AxiIdW'(aw_id_q);
+  assign axi_awaddr_o  = aw_addr_q;
+  assign axi_awlen_o   = AxiLenW'(aw_len_q);
+  assign axi_awsize_o  = 3'(BeatOffW);
+  assign axi_awburst_o = 2'b01;
+  assign axi_awlock_o  = 1'b0;
+  assign axi_awcache_o = 4'b0011;
+  assign axi_awprot_o  = 3'b000;
+  assign axi_awqos_o   = 4'b0000;
+  assign axi_awvalid_o = aw_valid_q;
+  assign aw_done = aw_valid_q && axi_awready_i;
+
+  // Bursts granted and not yet answered by B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_q + PendW'(aw_take) - PendW'(b_valid_q);
+    end
+  end
+
+  // Bursts whose AW has been taken, in AW order, so W never runs ahead of AW
+  uv_fifo #(
+      .Width($bits(w_burst_t)),
+      .Depth(MaxWritesOutstanding)
+  ) u_w_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_done),
+      .in_ready_o (wq_ready),
+      .in_data_i  (w_burst_t'{id: aw_id_q, len: aw_len_q}),
+      .out_valid_o(wq_valid),
+      .out_ready_i(w_issue && w_last),
+      .out_data_o (wq_head),
+      .count_o    (wq_count)
+  );
+
+  // W engine: one staged beat per cycle while the output buffer has credit
+  assign w_issue = wq_valid && (w_credit_q != '0);
+  assign w_last  = (w_beat_q == wq_head.len);
+  assign w_pop   = axi_wvalid_o && axi_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q       <= '0;
+      w_credit_q     <= WCreditW'(WOutDepth);
+      w_fetch_q      <= 1'b0;
+      w_fetch_last_q <= 1'b0;
+    end else begin
+      if (w_issue) begin
+        w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
+      end
+      w_credit_q     <= w_credit_q + WCreditW'(w_pop) - WCreditW'(w_issue);
+      w_fetch_q      <= w_issue;
+      w_fetch_last_q <= w_last;
+    end
+  end
+
+  uv_dma_outbuf #(
+      .Width(DataW + 1),
+      .Depth(WOutDepth)
+  ) u_w_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_fetch_q),
+      .in_data_i  ({stage_rd_data, w_fetch_last_q}),
+      .out_valid_o(axi_wvalid_o),
+      .out_ready_i(axi_wready_i),
+      .out_data_o ({axi_wdata_o, axi_wlast_o}),
+      .empty_o    (w_out_empty)
+  );
+
+  assign axi_wstrb_o = '1;
+
+  // B is registered, then goes to the client's response FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      bready_q  <= 1'b1;
+      b_valid_q <= axi_bvalid_i && bready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (axi_bvalid_i && bready_q) begin
+      b_id_q  <= axi_bid_i;
+      b_err_q <= (axi_bresp_i != 2'b00);
+    end
+  end
+
+  assign axi_bready_o = bready_q;
+
+  // Per-client counters, pointers and response FIFOs
+  for (genvar k = 0; k < NumWrClients; k++) begin : gen_client
+    localparam int unsigned Base = stage_base(k);
+    localparam int unsigned Size = stage_depth(k);
+
+    logic                 push;
+    logic                 fetch;
+    logic [StageCntW-1:0] claim_beats;
+    logic [    PendW-1:0] resp_count;
+
+    assign push = push_gnt[k];
+    assign fetch = w_issue && (wq_head.id == ClientW'(k));
+    assign claim_beats = accept[k] ? StageCntW'(wr_req_i[k].len) + 1'b1 : '0;
+    assign b_hit[k] = b_valid_q && (b_id_q == AxiIdW'(k));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_room_q[k] <= StageCntW'(Size);
+        staged_q[k]     <= '0;
+        wr_ptr_q[k]     <= StageAddrW'(Base);
+        rd_ptr_q[k]     <= StageAddrW'(Base);
+        resp_used_q[k]  <= '0;
+      end else begin
+        stage_room_q[k] <= stage_room_q[k] - StageCntW'(push) + StageCntW'(fetch);
+        staged_q[k]     <= staged_q[k] + StageCntW'(push) - claim_beats;
+        resp_used_q[k]  <= resp_used_q[k] + PendW'(accept[k]) - PendW'(resp_pop[k]);
+        if (push) begin
+          wr_ptr_q[k] <= (wr_ptr_q[k] == StageAddrW'(Base + Size - 1)) ?
+              StageAddrW'(Base) : wr_ptr_q[k] + 1'b1;
+        end
+        if (fetch) begin
+          rd_ptr_q[k] <= (rd_ptr_q[k] == StageAddrW'(Base + Size - 1)) ?
+              StageAddrW'(Base) : rd_ptr_q[k] + 1'b1;
+        end
+      end
+    end
+
+    uv_fifo #(
+        .Width($bits(uv_dma_wresp_t)),
+        .Depth(MaxWritesOutstanding)
+    ) u_resp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (b_hit[k]),
+        .in_ready_o (resp_push_ready[k]),
+        .in_data_i  (b_err_q),
+        .out_valid_o(wr_resp_valid_o[k]),
+        .out_ready_i(wr_resp_ready_i[k]),
+        .out_data_o (wr_resp_o[k]),
+        .count_o    (resp_count)
+    );
+
+    assign resp_pop[k] = wr_resp_valid_o[k] && wr_resp_ready_i[k];
+
+    `UV_ASSERT_HANDSHAKE(ReqHandshake, wr_req_valid_i[k], wr_req_ready_o[k], wr_req_i[k])
+    `UV_ASSERT_HANDSHAKE(DataHandshake, wr_data_valid_i[k], wr_data_ready_o[k], wr_data_i[k])
+    `UV_ASSERT_HANDSHAKE(RespHandshake, wr_resp_valid_o[k], wr_resp_ready_i[k], wr_resp_o[k])
+    `UV_ASSERT(ReqAligned, wr_req_valid_i[k] |-> (wr_req_i[k].addr[BeatOffW-1:0] == '0))
+    `UV_ASSERT(ReqNoPageCross,
+               wr_req_valid_i[k] |->
+        ({1'b0, wr_req_i[k].addr[11:BeatOffW]} + 9'(wr_req_i[k].len) < 9'(PageBytes / BeatBytes)))
+    `UV_ASSERT(StageInRange, stage_room_q[k] <= StageCntW'(Size))
+    `UV_ASSERT(StagedInRange, staged_q[k] <= StageCntW'(Size) - stage_room_q[k])
+    `UV_ASSERT(RespNoOverflow, b_hit[k] |-> resp_push_ready[k])
+    `UV_ASSERT(RespInLimit, resp_used_q[k] <= PendW'(MaxWritesOutstanding))
+    `UV_ASSERT(RespWithinUsed, resp_count <= resp_used_q[k])
+    `UV_ASSERT_KNOWN(ReqValidKnown, wr_req_valid_i[k])
+    `UV_ASSERT_KNOWN(DataValidKnown, wr_data_valid_i[k])
+    `UV_ASSERT_KNOWN(RespReadyKnown, wr_resp_ready_i[k])
+  end
+
+  // Idle once nothing is staged and every client has taken every response.
+  // A granted burst holds its response room until the client takes the
+  // response, which covers AW, W and B of every burst in flight.
+  always_comb begin
+    idle_o = 1'b1;
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      idle_o &= (stage_room_q[k] == StageCntW'(stage_depth(k))) && (resp_used_q[k] == '0);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Responses the memory still owes each client, from the AW handshake
+  logic [NumWrClients-1:0][PendW-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumWrClients; k++) begin
+        owed_q[k] <= owed_q[k] - PendW'(b_hit[k]) + PendW'(aw_done && (aw_id_q == ClientW'(k)));
+      end
+    end
+  end
+
+  // Burst lengths as the last flags cut the pushed beats, against the requests
+  int unsigned pushed_beats [NumWrClients];
+  int unsigned pushed_bursts[NumWrClients] [$];
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumWrClients; k++) begin
+        pushed_beats[k] = 0;
+        pushed_bursts[k].delete();
+      end
+    end else begin
+      for (int unsigned k = 0; k < NumWrClients; k++) begin
+        if (accept[k]) begin
+          `UV_ASSERT_I(
+              ReqMatchesLast,
+              (pushed_bursts[k].size() != 0) && (pushed_bursts[k][0] == int'(wr_req_i[k].len) + 1))
+          if (pushed_bursts[k].size() != 0) begin
+            void'(pushed_bursts[k].pop_front());
+          end
+        end
+        if (push_gnt[k]) begin
+          pushed_beats[k]++;
+          if (wr_data_i[k].last) begin
+            pushed_bursts[k].push_back(pushed_beats[k]);
+            pushed_beats[k] = 0;
+          end
+        end
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+`endif
+
+  `UV_ASSERT_HANDSHAKE(AwHandshake, axi_awvalid_o, axi_awready_i, {axi_awid_o, axi_awaddr_o,
+                                                                   axi_awlen_o})
+  `UV_ASSERT_HANDSHAKE(WHandshake, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wlast_o})
+  `UV_ASSERT(
+      AwNoPageCross,
+      axi_awvalid_o |-> ({1'b0, axi_awaddr_o[11:BeatOffW]} + 9'(axi_awlen_o) < 9'(PageBytes / BeatBytes)))
+  `UV_ASSERT(WritesInLimit, pend_q <= PendW'(MaxWritesOutstanding))
+  `UV_ASSERT(WOrderNoOverflow, aw_done |-> wq_ready)
+  `UV_ASSERT(WOrderWithinPending, wq_count <= pend_q)
+  `UV_ASSERT(BReadyHigh, 1'b1 |=> axi_bready_o)
+  `UV_ASSERT(BForKnownId, b_valid_q |-> (b_id_q < AxiIdW'(NumWrClients)))
+  `UV_ASSERT(BOwed, b_valid_q && (b_id_q < AxiIdW'(NumWrClients)) |-> (owed_q[b_id_q] != '0))
+  `UV_ASSERT(OneGrant, $onehot0(accept))
+  `UV_ASSERT(
+      IdleQuiet,
+      idle_o |-> !aw_valid_q && (pend_q == '0) && !wq_valid && !w_fetch_q && w_out_empty && !b_valid_q)
+  `UV_ASSERT_KNOWN(AwValidKnown, axi_awvalid_o)
+  `UV_ASSERT_KNOWN(WValidKnown, axi_wvalid_o)
+  `UV_ASSERT_KNOWN(BValidKnown, axi_bvalid_i)
+
+endmodule
