@@ -1,0 +1,499 @@
+// Residue reader of one database stream.
+// Sequence infos wait in a small queue that the request side walks ahead of the
+// output side, so several bursts (possibly of several sequences) are in flight.
+// Beats are unpacked one residue per cycle. A reverse-strand reader asks for each
+// sequence from its last beat down in short bursts, holds each burst in a small
+// store and hands its beats out last first, unpacking every beat from its top
+// residue down and complementing the codes.
+`include "uv_assert.svh"
+
+module uv_db_stream_reader
+  import uv_pkg::*;
+#(
+    parameter uv_build_e Build = BUILD_PROTEIN
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  start_i,
+    input logic                  stop_i,
+    input logic                  halt_i,
+    input logic                  reverse_i,
+    input logic [AlphaSizeW-1:0] alpha_size_i,
+
+    // Sequence infos from the pairing stage
+    input  logic         info_valid_i,
+    output logic         info_ready_o,
+    input  uv_seq_info_t info_i,
+    input  logic         list_done_i,
+
+    // Residue read client
+    output logic          req_valid_o,
+    input  logic          req_ready_i,
+    output uv_dma_req_t   req_o,
+    input  logic          data_valid_i,
+    output logic          data_ready_o,
+    input  uv_dma_rdata_t data_i,
+
+    // Boundary
+    output logic         seq_valid_o,
+    input  logic         seq_ready_i,
+    output uv_seq_info_t seq_o,
+    output logic         res_valid_o,
+    input  logic         res_ready_i,
+    output uv_res_t      res_o,
+    output logic         stream_end_o,
+
+    output logic bus_err_o,
+    output logic res_err_o,
+    output logic idle_o
+);
+
+  localparam bit Nucleotide = (Build == BUILD_NUCLEOTIDE);
+  localparam int unsigned BeatAddrW = AddrW - BeatOffW;
+  localparam int unsigned PageBeatW = $clog2(PageBytes / BeatBytes);
+  localparam int unsigned PageW = BeatAddrW - PageBeatW;
+  localparam int unsigned HalfW = BeatAddrW / 2;
+  localparam int unsigned ResPerBeatW = Nucleotide ? 5 : 4;
+  localparam int unsigned ResBits = DataW >> ResPerBeatW;
+  localparam int unsigned SeqBeatW = SeqLenW - ResPerBeatW + 1;
+  localparam int unsigned SizeW = BurstLenW + 1;
+  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned InfoIdxW = $clog2(InfoDepth);
+  localparam int unsigned PtrW = InfoIdxW + 1;
+  localparam int unsigned MaxBursts = 4;
+  localparam int unsigned MaxBeats = 32;
+  localparam int unsigned BurstCntW = $clog2(MaxBursts + 1);
+  localparam int unsigned BeatCntW = $clog2(MaxBeats + 1);
+  localparam int unsigned StoreDepth = Nucleotide ? 4 : 1;
+  localparam int unsigned StoreIdxW = (StoreDepth > 1) ? $clog2(StoreDepth) : 1;
+
+  typedef enum logic [1:0] {
+    REQ_IDLE,
+    REQ_ADDR,
+    REQ_ISSUE
+  } req_state_e;
+
+  // Queued sequence info, without the strand, which is the reader's own
+  typedef struct packed {
+    logic [DbIndexW-1:0]  db_index;
+    logic [SeqLenW-1:0]   seq_len;
+    logic [BeatAddrW-1:0] seq_beat;
+    logic [BeatAddrW-1:0] spill_beat;
+  } entry_t;
+
+  logic                          run_q;
+
+  // Info queue with a request pointer between the output and write pointers
+  entry_t                        entry_q        [ InfoDepth];
+  logic        [       PtrW-1:0] wr_ptr_q;
+  logic        [       PtrW-1:0] req_ptr_q;
+  logic        [       PtrW-1:0] out_ptr_q;
+  logic        [       PtrW-1:0] out_next;
+  logic                          push;
+  entry_t                        req_entry;
+  entry_t                        out_entry;
+
+  // Request side
+  req_state_e                    req_state_q;
+  logic        [   SeqBeatW-1:0] seq_beats_q;
+  logic        [  BeatAddrW-1:0] cur_q;
+  logic        [   SeqBeatW-1:0] left_q;
+  logic                          req_valid_q;
+  uv_dma_req_t                   req_q;
+  logic        [  BurstCntW-1:0] bursts_q;
+  logic        [   BeatCntW-1:0] beats_q;
+  logic        [      SizeW-1:0] size;
+  logic        [  BeatAddrW-1:0] burst_addr;
+  logic        [  BeatAddrW-1:0] cur_next;
+  logic                          issue;
+  logic                          data_take;
+
+  // Burst store
+  logic        [      DataW-1:0] store_q        [StoreDepth];
+  logic        [    StoreIdxW:0] fill_q;
+  logic                          drain_q;
+  logic        [  StoreIdxW-1:0] head_q;
+  logic                          store_take;
+
+  // Unpacker
+  logic        [      DataW-1:0] unpack_q;
+  logic                          unpack_valid_q;
+  logic        [ResPerBeatW-1:0] index_q;
+  logic        [    SeqLenW-1:0] remain_q;
+  logic                          first_q;
+  logic                          seq_busy_q;
+  logic                          end_q;
+  logic                          res_take;
+  logic                          seq_last;
+  logic                          beat_end;
+  logic                          unpack_free;
+  logic                          load;
+  logic                          new_seq;
+  logic        [    SeqLenW-1:0] next_len;
+  logic        [    ResBits-1:0] raw;
+  logic                          invalid;
+
+  // Pass state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else if (stop_i) begin
+      run_q <= 1'b0;
+    end else if (start_i) begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Info queue
+  assign info_ready_o = run_q && ((wr_ptr_q - out_ptr_q) != PtrW'(InfoDepth));
+  assign push = info_valid_i && info_ready_o;
+  assign out_next = out_ptr_q + 1'b1;
+  assign req_entry = entry_q[req_ptr_q[InfoIdxW-1:0]];
+  assign out_entry = entry_q[out_ptr_q[InfoIdxW-1:0]];
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_q[wr_ptr_q[InfoIdxW-1:0]] <= '{
+          db_index: info_i.db_index,
+          seq_len: info_i.seq_len,
+          seq_beat: info_i.seq_addr[AddrW-1:BeatOffW],
+          spill_beat: info_i.spill_addr[AddrW-1:BeatOffW]
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+    end else if (stop_i || start_i) begin
+      wr_ptr_q <= '0;
+    end else if (push) begin
+      wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+  end
+
+  // Burst sizes and addresses
+  always_comb begin
+    logic [PageBeatW:0] room;
+    logic [  SizeW-1:0] cap;
+    cap = reverse_i ? SizeW'(StoreDepth) : SizeW'(BurstMax);
+    room = reverse_i ? ({1'b0, cur_q[PageBeatW-1:0]} + 1'b1) :
+        ((PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]});
+    size = cap;
+    if (left_q < SeqBeatW'(size)) begin
+      size = left_q[SizeW-1:0];
+    end
+    if (room < (PageBeatW + 1)'(size)) begin
+      size = room[SizeW-1:0];
+    end
+  end
+
+  always_comb begin
+    logic [PageBeatW:0] page_beat;
+    logic [  PageW-1:0] page;
+    page = cur_q[BeatAddrW-1:PageBeatW];
+    if (reverse_i) begin
+      burst_addr = {page, cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1)};
+      page_beat  = {1'b0, cur_q[PageBeatW-1:0]} - (PageBeatW + 1)'(size);
+      if (page_beat[PageBeatW]) begin
+        page = page - 1'b1;
+      end
+    end else begin
+      burst_addr = cur_q;
+      page_beat  = {1'b0, cur_q[PageBeatW-1:0]} + (PageBeatW + 1)'(size);
+      if (page_beat[PageBeatW]) begin
+        page = page + 1'b1;
+      end
+    end
+    cur_next = {page, page_beat[PageBeatW-1:0]};
+  end
+
+  assign issue = (req_state_q == REQ_ISSUE) && run_q && !halt_i && !stop_i &&
+      (!req_valid_q || req_ready_i) && (bursts_q != BurstCntW'(MaxBursts)) &&
+      ((BeatCntW + 1)'(beats_q) + (BeatCntW + 1)'(size) <= (BeatCntW + 1)'(MaxBeats));
+
+  // Request walk, one sequence at a time but ahead of the output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_state_q <= REQ_IDLE;
+      req_ptr_q   <= '0;
+    end else if (stop_i || start_i) begin
+      req_state_q <= REQ_IDLE;
+      req_ptr_q   <= '0;
+    end else begin
+      unique case (req_state_q)
+        REQ_IDLE: begin
+          if (run_q && !halt_i && (req_ptr_q != wr_ptr_q)) begin
+            req_state_q <= REQ_ADDR;
+          end
+        end
+        REQ_ADDR: req_state_q <= REQ_ISSUE;
+        REQ_ISSUE: begin
+          if (issue && (left_q == SeqBeatW'(size))) begin
+            req_state_q <= REQ_IDLE;
+            req_ptr_q   <= req_ptr_q + 1'b1;
+          end
+        end
+        default:  req_state_q <= REQ_IDLE;
+      endcase
+    end
+  end
+
+  // A forward walk starts at the first residue beat, a reverse one at the last
+  always_ff @(posedge clk_i) begin
+    if (req_state_q == REQ_IDLE) begin
+      seq_beats_q <= SeqBeatW'(((SeqLenW + 1)'(req_entry.seq_len) +
+          (SeqLenW + 1)'((1 << ResPerBeatW) - 1)) >> ResPerBeatW);
+    end
+    if (req_state_q == REQ_ADDR) begin
+      logic [HalfW:0] low;
+      logic [BeatAddrW-HalfW-1:0] high;
+      low = {1'b0, req_entry.seq_beat[HalfW-1:0]} +
+          (HalfW + 1)'(reverse_i ? seq_beats_q : SeqBeatW'(1));
+      high = req_entry.seq_beat[BeatAddrW-1:HalfW];
+      if (low[HalfW]) begin
+        high = high + 1'b1;
+      end
+      cur_q  <= {high, low[HalfW-1:0]};
+      left_q <= seq_beats_q;
+    end else if (issue) begin
+      cur_q  <= cur_next;
+      left_q <= left_q - SeqBeatW'(size);
+    end
+  end
+
+  // Request register and outstanding counts
+  assign data_take = data_valid_i && data_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      bursts_q <= '0;
+      beats_q <= '0;
+    end else begin
+      if (issue) begin
+        req_valid_q <= 1'b1;
+      end else if (req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+      bursts_q <= bursts_q + BurstCntW'(issue) - BurstCntW'(data_take && data_i.last);
+      beats_q  <= beats_q + (issue ? BeatCntW'(size) : '0) - BeatCntW'(data_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      req_q.addr <= {burst_addr, BeatOffW'(0)};
+      req_q.len  <= BurstLenW'(size - 1'b1);
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+
+  // Burst store. A forward beat passes alone, a reverse burst is held whole.
+  // After a stop every beat is taken and dropped.
+  assign data_ready_o = !run_q || !drain_q;
+  assign store_take = run_q && data_valid_i && !drain_q;
+
+  always_ff @(posedge clk_i) begin
+    if (store_take) begin
+      store_q[fill_q[StoreIdxW-1:0]] <= data_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q  <= '0;
+      drain_q <= 1'b0;
+      head_q  <= '0;
+    end else if (stop_i || start_i) begin
+      fill_q  <= '0;
+      drain_q <= 1'b0;
+      head_q  <= '0;
+    end else if (store_take) begin
+      if (!reverse_i || data_i.last) begin
+        drain_q <= 1'b1;
+        head_q  <= reverse_i ? fill_q[StoreIdxW-1:0] : '0;
+      end else begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end else if (load) begin
+      if (head_q == '0) begin
+        drain_q <= 1'b0;
+        fill_q  <= '0;
+      end else begin
+        head_q <= head_q - 1'b1;
+      end
+    end
+  end
+
+  // Unpacker
+  assign res_take = res_valid_o && res_ready_i;
+  assign seq_last = (remain_q == SeqLenW'(1));
+  assign beat_end = reverse_i ? (index_q == '0) : (index_q == '1);
+  assign unpack_free = !unpack_valid_q || (res_take && (seq_last || beat_end));
+  assign load = run_q && drain_q && unpack_free;
+  assign new_seq = !seq_busy_q || (res_take && seq_last);
+  assign next_len = seq_busy_q ? entry_q[out_next[InfoIdxW-1:0]].seq_len : out_entry.seq_len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unpack_valid_q <= 1'b0;
+      seq_busy_q <= 1'b0;
+      first_q <= 1'b0;
+      out_ptr_q <= '0;
+    end else if (stop_i || start_i) begin
+      unpack_valid_q <= 1'b0;
+      seq_busy_q <= 1'b0;
+      first_q <= 1'b0;
+      out_ptr_q <= '0;
+    end else begin
+      if (res_take) begin
+        first_q <= 1'b0;
+        if (seq_last) begin
+          seq_busy_q <= 1'b0;
+          out_ptr_q  <= out_next;
+        end
+        if (seq_last || beat_end) begin
+          unpack_valid_q <= 1'b0;
+        end
+      end
+      if (load) begin
+        unpack_valid_q <= 1'b1;
+        if (new_seq) begin
+          seq_busy_q <= 1'b1;
+          first_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_take) begin
+      remain_q <= remain_q - 1'b1;
+      index_q  <= reverse_i ? index_q - 1'b1 : index_q + 1'b1;
+    end
+    if (load) begin
+      unpack_q <= store_q[head_q];
+      if (new_seq) begin
+        // A reverse walk starts at the top residue of the sequence's last beat
+        remain_q <= next_len;
+        index_q  <= reverse_i ? ResPerBeatW'(next_len - 1'b1) : '0;
+      end else begin
+        index_q <= reverse_i ? '1 : '0;
+      end
+    end
+  end
+
+  // Residue select, check and complement
+  assign raw = unpack_q[index_q*ResBits+:ResBits];
+
+  if (Nucleotide) begin : gen_nuc_code
+    logic [NucResW-1:0]    nuc_code;
+    logic [AlphaSizeW-1:0] unused_alpha_size;
+    assign unused_alpha_size = alpha_size_i;
+
+    // Complement: A and T, C and G swap, N stays
+    always_comb begin
+      nuc_code = raw[NucResW-1:0];
+      if (reverse_i && !raw[NucResW-1]) begin
+        nuc_code = {1'b0, ~raw[NucResW-2:0]};
+      end
+    end
+
+    assign invalid = (raw > ResBits'(NucN));
+    assign res_o.code = ResW'(nuc_code);
+  end else begin : gen_prot_code
+    assign invalid = (raw >= ResBits'(alpha_size_i));
+    assign res_o.code = raw[ResW-1:0];
+  end
+
+  assign res_valid_o = unpack_valid_q;
+  assign res_o.first = first_q;
+  assign res_o.last = seq_last;
+
+  assign seq_valid_o = run_q && (out_ptr_q != wr_ptr_q) && (!seq_busy_q || first_q);
+  assign seq_o = '{
+          db_index: out_entry.db_index,
+          strand: reverse_i ? STRAND_REV : STRAND_FWD,
+          seq_len: out_entry.seq_len,
+          seq_addr: {out_entry.seq_beat, BeatOffW'(0)},
+          spill_addr: {out_entry.spill_beat, BeatOffW'(0)}
+      };
+
+  // Stream end once the list is done and every queued sequence has left
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q <= 1'b0;
+    end else if (stop_i || start_i) begin
+      end_q <= 1'b0;
+    end else if (run_q && list_done_i && (out_ptr_q == wr_ptr_q) && !seq_busy_q) begin
+      end_q <= 1'b1;
+    end
+  end
+
+  assign stream_end_o = end_q;
+
+  // The strand follows from the reader, and addresses are whole beats
+  logic unused_info;
+  assign unused_info = ^{info_i.strand, info_i.seq_addr[BeatOffW-1:0],
+                         info_i.spill_addr[BeatOffW-1:0], req_entry.db_index,
+                         req_entry.spill_beat};
+  assign bus_err_o = store_take && data_i.err;
+  assign res_err_o = res_valid_o && invalid;
+  assign idle_o = (bursts_q == '0);
+
+`ifndef SYNTHESIS
+  // Residues taken of the current sequence, and whether one is open
+  logic [SeqLenW-1:0] taken_q;
+  logic               in_seq_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q  <= '0;
+      in_seq_q <= 1'b0;
+    end else if (stop_i || start_i) begin
+      taken_q  <= '0;
+      in_seq_q <= 1'b0;
+    end else if (res_take) begin
+      taken_q  <= res_o.last ? '0 : taken_q + 1'b1;
+      in_seq_q <= !res_o.last;
+    end
+  end
+
+  `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
+  `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == seq_o.seq_len)))
+  `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)
+`endif
+
+  // Boundary handshakes, where a job stop may drop valid
+  `UV_ASSERT(ResHold, res_valid_o && !res_ready_i && !stop_i |=> res_valid_o || stop_i)
+  `UV_ASSERT(ResStable, res_valid_o && !res_ready_i && !stop_i |=> $stable(res_o) || stop_i)
+  `UV_ASSERT(SeqHold, seq_valid_o && !seq_ready_i && !stop_i |=> seq_valid_o || stop_i)
+  `UV_ASSERT(SeqStable, seq_valid_o && !seq_ready_i && !stop_i |=> $stable(seq_o) || stop_i)
+  `UV_ASSERT(SeqWithFirst, seq_valid_o && seq_ready_i |-> res_take && res_o.first)
+  `UV_ASSERT(FirstWithSeq, res_take && res_o.first |-> seq_valid_o && seq_ready_i)
+  `UV_ASSERT(ResHasSeq, res_valid_o |-> (out_ptr_q != wr_ptr_q))
+
+  // DMA client
+  `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
+  `UV_ASSERT(
+      ReqNoPageCross,
+      req_valid_o |-> ({1'b0, req_o.addr[PageBeatW+BeatOffW-1:BeatOffW]} + (PageBeatW + 1)'(req_o.len)) < (PageBeatW + 1)'(1 << PageBeatW))
+  `UV_ASSERT(DataExpected, data_valid_i |-> (bursts_q != '0) && (beats_q != '0))
+  `UV_ASSERT(BeatsInRange, beats_q <= BeatCntW'(MaxBeats))
+  `UV_ASSERT(BurstsInRange, bursts_q <= BurstCntW'(MaxBursts))
+  `UV_ASSERT(StartDrained, start_i |-> (bursts_q == '0))
+
+  // Queue and store
+  `UV_ASSERT(QueueInRange, (wr_ptr_q - out_ptr_q) <= PtrW'(InfoDepth))
+  `UV_ASSERT(RequestInQueue, (req_ptr_q - out_ptr_q) <= (wr_ptr_q - out_ptr_q))
+  `UV_ASSERT(StoreRoom, store_take |-> (fill_q < (StoreIdxW + 1)'(StoreDepth)))
+  `UV_ASSERT(NextSeqQueued, load && new_seq && seq_busy_q |-> (out_next != wr_ptr_q))
+  if (!Nucleotide) begin : gen_forward_only
+    `UV_ASSERT(ForwardOnly, !reverse_i)
+  end
+  `UV_ASSERT_KNOWN(DataReadyKnown, data_ready_o)
+  `UV_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
+
+endmodule
