@@ -1,0 +1,165 @@
+# Ulva-SWA lint, elaboration and tests
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD_DIR ?= $(ROOT)/build
+RTL := $(ROOT)/rtl
+COMMON := $(RTL)/common
+DV := $(ROOT)/dv
+SYN := $(ROOT)/syn
+LINT := $(ROOT)/lint
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# Builds and the value of parameter Build for each tool. Verilator takes
+# the enum as a number on the command line, slang only by name.
+BUILDS := protein nucleotide
+BUILD_NUM_protein := 0
+BUILD_NUM_nucleotide := 1
+BUILD_ENUM_protein := uv_pkg::BUILD_PROTEIN
+BUILD_ENUM_nucleotide := uv_pkg::BUILD_NUCLEOTIDE
+TOP := uv_swa_top
+
+# Source list of a build, and its files
+filelist = $(RTL)/uv_$(1).f
+filelist_sources = $(addprefix $(RTL)/,$(shell sed -e 's@//.*@@' -e '/^\s*[-+]/d' $(call filelist,$(1))))
+
+# Simulation flags for unit and top-level testbenches
+VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique -O2 \
+  -I$(COMMON) -I$(RTL)
+
+# Every simulation is killed after this many seconds
+TEST_TIMEOUT ?= 900
+
+RESULTS := $(BUILD_DIR)/results
+
+# Run a simulation binary with a seed and record the outcome in the results
+# folder of the current test target. A run passes only when the binary exits
+# with status 0 and prints no error. Use inside a recipe:
+#   $(call run_sim,<run name>,<binary>,<seed>,<plusargs>)
+define run_sim
+mkdir -p $(RESULTS)/$@; \
+rm -f $(RESULTS)/$@/$(1).pass $(RESULTS)/$@/$(1).fail; \
+if timeout $(TEST_TIMEOUT) $(2) +verilator+seed+$(3) +verilator+rand+reset+2 $(4) \
+    > $(RESULTS)/$@/$(1).log 2>&1 \
+    && ! grep -q -E '^(%Error|%Fatal|\[[0-9]+\] %Error)' $(RESULTS)/$@/$(1).log; then \
+  touch $(RESULTS)/$@/$(1).pass; \
+  echo "PASS $@ $(1) (seed $(3))"; \
+else \
+  touch $(RESULTS)/$@/$(1).fail; \
+  echo "FAIL $@ $(1) (seed $(3)), log $(RESULTS)/$@/$(1).log"; \
+  tail -n 20 $(RESULTS)/$@/$(1).log; \
+  false; \
+fi
+endef
+
+UNIT_TESTS :=
+TOP_TESTS :=
+-include $(sort $(wildcard $(DV)/*/unit.mk))
+-include $(DV)/top.mk
+-include $(sort $(wildcard $(SYN)/*.mk))
+
+ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: help lint elab test format-check clean sources $(ALL_TESTS:%=done-%)
+.PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+.PHONY: $(BUILDS:%=elab-%) $(BUILDS:%=sources-%)
+
+help:
+	@echo "targets: lint elab test format-check clean"
+	@echo "  lint-<build>, elab-<build> for one build of: $(BUILDS)"
+	@echo "  tests: $(strip $(ALL_TESTS))"
+
+# Source lists
+sources: $(BUILDS:%=sources-%)
+
+$(BUILDS:%=sources-%): sources-%:
+	@test -f $(call filelist,$*) || { echo "error: missing file list $(call filelist,$*)"; exit 1; }
+	@missing=0; \
+	for f in $(call filelist_sources,$*); do \
+	  if [ ! -f "$$f" ]; then echo "error: $(notdir $(call filelist,$*)) lists a missing file: $${f#$(ROOT)/}"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+# Lint
+VL_LINT_FLAGS := --lint-only -Wall --quiet-stats $(LINT)/verilator.vlt
+SLANG_LINT_FLAGS := -f $(LINT)/slang.f
+
+lint: $(BUILDS:%=lint-%)
+
+$(BUILDS:%=lint-%): lint-%: lint-verilator-% lint-slang-%
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%: sources-%
+	@echo "lint $*: verilator"
+	@cd $(ROOT) && $(VERILATOR) $(VL_LINT_FLAGS) -F rtl/uv_$*.f \
+	  --top-module $(TOP) -GBuild=$(BUILD_NUM_$*)
+
+$(BUILDS:%=lint-slang-%): lint-slang-%: sources-%
+	@echo "lint $*: slang"
+	@cd $(ROOT) && $(SLANG) $(SLANG_LINT_FLAGS) -F rtl/uv_$*.f \
+	  --top $(TOP) -G Build=$(BUILD_ENUM_$*)
+
+# Elaboration checks
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%: sources-%
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab $*: yosys"
+	@ELAB_ROOT=$(ROOT) ELAB_FILELIST=$(call filelist,$*) ELAB_TOP=$(TOP) \
+	  ELAB_BUILD=$(BUILD_ENUM_$*) ELAB_OUT=$(BUILD_DIR)/elab/$* \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c $(SYN)/elab.tcl \
+	  || { echo "elab $*: failed, log $(BUILD_DIR)/elab/$*.log"; exit 1; }
+
+# Tests. A test target records each simulation run with run_sim in its own
+# folder under $(RESULTS), and a marker shows that the target completed. A
+# target that records no run counts as one run, passed only if it completed.
+# A target that fails without recording a failed run counts one failure more.
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)
+	@$(MAKE) -k $(ALL_TESTS:%=done-%) || true
+	@pass=0; fail=0; \
+	for t in $(ALL_TESTS); do \
+	  mkdir -p $(RESULTS)/$$t; \
+	  p=$$(find $(RESULTS)/$$t -name '*.pass' | wc -l); \
+	  f=$$(find $(RESULTS)/$$t -name '*.fail' | wc -l); \
+	  for r in $$(find $(RESULTS)/$$t -name '*.fail' | sort); do \
+	    echo "failed: $${r#$(RESULTS)/}"; \
+	  done; \
+	  if [ ! -f $(RESULTS)/$$t.done ]; then \
+	    if [ $$f -eq 0 ]; then echo "failed: $$t did not complete"; f=1; fi; \
+	  elif [ $$((p + f)) -eq 0 ]; then \
+	    p=1; \
+	  fi; \
+	  pass=$$((pass + p)); fail=$$((fail + f)); \
+	done; \
+	if [ -z "$(strip $(ALL_TESTS))" ]; then echo "error: no tests defined"; fail=1; fi; \
+	echo "test: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+$(ALL_TESTS:%=done-%): done-%: %
+	@mkdir -p $(RESULTS)
+	@touch $(RESULTS)/$*.done
+
+# Formatting, outside CI
+FORMAT_SOURCES = $(sort $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh \
+  $(DV)/*/*.sv $(DV)/*/*.svh))
+
+format-check:
+	@status=0; \
+	for f in $(FORMAT_SOURCES); do \
+	  $(VERIBLE_FORMAT) --verify $$f > /dev/null 2>&1 || { echo "needs formatting: $${f#$(ROOT)/}"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD_DIR)

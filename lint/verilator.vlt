@@ -1,0 +1,18 @@
+`verilator_config
+
+// Assertions disable on the reset that the same flops use asynchronously
+// (disable iff (!rst_ni)), which Verilator reports on the reset net.
+lint_off -rule SYNCASYNCNET
+
+// The package holds constants of both builds and of units not yet present
+lint_off -rule UNUSEDPARAM -file "*/uv_pkg.sv"
+
+// Identifiers that are C++ words (queue) are renamed by the simulator
+lint_off -rule SYMRSVDWORD
+
+// The fill-level check in the FIFO is constant for power-of-two depths
+// minus one, where the counter cannot exceed the depth at all.
+lint_off -rule CMPCONST -file "*/common/uv_fifo.sv" -match "*CountW'(Depth)*"
+
+// The traceback look-up result has no reader until the traceback engine lands
+lint_off -rule UNUSEDSIGNAL -file "*/uv_swa_top.sv" -match "*'lut_score'*"

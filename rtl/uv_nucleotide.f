@@ -1,0 +1,29 @@
+// Sources of the nucleotide build, selected by parameter Build of uv_swa_top
++incdir+common
+uv_pkg.sv
+common/uv_arbiter.sv
+common/uv_clock_gate.sv
+common/uv_fifo.sv
+common/uv_ram_1p.sv
+common/uv_ram_1r1w.sv
+common/uv_reset_sync.sv
+uv_regs.sv
+uv_cmd.sv
+uv_dma_rd.sv
+uv_dma_wr.sv
+uv_dma_outbuf.sv
+uv_dma.sv
+uv_profile.sv
+uv_db_stream_walk.sv
+uv_db_stream_reader.sv
+uv_db_stream_pair.sv
+uv_db_stream.sv
+uv_array_pe.sv
+uv_array.sv
+uv_boundary_input.sv
+uv_boundary_store.sv
+uv_boundary_output.sv
+uv_boundary.sv
+uv_hit_filter.sv
+uv_result_writer.sv
+uv_swa_top.sv

@@ -1,0 +1,47 @@
+# OpenROAD flow configuration, one build per flow variant (UV_BUILD)
+UV_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+UV_RTL_DIR := $(abspath $(UV_SYN_DIR)/../rtl)
+UV_BUILD ?= protein
+
+UV_BUILD_ENUM_protein := uv_pkg::BUILD_PROTEIN
+UV_BUILD_ENUM_nucleotide := uv_pkg::BUILD_NUCLEOTIDE
+
+export PLATFORM = asap7
+export DESIGN_NAME = uv_swa_top
+export DESIGN_NICKNAME = uv_swa
+export FLOW_VARIANT = $(UV_BUILD)
+
+# Sources from the build's file list, read by slang with the top parameter
+export VERILOG_FILES = $(addprefix $(UV_RTL_DIR)/,$(shell sed -e 's@//.*@@' -e '/^\s*[-+]/d' $(UV_RTL_DIR)/uv_$(UV_BUILD).f))
+export VERILOG_INCLUDE_DIRS = $(UV_RTL_DIR)/common
+export VERILOG_DEFINES = -D UV_ASAP7_MACROS -D UV_ASAP7_CLKGATE -D OPENROAD_CLKGATE
+export VERILOG_TOP_PARAMS = Build $(UV_BUILD_ENUM_$(UV_BUILD))
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+export SDC_FILE = $(UV_SYN_DIR)/constraint.sdc
+
+# Both corners, the slow one for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros the wrappers may pick
+UV_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+  fakeram7_2048x39 fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 \
+  fakeram_256x128 fakeram_512x8 fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# The platform keeps ICG cells out, but the clock-gate wrapper maps to its
+# ICG cell. The platform sets this list later, so the value must override it.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
