@@ -1,0 +1,535 @@
+// Alignment array testbench
+module tb_array;
+  import uv_pkg::*;
+
+  parameter bit Nucleotide = 1'b0;
+
+  localparam uv_build_e Build = Nucleotide ? BUILD_NUCLEOTIDE : BUILD_PROTEIN;
+  localparam int unsigned Pes = build_pes(Build);
+  localparam int unsigned Latency = array_latency(Pes);
+  localparam int unsigned RowBits = row_bits(Build);
+  localparam string Name = Nucleotide ? "array_nucleotide" : "array_protein";
+  localparam int unsigned CycleLimit = 400_000;
+
+  `include "array_model.svh"
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  // Boundary-side registers driving the array
+  logic                       advance_q = 1'b0;
+  logic                       row_shift_q = 1'b0;
+  uv_slot_in_t                slot_q;
+  logic         [RowBits-1:0] row_q;
+  logic         [   GapW-1:0] gap_open_q;
+  logic         [   GapW-1:0] gap_ext_q;
+  logic         [   SubW-1:0] match_q;
+  logic         [   SubW-1:0] mismatch_q;
+  logic         [   SubW-1:0] n_score_q;
+  uv_slot_out_t               slot_out;
+
+  uv_array #(
+      .Build(Build)
+  ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .advance_i  (advance_q),
+      .slot_i     (slot_q),
+      .slot_o     (slot_out),
+      .row_shift_i(row_shift_q),
+      .row_i      (row_q),
+      .gap_open_i (gap_open_q),
+      .gap_ext_i  (gap_ext_q),
+      .match_i    (match_q),
+      .mismatch_i (mismatch_q),
+      .n_score_i  (n_score_q)
+  );
+
+  // Expected output of every advance, oldest first
+  typedef struct {
+    bit valid;
+    bit first;
+    bit check_hf;
+    int h;
+    int f;
+    int col_max;
+  } expect_t;
+
+  expect_t     expected             [$];
+  int unsigned advances_issued = 0;
+  int unsigned advances_checked = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycles = 0;
+  string       scenario = "reset";
+
+  // Scenario knobs
+  int unsigned len_min              [2];
+  int unsigned len_max              [2];
+  int unsigned budget               [2];
+  int unsigned idle_percent;
+  int unsigned idle_max;
+  int unsigned stall_percent;
+  int unsigned alpha;
+  int unsigned n_percent;
+  int unsigned motif_len;
+  bit          strip_top;
+  bit          last_row_active;
+
+  // Coverage counts, per scenario
+  int unsigned odd_stalls;
+  int unsigned even_stalls;
+  int unsigned idle_slots;
+  int unsigned sequences;
+  int unsigned single_sequences;
+  int unsigned max_col_max;
+
+  array_model  strip_model;
+  array_model  upper_model;
+
+  // Stream state
+  int          seq_codes            [2] [$];
+  int unsigned seq_pos              [2];
+  int unsigned idle_left            [2];
+  int unsigned stall_left;
+  int          motif                [$];
+
+  function automatic int signed_score(logic [SubW-1:0] bits);
+    return bits[SubW-1] ? int'(bits) - (1 << SubW) : int'(bits);
+  endfunction
+
+  function automatic int random_code();
+    if (motif_len != 0) return motif[$urandom_range(0, motif_len-1)];
+    if (Nucleotide) return ($urandom_range(0, 99) < n_percent) ? 4 : $urandom_range(0, 3);
+    return $urandom_range(0, alpha - 1);
+  endfunction
+
+  // Output checker, sampled half a cycle before the advancing edge
+  always @(negedge clk) begin
+    if (rst_n && advance_q) begin
+      if (advances_checked >= Latency) begin
+        expect_t exp;
+        bit ok;
+        exp = expected.pop_front();
+        ok  = (slot_out.valid == exp.valid) && (slot_out.first == exp.first);
+        if (exp.valid) begin
+          ok &= (int'(slot_out.col_max) == exp.col_max);
+          if (exp.check_hf) begin
+            ok &= (int'(slot_out.h) == exp.h) && (int'(slot_out.f) == exp.f);
+          end
+        end
+        if (ok) begin
+          passed++;
+        end else begin
+          failed++;
+          if (failed <= 20) begin
+            $display("%s: %s advance %0d: got valid %0b first %0b h %0d f %0d col_max %0d, ", Name,
+                     scenario, advances_checked, slot_out.valid, slot_out.first, slot_out.h,
+                     slot_out.f, slot_out.col_max,
+                     "expected valid %0b first %0b h %0d f %0d col_max %0d (h/f checked %0b)",
+                     exp.valid, exp.first, exp.h, exp.f, exp.col_max, exp.check_hf);
+          end
+        end
+      end else begin
+        if (slot_out.valid !== 1'b0) begin
+          failed++;
+          $display("%s: valid slot out of an empty array at advance %0d", Name, advances_checked);
+        end else begin
+          passed++;
+        end
+      end
+      advances_checked++;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > CycleLimit) begin
+      $display("%s: %0d passed, %0d failed", Name, passed, failed + 1);
+      $fatal(1, "%s: cycle limit reached in %s", Name, scenario);
+    end
+  end
+
+  // One cycle with nothing asked of the array
+  task automatic idle_cycle();
+    @(posedge clk);
+    advance_q <= 1'b0;
+    row_shift_q <= 1'b0;
+    slot_q <= uv_slot_in_t'({$urandom(), $urandom()});
+    row_q <= {(RowBits + 31) / 32{$urandom()}};
+  endtask
+
+  // Random stalls, counted by parity of their length
+  task automatic maybe_stall();
+    if (stall_left == 0 && $urandom_range(0, 99) < stall_percent) begin
+      case ($urandom_range(
+          0, 9
+      ))
+        0: stall_left = $urandom_range(20, 41);
+        1, 2, 3, 4: stall_left = 1 + 2 * $urandom_range(0, 3);
+        default: stall_left = 2 + 2 * $urandom_range(0, 3);
+      endcase
+      if (stall_left % 2 == 1) odd_stalls++;
+      else even_stalls++;
+    end
+    while (stall_left != 0) begin
+      idle_cycle();
+      stall_left--;
+    end
+  endtask
+
+  // Next slot of one stream, with its expected output
+  task automatic next_slot(int stream, output uv_slot_in_t slot, output expect_t exp);
+    slot = uv_slot_in_t'({$urandom(), $urandom()});
+    exp  = '{default: 0};
+
+    // At a sequence boundary, either a run of idle slots or the next sequence
+    if (seq_pos[stream] >= seq_codes[stream].size() && idle_left[stream] == 0
+        && budget[stream] != 0) begin
+      if (idle_percent != 0 && $urandom_range(0, 99) < idle_percent) begin
+        idle_left[stream] = $urandom_range(1, idle_max);
+      end else begin
+        int unsigned len = $urandom_range(len_min[stream], len_max[stream]);
+        if (len > budget[stream]) len = budget[stream];
+        seq_codes[stream].delete();
+        for (int i = 0; i < len; i++) seq_codes[stream].push_back(random_code());
+        seq_pos[stream] = 0;
+        budget[stream] -= len;
+        sequences++;
+        if (len == 1) single_sequences++;
+      end
+    end
+
+    if (seq_pos[stream] < seq_codes[stream].size()) begin
+      int code = seq_codes[stream][seq_pos[stream]];
+      int h_top = 0;
+      int f_top = 0;
+      int h;
+      int f;
+      int col_max;
+      bit first = (seq_pos[stream] == 0);
+      if (strip_top) begin
+        upper_model.column(stream, first, code, 0, 0, h_top, f_top, col_max);
+      end
+      strip_model.column(stream, first, code, h_top, f_top, h, f, col_max);
+      slot.valid = 1'b1;
+      slot.first = first;
+      slot.code = ResW'(code);
+      slot.h = ScoreW'(h_top);
+      slot.f = ScoreW'(f_top);
+      exp = '{
+          valid: 1'b1,
+          first: first,
+          check_hf: last_row_active,
+          h: h,
+          f: f,
+          col_max: col_max
+      };
+      if (col_max > max_col_max) max_col_max = col_max;
+      seq_pos[stream]++;
+    end else begin
+      if (idle_left[stream] != 0) idle_left[stream]--;
+      slot.valid = 1'b0;
+      exp.valid  = 1'b0;
+      exp.first  = slot.first;
+      idle_slots++;
+    end
+  endtask
+
+  // One advance; the stream is the parity of the advance count
+  task automatic advance_once(bit drain);
+    uv_slot_in_t slot;
+    expect_t exp;
+    maybe_stall();
+    if (drain) begin
+      slot = uv_slot_in_t'({$urandom(), $urandom()});
+      slot.valid = 1'b0;
+      exp = '{default: 0};
+      exp.first = slot.first;
+    end else begin
+      next_slot(advances_issued % 2, slot, exp);
+    end
+    @(posedge clk);
+    advance_q <= 1'b1;
+    row_shift_q <= 1'b0;
+    slot_q <= slot;
+    row_q <= {(RowBits + 31) / 32{$urandom()}};
+    expected.push_back(exp);
+    advances_issued++;
+  endtask
+
+  // Rows for the array and the model, shifted in last element first
+  task automatic load_rows(int unsigned active_rows, bit all_max, bit all_negative);
+    logic [RowBits-1:0] rows[Pes];
+    for (int r = 0; r < Pes; r++) begin
+      bit active = (r < active_rows);
+      strip_model.active[r] = active;
+      if (Nucleotide) begin
+        uv_nuc_row_t row;
+        int code = active ? random_code() : $urandom_range(0, 7);
+        if (all_max && active) code = 0;
+        row.active = active;
+        row.code = NucResW'(code);
+        strip_model.query_code[r] = code;
+        rows[r] = RowBits'(row);
+      end else begin
+        uv_prot_row_t row;
+        row.active = active;
+        for (int d = 0; d < AlphaMax; d++) begin
+          logic [SubW-1:0] bits = SubW'($urandom());
+          if (all_max) bits = SubW'(31);
+          if (all_negative) bits = SubW'(-$urandom_range(1, 32));
+          if (motif_len != 0) bits = (d == motif[r%motif_len]) ? SubW'(2) : SubW'(-1);
+          row.scores[d] = bits;
+          strip_model.matrix[r*32+d] = signed_score(bits);
+        end
+        rows[r] = RowBits'(row);
+      end
+    end
+    last_row_active = strip_model.active[Pes-1];
+
+    for (int t = 0; t < Pes; t++) begin
+      int unsigned gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
+      repeat (gap) idle_cycle();
+      @(posedge clk);
+      advance_q <= 1'b0;
+      row_shift_q <= 1'b1;
+      row_q <= rows[Pes-1-t];
+      slot_q <= uv_slot_in_t'({$urandom(), $urandom()});
+    end
+  endtask
+
+  // Random rows for the upper strip of a two-strip query
+  task automatic fill_upper_model();
+    for (int r = 0; r < Pes; r++) begin
+      upper_model.active[r] = 1'b1;
+      upper_model.query_code[r] = random_code();
+      for (int d = 0; d < AlphaMax; d++) begin
+        upper_model.matrix[r*32+d] = signed_score(SubW'($urandom()));
+      end
+    end
+  endtask
+
+  task automatic set_job(int open, int ext, int match, int mismatch, int n);
+    gap_open_q <= GapW'(open);
+    gap_ext_q <= GapW'(ext);
+    match_q <= SubW'(match);
+    mismatch_q <= SubW'(mismatch);
+    n_score_q <= SubW'(n);
+    strip_model.gap_open = open;
+    strip_model.gap_ext = ext;
+    strip_model.match = match;
+    strip_model.mismatch = mismatch;
+    strip_model.n_score = n;
+    upper_model.gap_open = open;
+    upper_model.gap_ext = ext;
+    upper_model.match = match;
+    upper_model.mismatch = mismatch;
+    upper_model.n_score = n;
+  endtask
+
+  task automatic random_job();
+    int open = ($urandom_range(0, 4) == 0) ? $urandom_range(0, 63) : $urandom_range(1, 16);
+    int ext = $urandom_range(0, open);
+    set_job(open, ext, $urandom_range(1, 31), -$urandom_range(0, 32), -$urandom_range(0, 32));
+  endtask
+
+  // Reset the knobs to a plain random scenario
+  task automatic default_knobs(string name);
+    scenario = name;
+    for (int s = 0; s < 2; s++) begin
+      len_min[s] = 1;
+      len_max[s] = 60;
+      budget[s]  = 1200;
+      seq_codes[s].delete();
+      seq_pos[s]   = 0;
+      idle_left[s] = 0;
+    end
+    idle_percent = 5;
+    idle_max = 4;
+    stall_percent = 8;
+    alpha = $urandom_range(1, 4) == 1 ? AlphaMax : $urandom_range(2, AlphaMax);
+    n_percent = 10;
+    motif_len = 0;
+    strip_top = 1'b0;
+    odd_stalls = 0;
+    even_stalls = 0;
+    idle_slots = 0;
+    sequences = 0;
+    single_sequences = 0;
+    max_col_max = 0;
+    strip_model.exact_top = 0;
+    strip_model.over_top = 0;
+    strip_model.ties = 0;
+  endtask
+
+  // Feed both streams until their budgets are spent, then drain the array
+  task automatic run_streams();
+    int unsigned failed_before = failed;
+    int unsigned passed_before = passed;
+    while (budget[0] != 0 || budget[1] != 0
+           || seq_pos[0] < seq_codes[0].size() || seq_pos[1] < seq_codes[1].size()) begin
+      advance_once(1'b0);
+    end
+    repeat (Latency) advance_once(1'b1);
+    while (advances_checked < advances_issued) idle_cycle();
+    idle_cycle();
+    $display("%s: %-14s %0d slots checked, %0d failed; %0d sequences (%0d of length 1), ", Name,
+             scenario, passed + failed - passed_before - failed_before, failed - failed_before,
+             sequences, single_sequences,
+             "%0d idle slots, %0d odd and %0d even stalls, highest col_max %0d, ", idle_slots,
+             odd_stalls, even_stalls, max_col_max,
+             "%0d cells at exactly 1023 and %0d above before the clamp, %0d ties",
+             strip_model.exact_top, strip_model.over_top, strip_model.ties);
+  endtask
+
+  initial begin
+    strip_model = new(Pes, Nucleotide);
+    upper_model = new(Pes, Nucleotide);
+    slot_q = '0;
+    row_q = '0;
+    gap_open_q = '0;
+    gap_ext_q = '0;
+    match_q = '0;
+    mismatch_q = '0;
+    n_score_q = '0;
+    stall_left = 0;
+
+    // Reset with a falling edge, since the gated flops see no clock in reset
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) idle_cycle();
+
+    // Advances out of reset, before any row is loaded
+    default_knobs("empty");
+    budget[0] = 0;
+    budget[1] = 0;
+    repeat (Latency + 8) advance_once(1'b1);
+
+    // Random rows, scores and sequences
+    default_knobs("random");
+    random_job();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // Back-to-back sequences of length 1 to 3 on both streams
+    default_knobs("short");
+    for (int s = 0; s < 2; s++) begin
+      len_max[s] = ($urandom_range(0, 1) == 0) ? 1 : 3;
+      budget[s]  = 1500;
+    end
+    idle_percent = 0;
+    random_job();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // One long sequence against many short ones
+    default_knobs("unequal");
+    len_min[0] = 1500;
+    len_max[0] = 1500;
+    budget[0]  = 1500;
+    len_max[1] = 4;
+    budget[1]  = 1500;
+    random_job();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // Heavy stalls of odd and even length
+    default_knobs("stalls");
+    stall_percent = 45;
+    random_job();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // Every score at the top, so H reaches 1023 exactly (33 x 31) and beyond
+    default_knobs("saturation");
+    len_min[0] = 20;
+    len_min[1] = 20;
+    len_max[0] = 400;
+    len_max[1] = 400;
+    if (Nucleotide) begin
+      n_percent = 0;
+      motif_len = 1;
+      motif = '{0};
+      set_job($urandom_range(0, 20), 0, 31, -1, 31);
+    end else begin
+      set_job($urandom_range(0, 20), 0, 31, 31, 31);
+    end
+    load_rows(Pes, 1'b1, 1'b0);
+    run_streams();
+
+    // Saturation with gaps: large positive scores, cheap gaps
+    default_knobs("saturation_gaps");
+    len_min[0] = 50;
+    len_min[1] = 50;
+    len_max[0] = 300;
+    len_max[1] = 300;
+    n_percent  = 0;
+    set_job(2, 1, 31, 20, 25);
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // No positive score anywhere
+    default_knobs("negative");
+    if (Nucleotide) set_job(5, 1, -1, -3, -32);
+    else set_job(5, 1, 1, 1, 1);
+    load_rows(Pes, 1'b0, 1'b1);
+    run_streams();
+
+    // Repeats of a short motif, so equal scores meet in the maxima
+    default_knobs("ties");
+    motif_len = 3;
+    motif = Nucleotide ? '{0, 1, 2} : '{1, 5, 9};
+    len_min[0] = 10;
+    len_min[1] = 10;
+    set_job(3, 1, 2, -1, -1);
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    // Query shorter than the array, down to a single row
+    default_knobs("inactive_rows");
+    random_job();
+    load_rows($urandom_range(2, Pes - 1), 1'b0, 1'b0);
+    run_streams();
+    default_knobs("single_row");
+    budget[0] = 300;
+    budget[1] = 300;
+    random_job();
+    load_rows(1, 1'b0, 1'b0);
+    run_streams();
+
+    // Second strip of a two-strip query, H and F above from the first strip
+    default_knobs("strip_top");
+    strip_top = 1'b1;
+    random_job();
+    set_job(strip_model.gap_open, strip_model.gap_ext, 20, -2, -3);
+    fill_upper_model();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+    default_knobs("strip_top_short");
+    strip_top = 1'b1;
+    random_job();
+    fill_upper_model();
+    load_rows($urandom_range(1, Pes - 1), 1'b0, 1'b0);
+    run_streams();
+
+    // Idle slots between most sequences, long idle runs
+    default_knobs("idle_mix");
+    idle_percent = 60;
+    idle_max = 40;
+    budget[1] = 300;
+    random_job();
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+
+    $display("%s: %0d passed, %0d failed", Name, passed, failed);
+    if (failed != 0) $fatal(1, "%s: failures", Name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+# Cell area of one alignment array element per build, from Yosys on ASAP7
+ELEMENT_AREA_SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+ELEMENT_AREA_RTL ?= $(if $(RTL),$(RTL),$(ELEMENT_AREA_SYN_DIR)/../rtl)
+ELEMENT_AREA_DIR ?= $(BUILD_DIR)/element_area
+ELEMENT_AREA_PLATFORM = $(FLOW_HOME)/platforms/asap7
+ELEMENT_AREA_NLDM = $(ELEMENT_AREA_PLATFORM)/lib/NLDM
+ELEMENT_AREA_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+                     SIMPLE_RVT_SS_nldm_211120
+ELEMENT_AREA_SEQ_LIB := SEQ_RVT_SS_nldm_220123
+YOSYS ?= yosys
+
+.PHONY: element_area
+
+# The Liberty files are unpacked into the build folder, and ABC gets a
+# private temporary folder for its merged library cache.
+element_area:
+	@test -n "$(FLOW_HOME)" || { echo "element_area: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(ELEMENT_AREA_DIR)/lib $(ELEMENT_AREA_DIR)/tmp
+	@for lib in $(ELEMENT_AREA_LIBS); do \
+	  gzip -dc $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$$lib.lib.gz > $(ELEMENT_AREA_DIR)/lib/$$lib.lib || exit 1; \
+	done
+	@cp $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$(ELEMENT_AREA_SEQ_LIB).lib $(ELEMENT_AREA_DIR)/lib/
+	@for build in BUILD_PROTEIN BUILD_NUCLEOTIDE; do \
+	  rm -rf $(ELEMENT_AREA_DIR)/tmp/*; \
+	  ELEMENT_BUILD=$$build ELEMENT_RTL=$(ELEMENT_AREA_RTL) \
+	  ELEMENT_PLATFORM=$(ELEMENT_AREA_PLATFORM) ELEMENT_OUT=$(ELEMENT_AREA_DIR) \
+	  TMPDIR=$(abspath $(ELEMENT_AREA_DIR))/tmp \
+	  $(YOSYS) -q -l $(ELEMENT_AREA_DIR)/$$build.log -c $(ELEMENT_AREA_SYN_DIR)/element_area.tcl \
+	    > $(ELEMENT_AREA_DIR)/$$build.out 2>&1 \
+	    || { cat $(ELEMENT_AREA_DIR)/$$build.out; echo "element_area: Yosys failed for $$build"; exit 1; }; \
+	  grep "^element_area " $(ELEMENT_AREA_DIR)/$$build.out || exit 1; \
+	done
