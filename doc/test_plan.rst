@@ -1,0 +1,190 @@
+Ulva-SWA top-level test plan
+============================
+
+The top-level testbench runs the whole block as software would. It writes jobs
+into memory, rings doorbells over APB, waits for the interrupt and then reads
+back every completion and record. Each record is compared with a reference
+model that was written from the interface specification alone, without looking
+at the RTL. Unit testbenches are described elsewhere.
+
+Testbench
+---------
+
+============================= =========================================================
+Part                          Role
+============================= =========================================================
+``uv_tb_top``                 Instantiates ``uv_swa_top`` with parameter ``Build``, the
+                              AXI memory, the APB requester and the checkers, and runs
+                              the test named by ``+test=``
+``uv_axi_mem``                AXI4 memory with sparse storage, backdoor access, random
+                              latency (reads up to 200 cycles, writes up to 40),
+                              reordering between IDs, backpressure on every channel
+                              and SLVERR or DECERR on address ranges
+``uv_axi_checker``            AXI4 protocol assertions, inside the memory
+``uv_apb_driver``             APB4 requester and interrupt wait with a timeout, a
+                              class on the ``uv_apb_if`` interface
+``uv_apb_checker``            APB4 protocol assertions at the block's port
+AXI monitor (``uv_tb_top``)   Burst rules of the Ports section, outstanding limits,
+                              quiet outputs in reset, completion entry issued only
+                              with no write outstanding, and a log of every burst
+``uv_tb_pkg``                 Jobs, memory images, descriptor encoding, record checks
+``uv_swa_model.cc``           Reference model, called through DPI-C
+============================= =========================================================
+
+The model scores every sequence and strand twice. The clamped pass follows the
+recurrences of the Scores section with the clamp at 1023 inside the loop and
+gives the reported score, the ``SAT`` flag and the end column (lowest column
+holding the maximum, 0 when every H is 0). The exact pass has no clamp and gives
+the true score, so a test can check that ``SAT`` is set exactly when the true
+score reaches 1023 and that every lower score is exact. The exact pass also
+returns the end cell of the traceback rules (lowest column, then lowest row).
+From the results the model forms the hits (score at least ``THRESHOLD`` and
+above 0) and the top-64 list (higher score, lower database index, lower end
+column, forward strand first). A transcript rescoring function recomputes the
+score of a run list and reports runs that leave the matrix or the band, miss the
+end cell, start or end with a gap, or repeat an operation, ready for the
+traceback tests.
+
+The test ``top_model_check`` compares the model with a plain full-matrix
+evaluation of the same recurrences on 300 random jobs of both builds, about a
+fifth of them with saturated scores, and rescores two hand-made transcripts.
+
+Every test takes its stimulus from ``$urandom`` seeded with a hash of the test
+name, so ``protein_search`` always sees the same jobs. The memory's latencies and
+stalls come from the simulator seed, which the make targets fix. A cycle watchdog fails a
+run that hangs. The last line of a run is ``<test>: N passed, M failed``, where
+the counts are individual checks, and a run with a failure ends in ``$fatal``.
+
+Checks on every job
+-------------------
+
+* The completion entry has type 0x80 and the expected code, queue, tag and
+  descriptor index, and its reserved bits are 0.
+* With code 0, ``HITS`` equals the model's hit count and ``RECORDS`` the hits
+  plus the list entries. Every hit record matches a model hit, and no hit
+  appears twice. The list records carry ranks 0 to n - 1 once each, in the
+  model's order. Every field (strand, ``SAT``, score, index, end column, length,
+  header address, tag, rank) and every reserved bit is compared.
+* With another code, ``RECORDS`` and ``HITS`` are 0.
+* The AXI log shows two beats for slot 0 and for each slot from 1 to
+  ``RECORDS``, and no write past ``RECORDS``.
+* ``Q_DONE`` of the queue reaches exactly the number of jobs submitted,
+  ``IRQ_STATUS.DONE[q]`` was set and ``SQ_HEAD`` equals the tail.
+* A job that ends with a code leaves it in ``ERR_INFO`` with its queue and
+  index, and the failing client for a bus error.
+* A register-only completion sets ``Q_STATUS`` (code, halted, index),
+  ``IRQ_STATUS.DONE[q]`` and ``HALT[q]`` and the halted bit in ``STATUS``, and
+  writes nothing to its ring.
+* At the end of every run, the APB and AXI checkers must have seen no violation.
+  APB4 allows ``PREADY`` and ``PSLVERR`` to be high outside the access phase, so
+  the checker only prints a note when they are.
+
+Tests
+-----
+
+Every test below runs in both builds unless the table says otherwise. The make
+target is ``top_<build>_<test>``, for example ``top_nucleotide_search``.
+
+=================== =========== ================================================================
+Test                Builds      Covers
+=================== =========== ================================================================
+``search``          both        Three jobs of random sequences (protein 200 to 300 of length 1
+                                to 400, nucleotide 40 to 60 of length 1 to 600) with copies of
+                                the query for high scores. Protein with random BLOSUM-like
+                                matrices and alphabets of 20, 32 and 5 residues, matrix bits
+                                7:6 random. Nucleotide forward only, reverse only and both,
+                                with run-time match, mismatch and N scores, N residues and
+                                reverse complements of the query. Junk in every reserved
+                                descriptor and segment field and in the ignored header bits,
+                                a zero-byte segment, threshold 0, gap extend equal to gap open
+``corners``         both        Length-1 sequences with junk padding, a query of exactly P
+                                residues, one very long sequence among short ones, a matrix of
+                                only negative scores with threshold 0 (no hit), the best
+                                score at several columns, a best of exactly 1023 (protein) or
+                                1022 and 1024 (nucleotide), and one far above
+``short_run``       nucleotide  2,000 sequences of length 1 on both strands, which must finish
+``invariants``      both        The same sequences in two jobs, the second in reverse order
+                                with other sequences between, must give the same records. A
+                                job of scores around 1023 checks SAT against the exact score
+``errors``          both        Each descriptor check of the Errors table, including two
+                                failing checks at once (the first in table order wins), bad
+                                segment address and size, sequence length 0, a record past its
+                                segment, invalid residues in the query and the database,
+                                SLVERR and DECERR on residues, headers, segment list, query
+                                and record writes, ring overflow and a ring that is exactly
+                                full. Register-only completions for ring size 0, a misaligned
+                                ring, a ring past 2^48, SLVERR on the descriptor read and on
+                                the completion write. After each the next job of the halted
+                                queue waits while another queue runs, and runs after
+                                ``RESUME``. Two register-only completions in a row keep their
+                                own codes in ``Q_STATUS`` and ``ERR_INFO``
+``abort``           protein     Abort of a running job, then another queue's job completes.
+                                Abort of pending jobs with an invalid ring among them and a
+                                doorbell after the abort. Abort of an idle queue. Abort written
+                                at 40 successive delays around the completion entry write
+                                with a fixed write latency, and at 40 more with random
+                                latency and stalls
+``queues``          protein     Two jobs on each queue released together by ``CTRL.ENABLE``
+                                complete in priority and ring order. Jobs added while a queue 3
+                                job runs go by priority, and clearing the enable lets the
+                                running job finish but starts no other
+``reset``           protein     Reset values and access rules of every register, then a reset
+                                of block and memory while a read burst, and in a second round
+                                a write burst, is outstanding. An APB read whose setup phase is
+                                the first cycle after ``rst_ni`` rises waits for the internal
+                                reset and returns the ID. A job then runs correctly
+``throughput``      both        A query of P residues against sequences of uniform length 100,
+                                400 and 1000 with read latency up to 200 cycles. ``CELLS`` and
+                                ``SEQS`` are checked; ``CELLS / BUSY`` is printed only
+=================== =========== ================================================================
+
+Cover points
+------------
+
+The tests count the model's results over their jobs and fail when the stimulus
+missed its purpose:
+
+* ``search``: at least one hit, a full top-64 list with more hits than 64, a
+  saturated score, and in the nucleotide build a reverse-strand hit.
+* ``corners``: a best score held by more than one column, a saturated score, a
+  true score above 1400, and a true score of exactly 1023 (protein) or 1022
+  (nucleotide).
+* ``invariants``: both saturated and unsaturated hits around 1023.
+* ``abort``: aborts 3 cycles before to 3 cycles after the first cycle of the
+  completion entry write, and both outcomes (results kept, ``ABORTED``).
+* ``reset``: a read burst and a write burst outstanding when reset is asserted.
+
+In the first round of the abort sweep, the write latency is fixed and the write
+channels do not stall, so successive delays land on successive cycles around
+the completion write. An abort written before the completion write's first ``AWVALID`` must
+give ``ABORTED``, and one written at or after its handshake must keep the
+results. Between the two either is accepted.
+
+Known failures
+--------------
+
+The datapath handles queries of at most P residues, and a longer query ends
+with ``BAD_LENGTH`` until strips are built. The tests below are written against
+the specification and are expected to fail until then. They are in
+``TOP_TESTS_KNOWN_FAIL``, which ``make test`` does not run, and can be run with
+``make top_known_fail``.
+
+======================= ===========================================================
+Test                    Covers
+======================= ===========================================================
+``long_query``          Queries of two and three strips with the spill area set, on
+                        one and both strands, and ``SPILL_OVERFLOW`` for a spill area
+                        that is too small
+``throughput_strips``   A query of 2P residues against sequences of length 500, with
+                        ``CELLS`` checked and ``CELLS / BUSY`` printed, the figure
+                        the specification quotes
+======================= ===========================================================
+
+Not covered yet
+---------------
+
+Traceback (``TB_SEL`` 1 and 2) has no test. The model has the exact end cell
+and the transcript rescoring, but not the anchored reverse pass that finds the
+start cell. The performance counters other than ``CELLS`` and ``SEQS``, the
+64-bit counter capture, and an interrupt set and cleared in the same cycle are
+not checked.
