@@ -66,6 +66,35 @@ module uv_array_pe
     return carry;
   endfunction
 
+  // Ripple add and subtract, the top bit being the carry or the borrow. The
+  // flow maps the + and - operators to a Kogge-Stone carry tree, which costs
+  // area and buys nothing at this clock, so the chain is written out.
+  function automatic logic [ScoreW:0] ripple_add(logic [ScoreW-1:0] a, logic [ScoreW-1:0] b);
+    logic [ScoreW:0] sum;
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < ScoreW; i++) begin
+      sum[i] = a[i] ^ b[i] ^ carry;
+      carry  = (a[i] && b[i]) || ((a[i] || b[i]) && carry);
+    end
+    sum[ScoreW] = carry;
+    return sum;
+  endfunction
+
+  function automatic logic [ScoreW:0] ripple_sub(logic [ScoreW-1:0] a, logic [GapW-1:0] b);
+    logic [ScoreW-1:0] subtrahend;
+    logic [ScoreW:0] difference;
+    logic borrow;
+    subtrahend = ScoreW'(b);
+    borrow = 1'b0;
+    for (int i = 0; i < ScoreW; i++) begin
+      difference[i] = a[i] ^ subtrahend[i] ^ borrow;
+      borrow = (!a[i] && subtrahend[i]) || ((!a[i] || subtrahend[i]) && borrow);
+    end
+    difference[ScoreW] = borrow;
+    return difference;
+  endfunction
+
   // Advance clock
   logic clk_adv;
 
@@ -167,14 +196,14 @@ module uv_array_pe
   // gives the floor at zero without gates on the data bits. The first tag
   // clears both select lines of E the same way, so left H and left E count as
   // zero while the subtract on H stays shared with the next row.
-  assign e_ext = {1'b0, e_left} - (ScoreW + 1)'(gap_ext_i);
+  assign e_ext = ripple_sub(e_left, gap_ext_i);
   assign e_h_greater = greater(h_open_o[ScoreW-1:0], e_ext[ScoreW-1:0]);
   assign e_take_h = !h_open_o[ScoreW] && (e_ext[ScoreW] || e_h_greater);
   assign e_take_ext = !e_ext[ScoreW] && !e_take_h;
   assign e_new = ({ScoreW{e_take_h && !first_i}} & h_open_o[ScoreW-1:0])
                | ({ScoreW{e_take_ext && !first_i}} & e_ext[ScoreW-1:0]);
 
-  assign f_ext = {1'b0, f_i} - (ScoreW + 1)'(gap_ext_i);
+  assign f_ext = ripple_sub(f_i, gap_ext_i);
   assign f_h_greater = greater(h_open_i[ScoreW-1:0], f_ext[ScoreW-1:0]);
   assign f_take_h = !h_open_i[ScoreW] && (f_ext[ScoreW] || f_h_greater);
   assign f_take_ext = !f_ext[ScoreW] && !f_take_h;
@@ -185,7 +214,7 @@ module uv_array_pe
   // with a negative one a missing carry means it went below zero, so one
   // majority gate per bit does both the clamp and the floor.
   assign diag_base = diag_left & {ScoreW{!first_i}};
-  assign diag_sum = {1'b0, diag_base} + {1'b0, {(ScoreW - SubW) {score[SubW-1]}}, score};
+  assign diag_sum = ripple_add(diag_base, {{(ScoreW - SubW) {score[SubW-1]}}, score});
   assign diag_up = !score[SubW-1];
   assign diag_new = (diag_sum[ScoreW-1:0] & {ScoreW{diag_sum[ScoreW]}})
                   | (diag_sum[ScoreW-1:0] & {ScoreW{diag_up}})
@@ -243,7 +272,7 @@ module uv_array_pe
   assign first_o = !first_inv_q;
   assign code_o = ~code_inv_q;
   assign h_o = h_link;
-  assign h_open_o = {1'b0, h_link} - (ScoreW + 1)'(gap_open_i);
+  assign h_open_o = ripple_sub(h_link, gap_open_i);
   assign f_o = ~f_inv_q;
   assign col_max_o = ~col_max_inv_q;
 

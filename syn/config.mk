@@ -20,6 +20,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Area-oriented ABC mapping: least area drives the design and the element's
+# slow-corner paths keep several hundred ps of slack with it
+export ABC_AREA = 1
+
 export SDC_FILE = $(UV_SYN_DIR)/constraint.sdc
 
 # Both corners, the slow one for sign-off
@@ -41,7 +45,11 @@ export MACRO_PLACE_HALO = 2 2
 
 # The platform keeps ICG cells out, but the clock-gate wrapper maps to its
 # ICG cell. The platform sets this list later, so the value must override it.
-override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+# The platform also keeps out the small xp cells to ease routing, which we
+# allow because the array is area-bound and placed at low density. Left
+# alone, the flop mapping takes DFFHQx4 and DFFLQx4 (0.36 um^2) for every
+# plain flop over DFFHQNx1 (0.29 um^2) and an inverter that logic absorbs.
+override export DONT_USE_CELLS = SDF* DFFHQx4_ASAP7_75t_R DFFLQx4_ASAP7_75t_R
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

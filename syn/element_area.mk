@@ -9,12 +9,26 @@ ELEMENT_AREA_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_n
 ELEMENT_AREA_SEQ_LIB := SEQ_RVT_SS_nldm_220123
 YOSYS ?= yosys
 
+# Synthesis settings come from the flow configuration, so the element is
+# mapped the way the full synthesis maps it. Unset flow variables take the
+# flow's defaults.
+ifndef UV_SYN_DIR
+include $(ELEMENT_AREA_SYN_DIR)/config.mk
+endif
+ELEMENT_AREA_PERIOD := $(shell sed -n 's/^set clk_period *\([0-9.]*\).*/\1/p' $(SDC_FILE))
+ELEMENT_AREA_ENV = ELEMENT_RTL=$(ELEMENT_AREA_RTL) ELEMENT_PLATFORM=$(ELEMENT_AREA_PLATFORM) \
+  ELEMENT_FLOW=$(FLOW_HOME) ELEMENT_SCRIPTS=$(FLOW_HOME)/scripts ELEMENT_OUT=$(ELEMENT_AREA_DIR) \
+  ELEMENT_DONT_USE="$(DONT_USE_CELLS)" ELEMENT_ADDER_MAP="$(ADDER_MAP_FILE)" \
+  ELEMENT_OPERATION_ARGS="$(SYNTH_OPERATIONS_ARGS)" ELEMENT_ABC_AREA=$(if $(ABC_AREA),$(ABC_AREA),0) \
+  ELEMENT_PERIOD=$(ELEMENT_AREA_PERIOD)
+
 .PHONY: element_area
 
 # The Liberty files are unpacked into the build folder, and ABC gets a
 # private temporary folder for its merged library cache.
 element_area:
 	@test -n "$(FLOW_HOME)" || { echo "element_area: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(ELEMENT_AREA_PERIOD)" || { echo "element_area: no clock period in $(SDC_FILE)"; exit 1; }
 	@mkdir -p $(ELEMENT_AREA_DIR)/lib $(ELEMENT_AREA_DIR)/tmp
 	@for lib in $(ELEMENT_AREA_LIBS); do \
 	  gzip -dc $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$$lib.lib.gz > $(ELEMENT_AREA_DIR)/lib/$$lib.lib || exit 1; \
@@ -22,9 +36,7 @@ element_area:
 	@cp $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$(ELEMENT_AREA_SEQ_LIB).lib $(ELEMENT_AREA_DIR)/lib/
 	@for build in BUILD_PROTEIN BUILD_NUCLEOTIDE; do \
 	  rm -rf $(ELEMENT_AREA_DIR)/tmp/*; \
-	  ELEMENT_BUILD=$$build ELEMENT_RTL=$(ELEMENT_AREA_RTL) \
-	  ELEMENT_PLATFORM=$(ELEMENT_AREA_PLATFORM) ELEMENT_OUT=$(ELEMENT_AREA_DIR) \
-	  TMPDIR=$(abspath $(ELEMENT_AREA_DIR))/tmp \
+	  ELEMENT_BUILD=$$build $(ELEMENT_AREA_ENV) TMPDIR=$(abspath $(ELEMENT_AREA_DIR))/tmp \
 	  $(YOSYS) -q -l $(ELEMENT_AREA_DIR)/$$build.log -c $(ELEMENT_AREA_SYN_DIR)/element_area.tcl \
 	    > $(ELEMENT_AREA_DIR)/$$build.out 2>&1 \
 	    || { cat $(ELEMENT_AREA_DIR)/$$build.out; echo "element_area: Yosys failed for $$build"; exit 1; }; \

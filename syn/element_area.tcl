@@ -4,17 +4,31 @@ yosys -import
 set build    $::env(ELEMENT_BUILD)
 set rtl      $::env(ELEMENT_RTL)
 set platform $::env(ELEMENT_PLATFORM)
+set scripts  $::env(ELEMENT_SCRIPTS)
 set out_dir  $::env(ELEMENT_OUT)
 set libs     [lsort [glob $out_dir/lib/*.lib]]
 
-# ABC's mapper crashed on this element when the inverter library came first,
-# so the libraries are always read in sorted order, AO first.
-
-# Cells the ASAP7 platform keeps out of synthesis
+# The steps and settings below follow the flow's own synthesis script with the
+# project's configuration (dont-use list, adder map, ABC script, clock period),
+# so the figure tracks what the full synthesis builds. The settings come in
+# from the make fragment, which takes them from the flow configuration.
 set dont_use {}
-foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+foreach pattern $::env(ELEMENT_DONT_USE) {
   lappend dont_use -dont_use $pattern
 }
+set adder_map $::env(ELEMENT_ADDER_MAP)
+set operation_args $::env(ELEMENT_OPERATION_ARGS)
+if {$operation_args eq ""} {
+  set operation_args [list -extra-map $::env(ELEMENT_FLOW)/platforms/common/lcu_kogge_stone.v]
+}
+if {$::env(ELEMENT_ABC_AREA)} {
+  set abc_script $scripts/abc_area.script
+} else {
+  set abc_script $scripts/abc_speed.script
+}
+
+# ABC's mapper crashed on this element when the inverter library came first,
+# so the libraries are always read in sorted order, AO first.
 set liberty {}
 set logic_liberty {}
 foreach lib $libs {
@@ -26,9 +40,12 @@ foreach lib $libs {
   }
 }
 
-# Left alone, dfflibmap takes the non-inverting DFFHQx4 (0.36 um^2) over
-# DFFHQNx1 (0.29 um^2) for every plain flop.
-set flop_dont_use {-dont_use DFFHQx4_ASAP7_75t_R -dont_use DFFLQx4_ASAP7_75t_R}
+# ABC constraints as the platform sets them
+set constr_file $out_dir/abc.constr
+set constr [open $constr_file w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
 
 # Read the element, its clock gate mapped to the platform cell
 foreach lib $libs {
@@ -38,12 +55,24 @@ read_verilog -D OPENROAD_CLKGATE $platform/yoSys/cells_clkgate_R.v
 read_slang -D SYNTHESIS -D UV_ASAP7_CLKGATE -I $rtl/common \
   $rtl/uv_pkg.sv $rtl/common/uv_clock_gate.sv $rtl/uv_array_pe.sv \
   --top uv_array_pe -G Build=$build
+hierarchy -check -top uv_array_pe
 
 # Map
-synth -top uv_array_pe -flatten
-dfflibmap -liberty $seq_lib {*}$dont_use {*}$flop_dont_use
+synth -flatten -run :fine {*}$operation_args
+synth -top uv_array_pe -run fine: -noabc {*}$operation_args
+opt -purge
+if {$adder_map ne ""} {
+  extract_fa
+  techmap -map $adder_map
+  techmap
+  opt -fast -purge
+}
+dfflibmap -liberty $seq_lib {*}$dont_use
 opt
-abc -D 1739 {*}$logic_liberty {*}$dont_use
+setundef -zero
+abc -script $abc_script {*}$logic_liberty {*}$dont_use -constr $constr_file \
+  -D $::env(ELEMENT_PERIOD)
+splitnets
 opt_clean -purge
 
 # Report
