@@ -1,0 +1,460 @@
+// Hit filter and top-64 list. Results at or above the threshold (and above 0)
+// are queued, each one is sent on as a hit record and offered to a binary
+// min-heap of the 64 best hits, worst at the root, kept in a single-port RAM.
+// A hit walks up from the bottom while the heap is filling and replaces the
+// root and walks down once it is full. At the end of the job the heap is popped
+// worst first, so each list record's rank is the number of entries left.
+`include "uv_assert.svh"
+
+module uv_hit_filter
+  import uv_pkg::*;
+#(
+    parameter int unsigned InputDepth = 4
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  uv_job_cfg_t job_cfg_i,
+    input  logic        job_start_i,
+    input  logic        job_stop_i,
+    input  logic        result_valid_i,
+    output logic        result_ready_o,
+    input  uv_result_t  result_i,
+    input  logic        list_start_i,
+    output logic        list_done_o,
+    output logic        rec_valid_o,
+    input  logic        rec_ready_i,
+    output uv_rec_t     rec_o,
+    output logic        perf_hit_o,
+    output logic        idle_o
+);
+
+  localparam int unsigned EntryW = $bits(uv_result_t);
+  localparam int unsigned IdxW = $clog2(TopK);
+  localparam int unsigned SizeW = $clog2(TopK + 1);
+  localparam int unsigned ChildW = IdxW + 1;
+  localparam int unsigned FifoCountW = $clog2(InputDepth + 1);
+  localparam int unsigned KeyW = ScoreW + DbIndexW + ColW + 1;
+
+  typedef enum logic [3:0] {
+    HeapIdle,
+    HeapUpRead,
+    HeapUpCompare,
+    HeapUpMove,
+    HeapRootRead,
+    HeapRootCompare,
+    HeapDownLeft,
+    HeapDownRight,
+    HeapDownPick,
+    HeapDownMove,
+    HeapPopRoot,
+    HeapPopLast,
+    HeapPopLoad,
+    HeapPopHold
+  } heap_e;
+
+  heap_e                       state_q;
+  heap_e                       state_d;
+  logic       [     SizeW-1:0] size_q;
+  logic       [      IdxW-1:0] hole_q;
+  logic       [      IdxW-1:0] child_idx_q;
+  logic                        move_q;
+  logic                        list_pending_q;
+  logic                        drain_q;
+  logic                        rec_pending_q;
+  logic                        rec_list_q;
+  logic       [     RankW-1:0] rank_q;
+  logic                        list_done_q;
+  logic                        perf_hit_q;
+  uv_result_t                  x_q;
+  uv_result_t                  child_q;
+
+  logic                        is_hit;
+  logic                        fifo_push;
+  logic                        fifo_ready;
+  logic                        fifo_valid;
+  logic                        fifo_pop;
+  uv_result_t                  fifo_head;
+  logic       [FifoCountW-1:0] fifo_count;
+
+  logic                        ram_req;
+  logic                        ram_we;
+  logic       [      IdxW-1:0] ram_addr;
+  uv_result_t                  ram_wdata;
+  uv_result_t                  ram_rdata;
+  logic       [    EntryW-1:0] ram_rdata_raw;
+
+  logic       [      IdxW-1:0] parent;
+  logic       [    ChildW-1:0] left;
+  logic       [    ChildW-1:0] right;
+  logic                        has_left;
+  logic                        has_right;
+  logic                        take_hit;
+  logic                        start_drain;
+  logic                        hole_done;
+
+  // Sort keys, a smaller key ranks lower. Database index and strand make
+  // every key of a job distinct, so there are no ties.
+  logic       [      KeyW-1:0] x_key;
+  logic       [      KeyW-1:0] child_key;
+  logic       [      KeyW-1:0] rdata_key;
+  logic                        rdata_below_x;
+  logic                        rdata_below_child;
+
+  // Input queue, hits only
+  assign is_hit = (result_i.score >= job_cfg_i.threshold) && (result_i.score != '0);
+  assign fifo_push = result_valid_i && is_hit && !job_stop_i;
+  assign result_ready_o = fifo_ready || job_stop_i;
+
+  uv_fifo #(
+      .Width(EntryW),
+      .Depth(InputDepth)
+  ) u_input_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fifo_push),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (result_i),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_head),
+      .count_o    (fifo_count)
+  );
+
+  function automatic logic [KeyW-1:0] rank_key(logic [ScoreW-1:0] score,
+                                               logic [DbIndexW-1:0] db_index,
+                                               logic [ColW-1:0] end_col, uv_strand_e strand);
+    return {score, ~db_index, ~end_col, ~strand};
+  endfunction
+
+  assign x_key = rank_key(x_q.score, x_q.db_index, x_q.end_col, x_q.strand);
+  assign child_key = rank_key(child_q.score, child_q.db_index, child_q.end_col, child_q.strand);
+  assign rdata_key = rank_key(
+      ram_rdata.score, ram_rdata.db_index, ram_rdata.end_col, ram_rdata.strand
+  );
+  assign rdata_below_x = (rdata_key < x_key);
+  assign rdata_below_child = (rdata_key < child_key);
+
+  // Heap positions
+  assign parent = (hole_q - 1'b1) >> 1;
+  assign left = {hole_q, 1'b1};
+  assign right = left + 1'b1;
+  assign has_left = (SizeW'(left) < size_q);
+  assign has_right = (SizeW'(right) < size_q);
+
+  // The next hit waits until the previous hit record has been taken
+  assign take_hit = (state_q == HeapIdle) && fifo_valid && !rec_pending_q && !job_stop_i;
+  assign start_drain = (state_q == HeapIdle) && list_pending_q && !fifo_valid &&
+      !rec_pending_q && !job_stop_i;
+  // Under job stop the queue is emptied by popping rather than by a flush,
+  // so its output handshake stays legal
+  assign fifo_pop = take_hit || (job_stop_i && fifo_valid);
+
+  // Walk control and RAM port
+  always_comb begin
+    state_d   = state_q;
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = hole_q;
+    ram_wdata = x_q;
+    hole_done = 1'b0;
+
+    unique case (state_q)
+      HeapIdle: begin
+        if (take_hit) begin
+          state_d = (size_q == SizeW'(TopK)) ? HeapRootRead : HeapUpRead;
+        end else if (start_drain) begin
+          state_d = HeapPopRoot;
+        end
+      end
+
+      // Insert into a heap that is not full, from the first free position
+      HeapUpRead: begin
+        ram_req = 1'b1;
+        if (hole_q == '0) begin
+          ram_we  = 1'b1;
+          state_d = HeapIdle;
+        end else begin
+          ram_addr = parent;
+          state_d  = HeapUpCompare;
+        end
+      end
+      HeapUpCompare: begin
+        state_d = HeapUpMove;
+      end
+      HeapUpMove: begin
+        ram_req = 1'b1;
+        ram_we  = 1'b1;
+        if (move_q) begin
+          ram_wdata = child_q;
+          state_d   = HeapUpRead;
+        end else begin
+          state_d = HeapIdle;
+        end
+      end
+
+      // Full heap: a hit better than the root replaces it
+      HeapRootRead: begin
+        ram_req  = 1'b1;
+        ram_addr = '0;
+        state_d  = HeapRootCompare;
+      end
+      HeapRootCompare: begin
+        state_d = rdata_below_x ? HeapDownLeft : HeapIdle;
+      end
+
+      // Walk down from the hole, two child reads per level
+      HeapDownLeft: begin
+        ram_req = 1'b1;
+        if (has_left) begin
+          ram_addr = IdxW'(left);
+          state_d  = HeapDownRight;
+        end else begin
+          ram_we    = 1'b1;
+          hole_done = 1'b1;
+        end
+      end
+      HeapDownRight: begin
+        if (has_right) begin
+          ram_req  = 1'b1;
+          ram_addr = IdxW'(right);
+          state_d  = HeapDownPick;
+        end else begin
+          state_d = HeapDownMove;
+        end
+      end
+      HeapDownPick: begin
+        state_d = HeapDownMove;
+      end
+      HeapDownMove: begin
+        ram_req = 1'b1;
+        ram_we  = 1'b1;
+        if (move_q) begin
+          ram_wdata = child_q;
+          state_d   = HeapDownLeft;
+        end else begin
+          hole_done = 1'b1;
+        end
+      end
+
+      // List drain: emit the root, then move the last entry to the root
+      HeapPopRoot: begin
+        if (size_q == '0) begin
+          state_d = HeapIdle;
+        end else begin
+          ram_req  = 1'b1;
+          ram_addr = '0;
+          state_d  = HeapPopLast;
+        end
+      end
+      HeapPopLast: begin
+        ram_req  = 1'b1;
+        ram_addr = IdxW'(size_q - 1'b1);
+        state_d  = HeapPopLoad;
+      end
+      HeapPopLoad: begin
+        state_d = HeapPopHold;
+      end
+      HeapPopHold: begin
+        if (!rec_pending_q) begin
+          state_d = (size_q == '0) ? HeapPopRoot : HeapDownLeft;
+        end
+      end
+
+      default: state_d = HeapIdle;
+    endcase
+
+    if (hole_done) begin
+      state_d = drain_q ? HeapPopRoot : HeapIdle;
+    end
+  end
+
+  uv_ram_1p #(
+      .Width(EntryW),
+      .Depth(TopK)
+  ) u_heap_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata_raw)
+  );
+
+  assign ram_rdata = uv_result_t'(ram_rdata_raw);
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= HeapIdle;
+      size_q         <= '0;
+      hole_q         <= '0;
+      child_idx_q    <= '0;
+      move_q         <= 1'b0;
+      list_pending_q <= 1'b0;
+      drain_q        <= 1'b0;
+      rec_pending_q  <= 1'b0;
+      rec_list_q     <= 1'b0;
+      rank_q         <= '0;
+      list_done_q    <= 1'b0;
+      perf_hit_q     <= 1'b0;
+    end else begin
+      list_done_q <= 1'b0;
+      perf_hit_q  <= fifo_push && fifo_ready;
+
+      if (job_start_i || job_stop_i) begin
+        // The record select stays put, so a burst the writer has begun
+        // keeps its data while the writer finishes it
+        state_q        <= HeapIdle;
+        size_q         <= '0;
+        list_pending_q <= 1'b0;
+        drain_q        <= 1'b0;
+        rec_pending_q  <= 1'b0;
+      end else begin
+        state_q <= state_d;
+
+        if (list_start_i) begin
+          list_pending_q <= 1'b1;
+        end
+
+        if (rec_valid_o && rec_ready_i) begin
+          rec_pending_q <= 1'b0;
+        end
+
+        unique case (state_q)
+          HeapIdle: begin
+            if (take_hit) begin
+              rec_pending_q <= 1'b1;
+              rec_list_q    <= 1'b0;
+              if (size_q != SizeW'(TopK)) begin
+                hole_q <= IdxW'(size_q);
+                size_q <= size_q + 1'b1;
+              end
+            end else if (start_drain) begin
+              list_pending_q <= 1'b0;
+              drain_q        <= 1'b1;
+            end
+          end
+          HeapUpCompare: begin
+            move_q <= !rdata_below_x;
+          end
+          HeapUpMove: begin
+            if (move_q) begin
+              hole_q <= parent;
+            end
+          end
+          HeapRootCompare: begin
+            hole_q <= '0;
+          end
+          HeapDownRight: begin
+            move_q      <= rdata_below_x;
+            child_idx_q <= IdxW'(left);
+          end
+          HeapDownPick: begin
+            if (rdata_below_child) begin
+              move_q      <= rdata_below_x;
+              child_idx_q <= IdxW'(right);
+            end
+          end
+          HeapDownMove: begin
+            if (move_q) begin
+              hole_q <= child_idx_q;
+            end
+          end
+          HeapPopRoot: begin
+            if (size_q == '0) begin
+              drain_q     <= 1'b0;
+              list_done_q <= 1'b1;
+            end
+          end
+          HeapPopLast: begin
+            rec_pending_q <= 1'b1;
+            rec_list_q    <= 1'b1;
+            rank_q        <= RankW'(size_q - 1'b1);
+            size_q        <= size_q - 1'b1;
+          end
+          HeapPopHold: begin
+            hole_q <= '0;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Moving entry and the child being compared
+  always_ff @(posedge clk_i) begin
+    if (take_hit) begin
+      x_q <= fifo_head;
+    end else if (state_q == HeapPopLoad) begin
+      x_q <= ram_rdata;
+    end
+
+    unique case (state_q)
+      HeapUpCompare, HeapDownRight, HeapPopLast: begin
+        child_q <= ram_rdata;
+      end
+      HeapDownPick: begin
+        if (rdata_below_child) begin
+          child_q <= ram_rdata;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Hit and list records
+  uv_result_t  rec_src;
+  uv_hit_rec_t rec_fields;
+
+  assign rec_src = rec_list_q ? child_q : x_q;
+
+  always_comb begin
+    rec_fields           = '0;
+    rec_fields.rec_type  = rec_list_q ? REC_LIST : REC_HIT;
+    rec_fields.strand    = rec_src.strand;
+    rec_fields.saturated = rec_src.saturated;
+    rec_fields.score     = rec_src.score;
+    rec_fields.db_index  = rec_src.db_index;
+    rec_fields.end_col   = rec_src.end_col;
+    rec_fields.seq_len   = rec_src.seq_len;
+    rec_fields.rank      = rec_list_q ? 8'(rank_q) : '0;
+    rec_fields.seq_addr  = rec_src.seq_addr;
+    rec_fields.tag       = job_cfg_i.tag;
+  end
+
+  assign rec_valid_o = rec_pending_q;
+  assign rec_o = uv_rec_t'(rec_fields);
+  assign list_done_o = list_done_q;
+  assign perf_hit_o = perf_hit_q;
+  assign idle_o = (state_q == HeapIdle) && !fifo_valid && !rec_pending_q && !list_pending_q;
+
+  logic unused;
+  assign unused = ^{job_cfg_i};
+
+  logic walking;
+  assign walking = state_q inside {HeapUpRead, HeapUpMove, HeapDownLeft, HeapDownMove};
+
+  // Handshakes
+  // Results may be withdrawn when a job stop begins
+  `UV_ASSERT(ResultHeld, result_valid_i && !result_ready_o |=> result_valid_i || job_stop_i)
+  `UV_ASSERT(ResultStable, result_valid_i && !result_ready_o |=> $stable(result_i) || job_stop_i)
+  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i || job_stop_i, rec_o)
+
+  // Heap bounds
+  `UV_ASSERT(SizeBound, size_q <= SizeW'(TopK))
+  `UV_ASSERT(AccessInHeap, ram_req |-> (SizeW'(ram_addr) < size_q))
+  `UV_ASSERT(HoleInHeap, walking |-> (SizeW'(hole_q) < size_q))
+  `UV_ASSERT(UpWalkMoves, (state_q == HeapUpMove) && move_q |-> (hole_q != '0))
+  `UV_ASSERT(ChildBelowHole, (state_q == HeapDownMove) && move_q |-> (child_idx_q > hole_q))
+  `UV_ASSERT(ListStartOnce, list_start_i |-> !list_pending_q && !drain_q)
+  `UV_ASSERT(DrainAfterInput, drain_q |-> !fifo_valid)
+  `UV_ASSERT(FifoCountBound, fifo_count <= FifoCountW'(InputDepth))
+
+  `UV_ASSERT_KNOWN(ControlKnown, {result_ready_o, rec_valid_o, list_done_o, perf_hit_o, idle_o})
+
+  `UV_COVER(HeapReplaced, (state_q == HeapRootCompare) && rdata_below_x)
+  `UV_COVER(HeapDiscarded, (state_q == HeapRootCompare) && !rdata_below_x)
+  `UV_COVER(FullDrain, (state_q == HeapPopLast) && (size_q == SizeW'(TopK)))
+
+endmodule

@@ -1,0 +1,286 @@
+// Result ring writer. Each record from the hit filter becomes a two-beat write
+// burst to the next ring slot from slot 1, with many bursts in flight, and the
+// completion entry goes to slot 0 once every record write has its B response.
+// The beats are taken straight from the hit filter's output register, which
+// holds the record until we accept it after its second beat, so the writer
+// keeps no record data of its own.
+`include "uv_assert.svh"
+
+module uv_result_writer
+  import uv_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  uv_job_cfg_t   job_cfg_i,
+    input  logic          job_start_i,
+    input  logic          job_stop_i,
+    input  logic          rec_valid_i,
+    output logic          rec_ready_o,
+    input  uv_rec_t       rec_i,
+    input  logic          cmpl_valid_i,
+    output logic          cmpl_ready_o,
+    input  uv_cmpl_req_t  cmpl_i,
+    output logic          cmpl_done_o,
+    output logic          cmpl_err_o,
+    output logic          wr_req_valid_o,
+    input  logic          wr_req_ready_i,
+    output uv_dma_req_t   wr_req_o,
+    output logic          wr_data_valid_o,
+    input  logic          wr_data_ready_i,
+    output uv_dma_wdata_t wr_data_o,
+    input  logic          wr_resp_valid_i,
+    output logic          wr_resp_ready_o,
+    input  uv_dma_wresp_t wr_resp_i,
+    output uv_unit_err_t  err_o,
+    output logic          idle_o
+);
+
+  localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1);
+  localparam int unsigned RecOffW = $clog2(RecBytes);
+  localparam int unsigned SlotAddrW = AddrW - RecOffW;
+
+  typedef enum logic [1:0] {
+    BurstIdle,
+    BurstLow,
+    BurstHigh,
+    BurstRequest
+  } burst_e;
+
+  typedef enum logic [1:0] {
+    CmplNone,
+    CmplSend,
+    CmplWait
+  } cmpl_e;
+
+  burst_e                          burst_q;
+  burst_e                          burst_d;
+  cmpl_e                           cmpl_q;
+  cmpl_e                           cmpl_d;
+  uv_err_e                         cmpl_code_q;
+  logic                            base_load_q;
+  logic         [   SlotAddrW-1:0] slot_addr_q;
+  logic         [   RingSizeW-1:0] slot_q;
+  logic         [   RingSizeW-1:0] hit_count_q;
+  logic         [OutstandingW-1:0] outstanding_q;
+  logic                            err_sent_q;
+  uv_unit_err_t                    err_q;
+  logic                            cmpl_done_q;
+  logic                            cmpl_err_q;
+
+  logic                            ring_full;
+  logic                            rec_start;
+  logic                            rec_drop;
+  logic                            rec_written;
+  logic                            data_take;
+  logic                            req_take;
+  logic                            resp_take;
+  logic                            cmpl_take;
+  logic                            cmpl_resp;
+  logic                            report_overflow;
+  logic                            report_bus;
+  uv_cmpl_rec_t                    cmpl_rec;
+  uv_rec_t                         burst_data;
+  uv_rec_type_e                    rec_type;
+
+  assign rec_type = uv_rec_type_e'(rec_i[7:0]);
+
+  // Ring occupancy
+  assign ring_full = (slot_q >= job_cfg_i.ring_size);
+
+  // A record starts its burst unless the job is stopping or the ring is full.
+  // The slot address is loaded the cycle after job_start, so records wait for it.
+  assign rec_start = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && rec_valid_i &&
+      !base_load_q && !job_stop_i && !ring_full;
+  assign rec_drop = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && rec_valid_i &&
+      !base_load_q && !job_stop_i && ring_full;
+
+  assign data_take = wr_data_valid_o && wr_data_ready_i;
+  assign req_take = wr_req_valid_o && wr_req_ready_i;
+  assign resp_take = wr_resp_valid_i && wr_resp_ready_o;
+  assign cmpl_take = cmpl_valid_i && cmpl_ready_o;
+  assign cmpl_resp = resp_take && (cmpl_q == CmplWait);
+  assign rec_written = (burst_q == BurstHigh) && data_take && (cmpl_q == CmplNone);
+
+  // Burst sequencing
+  always_comb begin
+    burst_d = burst_q;
+    unique case (burst_q)
+      BurstIdle: begin
+        if (cmpl_q == CmplSend || rec_start) begin
+          burst_d = data_take ? BurstHigh : BurstLow;
+        end
+      end
+      BurstLow: begin
+        if (data_take) begin
+          burst_d = BurstHigh;
+        end
+      end
+      BurstHigh: begin
+        if (data_take) begin
+          burst_d = BurstRequest;
+        end
+      end
+      BurstRequest: begin
+        if (req_take) begin
+          burst_d = BurstIdle;
+        end
+      end
+      default: burst_d = BurstIdle;
+    endcase
+  end
+
+  // Completion sequencing
+  always_comb begin
+    cmpl_d = cmpl_q;
+    unique case (cmpl_q)
+      CmplNone: begin
+        if (cmpl_take) begin
+          cmpl_d = CmplSend;
+        end
+      end
+      CmplSend: begin
+        if (burst_q == BurstRequest && req_take) begin
+          cmpl_d = CmplWait;
+        end
+      end
+      CmplWait: begin
+        if (resp_take) begin
+          cmpl_d = CmplNone;
+        end
+      end
+      default: cmpl_d = CmplNone;
+    endcase
+  end
+
+  // Write client outputs. A burst whose first beat was offered always runs to
+  // its request, also under job stop, because the DMA pairs staged beats with
+  // requests in order. What such a burst writes under job stop does not matter.
+  assign wr_data_valid_o = (burst_q == BurstLow) || (burst_q == BurstHigh) ||
+      ((burst_q == BurstIdle) && (cmpl_q == CmplSend || rec_start));
+  assign burst_data = (cmpl_q != CmplNone) ? uv_rec_t'(cmpl_rec) : rec_i;
+  assign wr_data_o.data = (burst_q == BurstHigh) ? burst_data[RecW-1:DataW] : burst_data[DataW-1:0];
+  assign wr_data_o.last = (burst_q == BurstHigh);
+
+  assign wr_req_valid_o = (burst_q == BurstRequest);
+  assign wr_req_o.addr = (cmpl_q != CmplNone) ? job_cfg_i.ring_base : {slot_addr_q, RecOffW'(0)};
+  assign wr_req_o.len = BurstLenW'(RecBeats - 1);
+
+  assign wr_resp_ready_o = 1'b1;
+
+  // Records are taken after their last beat, dropped when the ring is full,
+  // and taken at once under job stop
+  assign rec_ready_o = job_stop_i || rec_drop || rec_written;
+
+  // Completion entry
+  always_comb begin
+    cmpl_rec = '0;
+    cmpl_rec.rec_type = REC_COMPLETION;
+    cmpl_rec.code = cmpl_code_q;
+    cmpl_rec.queue = job_cfg_i.queue;
+    cmpl_rec.tag = job_cfg_i.tag;
+    cmpl_rec.desc_index = job_cfg_i.desc_index;
+    if (cmpl_code_q == ERR_NONE) begin
+      cmpl_rec.rec_count = 32'(slot_q - 1'b1);
+      cmpl_rec.hit_count = 32'(hit_count_q);
+    end
+  end
+
+  assign cmpl_ready_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) &&
+      (outstanding_q == '0) && !rec_valid_i && !job_stop_i;
+
+  // Errors, the first one per job
+  assign report_overflow = rec_drop && !err_sent_q;
+  assign report_bus = resp_take && wr_resp_i.err && (cmpl_q != CmplWait) && !err_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q       <= BurstIdle;
+      cmpl_q        <= CmplNone;
+      cmpl_code_q   <= ERR_NONE;
+      base_load_q   <= 1'b0;
+      slot_q        <= RingSizeW'(1);
+      hit_count_q   <= '0;
+      outstanding_q <= '0;
+      err_sent_q    <= 1'b0;
+      err_q         <= '0;
+      cmpl_done_q   <= 1'b0;
+      cmpl_err_q    <= 1'b0;
+    end else begin
+      burst_q     <= burst_d;
+      cmpl_q      <= cmpl_d;
+      base_load_q <= job_start_i;
+
+      if (cmpl_take) begin
+        cmpl_code_q <= cmpl_i.code;
+      end
+
+      // Slot and hit counts
+      if (job_start_i) begin
+        slot_q      <= RingSizeW'(1);
+        hit_count_q <= '0;
+      end else if (rec_written) begin
+        slot_q <= slot_q + 1'b1;
+        if (rec_type == REC_HIT) begin
+          hit_count_q <= hit_count_q + 1'b1;
+        end
+      end
+
+      // Writes in flight
+      if (req_take && !resp_take) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (resp_take && !req_take) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+
+      if (job_start_i) begin
+        err_sent_q <= 1'b0;
+      end else if (report_overflow || report_bus) begin
+        err_sent_q <= 1'b1;
+      end
+      err_q.valid  <= report_overflow || report_bus;
+      err_q.code   <= report_overflow ? ERR_RING_OVERFLOW : ERR_BUS;
+      err_q.client <= CLIENT_RESULT;
+
+      cmpl_done_q  <= cmpl_resp;
+      cmpl_err_q   <= cmpl_resp && wr_resp_i.err;
+    end
+  end
+
+  // Address of the slot being written, one past the last record's slot
+  always_ff @(posedge clk_i) begin
+    if (base_load_q) begin
+      slot_addr_q <= job_cfg_i.ring_base[AddrW-1:RecOffW];
+    end else if (rec_written) begin
+      slot_addr_q <= slot_addr_q + 1'b1;
+    end
+  end
+
+  assign cmpl_done_o = cmpl_done_q;
+  assign cmpl_err_o = cmpl_err_q;
+  assign err_o = err_q;
+  assign idle_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && (outstanding_q == '0);
+
+  logic unused;
+  assign unused = ^{job_cfg_i};
+
+  // Handshakes. A job stop may withdraw a record or a completion request that
+  // is still waiting. The beats of a burst that has begun stay put until taken.
+  `UV_ASSERT(RecHeld, rec_valid_i && !rec_ready_o |=> rec_valid_i || job_stop_i)
+  `UV_ASSERT(RecStable, rec_valid_i && !rec_ready_o |=> $stable(rec_i) || job_stop_i)
+  `UV_ASSERT(CmplHeld, cmpl_valid_i && !cmpl_ready_o |=> cmpl_valid_i || job_stop_i)
+  `UV_ASSERT(CmplStable, cmpl_valid_i && !cmpl_ready_o |=> $stable(cmpl_i) || job_stop_i)
+  `UV_ASSERT_HANDSHAKE(WrReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `UV_ASSERT_HANDSHAKE(WrDataHandshake, wr_data_valid_o, wr_data_ready_i, wr_data_o)
+
+  // Writes in flight and slot counter
+  `UV_ASSERT(OutstandingBound, outstanding_q <= OutstandingW'(MaxWritesOutstanding))
+  `UV_ASSERT(RespExpected, wr_resp_valid_i |-> (outstanding_q != '0))
+  `UV_ASSERT(CmplRespAlone, wr_resp_valid_i && (cmpl_q == CmplWait) |-> (outstanding_q == 1))
+  `UV_ASSERT(SlotNonZero, slot_q != '0)
+  `UV_ASSERT(SlotInRing, rec_written |-> (slot_q < job_cfg_i.ring_size))
+  `UV_ASSERT(StartWhenIdle, job_start_i |-> idle_o)
+  `UV_ASSERT(NoRecordDuringCompletion, (cmpl_q != CmplNone) |-> !rec_written)
+  `UV_ASSERT_KNOWN(ControlKnown, {wr_req_valid_o, wr_data_valid_o, rec_ready_o, cmpl_ready_o,
+                                  cmpl_done_o, err_o.valid, idle_o})
+
+endmodule
