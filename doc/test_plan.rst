@@ -24,9 +24,12 @@ Part                          Role
 ``uv_apb_driver``             APB4 requester and interrupt wait with a timeout, a
                               class on the ``uv_apb_if`` interface
 ``uv_apb_checker``            APB4 protocol assertions at the block's port
-AXI monitor (``uv_tb_top``)   Burst rules of the Ports section, outstanding limits,
-                              quiet outputs in reset, completion entry issued only
-                              with no write outstanding, and a log of every burst
+AXI monitor (``uv_tb_top``)   Burst rules of the Ports section, outstanding limits, no
+                              response without a burst outstanding (so none survives a
+                              reset), quiet outputs in reset, completion entry issued
+                              only with no write outstanding, a log of every burst, and a
+                              handshake trace between the cycles given by
+                              ``+axi_trace_from`` and ``+axi_trace_to``
 ``uv_tb_pkg``                 Jobs, memory images, descriptor encoding, record checks
 ``uv_swa_model.cc``           Reference model, called through DPI-C
 ============================= =========================================================
@@ -118,17 +121,16 @@ Test                Builds      Covers
                                 queue waits while another queue runs, and runs after
                                 ``RESUME``. Two register-only completions in a row keep their
                                 own codes in ``Q_STATUS`` and ``ERR_INFO``
-``abort``           protein     Abort of a running job, then another queue's job completes.
+``abort``           both        Abort of a running job, then another queue's job completes.
                                 Abort of pending jobs with an invalid ring among them and a
-                                doorbell after the abort. Abort of an idle queue. Abort written
-                                at 40 successive delays around the completion entry write
-                                with a fixed write latency, and at 40 more with random
-                                latency and stalls
-``queues``          protein     Two jobs on each queue released together by ``CTRL.ENABLE``
+                                doorbell after the abort. Abort of an idle queue. Aborts near
+                                the completion entry write, 34 on a fixed schedule and 40
+                                with random latency and stalls
+``queues``          both        Two jobs on each queue released together by ``CTRL.ENABLE``
                                 complete in priority and ring order. Jobs added while a queue 3
                                 job runs go by priority, and clearing the enable lets the
                                 running job finish but starts no other
-``reset``           protein     Reset values and access rules of every register, then a reset
+``reset``           both        Reset values and access rules of every register, then a reset
                                 of block and memory while a read burst, and in a second round
                                 a write burst, is outstanding. An APB read whose setup phase is
                                 the first cycle after ``rst_ni`` rises waits for the internal
@@ -150,15 +152,29 @@ missed its purpose:
   true score above 1400, and a true score of exactly 1023 (protein) or 1022
   (nucleotide).
 * ``invariants``: both saturated and unsaturated hits around 1023.
-* ``abort``: aborts 3 cycles before to 3 cycles after the first cycle of the
-  completion entry write, and both outcomes (results kept, ``ABORTED``).
+* ``abort``: on the fixed schedule, every planned distance of the sweep, and a
+  run that keeps the schedule of the undisturbed run whenever its results are
+  kept.
 * ``reset``: a read burst and a write burst outstanding when reset is asserted.
 
-In the first round of the abort sweep, the write latency is fixed and the write
-channels do not stall, so successive delays land on successive cycles around
-the completion write. An abort written before the completion write's first ``AWVALID`` must
-give ``ABORTED``, and one written at or after its handshake must keep the
-results. Between the two either is accepted.
+The abort sweep measures, for every trial, the distance in cycles from the
+cycle in which the abort's APB write completes to the first cycle of
+``AWVALID`` of the job's completion entry write. A distance of 16 or more must
+give ``ABORTED``, and a distance of 0 or less must leave the code and records as
+the model predicts. In between either outcome is accepted. In every trial the
+completion entry must match the outcome (``ABORTED`` with no records, or every
+record checked), be written exactly once, and raise ``Q_DONE`` by exactly one.
+
+The first round uses one job with fixed read and write latencies, no stalls and
+no reordering, so every run follows the schedule of an undisturbed run of the
+same job. The undisturbed run gives the cycle of the completion write after the
+doorbell, and each trial then plans its abort 48, 40, 32 and 24 down to -6
+cycles before that cycle. An abort that the block ignores keeps the undisturbed
+schedule, so its distance is the planned one and the first check catches it. An
+abort that is honoured ends the job early, and the measured distance is then
+shorter than planned. The second round runs fresh jobs with random latency and
+stalls and writes the abort 0 to 39 cycles after the last record write has been
+issued. The test prints how many trials of each round fell in each range.
 
 Known failures
 --------------

@@ -19,7 +19,7 @@ $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
 
 # Tests that pass or fail on their merits
 TOP_TESTS_protein := search corners invariants errors abort queues reset throughput
-TOP_TESTS_nucleotide := search corners short_run invariants errors throughput
+TOP_TESTS_nucleotide := search corners short_run invariants errors abort queues reset throughput
 
 # Tests that need queries longer than P, which run in strips
 TOP_KNOWN_FAIL_protein := long_query throughput_strips

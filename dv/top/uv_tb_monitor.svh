@@ -75,9 +75,14 @@ always @(posedge clk) begin
     w_beats_pending <= 0;
     w_beats_in_burst <= 0;
   end else begin
-    int reads = reads_outstanding;
-    int writes = writes_outstanding;
-    int pending = w_beats_pending;
+    // Assigned on every edge. These locals are static, so an initializer would run
+    // only once and carry the counts through a reset.
+    int reads;
+    int writes;
+    int pending;
+    reads = reads_outstanding;
+    writes = writes_outstanding;
+    pending = w_beats_pending;
 
     if (arvalid && arready) begin
       ar_log.push_back('{addr: araddr, beats: arlen + 1, id: arid, cycle: cycle});
@@ -112,6 +117,10 @@ always @(posedge clk) begin
       if (bresp[1]) bus_error_responses++;
     end
 
+    // A response for a burst abandoned by a reset would drive a count below 0
+    if (reads < 0 || writes < 0)
+      axi_violation($sformatf("response without a burst outstanding: %0d reads, %0d writes", reads,
+                              writes));
     if (reads > MaxReadsOutstanding) axi_violation($sformatf("%0d reads outstanding", reads));
     if (writes > MaxWritesOutstanding) axi_violation($sformatf("%0d writes outstanding", writes));
     reads_outstanding <= reads;
@@ -136,3 +145,26 @@ function automatic int reads_in(longint unsigned lo, longint unsigned hi, int un
       count++;
   return count;
 endfunction
+
+// Handshake trace for debugging, cycles +axi_trace_from to +axi_trace_to
+int unsigned trace_from = 1;
+int unsigned trace_to = 0;
+initial begin
+  void'($value$plusargs("axi_trace_from=%d", trace_from));
+  void'($value$plusargs("axi_trace_to=%d", trace_to));
+end
+
+always @(posedge clk) begin
+  if (cycle >= trace_from && cycle <= trace_to) begin
+    if (!rst_n) $display("trace %0d: reset", cycle);
+    if (arvalid && arready) $display("trace %0d: AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+    if (rvalid && rready) $display("trace %0d: R id %0d last %0d resp %0d", cycle, rid, rlast, rresp);
+    if (awvalid && awready) $display("trace %0d: AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+    else if (awvalid) $display("trace %0d: AWVALID id %0d addr %h", cycle, awid, awaddr);
+    if (wvalid && wready) $display("trace %0d: W last %0d", cycle, wlast);
+    if (bvalid && bready) $display("trace %0d: B id %0d resp %0d", cycle, bid, bresp);
+    if (awvalid || (bvalid && bready))
+      $display("trace %0d: monitor writes %0d, memory writes in flight %0d", cycle,
+               writes_outstanding, u_mem.writes_in_flight());
+  end
+end

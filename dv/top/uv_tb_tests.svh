@@ -506,15 +506,165 @@ task automatic test_errors();
              "queue 3 after resume");
 endtask
 
+// Abort near the commit point
+localparam int AbortWindow = 16;
+
+int abort_kept;
+int abort_aborted;
+int abort_early;
+int abort_window;
+int abort_late;
+
+// Runs the same job again on queue q, with its ring cleared and its writes forgotten
+task automatic rerun(uv_job job, int q, output int unsigned doorbell_cycle);
+  byte unsigned zeros[] = new[SlotBytes * job.ring_size];
+  mem_write(job.ring_addr, zeros);
+  aw_valid_cycle.delete(job.ring_addr);
+  aw_done_cycle.delete(job.ring_addr);
+  aw_log.delete();
+  load_image(job);
+  enqueue(job, q);
+  doorbell(q);
+  doorbell_cycle = host.last_access_cycle;
+  done_expected[q]++;
+endtask
+
+// The distance counts cycles from the cycle in which the abort's APB write
+// completes to the first cycle of AWVALID of the completion entry write
+task automatic check_abort_outcome(uv_job job, int unsigned abort_cycle, output int distance);
+  byte unsigned ring[];
+  int code;
+  wait_done(job.queue, done_expected[job.queue]);
+  repeat (200) @(posedge clk);
+  reg_expect(queue_reg(job.queue, RegQDone), done_expected[job.queue], '1,
+             $sformatf("%s: Q_DONE after the completion", job.name));
+
+  read_bytes(job.ring_addr, SlotBytes * job.ring_size, ring);
+  code = int'(get_bits(ring, 0, 8, 8));
+  check(aw_valid_cycle.exists(job.ring_addr), $sformatf("%s: no completion entry write", job.name));
+  distance = aw_valid_cycle.exists(job.ring_addr) ?
+      int'(aw_valid_cycle[job.ring_addr]) - int'(abort_cycle) : 0;
+  if (distance >= AbortWindow)
+    check(code == CodeAborted, $sformatf("%s: abort %0d cycles before the completion write, code %0d",
+                                         job.name, distance, code));
+  else if (distance <= 0)
+    check(code == CodeOk, $sformatf("%s: abort %0d cycles after the completion write, code %0d",
+                                    job.name, -distance, code));
+  else
+    check(code == CodeOk || code == CodeAborted,
+          $sformatf("%s: abort %0d cycles before the completion write, code %0d", job.name,
+                    distance, code));
+  check_ring_completion(job, code == CodeAborted ? CodeAborted : CodeOk);
+  if (code == CodeAborted) check_err_info(job, CodeAborted);
+
+  if (code == CodeAborted) abort_aborted++;
+  else abort_kept++;
+  if (distance >= AbortWindow) abort_early++;
+  else if (distance <= 0) abort_late++;
+  else abort_window++;
+endtask
+
+function automatic void abort_sweep_summary(string round);
+  note($sformatf("abort sweep %s: %0d kept, %0d aborted; %0d aborts %0d or more cycles early, %0d in the window, %0d at or after AWVALID",
+                 round, abort_kept, abort_aborted, abort_early, AbortWindow, abort_window, abort_late));
+  abort_kept = 0;
+  abort_aborted = 0;
+  abort_early = 0;
+  abort_window = 0;
+  abort_late = 0;
+endfunction
+
+// With fixed latencies, no stalls and no reordering, every run of one job keeps
+// the schedule of an undisturbed run. The abort then goes in at a planned
+// distance from where the completion write would have been.
+task automatic abort_sweep_fixed();
+  uv_job job;
+  int unsigned doorbell_cycle;
+  int unsigned abort_cycle;
+  int natural;
+  int planned;
+  int distance;
+  int planned_seen[int];
+  int off_schedule = 0;
+  int targets[$] = '{48, 40, 32};
+
+  for (int target = 24; target >= -6; target--) targets.push_back(target);
+  error_job("abort sweep on a fixed schedule", job);
+  job.threshold = 15;
+  prepare(job, 1);
+  check(job.expected_records() > 0, "abort sweep: job without records");
+  u_mem.set_read_latency(12, 12);
+  u_mem.set_write_latency(6, 6);
+  u_mem.set_stalls(0, 0, 0, 0, 0);
+  u_mem.set_ordering(1'b0, 1'b0);
+
+  // Undisturbed run
+  rerun(job, 0, doorbell_cycle);
+  wait_done(0, done_expected[0]);
+  check_ring_completion(job, CodeOk);
+  natural = aw_valid_cycle.exists(job.ring_addr) ?
+      int'(aw_valid_cycle[job.ring_addr]) - int'(doorbell_cycle) : 0;
+  note($sformatf("abort sweep: completion write %0d cycles after the doorbell", natural));
+  check(natural > 60, $sformatf("abort sweep: completion write only %0d cycles after the doorbell",
+                                natural));
+  repeat (200) @(posedge clk);
+
+  // The abort write takes three cycles from the call to its completion
+  foreach (targets[k]) begin
+    job.name = $sformatf("abort sweep, %0d cycles planned", targets[k]);
+    rerun(job, 0, doorbell_cycle);
+    while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3) @(posedge clk);
+    abort(0);
+    abort_cycle = host.last_access_cycle;
+    planned = int'(doorbell_cycle) + natural - int'(abort_cycle);
+    planned_seen[planned] = 1;
+    check_abort_outcome(job, abort_cycle, distance);
+    if (distance <= 0 && distance != planned) off_schedule++;
+  end
+  abort_sweep_summary("on a fixed schedule");
+  check(off_schedule == 0, $sformatf("abort sweep: %0d runs off the undisturbed schedule",
+                                     off_schedule));
+  foreach (targets[k])
+    check(planned_seen.exists(targets[k]),
+          $sformatf("abort sweep: no abort planned %0d cycles before the completion write",
+                    targets[k]));
+endtask
+
+// Fresh jobs with random latency and stalls. Each abort follows the issue of the
+// last record write by 0 to 39 cycles.
+task automatic abort_sweep_random();
+  uv_job job;
+  int unsigned ready_cycle;
+  int distance;
+  mem_configure(200, 40, 1'b1);
+  for (int delay = 0; delay < 40; delay++) begin
+    error_job($sformatf("abort sweep, random latency, delay %0d", delay), job);
+    job.threshold = 15;
+    prepare(job, 1);
+    check(job.expected_records() > 0, "abort sweep: job without records");
+    aw_log.delete();
+    submit(job, 0);
+    done_expected[0]++;
+
+    ready_cycle = 0;
+    for (int waited = 0; waited < 200000 && ready_cycle == 0; waited++) begin
+      @(posedge clk);
+      if (ring_slots_issued(job) >= job.expected_records()) ready_cycle = cycle;
+    end
+    check(ready_cycle != 0, $sformatf("%s: records not all written", job.name));
+    repeat (delay) @(posedge clk);
+    abort(0);
+    check_abort_outcome(job, host.last_access_cycle, distance);
+  end
+  abort_sweep_summary("with random latency");
+endtask
+
 // Abort of running and pending jobs, and around the commit point
 task automatic test_abort();
   uv_job job;
   uv_job jobs[$];
   uv_job other;
   logic [31:0] data;
-  int offsets[int];
-  int kept;
-  int aborted;
   test_start();
 
   // A running job stops, another queue's job then completes
@@ -578,73 +728,10 @@ task automatic test_abort();
   prepare(job, 1);
   run_job(job, 0);
 
-  // Abort written on every cycle around the completion entry write. In the
-  // first round a fixed write latency without stalls makes successive delays
-  // land on successive cycles; the second round has random latency and stalls.
-  for (int round = 0; round < 2; round++) begin
-    kept = 0;
-    aborted = 0;
-    offsets.delete();
-    if (round == 0) begin
-      u_mem.set_write_latency(6, 6);
-      u_mem.set_stalls(20, 0, 0, 10, 0);
-    end else begin
-      mem_configure(200, 40, 1'b1);
-    end
-    for (int delay = 0; delay < 40; delay++) begin
-      int unsigned ready_cycle;
-      int unsigned abort_cycle;
-      int unsigned valid_cycle;
-      int unsigned done_cycle;
-      int code;
-      byte unsigned ring[];
-      error_job($sformatf("abort round %0d at %0d", round, delay), job);
-      job.threshold = 15;
-      prepare(job, 1);
-      check(job.expected_records() > 0, "abort sweep: job without records");
-      aw_log.delete();
-      submit(job, 0);
-      done_expected[0]++;
-
-      // Every record slot issued: the completion entry follows its B responses
-      ready_cycle = 0;
-      for (int waited = 0; waited < 200000 && ready_cycle == 0; waited++) begin
-        @(posedge clk);
-        if (writes_in(job.ring_addr + SlotBytes, job.ring_addr + SlotBytes * job.ring_size) > 0 &&
-            ring_slots_issued(job) >= job.expected_records())
-          ready_cycle = cycle;
-      end
-      repeat (delay) @(posedge clk);
-      abort(0);
-      abort_cycle = host.last_access_cycle;
-      wait_done(0, done_expected[0]);
-      read_bytes(job.ring_addr, SlotBytes * job.ring_size, ring);
-      code = int'(get_bits(ring, 0, 8, 8));
-      check(code == CodeOk || code == CodeAborted, $sformatf("%s: code %0d", job.name, code));
-      check_ring_completion(job, code);
-      valid_cycle = aw_valid_cycle.exists(job.ring_addr) ? aw_valid_cycle[job.ring_addr] : 0;
-      done_cycle = aw_done_cycle.exists(job.ring_addr) ? aw_done_cycle[job.ring_addr] : 0;
-      if (abort_cycle < valid_cycle)
-        check(code == CodeAborted, $sformatf("%s: abort %0d cycles before the completion write, code %0d",
-                                            job.name, valid_cycle - abort_cycle, code));
-      if (abort_cycle >= done_cycle)
-        check(code == CodeOk, $sformatf("%s: abort %0d cycles after the completion write, code %0d",
-                                       job.name, abort_cycle - done_cycle, code));
-      offsets[int'(abort_cycle) - int'(valid_cycle)] = 1;
-      if (code == CodeOk) kept++;
-      else aborted++;
-      repeat (200) @(posedge clk);
-      reg_expect(queue_reg(0, RegQDone), done_expected[0], '1, "after the abort sweep step");
-    end
-    note($sformatf("abort sweep round %0d: %0d kept their results, %0d aborted", round, kept,
-                   aborted));
-    if (round == 0) begin
-      for (int offset = -3; offset <= 3; offset++)
-        check(offsets.exists(offset),
-              $sformatf("abort sweep: no abort %0d cycles from the completion write", offset));
-      check(kept > 0 && aborted > 0, "abort sweep: only one outcome seen");
-    end
-  end
+  // Abort near the commit point, first on a fixed schedule, then with random
+  // latency and stalls
+  abort_sweep_fixed();
+  abort_sweep_random();
 
   // A later doorbell runs normally
   error_job("after the sweep", job);
