@@ -394,19 +394,28 @@ module uv_db_stream_reader
     logic [AlphaSizeW-1:0] unused_alpha_size;
     assign unused_alpha_size = alpha_size_i;
 
-    // Complement: A and T, C and G swap, N stays
+    // Complement: A and T, C and G swap, N stays. An invalid value goes out as
+    // N, because the array must never see codes 5 to 7 and the job stops anyway.
     always_comb begin
       nuc_code = raw[NucResW-1:0];
       if (reverse_i && !raw[NucResW-1]) begin
         nuc_code = {1'b0, ~raw[NucResW-2:0]};
       end
+      if (invalid) begin
+        nuc_code = NucN;
+      end
     end
 
     assign invalid = (raw > ResBits'(NucN));
     assign res_o.code = ResW'(nuc_code);
+
+    `UV_ASSERT(CodeValid, res_valid_o |-> (res_o.code <= ResW'(NucN)))
   end else begin : gen_prot_code
+    // An invalid value goes out as code 0, the job stops on the error
     assign invalid = (raw >= ResBits'(alpha_size_i));
-    assign res_o.code = raw[ResW-1:0];
+    assign res_o.code = invalid ? '0 : raw[ResW-1:0];
+
+    `UV_ASSERT(CodeValid, res_valid_o |-> ({1'b0, res_o.code} < alpha_size_i))
   end
 
   assign res_valid_o = unpack_valid_q;
