@@ -498,8 +498,10 @@ package uv_tb_pkg;
       image.push_back(chunk);
 
       foreach (seqs[k]) begin
-        int bytes = seqs[k].record_bytes(nucleotide);
+        // Sized from the stored residues: a test may raise the header's length
+        // past its segment, and the image must still end where the layout does
         int data_bytes = nucleotide ? (seqs[k].len + 1) / 2 : seqs[k].len;
+        int bytes = 16 + (data_bytes + 15) / 16 * 16;
         chunk = new(seqs[k].addr, bytes);
         for (int b = 2; b < 16; b++) chunk.data[b] = 8'($urandom);
         chunk.data[0] = seqs[k].header_len[7:0];
