@@ -75,7 +75,6 @@ module uv_swa_top
   output logic                irq_o
 );
 
-  localparam int unsigned Pes = build_pes(Build);
   localparam int unsigned RowBits = row_bits(Build);
 
   // Units that report errors and idle state to the command processor

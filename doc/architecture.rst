@@ -1,0 +1,270 @@
+Ulva-SWA architecture
+=====================
+
+The query sits in a linear array of P processing elements, one query residue per
+element, and database residues stream past it along the anti-diagonal
+wavefront of the Smith-Waterman matrix. This is the organization of Fast
+Sequence Database Search Using Intra-Sequence Parallelized Smith-Waterman
+Algorithm (sections 3 to 5), with two changes. The full m-by-n array of the
+paper becomes a linear array that runs a long query in strips of P rows, and
+two independent database streams share the array so that the paper's two-step
+element finishes one cell every cycle.
+
+What software sees is in ``interface.rst``. This document explains how the block
+is built and why.
+
+Units
+-----
+
+.. code-block:: text
+
+        APB                                               AXI4 manager
+         |                                                     |
+     +-------+  queue cfg   +-------+  descriptors      +-----------+
+     | regs  |------------->|  cmd  |<----------------->|           |
+     +-------+<-------------+-------+                   |           |
+         |       job end        | job cfg, start/done    |           |
+        irq       +-------------+---------+----------+  |   dma     |
+                  |             |         |          |  |           |
+             +---------+  +-----------+   |          |  |           |
+             | profile |  | db_stream |<--+----------+--|           |
+             +---------+  +-----------+   |          |  |           |
+                  | rows     | residues   |          |  |           |
+                  v          v            |          |  |           |
+             +--------------------+  +----------+    |  |           |
+             |       array        |<-| boundary |<---+--|  spill,   |
+             +--------------------+->|          |       |  refill   |
+                                     +----------+       |           |
+                                          | results     |           |
+                                     +------------+     |           |
+                                     | hit_filter |     |           |
+                                     +------------+     |           |
+                                          | records     |           |
+                                     +---------------+  |           |
+                                     | result_writer |--|           |
+                                     +---------------+  +-----------+
+
+=================== ===================== =====================================================
+Unit                Module                Job
+=================== ===================== =====================================================
+Registers           ``uv_regs``           APB4 registers, doorbells, abort, status, error
+                                          capture, interrupt, performance counters
+Command processor   ``uv_cmd``            Queue arbitration, descriptor fetch and checks, the
+                                          job sequence, abort and job stop
+DMA                 ``uv_dma``            The only AXI4 manager, with read and write client
+                                          ports
+Database streamer   ``uv_db_stream``      Segment list walk, header parsing, residue unpacking,
+                                          pairing into streams A and B, reverse complement
+Profile loader      ``uv_profile``        Matrix store, query strip fetch, row build and shift,
+                                          score look-up for the traceback
+Alignment array     ``uv_array``,         P elements, two interleaved streams, 10-bit
+                    ``uv_array_pe``       saturating scores
+Boundary manager    ``uv_boundary``       Array input and output, advance enable, per-sequence
+                                          best score, spill and refill, flush
+Hit filter          ``uv_hit_filter``     Threshold, saturation flag, top-64 heap
+Result writer       ``uv_result_writer``  Records and completion entry into the result ring
+=================== ===================== =====================================================
+
+Shared types live in ``uv_pkg``: widths, codes, the memory layouts as packed
+structs, and one struct per inter-unit bundle. Small FIFOs use ``uv_fifo``,
+RAMs go through ``uv_ram_1p`` and ``uv_ram_1r1w``, and every clock gate is a
+``uv_clock_gate``. Every inter-unit handshake is valid/ready unless it is a
+one-cycle start or done pulse, and every handshake carries the stability
+assertions of ``uv_assert.svh``.
+
+A job
+-----
+
+The command processor picks the lowest-numbered queue that has work, reads the
+64-byte descriptor in one 4-beat burst and checks it. A descriptor with a bad
+result ring cannot be completed through the ring, so it completes through the
+queue's registers and halts that queue until software resumes it. A halted queue
+keeps each failure visible, because otherwise a second failure on the same
+queue could overwrite the first before the host reads it.
+
+A job with a usable ring starts. The command processor holds the job's
+configuration (``uv_job_cfg_t``) stable for the whole job and broadcasts it to
+every unit. For each strip it asks the profile loader to load the strip's rows
+and then starts a database pass in the streamer and the boundary manager. After
+the last strip the hit filter writes the top-64 list and, once every earlier
+write has its B response, the result writer writes the completion entry. The
+handshake on that request is the commit point of the job.
+
+Any unit can stop the job by reporting an error. The command processor then
+raises ``job_stop``. Every unit stops issuing requests, takes the data and
+responses of what it already issued, drops its state and reports idle. The
+boundary manager flushes the array by advancing it every cycle until every valid
+slot has left. When all units are idle, the completion entry is written with the
+error code and zero records.
+
+Alignment array
+---------------
+
+Element i of a strip holds query row i. A slot travels from element 0 to element
+P-1 and carries one database column of one stream: the residue code, H and F of
+the row above, the running column maximum, and the valid and first-of-sequence
+tags. Each element does the two-step update of the paper: E, F and the diagonal
+term in step one, and H in step two. While stream A is in step one of an
+element, stream B is in step two, so every element finishes one cell per
+advance, and a slot takes 2P advances to cross the array.
+
+Which stream a slot belongs to follows from the parity of the advance count,
+never from the clock. In the element every register loads on every advance, and
+the per-stream values pass through pairs of registers in turn, so after an odd
+number of advances the registers of stream A hold what those of stream B held
+before. The datapath needs no stream select at all, and a stall of any length
+keeps A and B apart. A toggle per element in its gated clock domain exists in
+simulation only, where an assertion checks it against the advance count.
+
+Each element keeps, per stream, its own H and E of the previous column and the
+diagonal H. A first-of-sequence tag makes the element use zero for all three, so
+a new sequence can follow the previous one on the next slot with no bubble and
+nothing crosses from one sequence to the next.
+
+Scores are unsigned 10-bit. E, F and the diagonal term are floored at zero and H
+is clamped at 1023. Because H already takes the maximum with zero, the floors
+change no H, and because the clamp only lowers values, a best score below 1023
+is exact and a best of 1023 means the true best is 1023 or more. The saturation
+flag is simply ``best == 1023``.
+
+The column maximum of element i is merged in element i+1's step one, where H of
+element i arrives registered, and the last element merges its own H before the
+slot leaves the array. Step two then stays a single three-way maximum
+with the clamp, which keeps the element's longest path to one subtract, one
+compare-select level and the clamp. Elements past the end of the query in the
+last strip hold an inactive row and pass the column maximum through.
+
+The whole array moves on one advance enable. The boundary manager computes it a
+cycle ahead and registers it, and it drives one clock gate per element. An enable
+mux on every array flop would cost about a quarter of a nucleotide element, so
+the clock gate is the stall mechanism and the array's datapath flops have no
+enable. Only the two valid tags of each element are reset, so the array holds
+no valid slot after a reset. Every other array flop starts unknown. The row registers form their own shift chain from element 0
+to element P-1 on a separate clock gate, so loading a strip's rows needs no mux
+either.
+
+A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
+residue. A nucleotide row is just the 3-bit query code, and the score is picked
+from the job's match, mismatch and N scores held at the array edge. Rows are not
+double-buffered, so the array drains before the next strip's rows shift in.
+
+Streams and flow control
+------------------------
+
+The streamer assigns each sequence to stream A or B, the one whose assigned
+residues end first, A on a tie. Both streams advance together, so this schedule
+depends only on the lengths. In the nucleotide build with both strands selected,
+stream A carries a sequence and stream B its reverse complement, read backward
+from memory, so the two end together.
+
+One slot enters the array per advance, from stream A and B in turn. The array
+advances when the stream whose turn it is has its next slot ready and the output
+side has room for the slot that leaves. Inside a sequence a missing residue
+stalls the array. Between sequences a stream that has nothing to send gets an
+idle slot instead, because the first-of-sequence tag restarts the element's
+state and a gap there changes no score. This matters when one stream waits for
+a sequence that the streamer can only parse after many sequences of the other
+stream, which would otherwise never drain. Everything behind the array (spill writes, the hit filter, the
+result writer and AXI backpressure) pushes back only through the advance enable,
+and nothing behind the array waits for the database pass to end.
+
+A slot does not carry its sequence's index, length or addresses. The boundary
+manager keeps those in a side store per stream, from the sequence's first slot
+entering element 0 to its last slot leaving element P-1. With very short
+sequences the array can hold up to 2P different sequences, far more than the
+side store's 32 entries per stream. When a stream's side store is full at a
+sequence boundary, that stream gets idle slots while the other continues, so a
+run of short sequences slows down instead of hanging the array.
+
+Strips
+------
+
+A query of m residues runs in ceil(m/P) strips. For each strip the profile
+loader shifts in the rows and the streamer walks the whole database again. The
+last element's H and F of every column form the boundary that the next strip
+needs above its first row. In every strip but the last, the boundary manager
+spills it to memory, and in every strip but the first it refills element 0 from
+the previous spill. The spill address of a sequence follows from its position in the job and its
+strand, not from the stream it ran in. The forward and reverse strands of one
+sequence run side by side in streams A and B, and keying by strand keeps them
+from sharing a region.
+
+Each sequence's best score and end column are carried in the same spill region.
+At the output, the boundary manager tracks the column maximum of each sequence
+from zero in every strip and merges it with the carried record by higher score,
+then lower column. A tie across strips therefore keeps the lower column, as a
+single pass would.
+
+Refill reads of a strip start only after every spill write of the previous strip
+has its B response, because AXI gives no order between reads and writes. A strip
+switch costs the drain (2P advances), the row load (P cycles) and the first
+refill latency.
+
+Queries longer than P are not supported by this release of the datapath (see the
+README's known issues).
+
+DMA
+---
+
+Each client has one fixed AXI ID, so a client's data returns in order while the
+memory may reorder between clients. Reads reserve landing space for the whole
+burst before AR is issued, and writes have their whole burst staged before AW is
+issued. Neither channel can then block the other or wait on a slow client. The
+DMA counts outstanding bursts against the limits of 16 reads and 8 writes. An
+error response is passed back to the client with the data or the B response, and
+every issued burst always completes.
+
+Hit filter and result writer
+----------------------------
+
+The hit filter receives one final result per sequence and strand. A result at or
+above the threshold and above zero is a hit. Its record goes to the result writer
+at once and it is offered to the top-64 list, a binary min-heap in a single-port
+RAM with the worst entry at the root. An insertion is a bounded walk of six
+levels. Results arrive about one per 50 cycles in normal searches, and an input
+FIFO with backpressure to the advance enable covers bursts of short sequences.
+At the end of the database pass the heap is popped worst first, and each record
+carries its rank.
+
+The result writer owns the running job's result ring. Records go to consecutive
+slots from slot 1, and the completion entry goes to slot 0 only after every
+record write has its B response.
+
+Reset
+-----
+
+``rst_ni`` goes through ``uv_reset_sync``, so it asserts at once and releases on
+the second clock edge. Control state is reset. Datapath registers in the array
+and the buffers are not, because a reset flop costs 30% more area and their
+values are never used before they are written. The AXI port is reset with the
+block, so the system must reset the memory side at the same time.
+
+RAMs
+----
+
+Arrays over 4,096 bits go to ASAP7 macros through the RAM wrappers, and buffers
+from about 1 kbit up do too where a macro shape fits, because flops cost about ten
+times the area of a small macro. The wrappers contain behavioural models for
+simulation and tile the fixed macro shapes for synthesis.
+
+Budgets
+-------
+
+================ ======================================= ==========================================
+Target           Figure                                  Basis
+================ ======================================= ==========================================
+Throughput       at least 0.92 x P cell updates per      both streams full on every advance, back
+                 cycle for a 2P-residue query against    to back sequences, two strip switches of
+                 2,000 sequences of 100 to 1,000         about 3P cycles each, reads covering
+                 residues                                about 300 cycles of memory latency
+Element area     at most 180 um^2 (protein) and 60 um^2  nucleotide: about 113 flops, four 10-bit
+                 (nucleotide) after placement            subtracts, the diagonal add, five
+                                                         compare-selects; protein adds 192 row
+                                                         flops and a 32-to-1 select
+Array share      at least 65% of standard-cell area      protein array about 17,400 um^2, so the
+                                                         rest must stay under about 9,400 um^2
+Traceback        a 1000 x 1000 transcript within         three passes at 32 cells per cycle, about
+                 100,000 cycles                          80,000 cycles in all
+Clock            575 MHz at the slow corner              10-bit array steps; the traceback's loop
+                                                         step is two 16-bit subtracts and a select
+================ ======================================= ==========================================

@@ -1,0 +1,112 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had no part in
+it and who worked concrete cases through it. Every fault that a reviewer could
+show is listed below with the fix that is now in the design or the
+specification, and with the test or run that covers it. "Not built" means that
+the unit the fault belongs to is not part of this release, so the fix exists in
+the specification and the architecture only.
+
+Make targets are named as in the Makefile. Top-level tests are named
+``top_<build>_<test>`` and described in ``test_plan.rst``.
+
+First review
+------------
+
+===== ======== ================================ ================================ ==================================
+Id    Severity Failing case                     Fix                              Covered by
+===== ======== ================================ ================================ ==================================
+DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence   ``top_nucleotide_long_query``, in
+               a query of P+1 residues. The two position and strand, best        the known-fail list until strips
+               strands of one sequence spill to record carried per strand, and   are built
+               the same region and strip 1      the overflow check counts both
+               refills one strand from the
+               other's boundary
+DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_protein_abort`` (abort in
+               while AW/W backpressure holds    array advances every cycle, its  mid-pass with result
+               the spill buffer full. The       outputs are discarded, unissued  backpressure). Spill and refill
+               array cannot drain and every     bursts are dropped and issued    errors are not built yet
+               queue hangs                      ones complete
+DR-3  critical Every-hit traceback with about   The traceback engine reads its   Not built
+               200 hits. Requests queue on chip work list back from the result
+               while tracebacks wait for the    ring after the pass
+               pass, the queue fills and the
+               array stops for good
+DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    Not built
+               hit takes about 130,000 cycles   single-stream schedule, 32 cells
+               before the banded pass, over the per cycle, about 80,000 cycles
+               100,000 target                   in all
+DR-5  major    The array reports the end column Every traced pair gets the exact Not built. The end-cell rule is in
+               only, but the reverse pass needs forward pass, which gives the    the specification and the model
+               the end row                      end cell                         (``top_model_check``)
+DR-6  major    The completion write of a job is Issuing the completion write is  ``top_protein_abort`` (abort at 80
+               issued and an abort arrives      the commit point, with a         delays around the completion
+               before its B. The job completes  specified window before AWVALID  write), every test's exactly-once
+               a second time                                                     check
+DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Not built
+               62,000, and 16-bit rescoring     16-bit limit and flags the pair
+               wraps
+DR-8  major    Ring size 0, or SLVERR on the    Ring fields are checked first,   ``top_<build>_errors``
+               descriptor fetch: the error      and such a job completes through
+               completion goes to a ring that   its queue registers only
+               does not exist
+DR-9  major    Gap open 1, extend 10: a run of  Gap extend above gap open is a   ``top_<build>_errors``
+               two insertions rescores to 29    bad descriptor
+               while the search found 38
+DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area``. The figure
+               with x1 cells is about 62 um^2   early, target kept               is in the README and misses the
+               before placement, against 60                                      target (known issues)
+               after
+DR-11 major    The protein array is about       Macros from about 1 kbit,        Not run: needs ``make pnr``
+               17,400 um^2, so everything else  single-stream traceback element,
+               must stay under 9,400 um^2       every unit budgeted
+DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  Not built (strips)
+               and strip 1 reaches 50 at column then merges by higher score,
+               20. A strictly-greater update    then lower column
+               seeded with the carried record
+               keeps column 80
+DR-13 minor    Stream identity taken from clock Stream identity follows the      ``test_array`` (random stalls of
+               parity: a one-cycle stall swaps  advance count                    odd and even length), and random
+               A and B                                                           backpressure in every top test
+DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read ``top_<build>_throughput``
+               reads cover only about 300       latency random up to 200 cycles  (latency up to 200 cycles)
+               cycles of latency
+DR-15 minor    Step two as three compare-       Element i+1 merges H of element  One OpenSTA run at the slow corner
+               selects in series, up to 2.3 ns  i into the column maximum in its on a synthesized chain of four
+                                                step one                         elements, outside the Makefile:
+                                                                                 1475 ps protein, 1116 ps
+                                                                                 nucleotide, against 1739 ps.
+                                                                                 ``make synth`` times the whole
+                                                                                 design but was not run to the end
+===== ======== ================================ ================================ ==================================
+
+Second review
+-------------
+
+===== ======== ================================ ================================ ==================================
+Id    Severity Failing case                     Fix                              Covered by
+===== ======== ================================ ================================ ==================================
+R2-1  major    2,000 nucleotide sequences of    A stream whose side store is     ``top_nucleotide_short_run``
+               length 1. The per-sequence side  full, or that has nothing to
+               store fills, the next slot is    send, gets idle slots at its
+               never ready and the array hangs  sequence boundary while the
+                                                other stream continues
+R2-2  major    Reset in the middle of a write   The specification makes the      ``top_protein_reset`` (joint reset
+               burst with the memory side not   block's reset the reset of its   during an outstanding read burst
+               reset: the memory takes the next AXI port, so the memory side     and during a write burst)
+               job's data for the old burst     must be reset with it
+R2-3  major    Two register-only completions on A register-only completion halts ``top_<build>_errors`` (two in a
+               one queue in quick succession:   its queue until software writes  row on one queue)
+               the first code is overwritten    ``RESUME``, and ``Q_STATUS``
+               before the host reads it         keeps the code and descriptor
+                                                index
+R2-4  minor    Threshold 50 and scores 80, 40   Only hits enter the top-64 list, ``top_<build>_corners`` (all-
+               and 0: the plan does not say     and a score of 0 is never a hit  negative matrix with threshold 0)
+               whether the list takes non-hits,
+               and a zero score has no end cell
+               to trace from
+R2-5  minor    Query ACGG against ATGG: two     End cell of lowest column, then  Not built. The rules are in the
+               starts score the same, and AA    lowest row. Start of highest     specification, and the end-cell
+               against A has two end rows       column, then highest row         rule is in the model
+===== ======== ================================ ================================ ==================================
