@@ -1,0 +1,523 @@
+// Register file and interrupt. An APB4 completer on the block clock with no
+// wait states: reads come straight from the register mux and writes take
+// effect at the end of the access phase. Queue controls go to the command
+// processor as one-cycle pulses, and the job ends it reports update the
+// completion counts, the interrupt status and the error capture.
+`include "uv_assert.svh"
+
+module uv_regs
+  import uv_pkg::*;
+#(
+    parameter uv_build_e Build = BUILD_PROTEIN
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            psel_i,
+    input  logic                            penable_i,
+    input  logic                            pwrite_i,
+    input  logic            [ ApbAddrW-1:0] paddr_i,
+    input  logic            [ ApbDataW-1:0] pwdata_i,
+    input  logic            [          3:0] pstrb_i,
+    input  logic            [          2:0] pprot_i,
+    output logic            [ ApbDataW-1:0] prdata_o,
+    output logic                            pready_o,
+    output logic                            pslverr_o,
+    output uv_queue_cfg_t   [NumQueues-1:0] queue_cfg_o,
+    output logic            [NumQueues-1:0] queue_abort_o,
+    output logic            [NumQueues-1:0] queue_resume_o,
+    output logic            [NumQueues-1:0] queue_ring_reset_o,
+    output logic                            enable_o,
+    output logic            [    AddrW-1:0] spill_base_o,
+    output logic            [    AddrW-1:0] spill_size_o,
+    output logic            [    AddrW-1:0] scratch_base_o,
+    output logic            [    AddrW-1:0] scratch_size_o,
+    input  uv_queue_state_t [NumQueues-1:0] queue_state_i,
+    input  logic            [NumQueues-1:0] queue_busy_i,
+    input  logic                            job_end_valid_i,
+    input  uv_job_end_t                     job_end_i,
+    input  logic                            busy_i,
+    input  logic            [   QueueW-1:0] active_queue_i,
+    input  uv_perf_t                        perf_i,
+    output logic                            irq_o
+);
+
+  localparam int unsigned Pes = build_pes(Build);
+  localparam logic [7:0] Version = 8'h01;
+  localparam int unsigned IrqW = 2 * NumQueues;
+  localparam int unsigned CountW = 32;
+  localparam int unsigned PageOffW = 12;
+  localparam int unsigned AreaHiW = AddrW - 32;
+  localparam int unsigned RingOffW = $clog2(DescBytes);
+  localparam int unsigned CellsW = $bits(perf_i.cells);
+
+  // Word index in the global window
+  localparam logic [3:0] GlbId = 4'h0;
+  localparam logic [3:0] GlbCtrl = 4'h1;
+  localparam logic [3:0] GlbStatus = 4'h2;
+  localparam logic [3:0] GlbIrqStatus = 4'h4;
+  localparam logic [3:0] GlbIrqEnable = 4'h5;
+  localparam logic [3:0] GlbErrInfo = 4'h6;
+  localparam logic [3:0] GlbSpillLo = 4'h8;
+  localparam logic [3:0] GlbSpillHi = 4'h9;
+  localparam logic [3:0] GlbSpillSize = 4'ha;
+  localparam logic [3:0] GlbScrLo = 4'hc;
+  localparam logic [3:0] GlbScrHi = 4'hd;
+  localparam logic [3:0] GlbScrSize = 4'he;
+
+  // Word index in a queue's window
+  localparam logic [2:0] QBaseLo = 3'd0;
+  localparam logic [2:0] QBaseHi = 3'd1;
+  localparam logic [2:0] QSize = 3'd2;
+  localparam logic [2:0] QTail = 3'd3;
+  localparam logic [2:0] QHead = 3'd4;
+  localparam logic [2:0] QStatus = 3'd5;
+  localparam logic [2:0] QCtrl = 3'd6;
+  localparam logic [2:0] QDone = 3'd7;
+
+  // Word index in the counter window
+  localparam logic [3:0] PerfBusyLo = 4'd0;
+  localparam logic [3:0] PerfStallIn = 4'd6;
+  localparam logic [3:0] PerfCtrl = 4'd12;
+
+  // Counters: three 64-bit ones, then six 32-bit ones in address order
+  localparam int unsigned NumWide = 3;
+  localparam int unsigned NumNarrow = 6;
+  localparam int unsigned WideBusy = 0;
+  localparam int unsigned WideAdvance = 1;
+  localparam int unsigned WideCells = 2;
+
+  // Address decode
+  logic              in_global;
+  logic              in_queue;
+  logic              in_perf;
+  logic [       3:0] glb_index;
+  logic [QueueW-1:0] q_sel;
+  logic [       2:0] q_reg;
+  logic [       3:0] perf_index;
+  logic              glb_mapped;
+  logic              mapped;
+  logic              aligned;
+
+  assign in_global = (paddr_i[11:6] == 6'h00);
+  assign in_queue = (paddr_i[11:7] == 5'h02);
+  assign in_perf = (paddr_i[11:6] == 6'h08);
+  assign glb_index = paddr_i[5:2];
+  assign q_sel = paddr_i[5+:QueueW];
+  assign q_reg = paddr_i[4:2];
+  assign perf_index = paddr_i[5:2];
+  assign aligned = (paddr_i[1:0] == 2'b00);
+
+  always_comb begin
+    unique case (glb_index)
+      GlbId, GlbCtrl, GlbStatus, GlbIrqStatus, GlbIrqEnable, GlbErrInfo, GlbSpillLo,
+      GlbSpillHi, GlbSpillSize, GlbScrLo, GlbScrHi, GlbScrSize:
+      glb_mapped = 1'b1;
+      default: glb_mapped = 1'b0;
+    endcase
+  end
+
+  assign mapped = (in_global && glb_mapped) || in_queue || (in_perf && perf_index <= PerfCtrl);
+
+  // Register state
+  logic                                      enable_q;
+  logic       [     IrqW-1:0]                irq_status_q;
+  logic       [     IrqW-1:0]                irq_status_d;
+  logic       [     IrqW-1:0]                irq_enable_q;
+  logic       [     IrqW-1:0]                irq_enable_d;
+  logic                                      irq_q;
+  uv_err_e                                   err_code_q;
+  logic       [   QueueW-1:0]                err_queue_q;
+  uv_client_e                                err_client_q;
+  logic       [QueueIdxW-1:0]                err_index_q;
+  logic       [  31:PageOffW]                spill_lo_q;
+  logic       [  AreaHiW-1:0]                spill_hi_q;
+  logic       [  31:PageOffW]                spill_size_q;
+  logic       [  31:PageOffW]                scratch_lo_q;
+  logic       [  AreaHiW-1:0]                scratch_hi_q;
+  logic       [  31:PageOffW]                scratch_size_q;
+  logic       [NumQueues-1:0][  31:RingOffW] base_lo_q;
+  logic       [NumQueues-1:0][  AreaHiW-1:0] base_hi_q;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] size_q;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] tail_q;
+  logic       [NumQueues-1:0][   CountW-1:0] done_count_q;
+  logic       [NumQueues-1:0]                abort_q;
+  logic       [NumQueues-1:0]                resume_q;
+  logic       [NumQueues-1:0]                ring_reset_q;
+
+  // Counter state
+  logic       [  NumWide-1:0][   CountW-1:0] wide_lo_q;
+  logic       [  NumWide-1:0][   CountW-1:0] wide_hi_q;
+  logic       [  NumWide-1:0]                wide_carry_q;
+  logic       [  NumWide-1:0][   CountW-1:0] capture_q;
+  logic       [  NumWide-1:0]                capture_load_q;
+  logic       [NumNarrow-1:0][   CountW-1:0] narrow_q;
+  logic       [  NumWide-1:0][   CellsW-1:0] wide_step_q;
+  logic       [NumNarrow-1:0]                narrow_step_q;
+  logic                                      perf_clear_q;
+
+  // Queue status seen by the host
+  logic       [NumQueues-1:0]                halted;
+  logic       [NumQueues-1:0]                pending;
+  logic       [NumQueues-1:0]                queue_idle;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_status
+    assign halted[q] = queue_state_i[q].halted;
+    assign pending[q] = (queue_state_i[q].head != tail_q[q]);
+    assign queue_idle[q] = !pending[q] && !queue_busy_i[q];
+  end
+
+  // Read mux
+  logic [ApbDataW-1:0] rdata;
+
+  always_comb begin
+    rdata = '0;
+    if (in_global) begin
+      unique case (glb_index)
+        GlbId: begin
+          rdata[7:0] = Version;
+          rdata[8] = (Build == BUILD_NUCLEOTIDE);
+          rdata[31:16] = 16'(Pes);
+        end
+        GlbCtrl: rdata[0] = enable_q;
+        GlbStatus: begin
+          rdata[0] = busy_i;
+          rdata[2:1] = busy_i ? active_queue_i : '0;
+          rdata[7:4] = halted;
+          rdata[11:8] = pending;
+        end
+        GlbIrqStatus: rdata[IrqW-1:0] = irq_status_q;
+        GlbIrqEnable: rdata[IrqW-1:0] = irq_enable_q;
+        GlbErrInfo: begin
+          rdata[7:0]   = err_code_q;
+          rdata[9:8]   = err_queue_q;
+          rdata[15:12] = err_client_q;
+          rdata[31:16] = err_index_q;
+        end
+        GlbSpillLo: rdata[31:PageOffW] = spill_lo_q;
+        GlbSpillHi: rdata[AreaHiW-1:0] = spill_hi_q;
+        GlbSpillSize: rdata[31:PageOffW] = spill_size_q;
+        GlbScrLo: rdata[31:PageOffW] = scratch_lo_q;
+        GlbScrHi: rdata[AreaHiW-1:0] = scratch_hi_q;
+        GlbScrSize: rdata[31:PageOffW] = scratch_size_q;
+        default: rdata = '0;
+      endcase
+    end else if (in_queue) begin
+      unique case (q_reg)
+        QBaseLo: rdata[31:RingOffW] = base_lo_q[q_sel];
+        QBaseHi: rdata[AreaHiW-1:0] = base_hi_q[q_sel];
+        QSize:   rdata[QueueIdxW-1:0] = size_q[q_sel];
+        QTail:   rdata[QueueIdxW-1:0] = tail_q[q_sel];
+        QHead:   rdata[QueueIdxW-1:0] = queue_state_i[q_sel].head;
+        QStatus: begin
+          rdata[7:0] = queue_state_i[q_sel].halt_code;
+          rdata[8] = queue_state_i[q_sel].halted;
+          rdata[31:16] = queue_state_i[q_sel].halt_index;
+        end
+        QDone:   rdata = done_count_q[q_sel];
+        default: rdata = '0;
+      endcase
+    end else if (in_perf) begin
+      if (perf_index < PerfStallIn) begin
+        rdata = perf_index[0] ? capture_q[perf_index[2:1]] : wide_lo_q[perf_index[2:1]];
+      end else if (perf_index < PerfCtrl) begin
+        rdata = narrow_q[perf_index-PerfStallIn];
+      end
+    end
+  end
+
+  assign prdata_o = rdata;
+
+  // Access phase and error response
+  logic                access;
+  logic [ApbDataW-1:0] strobe_mask;
+  logic [ApbDataW-1:0] wdata_strobed;
+  logic [ApbDataW-1:0] wdata_merged;
+  logic                ring_write;
+  logic                tail_write;
+  logic                write_refused;
+  logic                access_error;
+  logic                write_access;
+  logic                read_ok;
+
+  for (genvar b = 0; b < 4; b++) begin : g_strobe
+    assign strobe_mask[8*b+:8] = {8{pstrb_i[b]}};
+  end
+
+  assign wdata_strobed = pwdata_i & strobe_mask;
+  assign wdata_merged  = (rdata & ~strobe_mask) | wdata_strobed;
+
+  // The new tail is merged from the tail register itself to keep the read mux
+  // out of the error path
+  logic [QueueIdxW-1:0] tail_merged;
+
+  assign tail_merged = (tail_q[q_sel] & ~strobe_mask[QueueIdxW-1:0]) | wdata_strobed[QueueIdxW-1:0];
+  assign ring_write = in_queue && (q_reg == QBaseLo || q_reg == QBaseHi || q_reg == QSize);
+  assign tail_write = in_queue && (q_reg == QTail);
+  assign write_refused = (ring_write && !queue_idle[q_sel])
+                      || (tail_write && tail_merged >= size_q[q_sel]);
+  assign access_error = !aligned || !mapped || (pwrite_i && write_refused);
+
+  // Ready follows the internal reset, so an access started in reset waits for its release
+  assign pready_o = rst_ni;
+  assign access = psel_i && penable_i && pready_o;
+  assign pslverr_o = access && access_error;
+
+  // Write strobes per register. Each one checks only its own refusal, which
+  // keeps the tail compare off the other registers' enables; unmapped words
+  // match no register.
+  logic glb_write;
+  logic ring_accept;
+  logic tail_accept;
+  logic ctrl_write;
+  logic perf_clear;
+
+  assign write_access = access && pwrite_i && aligned;
+  assign read_ok = access && !pwrite_i && aligned;
+  assign glb_write = write_access && in_global;
+  assign ring_accept = write_access && ring_write && queue_idle[q_sel];
+  assign tail_accept = write_access && tail_write && tail_merged < size_q[q_sel];
+  assign ctrl_write = write_access && in_queue && q_reg == QCtrl;
+  assign perf_clear = write_access && in_perf && perf_index == PerfCtrl && wdata_strobed[0];
+
+  // Interrupt status, a set in the same cycle as a clear wins
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    if (job_end_valid_i) begin
+      irq_set[{1'b0, job_end_i.queue}] = 1'b1;
+      irq_set[{1'b1, job_end_i.queue}] = job_end_i.reg_only;
+    end
+  end
+
+  assign irq_clear = (glb_write && glb_index == GlbIrqStatus) ? wdata_strobed[IrqW-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_enable_d = (glb_write && glb_index == GlbIrqEnable) ?
+      wdata_merged[IrqW-1:0] : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Global settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      spill_lo_q <= '0;
+      spill_hi_q <= '0;
+      spill_size_q <= '0;
+      scratch_lo_q <= '0;
+      scratch_hi_q <= '0;
+      scratch_size_q <= '0;
+    end else if (glb_write) begin
+      unique case (glb_index)
+        GlbCtrl: enable_q <= wdata_merged[0];
+        GlbSpillLo: spill_lo_q <= wdata_merged[31:PageOffW];
+        GlbSpillHi: spill_hi_q <= wdata_merged[AreaHiW-1:0];
+        GlbSpillSize: spill_size_q <= wdata_merged[31:PageOffW];
+        GlbScrLo: scratch_lo_q <= wdata_merged[31:PageOffW];
+        GlbScrHi: scratch_hi_q <= wdata_merged[AreaHiW-1:0];
+        GlbScrSize: scratch_size_q <= wdata_merged[31:PageOffW];
+        default: ;
+      endcase
+    end
+  end
+
+  assign enable_o = enable_q;
+  assign spill_base_o = {spill_hi_q, spill_lo_q, {PageOffW{1'b0}}};
+  assign spill_size_o = {{AreaHiW{1'b0}}, spill_size_q, {PageOffW{1'b0}}};
+  assign scratch_base_o = {scratch_hi_q, scratch_lo_q, {PageOffW{1'b0}}};
+  assign scratch_size_o = {{AreaHiW{1'b0}}, scratch_size_q, {PageOffW{1'b0}}};
+
+  // Error capture, the client is kept for bus errors only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_code_q   <= ERR_NONE;
+      err_queue_q  <= '0;
+      err_client_q <= CLIENT_CMD;
+      err_index_q  <= '0;
+    end else if (job_end_valid_i && job_end_i.code != ERR_NONE) begin
+      err_code_q   <= job_end_i.code;
+      err_queue_q  <= job_end_i.queue;
+      err_client_q <= (job_end_i.code == ERR_BUS) ? job_end_i.client : CLIENT_CMD;
+      err_index_q  <= job_end_i.desc_index;
+    end
+  end
+
+  // Ring configuration and doorbells
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_lo_q <= '0;
+      base_hi_q <= '0;
+      size_q <= '0;
+      tail_q <= '0;
+      abort_q <= '0;
+      resume_q <= '0;
+      ring_reset_q <= '0;
+    end else begin
+      abort_q <= '0;
+      resume_q <= '0;
+      ring_reset_q <= '0;
+
+      // The tail is cleared together with the head, one cycle after the write
+      for (int q = 0; q < NumQueues; q++) begin
+        if (ring_reset_q[q]) begin
+          tail_q[q] <= '0;
+        end
+      end
+
+      if (ring_accept) begin
+        unique case (q_reg)
+          QBaseLo: base_lo_q[q_sel] <= wdata_merged[31:RingOffW];
+          QBaseHi: base_hi_q[q_sel] <= wdata_merged[AreaHiW-1:0];
+          default: size_q[q_sel] <= wdata_merged[QueueIdxW-1:0];
+        endcase
+        ring_reset_q[q_sel] <= 1'b1;
+      end
+
+      if (tail_accept) begin
+        tail_q[q_sel] <= tail_merged;
+      end
+
+      if (ctrl_write) begin
+        abort_q[q_sel]  <= wdata_strobed[0];
+        resume_q[q_sel] <= wdata_strobed[1];
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_cfg
+    assign queue_cfg_o[q].base = {base_hi_q[q], base_lo_q[q], {RingOffW{1'b0}}};
+    assign queue_cfg_o[q].size = size_q[q];
+    assign queue_cfg_o[q].tail = tail_q[q];
+  end
+
+  assign queue_abort_o = abort_q;
+  assign queue_resume_o = resume_q;
+  assign queue_ring_reset_o = ring_reset_q;
+
+  // Completion counts, one shared incrementer
+  logic [CountW-1:0] done_count_next;
+
+  assign done_count_next = done_count_q[job_end_i.queue] + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_count_q <= '0;
+    end else if (job_end_valid_i) begin
+      done_count_q[job_end_i.queue] <= done_count_next;
+    end
+  end
+
+  // Counter events, registered once before the adders
+  logic [  NumWide-1:0][CellsW-1:0] wide_step;
+  logic [NumNarrow-1:0]             narrow_step;
+
+  assign wide_step[WideBusy] = CellsW'(perf_i.busy);
+  assign wide_step[WideAdvance] = CellsW'(perf_i.advance);
+  assign wide_step[WideCells] = perf_i.cells;
+  assign narrow_step = {
+    perf_i.tb_busy,
+    perf_i.hit,
+    perf_i.seq_done,
+    perf_i.busy && !perf_i.in_pass,
+    perf_i.stall_out,
+    perf_i.stall_in
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wide_step_q   <= '0;
+      narrow_step_q <= '0;
+      perf_clear_q  <= 1'b0;
+    end else begin
+      wide_step_q   <= wide_step;
+      narrow_step_q <= narrow_step;
+      perf_clear_q  <= perf_clear;
+    end
+  end
+
+  // The high half adds the low half's carry one cycle later. Reading a low
+  // word loads the capture register a cycle after the read, when the high
+  // half has taken the carry that belongs to the value just read.
+  logic [NumWide-1:0] capture_request;
+
+  for (genvar i = 0; i < NumWide; i++) begin : g_wide
+    logic [CountW:0] lo_sum;
+
+    assign lo_sum = {1'b0, wide_lo_q[i]} + (CountW + 1)'(wide_step_q[i]);
+    assign capture_request[i] = read_ok && in_perf && perf_index == PerfBusyLo + 4'(2 * i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wide_lo_q[i] <= '0;
+        wide_hi_q[i] <= '0;
+        wide_carry_q[i] <= 1'b0;
+        capture_q[i] <= '0;
+        capture_load_q[i] <= 1'b0;
+      end else if (perf_clear_q) begin
+        wide_lo_q[i] <= '0;
+        wide_hi_q[i] <= '0;
+        wide_carry_q[i] <= 1'b0;
+        capture_q[i] <= '0;
+        capture_load_q[i] <= 1'b0;
+      end else begin
+        wide_lo_q[i] <= lo_sum[CountW-1:0];
+        wide_carry_q[i] <= lo_sum[CountW];
+        wide_hi_q[i] <= wide_hi_q[i] + CountW'(wide_carry_q[i]);
+        capture_load_q[i] <= capture_request[i];
+        if (capture_load_q[i]) begin
+          capture_q[i] <= wide_hi_q[i];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumNarrow; i++) begin : g_narrow
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        narrow_q[i] <= '0;
+      end else if (perf_clear_q) begin
+        narrow_q[i] <= '0;
+      end else begin
+        narrow_q[i] <= narrow_q[i] + CountW'(narrow_step_q[i]);
+      end
+    end
+  end
+
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // Protocol and invariants
+  `UV_ASSERT(ReadyLowInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  `UV_ASSERT(ErrorOnlyInAccess, pslverr_o |-> psel_i && penable_i)
+  `UV_ASSERT(AbortOneCycle, |queue_abort_o |=> queue_abort_o == '0)
+  `UV_ASSERT(ResumeOneCycle, |queue_resume_o |=> queue_resume_o == '0)
+  `UV_ASSERT(RingResetOneCycle, |queue_ring_reset_o |=> queue_ring_reset_o == '0)
+  `UV_ASSERT(AbortOneQueue, $onehot0(queue_abort_o))
+  `UV_ASSERT(RingResetOneQueue, $onehot0(queue_ring_reset_o))
+  `UV_ASSERT(RingResetWhenIdle, |(queue_ring_reset_o & queue_busy_i) == 1'b0)
+  `UV_ASSERT(IrqFollowsStatus, irq_o == |(irq_status_q & irq_enable_q))
+  `UV_ASSERT(CaptureNotOverlapped, |capture_load_q |-> !(psel_i && penable_i))
+  `UV_ASSERT_KNOWN(PrdataKnown, prdata_o)
+  `UV_ASSERT_KNOWN(PslverrKnown, pslverr_o)
+  `UV_ASSERT_KNOWN(IrqKnown, irq_o)
+  `UV_ASSERT_KNOWN(PulsesKnown, {queue_abort_o, queue_resume_o, queue_ring_reset_o})
+  `UV_ASSERT_KNOWN(JobEndValidKnown, job_end_valid_i)
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_tail_check
+    `UV_ASSERT(TailBelowSize, !queue_ring_reset_o[q] |-> tail_q[q] < size_q[q] || tail_q[q] == '0)
+  end
+
+endmodule
