@@ -139,7 +139,9 @@ cycle ahead and registers it, and it drives one clock gate per element. An enabl
 mux on every array flop would cost about a quarter of a nucleotide element, so
 the clock gate is the stall mechanism and the array's datapath flops have no
 enable. Only the two valid tags of each element are reset, so the array holds
-no valid slot after a reset. Every other array flop starts unknown. The row registers form their own shift chain from element 0
+no valid slot after a reset. Every other array flop starts unknown, so before
+the first pass after a reset the boundary manager advances the array 2P times
+with idle slots, and from then on every slot in the array is one it sent. The row registers form their own shift chain from element 0
 to element P-1 on a separate clock gate, so loading a strip's rows needs no mux
 either.
 

@@ -586,7 +586,8 @@ Name          Offset  Bits   Counts
 ``CELLS``     0x210   64     Cell updates: for each database residue entering the array,
                              the number of query rows of the strip
 ``STALL_IN``  0x218   32     Cycles of a database pass in which the array did not advance
-                             because a database residue or boundary value was not ready
+                             because the next residue of a sequence, or its boundary
+                             value, was not ready
 ``STALL_OUT`` 0x21C   32     Cycles of a database pass in which the array did not advance
                              because the output side had no room
 ``SETUP``     0x220   32     Cycles of a running job outside database passes
