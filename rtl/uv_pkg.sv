@@ -202,42 +202,42 @@ package uv_pkg;
 
   // Hit and list record as laid out in the result ring
   typedef struct packed {
-    logic [31:0]      rsvd_224;
-    logic [TagW-1:0]  tag;
-    logic [15:0]      rsvd_176;
-    logic [AddrW-1:0] seq_addr;
-    logic [23:0]      rsvd_104;
-    logic [7:0]       rank;
-    logic [SeqLenW-1:0] seq_len;
-    logic [ColW-1:0]  end_col;
+    logic [31:0]         rsvd_224;
+    logic [TagW-1:0]     tag;
+    logic [15:0]         rsvd_176;
+    logic [AddrW-1:0]    seq_addr;
+    logic [23:0]         rsvd_104;
+    logic [7:0]          rank;
+    logic [SeqLenW-1:0]  seq_len;
+    logic [ColW-1:0]     end_col;
     logic [DbIndexW-1:0] db_index;
-    logic [5:0]       rsvd_26;
-    logic [ScoreW-1:0] score;
-    logic [5:0]       rsvd_10;
-    logic             saturated;
-    uv_strand_e       strand;
-    uv_rec_type_e     rec_type;
+    logic [5:0]          rsvd_26;
+    logic [ScoreW-1:0]   score;
+    logic [5:0]          rsvd_10;
+    logic                saturated;
+    uv_strand_e          strand;
+    uv_rec_type_e        rec_type;
   } uv_hit_rec_t;
 
   // Transcript header record
   typedef struct packed {
-    logic [31:0]      rsvd_224;
-    logic [TagW-1:0]  tag;
-    logic [31:0]      rsvd_160;
-    logic [31:0]      op_count;
-    logic [1:0]       rsvd_126;
-    logic [RowW-1:0]  end_row;
-    logic [1:0]       rsvd_110;
-    logic [RowW-1:0]  start_row;
-    logic [ColW-1:0]  end_col;
-    logic [ColW-1:0]  start_col;
+    logic [31:0]         rsvd_224;
+    logic [TagW-1:0]     tag;
+    logic [31:0]         rsvd_160;
+    logic [31:0]         op_count;
+    logic [1:0]          rsvd_126;
+    logic [RowW-1:0]     end_row;
+    logic [1:0]          rsvd_110;
+    logic [RowW-1:0]     start_row;
+    logic [ColW-1:0]     end_col;
+    logic [ColW-1:0]     start_col;
     logic [DbIndexW-1:0] db_index;
     logic [TbScoreW-1:0] score;
-    logic [4:0]       rsvd_11;
-    logic             score_limit;
-    logic             band_exit;
-    uv_strand_e       strand;
-    uv_rec_type_e     rec_type;
+    logic [4:0]          rsvd_11;
+    logic                score_limit;
+    logic                band_exit;
+    uv_strand_e          strand;
+    uv_rec_type_e        rec_type;
   } uv_tx_rec_t;
 
   typedef struct packed {
@@ -248,7 +248,7 @@ package uv_pkg;
   // Transcript operations record, run k in bits 16+16k
   typedef struct packed {
     uv_tb_run_t [TbOpsPerRecord-1:0] runs;
-    logic [7:0]   count;
+    logic [7:0] count;
     uv_rec_type_e rec_type;
   } uv_ops_rec_t;
 
@@ -342,9 +342,7 @@ package uv_pkg;
     logic             last;
   } uv_dma_wdata_t;
 
-  typedef struct packed {
-    logic err;
-  } uv_dma_wresp_t;
+  typedef struct packed {logic err;} uv_dma_wresp_t;
 
   // Streamer to boundary: one residue of one stream
   typedef struct packed {
@@ -382,8 +380,8 @@ package uv_pkg;
 
   // Query row entering the array's row chain
   typedef struct packed {
-    logic                            active;
-    logic [AlphaMax-1:0][SubW-1:0]   scores;
+    logic                          active;
+    logic [AlphaMax-1:0][SubW-1:0] scores;
   } uv_prot_row_t;
 
   typedef struct packed {
@@ -406,21 +404,19 @@ package uv_pkg;
   typedef logic [RecW-1:0] uv_rec_t;
 
   // Completion request from the command processor to the result writer
-  typedef struct packed {
-    uv_err_e code;
-  } uv_cmpl_req_t;
+  typedef struct packed {uv_err_e code;} uv_cmpl_req_t;
 
   // Performance events, one cycle each
   typedef struct packed {
-    logic                  busy;
-    logic                  in_pass;
-    logic                  advance;
-    logic                  stall_in;
-    logic                  stall_out;
+    logic                           busy;
+    logic                           in_pass;
+    logic                           advance;
+    logic                           stall_in;
+    logic                           stall_out;
     logic [$clog2(PesNucleotide):0] cells;
-    logic                  seq_done;
-    logic                  hit;
-    logic                  tb_busy;
+    logic                           seq_done;
+    logic                           hit;
+    logic                           tb_busy;
   } uv_perf_t;
 
 endpackage

@@ -3,16 +3,16 @@
 `include "uv_assert.svh"
 
 module uv_arbiter #(
-  parameter int unsigned N = 4,
-  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4,
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic [N-1:0]    req_i,
-  input  logic            take_i,
-  output logic [N-1:0]    gnt_o,
-  output logic [IdxW-1:0] gnt_idx_o,
-  output logic            gnt_valid_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic [   N-1:0] req_i,
+    input  logic            take_i,
+    output logic [   N-1:0] gnt_o,
+    output logic [IdxW-1:0] gnt_idx_o,
+    output logic            gnt_valid_o
 );
 
   logic [N-1:0] mask_q;
@@ -21,7 +21,7 @@ module uv_arbiter #(
   logic [IdxW-1:0] winner;
 
   assign masked_req = req_i & mask_q;
-  assign pick_from = (masked_req != '0) ? masked_req : req_i;
+  assign pick_from  = (masked_req != '0) ? masked_req : req_i;
 
   // Lowest index among the candidates
   always_comb begin

@@ -1,17 +1,17 @@
 // Clock gate wrapper
 module uv_clock_gate (
-  input  logic clk_i,
-  input  logic en_i,
-  input  logic test_en_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic en_i,
+    input  logic test_en_i,
+    output logic clk_o
 );
 
 `ifdef UV_ASAP7_CLKGATE
 
   OPENROAD_CLKGATE u_cell (
-    .CK (clk_i),
-    .E  (en_i | test_en_i),
-    .GCK(clk_o)
+      .CK (clk_i),
+      .E  (en_i | test_en_i),
+      .GCK(clk_o)
   );
 
 `else

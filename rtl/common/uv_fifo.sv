@@ -4,20 +4,20 @@
 `include "uv_assert.svh"
 
 module uv_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              flush_i,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  logic [Width-1:0]  in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [Width-1:0]  out_data_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              flush_i,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  logic [ Width-1:0] in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output logic [ Width-1:0] out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;

@@ -2,11 +2,11 @@
 `include "uv_assert.svh"
 
 module uv_reset_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [Stages-1:0] sync_q;
