@@ -106,6 +106,11 @@ Test                Builds      Covers
                                 score at several columns, a best of exactly 1023 (protein) or
                                 1022 and 1024 (nucleotide), and one far above
 ``short_run``       nucleotide  2,000 sequences of length 1 on both strands, which must finish
+``long_then_short`` both        A sequence of 2,000 residues followed by 2,100 of length 1, then
+                                a job of 2,100 length-1 sequences followed by sequences of 2,000
+                                and 1,500 residues, each of which must finish. The query has P
+                                residues or fewer and the threshold lets some length-1
+                                sequences hit. Nucleotide on both strands
 ``invariants``      both        The same sequences in two jobs, the second in reverse order
                                 with other sequences between, must give the same records. A
                                 job of scores around 1023 checks SAT against the exact score
@@ -201,6 +206,17 @@ Not covered yet
 
 Traceback (``TB_SEL`` 1 and 2) has no test. The model has the exact end cell
 and the transcript rescoring, but not the anchored reverse pass that finds the
-start cell. The performance counters other than ``CELLS`` and ``SEQS``, the
-64-bit counter capture, and an interrupt set and cleared in the same cycle are
-not checked.
+start cell. The cases below wait for the traceback engine:
+
+* The tie rules for the end and start cells. Query ACGG against ATGG with match
+  1, mismatch -1 and gap open 5 scores 2 with end cell (4, 4). Alignments from
+  (1, 1) and from (3, 3) both score 2, and the start must be (3, 3), the one of
+  highest column. Query AA against A scores 1 at rows 1 and 2 of column 1, and
+  the end must be row 1.
+* A pair whose exact score reaches 32767, the top of the 16-bit range, which
+  must set ``LIMIT`` with no start, end or operations.
+* A pair of 1000 by 1000 residues, with its traceback time measured against
+  100,000 cycles.
+
+The performance counters other than ``CELLS`` and ``SEQS``, the 64-bit counter
+capture, and an interrupt set and cleared in the same cycle are not checked.

@@ -18,8 +18,9 @@ $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
 
 # Tests that pass or fail on their merits
-TOP_TESTS_protein := search corners invariants errors abort queues reset throughput
-TOP_TESTS_nucleotide := search corners short_run invariants errors abort queues reset throughput
+TOP_TESTS_protein := search corners long_then_short invariants errors abort queues reset throughput
+TOP_TESTS_nucleotide := search corners short_run long_then_short invariants errors abort queues reset \
+  throughput
 
 # Tests that need queries longer than P, which run in strips
 TOP_KNOWN_FAIL_protein := long_query throughput_strips

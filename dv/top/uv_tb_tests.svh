@@ -232,6 +232,35 @@ task automatic test_short_run();
   run_job(job, 0);
 endtask
 
+// Long sequences next to long runs of length-1 sequences must finish
+task automatic test_long_then_short();
+  uv_job job;
+  int shorts = 2100;
+  test_start();
+  for (int order = 0; order < 2; order++) begin
+    job = new_job(order ? "short run, then long" : "long, then short run");
+    if (Nucleotide) begin
+      job.rev = 1;
+      job.threshold = 2;
+    end else begin
+      job.blosum_like_matrix();
+      job.threshold = 9;
+    end
+    job.random_query(rand_range(Pes / 2, Pes));
+    if (!order) void'(job.add_random_sequence(2000));
+    for (int k = 0; k < shorts; k++) void'(job.add_random_sequence(1));
+    if (order) begin
+      void'(job.add_random_sequence(2000));
+      void'(job.add_random_sequence(1500));
+    end
+    prepare(job, 3);
+    note($sformatf("%s: %0d sequences, query %0d, %0d hits, %0d list entries", job.name,
+                   job.seqs.size(), job.qlen, uv_model_num_hits(job.model), uv_model_num_list(job.model)));
+    check(uv_model_num_hits(job.model) > 0, $sformatf("%s: no hits in the stimulus", job.name));
+    run_job(job, order);
+  end
+endtask
+
 // Strand, SAT, score and end column of one record
 function automatic longint unsigned record_key(const ref byte unsigned ring[], input int slot);
   return get_bits(ring, SlotBytes * slot, 8, 24) | (get_bits(ring, SlotBytes * slot, 64, 16) << 24);
@@ -1048,7 +1077,8 @@ string test_base;
 function automatic void select_test(string name);
   string build = Nucleotide ? "nucleotide_" : "protein_";
   string tests[] = '{"search", "corners", "short_run", "invariants", "errors", "abort", "queues",
-                     "reset", "throughput", "long_query", "throughput_strips"};
+                     "reset", "throughput", "long_then_short", "long_query",
+                     "throughput_strips"};
   test_base = "";
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
     test_base = name.substr(build.len(), name.len() - 1);
@@ -1076,5 +1106,6 @@ endfunction
 `UV_TB_TEST(queues)
 `UV_TB_TEST(reset)
 `UV_TB_TEST(throughput)
+`UV_TB_TEST(long_then_short)
 `UV_TB_TEST(long_query)
 `UV_TB_TEST(throughput_strips)
