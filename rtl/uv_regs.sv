@@ -246,15 +246,23 @@ module uv_regs
   assign wdata_strobed = pwdata_i & strobe_mask;
   assign wdata_merged  = (rdata & ~strobe_mask) | wdata_strobed;
 
-  // The new tail is merged from the tail register itself to keep the read mux
-  // out of the error path
-  logic [QueueIdxW-1:0] tail_merged;
+  // The new tail is merged from each queue's own tail register and checked
+  // against its size before the queue select, to keep the read mux and the
+  // select out of the error path
+  logic [NumQueues-1:0][QueueIdxW-1:0] tail_merged_all;
+  logic [NumQueues-1:0]                tail_fits;
+  logic [QueueIdxW-1:0]                tail_merged;
 
-  assign tail_merged = (tail_q[q_sel] & ~strobe_mask[QueueIdxW-1:0]) | wdata_strobed[QueueIdxW-1:0];
+  for (genvar q = 0; q < NumQueues; q++) begin : g_tail_merge
+    assign tail_merged_all[q] = (tail_q[q] & ~strobe_mask[QueueIdxW-1:0])
+                              | wdata_strobed[QueueIdxW-1:0];
+    assign tail_fits[q] = (tail_merged_all[q] < size_q[q]);
+  end
+
+  assign tail_merged = tail_merged_all[q_sel];
   assign ring_write = in_queue && (q_reg == QBaseLo || q_reg == QBaseHi || q_reg == QSize);
   assign tail_write = in_queue && (q_reg == QTail);
-  assign write_refused = (ring_write && !queue_idle[q_sel])
-                      || (tail_write && tail_merged >= size_q[q_sel]);
+  assign write_refused = (ring_write && !queue_idle[q_sel]) || (tail_write && !tail_fits[q_sel]);
   assign access_error = !aligned || !mapped || (pwrite_i && write_refused);
 
   // Ready follows the internal reset, so an access started in reset waits for its release
@@ -275,7 +283,7 @@ module uv_regs
   assign read_ok = access && !pwrite_i && aligned;
   assign glb_write = write_access && in_global;
   assign ring_accept = write_access && ring_write && queue_idle[q_sel];
-  assign tail_accept = write_access && tail_write && tail_merged < size_q[q_sel];
+  assign tail_accept = write_access && tail_write && tail_fits[q_sel];
   assign ctrl_write = write_access && in_queue && q_reg == QCtrl;
   assign perf_clear = write_access && in_perf && perf_index == PerfCtrl && wdata_strobed[0];
 
