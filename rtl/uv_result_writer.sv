@@ -185,8 +185,9 @@ module uv_result_writer
     end
   end
 
+  // An error reported in this cycle must stop the job before it can commit
   assign cmpl_ready_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) &&
-      (outstanding_q == '0) && !rec_valid_i && !job_stop_i;
+      (outstanding_q == '0) && !rec_valid_i && !job_stop_i && !err_q.valid;
 
   // Errors, the first one per job
   assign report_overflow = rec_drop && !err_sent_q;

@@ -134,6 +134,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   through the round-robin arbiter, a timing risk that synthesis has not yet
   checked. The 48-bit address adders of the profile loader and result writer
   have not been timed either.
+- A bus error on the last record write before the completion entry could once
+  let the job commit with code 0. This was found by reading the result writer
+  and fixed, and an assertion in the command processor now catches an error in
+  the commit cycle, but no test places the error on the last record.
 - When both streams are starved at a pass start, the array clocks idle slots,
   which adds to `ADV` without work.
 - The DMA's shared read landing RAM is 256 beats deep, twice what the streams
