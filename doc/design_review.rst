@@ -23,11 +23,11 @@ DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence  
                the same region and strip 1      the overflow check counts both
                refills one strand from the
                other's boundary
-DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_protein_abort`` (abort in
-               while AW/W backpressure holds    array advances every cycle, its  mid-pass with result
-               the spill buffer full. The       outputs are discarded, unissued  backpressure). Spill and refill
-               array cannot drain and every     bursts are dropped and issued    errors are not built yet
-               queue hangs                      ones complete
+DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_<build>_abort`` (abort of a
+               while AW/W backpressure holds    array advances every cycle, its  running job under random AXI
+               the spill buffer full. The       outputs are discarded, unissued  backpressure, then another
+               array cannot drain and every     bursts are dropped and issued    queue's job). Spill and refill
+               queue hangs                      ones complete                    errors are not built yet
 DR-3  critical Every-hit traceback with about   The traceback engine reads its   Not built
                200 hits. Requests queue on chip work list back from the result
                while tracebacks wait for the    ring after the pass
@@ -40,10 +40,10 @@ DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed   
 DR-5  major    The array reports the end column Every traced pair gets the exact Not built. The end-cell rule is in
                only, but the reverse pass needs forward pass, which gives the    the specification and the model
                the end row                      end cell                         (``top_model_check``)
-DR-6  major    The completion write of a job is Issuing the completion write is  ``top_protein_abort`` (abort at 80
-               issued and an abort arrives      the commit point, with a         delays around the completion
-               before its B. The job completes  specified window before AWVALID  write), every test's exactly-once
-               a second time                                                     check
+DR-6  major    The completion write of a job is Issuing the completion write is  ``top_<build>_abort`` (abort at 34
+               issued and an abort arrives      the commit point, with a         fixed and 40 random delays around
+               before its B. The job completes  specified window before AWVALID  the completion write), every
+               a second time                                                     test's exactly-once check
 DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Not built
                62,000, and 16-bit rescoring     16-bit limit and flags the pair
                wraps
@@ -87,11 +87,11 @@ Second review
 ===== ======== ================================ ================================ ==================================
 Id    Severity Failing case                     Fix                              Covered by
 ===== ======== ================================ ================================ ==================================
-R2-1  major    2,000 nucleotide sequences of    A stream whose side store is     ``top_nucleotide_short_run``
+R2-1  major    2,000 nucleotide sequences of    A stream whose side store is     ``top_nucleotide_short_run``,
                length 1. The per-sequence side  full, or that has nothing to
-               store fills, the next slot is    send, gets idle slots at its
-               never ready and the array hangs  sequence boundary while the
-                                                other stream continues
+               store fills, the next slot is    send, gets idle slots at its     ``top_<build>_long_then_short``
+               never ready and the array hangs  sequence boundary while the      (one long sequence, then 2,100
+                                                other stream continues           of length 1, and the reverse)
 R2-2  major    Reset in the middle of a write   The specification makes the      ``top_protein_reset`` (joint reset
                burst with the memory side not   block's reset the reset of its   during an outstanding read burst
                reset: the memory takes the next AXI port, so the memory side     and during a write burst)
