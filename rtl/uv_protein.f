@@ -4,6 +4,7 @@ uv_pkg.sv
 common/uv_arbiter.sv
 common/uv_clock_gate.sv
 common/uv_fifo.sv
+common/uv_ram_pkg.sv
 common/uv_ram_1p.sv
 common/uv_ram_1r1w.sv
 common/uv_reset_sync.sv

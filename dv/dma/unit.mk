@@ -2,7 +2,7 @@
 DMA_DV_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 DMA_SEED ?= 1
 DMA_SRCS := $(RTL)/uv_pkg.sv $(COMMON)/uv_fifo.sv $(COMMON)/uv_arbiter.sv \
-            $(COMMON)/uv_ram_1r1w.sv $(RTL)/uv_dma_outbuf.sv $(RTL)/uv_dma_rd.sv \
+            $(COMMON)/uv_ram_pkg.sv $(COMMON)/uv_ram_1r1w.sv $(RTL)/uv_dma_outbuf.sv $(RTL)/uv_dma_rd.sv \
             $(RTL)/uv_dma_wr.sv $(RTL)/uv_dma.sv $(DV)/env/uv_axi_checker.sv \
             $(DV)/env/uv_axi_mem.sv $(DMA_DV_DIR)/tb_dma.sv
 

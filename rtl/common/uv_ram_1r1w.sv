@@ -21,16 +21,13 @@ module uv_ram_1r1w #(
 );
 
 `ifdef UV_ASAP7_MACROS
+  import uv_ram_pkg::*;
+
   // Macro shapes, footprint with a 2 um placement halo in units of 0.001 um2
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } shape_t;
 
   localparam int unsigned NumShapes = 3;
 
-  function automatic shape_t shape(int unsigned index);
+  function automatic uv_ram_shape_t shape(int unsigned index);
     case (index)
       0: return '{depth: 32, width: 46, area: 209664};  // fakeregfile_32x46
       1: return '{depth: 64, width: 64, area: 395520};  // fakeregfile_64x64
@@ -38,23 +35,10 @@ module uv_ram_1r1w #(
     endcase
   endfunction
 
-  // Flop array estimate per bit (flop, write enable and read mux)
-  localparam longint unsigned FlopBitArea = 350;
-
-  // Arrays above this size must not stay flops
-  localparam longint unsigned MaxFlopBits = 4096;
-
-  function automatic longint unsigned tiled_area(int unsigned index);
-    shape_t tile = shape(index);
-    int unsigned cols = (Width + tile.width - 1) / tile.width;
-    int unsigned rows = (Depth + tile.depth - 1) / tile.depth;
-    return longint'(cols) * longint'(rows) * longint'(tile.area);
-  endfunction
-
   function automatic int unsigned best_shape();
     int unsigned best = 0;
     for (int unsigned s = 1; s < NumShapes; s++) begin
-      if (tiled_area(s) < tiled_area(best)) begin
+      if (tiled_area(shape(s), Width, Depth) < tiled_area(shape(best), Width, Depth)) begin
         best = s;
       end
     end
@@ -62,16 +46,14 @@ module uv_ram_1r1w #(
   endfunction
 
   localparam int unsigned Shape = best_shape();
-  localparam longint unsigned Bits = Width * Depth;
-  localparam longint unsigned MacroArea = tiled_area(Shape);
-  localparam bit UseMacro = (Bits > MaxFlopBits) || (MacroArea < Bits * FlopBitArea);
+  localparam bit UseMacro = use_macro(tiled_area(shape(Shape), Width, Depth), Width, Depth);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
 
   if (UseMacro) begin : g_macro
 `ifdef UV_ASAP7_MACROS
-    localparam shape_t Tile = shape(Shape);
+    localparam uv_ram_shape_t Tile = shape(Shape);
     localparam int unsigned TileW = Tile.width;
     localparam int unsigned TileD = Tile.depth;
     localparam int unsigned TileAddrW = $clog2(TileD);
