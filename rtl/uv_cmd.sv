@@ -9,8 +9,7 @@
 module uv_cmd
   import uv_pkg::*;
 #(
-    parameter uv_build_e Build = BUILD_PROTEIN,
-    parameter int unsigned NumUnits = 6
+    parameter uv_build_e Build = BUILD_PROTEIN
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -46,6 +45,8 @@ module uv_cmd
     input  logic                            pass_done_i,
     output logic                            list_start_o,
     input  logic                            list_done_i,
+    output logic                            tb_start_o,
+    input  logic                            tb_done_i,
     output logic                            cmpl_valid_o,
     input  logic                            cmpl_ready_i,
     output uv_cmpl_req_t                    cmpl_o,
@@ -76,6 +77,7 @@ module uv_cmd
     ST_PROFILE,
     ST_PASS,
     ST_LIST,
+    ST_TB,
     ST_CMPL,
     ST_COMMIT,
     ST_STOP,
@@ -108,6 +110,7 @@ module uv_cmd
   logic                                       prof_start_q;
   logic                                       pass_start_q;
   logic                                       list_start_q;
+  logic                                       tb_start_q;
 
   // Fetch address and descriptor checks, written before use
   logic        [   AddrLowW:0]                addr_low_q;
@@ -215,7 +218,7 @@ module uv_cmd
   logic abort_now;
   logic stop;
 
-  assign armed = !stopped_q && (state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_CMPL});
+  assign armed = !stopped_q && (state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_TB, ST_CMPL});
   assign abort_now = queue_abort_i[active_q];
   assign stop = armed && (abort_now || (err_any && code_q == ERR_NONE))
              && !(state_q == ST_CMPL && cmpl_ready_i);
@@ -237,10 +240,12 @@ module uv_cmd
       prof_start_q <= 1'b0;
       pass_start_q <= 1'b0;
       list_start_q <= 1'b0;
+      tb_start_q <= 1'b0;
     end else begin
       prof_start_q <= 1'b0;
       pass_start_q <= 1'b0;
       list_start_q <= 1'b0;
+      tb_start_q <= 1'b0;
 
       if (stop) begin
         state_q <= ST_STOP;
@@ -342,6 +347,17 @@ module uv_cmd
 
           ST_LIST: begin
             if (list_done_i) begin
+              if (job_cfg_q.tb_sel == TB_NONE) begin
+                state_q <= ST_CMPL;
+              end else begin
+                tb_start_q <= 1'b1;
+                state_q <= ST_TB;
+              end
+            end
+          end
+
+          ST_TB: begin
+            if (tb_done_i) begin
               state_q <= ST_CMPL;
             end
           end
@@ -531,6 +547,7 @@ module uv_cmd
   assign pass_start_o = pass_start_q;
   assign pass_strip_o = strip_q;
   assign list_start_o = list_start_q;
+  assign tb_start_o = tb_start_q;
   assign cmpl_valid_o = (state_q == ST_CMPL);
   assign cmpl_o.code = code_q;
 
@@ -578,24 +595,28 @@ module uv_cmd
   `UV_ASSERT(ProfDoneExpected, prof_done_i |-> state_q inside {ST_PROFILE, ST_STOP})
   `UV_ASSERT(PassDoneExpected, pass_done_i |-> state_q inside {ST_PASS, ST_STOP})
   `UV_ASSERT(ListDoneExpected, list_done_i |-> state_q inside {ST_LIST, ST_STOP})
+  `UV_ASSERT(TbDoneExpected, tb_done_i |-> state_q inside {ST_TB, ST_STOP})
   `UV_ASSERT(CmplDoneExpected, cmpl_done_i |-> state_q == ST_COMMIT)
   // A unit must not report an error in the cycle the completion is taken,
   // because the request can no longer be withdrawn then
   `UV_ASSERT(NoErrorAtCommit, cmpl_valid_o && cmpl_ready_i && code_q == ERR_NONE |-> !err_any)
   `UV_ASSERT(NoErrorAfterCommit,
-             err_any |-> state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_CMPL, ST_STOP})
+             err_any |-> state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_TB, ST_CMPL,
+                                         ST_STOP})
   `UV_ASSERT(JobStartOneCycle, job_start_o |=> !job_start_o)
   `UV_ASSERT(JobEndOneCycle, job_end_valid_o |=> !job_end_valid_o)
   `UV_ASSERT(ProfStartOneCycle, prof_start_o |=> !prof_start_o)
   `UV_ASSERT(PassStartOneCycle, pass_start_o |=> !pass_start_o)
   `UV_ASSERT(ListStartOneCycle, list_start_o |=> !list_start_o)
+  `UV_ASSERT(TbStartOneCycle, tb_start_o |=> !tb_start_o)
   `UV_ASSERT_MUTEX(StartNotStop, job_start_o, job_stop_o)
   `UV_ASSERT(StripInRange, prof_start_o || pass_start_o |-> strip_q < job_cfg_q.num_strips)
   `UV_ASSERT(QueueBusyOneHot, $onehot0(queue_busy_o))
   `UV_ASSERT_KNOWN(StateKnown, state_q)
   `UV_ASSERT_KNOWN(OutputsKnown, {rd_req_valid_o, job_start_o, job_stop_o, prof_start_o,
-                                  pass_start_o, list_start_o, cmpl_valid_o, job_end_valid_o})
+                                  pass_start_o, list_start_o, tb_start_o, cmpl_valid_o,
+                                  job_end_valid_o})
   `UV_ASSERT_KNOWN(InputsKnown, {rd_req_ready_i, rd_data_valid_i, prof_done_i, pass_done_i,
-                                 list_done_i, cmpl_ready_i, cmpl_done_i})
+                                 list_done_i, tb_done_i, cmpl_ready_i, cmpl_done_i})
 
 endmodule

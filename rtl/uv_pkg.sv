@@ -129,6 +129,17 @@ package uv_pkg;
   localparam int unsigned WrScratch = 1;
   localparam int unsigned WrResult = 2;
 
+  // Units that report errors and idle state to the command processor; the
+  // lowest index wins when several report an error in one cycle
+  localparam int unsigned UnitProfile = 0;
+  localparam int unsigned UnitStream = 1;
+  localparam int unsigned UnitBoundary = 2;
+  localparam int unsigned UnitHitFilter = 3;
+  localparam int unsigned UnitResult = 4;
+  localparam int unsigned UnitDma = 5;
+  localparam int unsigned UnitTraceback = 6;
+  localparam int unsigned NumUnits = 7;
+
   // Traceback selection and strands
   typedef enum logic [1:0] {
     TB_NONE    = 2'd0,

@@ -77,15 +77,6 @@ module uv_swa_top
 
   localparam int unsigned RowBits = row_bits(Build);
 
-  // Units that report errors and idle state to the command processor
-  localparam int unsigned UnitProfile = 0;
-  localparam int unsigned UnitStream = 1;
-  localparam int unsigned UnitBoundary = 2;
-  localparam int unsigned UnitHitFilter = 3;
-  localparam int unsigned UnitResult = 4;
-  localparam int unsigned UnitDma = 5;
-  localparam int unsigned NumUnits = 6;
-
   logic                               rst_n;
 
   // Registers to command processor
@@ -118,6 +109,8 @@ module uv_swa_top
   logic                               pass_done;
   logic                               list_start;
   logic                               list_done;
+  logic                               tb_start;
+  logic                               tb_done;
   logic                               cmpl_valid;
   logic                               cmpl_ready;
   uv_cmpl_req_t                       cmpl;
@@ -179,7 +172,11 @@ module uv_swa_top
   assign lut_query_code = '0;
   assign lut_db_code = '0;
 
-  // Read and write ports of the traceback engine, idle until it lands
+  // The traceback engine is not built yet: its step of the job ends at once,
+  // and its bus ports stay idle
+  assign tb_done = tb_start;
+  assign unit_err[UnitTraceback] = '0;
+  assign unit_idle[UnitTraceback] = 1'b1;
   assign rd_req_valid[RdTraceback] = 1'b0;
   assign rd_req[RdTraceback] = '0;
   assign rd_data_ready[RdTraceback] = 1'b1;
@@ -266,6 +263,8 @@ module uv_swa_top
       .pass_done_i       (pass_done),
       .list_start_o      (list_start),
       .list_done_i       (list_done),
+      .tb_start_o        (tb_start),
+      .tb_done_i         (tb_done),
       .cmpl_valid_o      (cmpl_valid),
       .cmpl_ready_i      (cmpl_ready),
       .cmpl_o            (cmpl),
