@@ -256,6 +256,62 @@ void uv_model_exact_end(int handle, int k, int *score, int *limit, int *end_row,
   *end_col = *limit ? 0 : end.col;
 }
 
+// Row r of the clamped matrix of result k, and the best H over rows 1 to r
+// with its lowest column. This is what a split of the query after row r must
+// carry across, read from the same single pass as the scores.
+struct RowState {
+  std::vector<int> h, f;
+  int best = 0;
+  int best_col = 0;
+};
+
+RowState row_state;
+
+void uv_model_row_state(int handle, int k, int rows) {
+  Job &job = job_of(handle);
+  const Result &r = job.results.at(k);
+  const Sequence *seq = nullptr;
+  for (const Sequence &s : job.sequences)
+    if (s.index == r.index) seq = &s;
+  const std::vector<uint8_t> db = r.strand ? reverse_complement(seq->residues) : seq->residues;
+  const int m = std::min<int>(std::max(rows, 0), job.query.size());
+  const int n = db.size();
+  const int o = job.gap_open;
+  const int e = job.gap_ext;
+  std::vector<int> h_up(n + 1, 0), f_up(n + 1, 0), h_row(n + 1, 0), f_row(n + 1, 0);
+  row_state = RowState();
+  for (int i = 1; i <= m; i++) {
+    const int *w = job.score[job.query[i - 1]];
+    int e_left = 0;
+    h_row[0] = 0;
+    for (int j = 1; j <= n; j++) {
+      int ev = std::max({0, e_left - e, h_row[j - 1] - o});
+      int fv = std::max({0, f_up[j] - e, h_up[j] - o});
+      int hv = std::min(kScoreMax, std::max({0, ev, fv, h_up[j - 1] + w[db[j - 1]]}));
+      h_row[j] = hv;
+      f_row[j] = fv;
+      e_left = ev;
+      if (hv > row_state.best || (hv == row_state.best && hv > 0 && j < row_state.best_col)) {
+        row_state.best = hv;
+        row_state.best_col = j;
+      }
+    }
+    std::swap(h_up, h_row);
+    std::swap(f_up, f_row);
+  }
+  row_state.h = h_up;
+  row_state.f = f_up;
+}
+
+int uv_model_row_h(int j) { return row_state.h.at(j); }
+
+int uv_model_row_f(int j) { return row_state.f.at(j); }
+
+void uv_model_row_best(int *score, int *col) {
+  *score = row_state.best;
+  *col = row_state.best_col;
+}
+
 // Transcript runs of one pair, pushed before the rescoring
 std::vector<std::pair<int, int>> transcript;
 

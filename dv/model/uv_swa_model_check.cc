@@ -25,6 +25,10 @@ void uv_model_clear_runs();
 void uv_model_add_run(int op, int len);
 int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_row, int end_col, int band_margin,
                      int *score);
+void uv_model_row_state(int handle, int k, int rows);
+int uv_model_row_h(int j);
+int uv_model_row_f(int j);
+void uv_model_row_best(int *score, int *col);
 }
 
 namespace {
@@ -66,6 +70,60 @@ void best_cell(const Matrix &h, int64_t *best, int *row, int *col) {
       }
 }
 
+// The query split into strips of the given number of rows. Each strip starts
+// from the 10-bit H and F of the previous strip's last row, tracks its own best
+// from zero and merges it by higher score, then lower column.
+struct Strips {
+  int score = 0;
+  int end_col = 0;
+  std::vector<int> boundary_h, boundary_f;
+  int boundary_best = 0;
+  int boundary_col = 0;
+};
+
+Strips strip_pass(const std::vector<int> &q, const std::vector<int> &d, const int w[32][32], int o, int e,
+                  int rows) {
+  const int m = q.size(), n = d.size();
+  Strips out;
+  std::vector<int> spill_h(n + 1, 0), spill_f(n + 1, 0);
+  for (int top = 0; top < m; top += rows) {
+    std::vector<int> h_up = spill_h, f_up = spill_f, h_row(n + 1, 0), f_row(n + 1, 0);
+    int best = 0, col = 0;
+    for (int i = top + 1; i <= std::min(m, top + rows); i++) {
+      int e_left = 0;
+      for (int j = 1; j <= n; j++) {
+        const int ev = std::max({0, e_left - e, h_row[j - 1] - o});
+        const int fv = std::max({0, f_up[j] - e, h_up[j] - o});
+        const int hv = std::min(1023, std::max({0, ev, fv, h_up[j - 1] + w[q[i - 1]][d[j - 1]]}));
+        h_row[j] = hv;
+        f_row[j] = fv;
+        e_left = ev;
+        if (hv > best || (hv == best && hv > 0 && j < col)) {
+          best = hv;
+          col = j;
+        }
+      }
+      std::swap(h_up, h_row);
+      std::swap(f_up, f_row);
+    }
+    if (best > out.score || (best == out.score && best > 0 && col < out.end_col)) {
+      out.score = best;
+      out.end_col = col;
+    }
+    if (top + rows < m) {
+      for (int j = 1; j <= n; j++) {
+        spill_h[j] = h_up[j] & 1023;
+        spill_f[j] = f_up[j] & 1023;
+      }
+      out.boundary_h = spill_h;
+      out.boundary_f = spill_f;
+      out.boundary_best = out.score;
+      out.boundary_col = out.end_col;
+    }
+  }
+  return out;
+}
+
 }  // namespace
 
 int main() {
@@ -74,6 +132,7 @@ int main() {
   int failures = 0;
   int saturated = 0;
   int compared = 0;
+  int strip_checks = 0;
 
   for (int trial = 0; trial < 300; trial++) {
     const bool nucleotide = pick(0, 4) < 2;
@@ -106,6 +165,8 @@ int main() {
     for (int r : query) uv_model_add_query_residue(handle, r);
 
     std::vector<Expected> expected;
+    std::vector<Strips> strips;
+    std::vector<int> strip_rows;
     const int sequences = pick(1, 12);
     for (int s = 0; s < sequences; s++) {
       std::vector<int> seq(pick(1, 130));
@@ -135,6 +196,8 @@ int main() {
         x.hit = best > 0 && best >= threshold;
         best_cell(full_matrix(query, db, w, o, e, false), &x.exact, &x.exact_row, &x.exact_col);
         expected.push_back(x);
+        strip_rows.push_back(pick(1, std::max<int>(1, query.size() / 2)));
+        strips.push_back(strip_pass(query, db, w, o, e, strip_rows.back()));
       }
     }
     uv_model_run(handle);
@@ -159,6 +222,28 @@ int main() {
         std::printf("%%Error: trial %d result %zu: model %d/%d/%d/%lld, full matrix %d/%d/%d/%lld\n", trial, k,
                     score, sat, end_col, exact, x.score, x.sat, x.end_col, (long long)x.exact);
         failures++;
+      }
+
+      // Strips give the single pass, and the model's row state is the last spill
+      const Strips &split = strips[k];
+      if (split.score != score || split.end_col != end_col) {
+        std::printf("%%Error: trial %d result %zu: strips of %d rows give %d at %d, model %d at %d\n", trial, k,
+                    strip_rows[k], split.score, split.end_col, score, end_col);
+        failures++;
+      }
+      if (!split.boundary_h.empty()) {
+        const int rows = (int(query.size()) - 1) / strip_rows[k] * strip_rows[k];
+        int row_best, row_col;
+        bool same = true;
+        uv_model_row_state(handle, k, rows);
+        uv_model_row_best(&row_best, &row_col);
+        for (size_t j = 1; j < split.boundary_h.size(); j++)
+          same = same && uv_model_row_h(j) == split.boundary_h[j] && uv_model_row_f(j) == split.boundary_f[j];
+        if (!same || row_best != split.boundary_best || row_col != split.boundary_col) {
+          std::printf("%%Error: trial %d result %zu: row %d state differs from the last spill\n", trial, k, rows);
+          failures++;
+        }
+        strip_checks++;
       }
     }
     std::vector<size_t> list;
@@ -209,7 +294,12 @@ int main() {
     uv_model_free_job(handle);
   }
 
-  std::printf("model_check: %d results compared, %d saturated\n", compared, saturated);
+  std::printf("model_check: %d results compared, %d saturated, %d split into strips\n", compared, saturated,
+              strip_checks);
+  if (strip_checks < 100) {
+    std::printf("%%Error: only %d results split into more than one strip\n", strip_checks);
+    failures++;
+  }
   std::printf("model_check: %d passed, %d failed\n", compared + 2 - failures, failures);
   return failures != 0;
 }
