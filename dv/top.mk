@@ -8,7 +8,13 @@ TOP_DEPS := $(TOP_SOURCES) $(TOP_MODEL) $(wildcard $(DV)/top/*.svh) \
 TOP_VL_FLAGS := -j 4 --output-split-cfuncs 1000 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module uv_tb_top \
   -I$(DV)/top -I$(DV)/env -CFLAGS -O1
 
-# The stimulus seed comes from the test name; this one sets the initial state
+# Every test runs under three named seeds. The stimulus seed is a hash of the
+# test name and the seed name, and the simulator seed (memory timing and the
+# initial state) follows the name too.
+TOP_SEED_NAMES := first second third
+TOP_SEED_first := 1
+TOP_SEED_second := 2
+TOP_SEED_third := 3
 TOP_SEED := 1
 
 $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
@@ -26,9 +32,12 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 TOP_KNOWN_FAIL_protein := long_query throughput_strips
 TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips
 
+# A failing seed does not stop the others
 define top_test_rule
 top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@$$(call run_sim,$(1)_$(2),$$<,$$(TOP_SEED),+test=$(1)_$(2))
+	@status=0; \
+	$$(foreach s,$$(TOP_SEED_NAMES),{ $$(call run_sim,$(1)_$(2)_$$(s),$$<,$$(TOP_SEED_$$(s)),+test=$(1)_$(2) +seed_name=$$(s)); } || status=1;) \
+	exit $$$$status
 .PHONY: top_$(1)_$(2)
 endef
 

@@ -1073,6 +1073,13 @@ endtask
 bit test_go;
 bit test_finished;
 string test_base;
+string seed_name;
+
+// Stimulus seed from the test name and the seed name given with +seed_name=
+function automatic int unsigned stimulus_seed();
+  if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "";
+  return seed_of(seed_name == "" ? test_name : {test_name, "/", seed_name});
+endfunction
 
 function automatic void select_test(string name);
   string build = Nucleotide ? "nucleotide_" : "protein_";
@@ -1091,7 +1098,7 @@ endfunction
   initial begin \
     wait (test_go); \
     if (test_base == `"name`") begin \
-      void'($urandom(seed_of(test_name))); \
+      void'($urandom(stimulus_seed())); \
       test_``name(); \
       test_finished = 1'b1; \
     end \
