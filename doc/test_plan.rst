@@ -48,15 +48,35 @@ score of a run list and reports runs that leave the matrix or the band, miss the
 end cell, start or end with a gap, or repeat an operation, ready for the
 traceback tests.
 
+The model scores the whole query in one pass and knows nothing of strips, so
+a strip fault in the block cannot be mirrored by the model. For the strip tests
+it also reads out one row of the same clamped pass: H and F of every column in
+row r, and the best H over rows 1 to r with its lowest column. That is what the
+spill area must hold after a strip that ends at row r.
+
 The test ``top_model_check`` compares the model with a plain full-matrix
 evaluation of the same recurrences on 300 random jobs of both builds, about a
-fifth of them with saturated scores, and rescores two hand-made transcripts.
+fifth of them with saturated scores, and rescores two hand-made transcripts. It
+also runs every result again in strips of a random number of rows, each strip
+starting from the 10-bit H and F of the row above and merging its own best by
+higher score, then lower column. The strips must give the model's score and end
+column, and the last boundary must equal the model's row read-out.
 
-Every test takes its stimulus from ``$urandom`` seeded with a hash of the test
-name, so ``protein_search`` always sees the same jobs. The memory's latencies and
-stalls come from the simulator seed, which the make targets fix. A cycle watchdog fails a
-run that hangs. The last line of a run is ``<test>: N passed, M failed``, where
-the counts are individual checks, and a run with a failure ends in ``$fatal``.
+Every make target runs its test under three named seeds, ``first``, ``second``
+and ``third``. The stimulus comes from ``$urandom`` seeded with a hash of the
+test name and the seed name (``+seed_name=``), and the simulator seed, which
+sets the memory's latencies and stalls, is 1, 2 or 3 to match. A failing seed
+does not stop the other two, and each run has its own log, for example
+``build/results/top_protein_search/protein_search_second.log``. One run is
+repeated with
+
+.. code-block:: text
+
+   build/top_protein/Vuv_tb_top +verilator+seed+2 +test=protein_search +seed_name=second
+
+A cycle watchdog fails a run that hangs. The last line of a run is
+``<test>: N passed, M failed``, where the counts are individual checks, and a
+run with a failure ends in ``$fatal``.
 
 Checks on every job
 -------------------
@@ -78,6 +98,15 @@ Checks on every job
 * A register-only completion sets ``Q_STATUS`` (code, halted, index),
   ``IRQ_STATUS.DONE[q]`` and ``HALT[q]`` and the halted bit in ``STATUS``, and
   writes nothing to its ring.
+* A job of more than one strip has ``CELLS`` equal to the strands times the
+  database residues times ``QLEN`` and ``SEQS`` equal to the results. Its spill
+  writes (AWID 0) and refill reads (ARID 5) fall inside the spill area, and a
+  job of one strip issues neither. After the job, every column of every region
+  holds H and F of row (S - 1) x P of the model, for a query of S strips, and
+  the last 16 bytes of the region hold the model's best over rows 1 to
+  (S - 1) x P with its end column. Regions of a reverse-only job are not read,
+  because the specification places them only for the forward strand and for
+  both strands.
 * At the end of every run, the APB and AXI checkers must have seen no violation.
   APB4 allows ``PREADY`` and ``PSLVERR`` to be high outside the access phase, so
   the checker only prints a note when they are.
@@ -143,7 +172,64 @@ Test                Builds      Covers
 ``throughput``      both        A query of P residues against sequences of uniform length 100,
                                 400 and 1000 with read latency up to 200 cycles. ``CELLS`` and
                                 ``SEQS`` are checked; ``CELLS / BUSY`` is printed only
+``strips``          both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 15
+                                (nucleotide 7) sequences of 1 to 3,000 residues with copies of
+                                the query, every channel under random latency, reordering and
+                                backpressure, and in the nucleotide build both strands for the
+                                P + 1 and 2P + 1 queries. Nucleotide only: both strands with a
+                                P + 1 query against query copies and reverse complements, no
+                                sequence its own reverse complement. Ties across strips:
+                                strip 0 reaches the best score at a later column than strip 1
+                                (or strip 2 of a three-strip query), so the end column is the
+                                later strip's, and the other way round. Sequences of 500 to
+                                2,000 residues between runs of 10 to 40 sequences of 1 to 3
+                                residues. A spill area that the regions fill exactly, on both
+                                strands in the nucleotide build
+``strips_errors``   both        A query of P with ``SPILL_SIZE`` 0 completes. ``SPILL_OVERFLOW``
+                                for an area 4 KB short, for no area, and in the nucleotide
+                                build for an area that holds one strand's regions but not both
+                                in halves. SLVERR and DECERR on the spill write and on the
+                                refill read of a column and of the best record (the last 16
+                                bytes of a region), and on every spill write under heavy AW and
+                                W backpressure, with client 8 or 5 in ``ERR_INFO``. Aborts of a
+                                three-strip job in strip 0, strip 1 and strip 2, and one while
+                                a spill burst is held up by write backpressure. After each
+                                failure a job on another queue must complete correctly, and
+                                ``Q_DONE`` must not move again
 =================== =========== ================================================================
+
+The strip tests give the spill area 4 MB unless the test sizes it. A strip is
+seen from the AXI log, where strip 0 begins with its first spill write and
+strip s with the s-th refill of the first column of the first region. An abort
+goes in 0 to a third of the job's residues in cycles after that, and the test
+fails if the abort landed in another strip or within the commit window.
+
+Throughput
+----------
+
+The throughput target is 0.92 x P cell updates per cycle (``CELLS / BUSY``) for
+a 2P-residue query against 2,000 sequences of one length, at lengths 100, 400
+and 1,000, with read latency random up to 200 cycles. The memory reorders
+between IDs but holds no channel back in these runs. ``throughput_strips`` in
+CI checks the target on 20,000 (nucleotide 36,000) database residues per
+length, so fewer sequences, and the full size runs outside CI:
+
+==================================== ==============================================
+Target                               Run
+==================================== ==============================================
+``top_<build>_throughput_full_100``  2,000 sequences of length 100
+``top_<build>_throughput_full_400``  2,000 sequences of length 400
+``top_<build>_throughput_full_1000`` 2,000 sequences of length 1,000
+``top_<build>_limits``               A query of 8,192 residues against five
+                                     sequences, one of 65,535 residues, with the
+                                     spill area sized for them (both strands in
+                                     the nucleotide build)
+==================================== ==============================================
+
+Each prints one line that starts with ``throughput`` and gives the build, the
+query, the sequences, ``BUSY``, ``CELLS`` and the figure as a fraction of P. The
+long targets run on the ``first`` seed only, with a time limit of 12 hours,
+and are not part of ``make test``.
 
 Cover points
 ------------
@@ -161,6 +247,9 @@ missed its purpose:
   run that keeps the schedule of the undisturbed run whenever its results are
   kept.
 * ``reset``: a read burst and a write burst outstanding when reset is asserted.
+* ``strips``: a tie across strips in each direction, and in the nucleotide
+  build a sequence whose two strands score differently.
+* ``strips_errors``: every abort in the strip it was planned for.
 
 The abort sweep measures, for every trial, the distance in cycles from the
 cycle in which the abort's APB write completes to the first cycle of
@@ -196,9 +285,9 @@ Test                    Covers
 ``long_query``          Queries of two and three strips with the spill area set, on
                         one and both strands, and ``SPILL_OVERFLOW`` for a spill area
                         that is too small
-``throughput_strips``   A query of 2P residues against sequences of length 500, with
-                        ``CELLS`` checked and ``CELLS / BUSY`` printed, the figure
-                        the specification quotes
+``throughput_strips``   The throughput target on fewer sequences, see Throughput
+``strips``              See Tests
+``strips_errors``       See Tests
 ======================= ===========================================================
 
 Not covered yet

@@ -29,8 +29,8 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
   throughput
 
 # Tests that need queries longer than P, which run in strips
-TOP_KNOWN_FAIL_protein := long_query throughput_strips
-TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips
+TOP_KNOWN_FAIL_protein := long_query throughput_strips strips strips_errors
+TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips strips strips_errors
 
 # A failing seed does not stop the others
 define top_test_rule
@@ -49,6 +49,29 @@ TOP_TESTS_KNOWN_FAIL += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(T
 
 top_known_fail: $(TOP_TESTS_KNOWN_FAIL)
 .PHONY: top_known_fail
+
+# Long runs outside CI, on the first seed only: the longest query against the
+# longest sequence, and the throughput figure on 2,000 sequences per length
+TOP_LONG_TIMEOUT := 43200
+TOP_THROUGHPUT_LENGTHS := 100 400 1000
+
+define top_limits_rule
+top_$(1)_limits: TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_$(1)_limits: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim,$(1)_limits_first,$$<,$$(TOP_SEED_first),+test=$(1)_limits +seed_name=first)
+.PHONY: top_$(1)_limits
+endef
+
+define top_throughput_rule
+top_$(1)_throughput_full_$(2): TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_$(1)_throughput_full_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim,$(1)_throughput_full_$(2)_first,$$<,$$(TOP_SEED_first),+test=$(1)_throughput_strips +seed_name=first +throughput_length=$(2) +throughput_count=2000)
+	@grep '^throughput ' $$(RESULTS)/$$@/$(1)_throughput_full_$(2)_first.log
+.PHONY: top_$(1)_throughput_full_$(2)
+endef
+
+$(foreach b,protein nucleotide,$(eval $(call top_limits_rule,$(b))) \
+  $(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_rule,$(b),$(l)))))
 
 # Reference model against a full-matrix evaluation
 CXX ?= g++

@@ -28,6 +28,10 @@ package uv_tb_pkg;
   import "DPI-C" function void uv_model_exact_end(input int handle, input int k, output int score,
                                                   output int limit, output int end_row,
                                                   output int end_col);
+  import "DPI-C" function void uv_model_row_state(input int handle, input int k, input int rows);
+  import "DPI-C" function int uv_model_row_h(input int j);
+  import "DPI-C" function int uv_model_row_f(input int j);
+  import "DPI-C" function void uv_model_row_best(output int score, output int col);
   import "DPI-C" function void uv_model_clear_runs();
   import "DPI-C" function void uv_model_add_run(input int op, input int len);
   import "DPI-C" function int uv_model_rescore(input int handle, input int k, input int start_row,
@@ -87,6 +91,8 @@ package uv_tb_pkg;
   localparam int ClientStreamHeaders = 2;
   localparam int ClientStreamA = 3;
   localparam int ClientStreamB = 4;
+  localparam int ClientRefill = 5;
+  localparam int ClientSpill = 8;
   localparam int ClientResult = 10;
 
   localparam int SlotBytes = 32;

@@ -1041,32 +1041,7 @@ task automatic test_long_query();
   run_job(job, 2, CodeSpillOverflow);
 endtask
 
-// Efficiency of a two-strip query, the figure the specification quotes
-task automatic test_throughput_strips();
-  uv_job job;
-  longint unsigned busy;
-  longint unsigned cells;
-  longint unsigned spill;
-  test_start();
-  spill = alloc.take(64'h100_0000, 4096);
-  reg_write(RegSpillLo, spill[31:0]);
-  reg_write(RegSpillHi, 32'(spill[47:32]));
-  reg_write(RegSpillSize, 32'h100_0000);
-  job = new_job("two strips");
-  if (!Nucleotide) job.blosum_like_matrix();
-  job.random_query(2 * Pes);
-  job.threshold = 1023;
-  for (int s = 0; s < (Nucleotide ? 20 : 60); s++) void'(job.add_random_sequence(500));
-  prepare(job, 1);
-  reg_write(RegPerfCtrl, 32'h1);
-  run_job(job, 0, CodeOk, 1'b0, -1, 4_000_000);
-  read_counter64(RegPerfBusy, busy);
-  read_counter64(RegPerfCells, cells);
-  check(cells == longint'(job.seqs.size()) * 500 * 2 * Pes,
-        $sformatf("two strips: CELLS %0d, expected %0d", cells, longint'(job.seqs.size()) * 500 * 2 * Pes));
-  note($sformatf("two strips: BUSY %0d, CELLS %0d, %0.1f cell updates per cycle", busy, cells,
-                 busy ? real'(cells) / real'(busy) : 0.0));
-endtask
+`include "uv_tb_strips.svh"
 
 // Test selection. Each test runs from its own initial block, which keeps the
 // simulator's code for one process small enough to compile in reasonable time.
@@ -1085,7 +1060,7 @@ function automatic void select_test(string name);
   string build = Nucleotide ? "nucleotide_" : "protein_";
   string tests[] = '{"search", "corners", "short_run", "invariants", "errors", "abort", "queues",
                      "reset", "throughput", "long_then_short", "long_query",
-                     "throughput_strips"};
+                     "throughput_strips", "strips", "strips_errors", "limits"};
   test_base = "";
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
     test_base = name.substr(build.len(), name.len() - 1);
@@ -1116,3 +1091,6 @@ endfunction
 `UV_TB_TEST(long_then_short)
 `UV_TB_TEST(long_query)
 `UV_TB_TEST(throughput_strips)
+`UV_TB_TEST(strips)
+`UV_TB_TEST(strips_errors)
+`UV_TB_TEST(limits)
