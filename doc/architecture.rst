@@ -171,8 +171,9 @@ result writer and AXI backpressure) pushes back only through the advance enable,
 and nothing behind the array waits for the database pass to end.
 
 A slot does not carry its sequence's index, length or addresses. The boundary
-manager keeps those in a side store per stream, from the sequence's first slot
-entering element 0 to its last slot leaving element P-1. With very short
+manager keeps those in a side store per stream, from the time it takes the
+sequence info from the streamer, ahead of the residues, to the sequence's last
+slot leaving element P-1. With very short
 sequences the array can hold up to 2P different sequences, far more than the
 side store's 32 entries per stream. When a stream's side store is full at a
 sequence boundary, that stream gets idle slots while the other continues, so a
@@ -186,24 +187,72 @@ loader shifts in the rows and the streamer walks the whole database again. The
 last element's H and F of every column form the boundary that the next strip
 needs above its first row. In every strip but the last, the boundary manager
 spills it to memory, and in every strip but the first it refills element 0 from
-the previous spill. The spill address of a sequence follows from its position in the job and its
-strand, not from the stream it ran in. The forward and reverse strands of one
-sequence run side by side in streams A and B, and keying by strand keeps them
-from sharing a region.
+the previous spill. The spill address of a sequence follows from its position in
+the job and its strand, not from the stream it ran in. The forward and reverse
+strands of one sequence run side by side in streams A and B, and keying by
+strand keeps them from sharing a region. The streamer checks each region against
+the area as it pairs the sequence, before any of its columns can be spilled.
 
 Each sequence's best score and end column are carried in the same spill region.
 At the output, the boundary manager tracks the column maximum of each sequence
 from zero in every strip and merges it with the carried record by higher score,
 then lower column. A tie across strips therefore keeps the lower column, as a
-single pass would.
+single pass would. Take a sequence that reaches 50 at column 80 in strip 0 and 50
+at column 20 in strip 1. Strip 1 tracks 50 at column 20 on its own, the merge
+sees a tie and keeps column 20. Only the last strip sends results to the hit
+filter.
+
+Spill
+~~~~~
+
+The spill writer (``uv_boundary_spill``) packs the columns of each stream four
+to a 16-byte beat as they leave element P-1, in the memory layout of the
+specification. After a sequence's last column the merged record follows as the
+region's last beat. Beats wait in a 32-beat RAM per stream, and a burst is cut
+at 16 beats, at a 4 KB page and at the region end. Bursts of the two streams go
+to the DMA one at a time, and a burst is copied whole into the DMA's staging
+before its request is queued.
+
+The spill writer has no way to refuse a column, so it lowers the output side's
+room signal while a stream's RAM has fewer than 8 free beats or its burst list
+fewer than 6 free entries. That covers every slot already on its way out of the
+array. AW, W or B backpressure therefore fills the RAMs and then holds the array
+through the registered advance enable, and no column is lost or written twice.
+
+Refill
+~~~~~~
+
+The streamer hands each sequence info to the boundary manager ahead of its
+residues, up to four sequences per stream. In a refill strip the refill reader
+(``uv_boundary_refill``) takes the spill region of each of them and reads it
+ahead of the array, first the one-beat record at the region's end, then the
+column beats in bursts of up to 16. Landing room is reserved per stream before a
+request goes out (64 column beats and 4 records per stream), so returning data
+is always taken and a stalled stream never blocks the other. The input side
+takes H and F for each column from a two-beat prefetch in front of the RAM, and
+the record when the sequence's first column enters. The record then waits in a
+store beside the side store until the sequence's last column leaves the array.
+
+Inside a sequence a missing column beat stalls the array like a missing residue.
+At a sequence boundary the stream gets idle slots until the record and the first
+column beat are there.
 
 Refill reads of a strip start only after every spill write of the previous strip
 has its B response, because AXI gives no order between reads and writes. A strip
 switch costs the drain (2P advances), the row load (P cycles) and the first
 refill latency.
 
-Queries longer than P are not supported by this release of the datapath (see the
-README's known issues).
+Errors and job stop
+~~~~~~~~~~~~~~~~~~~
+
+SLVERR or DECERR on a spill write or a refill read, records included, stops the
+job with ``BUS_ERROR`` and client 8 (spill) or 5 (refill). On a job stop the
+array is flushed as in any other stop: it advances every cycle and what leaves
+it is dropped. The spill writer drops every burst it has not started. A burst
+that has started is finished and its request is issued, because the DMA's
+staging cannot be flushed. The refill reader issues nothing more, and the data
+of issued reads is taken and dropped. The unit reports idle once every issued
+burst has completed.
 
 DMA
 ---

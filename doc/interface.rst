@@ -422,10 +422,18 @@ regions of the reverse strand are laid out the same way from the base plus half
 the spill size, and each strand has half of the area. Column j (1-based) of the
 sequence takes the 4 bytes at offset 4(j - 1) of its region: H in bits 9:0 and F
 in bits 25:16 of the last row of the strip. The last 16 bytes of the region hold
-the best score so far in bits 9:0 and its end column in bits 31:16. A job whose
-query needs more than one strip and whose regions do not fit in the area ends
-with ``SPILL_OVERFLOW``. Software
-must not use the spill area while a job runs.
+the best score so far in bits 9:0 and its end column in bits 31:16. Bytes of the
+last column beat past column L are written as 0. For example, a sequence of 10
+residues owns 64 bytes: columns 1 to 10 in bytes 0 to 39, zeros in bytes 40 to
+47 and the best record in bytes 48 to 63.
+
+A job whose query needs more than one strip and whose regions do not fit in the
+area ends with ``SPILL_OVERFLOW``. The check is made in strip 0 for each
+sequence in database order, before any column of that sequence is written, so
+the block never writes outside the area, but the regions of earlier sequences
+may have been written when the job ends. A job of one strip does not use the
+spill area and is never checked. Software must not use the spill area while a
+job runs.
 
 Scratch area
 ~~~~~~~~~~~~

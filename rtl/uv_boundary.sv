@@ -1,8 +1,10 @@
 // Strip boundary manager. It feeds element 0 one slot per advance, stream A on
 // even and stream B on odd advances of a pass, and decides each advance a
 // cycle ahead so the array's clock gates see a registered enable. The output
-// side follows every slot back out of element P-1 by its tags, keeps each
-// sequence's best column and hands the final results to the hit filter. The
+// side follows every slot back out of element P-1 by its tags and keeps each
+// sequence's best column. In every strip but the last the boundary row and the
+// merged best record go to the spill area, in every strip but the first they
+// come back from it into element 0, and only the last strip gives results. The
 // first pass after reset begins with a flush of idle slots through the whole
 // array, and a job stop flushes until no slot of ours is left, so every slot in
 // the array carries tags that we sent.
@@ -82,6 +84,7 @@ module uv_boundary
   localparam int unsigned ResultDepth = 4;
   localparam int unsigned EntryW = $bits(uv_seq_info_t);
   localparam int unsigned StripRowW = StripW + PesW;
+  localparam int unsigned CarryW = ColW + ScoreW;
 
   logic                                   primed_q;
   logic                                   pending_q;
@@ -93,6 +96,12 @@ module uv_boundary
   logic                                   stall_in_q;
   logic                                   stall_out_q;
   logic         [ CellsW-1:0]             rows_q;
+  logic                                   refill_on_q;
+  logic                                   spill_on_q;
+  logic                                   result_on_q;
+  logic                                   refill_open_q;
+  logic                                   reported_q;
+  uv_unit_err_t                           err_q;
 
   logic                                   stream_next;
   logic                                   slot_ready;
@@ -117,6 +126,45 @@ module uv_boundary
   logic         [        1:0]             store_empty;
 
   logic         [StripRowW:0]             rows_left;
+  logic                                   last_strip;
+
+  // Carried records, stored per sequence beside the side store
+  logic                                   carry_push;
+  logic                                   carry_stream;
+  logic         [     CarryW-1:0]         carry_data;
+  logic         [        1:0]             carry_head_valid;
+  logic         [        1:0][CarryW-1:0] carry_head;
+  logic         [        1:0]             carry_full;
+  logic         [        1:0]             carry_empty;
+
+  // Refill reader
+  logic         [        1:0]             lookup_full;
+  logic         [        1:0]             lookup_push;
+  logic         [        1:0]             column_valid;
+  logic         [        1:0][ DataW-1:0] column;
+  logic         [        1:0]             column_pop;
+  logic         [        1:0]             refill_carry_valid;
+  logic         [        1:0][CarryW-1:0] refill_carry;
+  logic         [        1:0]             refill_carry_pop;
+  logic                                   refill_err;
+  logic                                   refill_idle;
+
+  // Spill writer
+  logic                                   spill_valid;
+  logic                                   spill_stream;
+  logic                                   spill_first;
+  logic                                   spill_last;
+  logic         [        1:0]             spill_word;
+  logic         [     ScoreW-1:0]         spill_h;
+  logic         [     ScoreW-1:0]         spill_f;
+  logic         [      AddrW-1:0]         spill_region;
+  logic         [     ScoreW-1:0]         spill_score;
+  logic         [       ColW-1:0]         spill_col;
+  logic                                   spill_room;
+  logic                                   spill_busy;
+  logic                                   spill_err;
+  logic                                   spill_idle;
+  logic                                   out_busy_slots;
 
   // Advance decision for the next cycle
   assign stream_next = parity_q ^ advance_q;
@@ -193,13 +241,38 @@ module uv_boundary
     end
   end
 
-  // Active rows of the strip
+  // Active rows and role of the strip
   assign rows_left = (StripRowW + 1)'(job_cfg_i.query_len) -
       ((StripRowW + 1)'(pass_strip_i) << PesW);
+  assign last_strip = (pass_strip_i == job_cfg_i.num_strips - 1'b1);
 
   always_ff @(posedge clk_i) begin
     if (pass_start_i) begin
       rows_q <= (rows_left > (StripRowW + 1)'(Pes)) ? CellsW'(Pes) : CellsW'(rows_left);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_on_q <= 1'b0;
+      spill_on_q  <= 1'b0;
+      result_on_q <= 1'b0;
+    end else if (pass_start_i) begin
+      refill_on_q <= (pass_strip_i != '0);
+      spill_on_q  <= !last_strip;
+      result_on_q <= last_strip;
+    end
+  end
+
+  // Refill reads of a strip wait until every spill write of the strip before
+  // has its B response, because AXI does not order reads after writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_open_q <= 1'b0;
+    end else if (job_stop_i || pass_start_i) begin
+      refill_open_q <= 1'b0;
+    end else if (in_pass_q && refill_on_q && spill_idle) begin
+      refill_open_q <= 1'b1;
     end
   end
 
@@ -209,6 +282,7 @@ module uv_boundary
       .job_stop_i   (job_stop_i),
       .pass_start_i (pass_start_i),
       .in_pass_i    (in_pass_q),
+      .refill_on_i  (refill_on_q),
       .stream_i     (stream_next),
       .advance_i    (advance_d),
       .slot_ready_o (slot_ready),
@@ -223,7 +297,43 @@ module uv_boundary
       .push_o       (push),
       .push_stream_o(push_stream),
       .push_data_o  (push_data),
+      .lookup_full_i  (lookup_full),
+      .lookup_push_o  (lookup_push),
+      .column_valid_i (column_valid),
+      .column_i       (column),
+      .column_pop_o   (column_pop),
+      .carry_valid_i  (refill_carry_valid),
+      .carry_i        (refill_carry),
+      .carry_pop_o    (refill_carry_pop),
+      .carry_push_o   (carry_push),
+      .carry_stream_o (carry_stream),
+      .carry_data_o   (carry_data),
       .slot_o       (slot_o)
+  );
+
+  uv_boundary_refill u_refill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_stop_i    (job_stop_i),
+      .issue_en_i    (refill_open_q),
+      .lookup_push_i (lookup_push),
+      .lookup_addr_i ({seq_i[1].spill_addr, seq_i[0].spill_addr}),
+      .lookup_len_i  ({seq_i[1].seq_len, seq_i[0].seq_len}),
+      .lookup_full_o (lookup_full),
+      .req_valid_o   (refill_req_valid_o),
+      .req_ready_i   (refill_req_ready_i),
+      .req_o         (refill_req_o),
+      .data_valid_i  (refill_data_valid_i),
+      .data_ready_o  (refill_data_ready_o),
+      .data_i        (refill_data_i),
+      .column_valid_o(column_valid),
+      .column_o      (column),
+      .column_pop_i  (column_pop),
+      .carry_valid_o (refill_carry_valid),
+      .carry_o       (refill_carry),
+      .carry_pop_i   (refill_carry_pop),
+      .bus_err_o     (refill_err),
+      .idle_o        (refill_idle)
   );
 
   uv_boundary_store #(
@@ -243,6 +353,23 @@ module uv_boundary
       .empty_o      (store_empty)
   );
 
+  uv_boundary_store #(
+      .Width(CarryW),
+      .Depth(StoreDepth)
+  ) u_carry_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (job_stop_i),
+      .push_i       (carry_push),
+      .push_stream_i(carry_stream),
+      .push_data_i  (carry_data),
+      .pop_i        (pop),
+      .head_valid_o (carry_head_valid),
+      .head_o       (carry_head),
+      .full_o       (carry_full),
+      .empty_o      (carry_empty)
+  );
+
   uv_boundary_output #(
       .ResultDepth(ResultDepth)
   ) u_output (
@@ -250,35 +377,87 @@ module uv_boundary
       .rst_ni        (rst_ni),
       .job_stop_i    (job_stop_i),
       .in_pass_i     (in_pass_q),
+      .spill_on_i    (spill_on_q),
+      .result_on_i   (result_on_q),
       .capture_i     (advance_q),
       .stream_i      (parity_q),
       .slot_i        (slot_i),
       .head_valid_i  (head_valid),
       .head_i        (head),
       .pop_o         (pop),
+      .carry_i       (carry_head),
+      .spill_valid_o (spill_valid),
+      .spill_stream_o(spill_stream),
+      .spill_first_o (spill_first),
+      .spill_last_o  (spill_last),
+      .spill_word_o  (spill_word),
+      .spill_h_o     (spill_h),
+      .spill_f_o     (spill_f),
+      .spill_region_o(spill_region),
+      .spill_score_o (spill_score),
+      .spill_col_o   (spill_col),
+      .spill_room_i  (spill_room),
       .result_valid_o(result_valid_o),
       .result_ready_i(result_ready_i),
       .result_o      (result_o),
       .room_o        (out_room),
-      .busy_o        (out_busy),
+      .busy_o        (out_busy_slots),
       .seq_done_o    (perf_seq_done_o)
   );
+
+  uv_boundary_spill u_spill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_stop_i  (job_stop_i),
+      .col_valid_i (spill_valid),
+      .col_stream_i(spill_stream),
+      .col_first_i (spill_first),
+      .col_last_i  (spill_last),
+      .col_word_i  (spill_word),
+      .col_h_i     (spill_h),
+      .col_f_i     (spill_f),
+      .col_region_i(spill_region),
+      .best_score_i(spill_score),
+      .best_col_i  (spill_col),
+      .req_valid_o (spill_req_valid_o),
+      .req_ready_i (spill_req_ready_i),
+      .req_o       (spill_req_o),
+      .data_valid_o(spill_data_valid_o),
+      .data_ready_i(spill_data_ready_i),
+      .data_o      (spill_data_o),
+      .resp_valid_i(spill_resp_valid_i),
+      .resp_ready_o(spill_resp_ready_o),
+      .resp_i      (spill_resp_i),
+      .room_o      (spill_room),
+      .busy_o      (spill_busy),
+      .bus_err_o   (spill_err),
+      .idle_o      (spill_idle)
+  );
+
+  assign out_busy = out_busy_slots || spill_busy;
+
+  // First bus error of the job, reported once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= 1'b0;
+      err_q <= '{valid: 1'b0, code: ERR_NONE, client: CLIENT_SPILL};
+    end else begin
+      err_q.valid <= 1'b0;
+      if (pass_start_i && pass_strip_i == '0) begin
+        reported_q <= 1'b0;
+      end else if ((spill_err || refill_err) && !reported_q && !job_stop_i) begin
+        reported_q <= 1'b1;
+        err_q <= '{valid: 1'b1, code: ERR_BUS, client: spill_err ? CLIENT_SPILL : CLIENT_REFILL};
+      end
+    end
+  end
+
+  assign err_o = err_q;
 
   assign advance_o = advance_q;
   assign pass_done_o = pass_done_q;
   assign idle_o = !in_pass_q && !pending_q && !advance_q && (drain_q == DrainW'(Latency)) &&
-      !parity_q && !out_busy;
-
-  // Spill and refill ports are not used by a single strip
-  assign refill_req_valid_o = 1'b0;
-  assign refill_req_o = '0;
-  assign refill_data_ready_o = 1'b1;
-  assign spill_req_valid_o = 1'b0;
-  assign spill_req_o = '0;
-  assign spill_data_valid_o = 1'b0;
-  assign spill_data_o = '0;
-  assign spill_resp_ready_o = 1'b1;
-  assign err_o = '0;
+      !parity_q && !out_busy && refill_idle && spill_idle;
 
   // Performance events
   assign perf_advance_o = advance_q;
@@ -287,10 +466,9 @@ module uv_boundary
   assign perf_cells_o = (advance_q && slot_o.valid) ? rows_q : '0;
   assign perf_in_pass_o = in_pass_q || pending_q;
 
-  // Lint: fields of the job and ports that a single strip does not read
+  // Lint: the boundary reads only the query length and strip count of the job
   logic unused;
-  assign unused = ^{job_cfg_i, refill_req_ready_i, refill_data_i, spill_req_ready_i,
-                    spill_data_ready_i, spill_resp_i};
+  assign unused = ^{job_cfg_i, carry_full, carry_empty, carry_head_valid};
 
   // Pass control and array edge
   `UV_ASSERT(PassStartWhenIdle, pass_start_i |-> !in_pass_q && !pending_q && !job_stop_i)
@@ -299,8 +477,7 @@ module uv_boundary
   `UV_ASSERT(FlushOnlyBeforeFirstPass, pending_q |-> !primed_q && !in_pass_q)
   `UV_ASSERT(FlushIdleSlots, advance_o && !$past(in_pass_q) |-> !slot_o.valid)
   `UV_ASSERT(PassStartEmptyStore, pass_start_i |-> &store_empty && !out_busy)
-  `UV_ASSERT(SingleStripPass,
-             pass_start_i |-> job_cfg_i.num_strips == StripW'(1) && pass_strip_i == '0)
+  `UV_ASSERT(StripInJob, pass_start_i |-> pass_strip_i < job_cfg_i.num_strips)
   `UV_ASSERT(RowsInStrip, pass_start_i |-> rows_left != '0 && !rows_left[StripRowW])
   `UV_ASSERT(AdvanceOnlyInPassOrStop, advance_o |-> $past(in_pass_q || pending_q || job_stop_i))
   `UV_ASSERT(AdvanceRegistered, advance_o == $past(advance_d))
@@ -312,9 +489,31 @@ module uv_boundary
   `UV_ASSERT_KNOWN(PassDoneKnown, pass_done_o)
   `UV_ASSERT_KNOWN(IdleKnown, idle_o)
 
-  // Spill and refill stay quiet
-  `UV_ASSERT(NoRefillData, !refill_data_valid_i)
-  `UV_ASSERT(NoSpillResponse, !spill_resp_valid_i)
+  // Spill and refill
+`ifndef SYNTHESIS
+  // Spill writes of the strip before that still wait for B
+  logic earlier_spill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      earlier_spill_q <= 1'b0;
+    end else if (pass_start_i) begin
+      earlier_spill_q <= !spill_idle;
+    end else if (spill_idle) begin
+      earlier_spill_q <= 1'b0;
+    end
+  end
+
+  `UV_ASSERT(RefillAfterSpillDone, refill_req_valid_o |-> !earlier_spill_q)
+`endif
+  `UV_ASSERT(RefillOnlyInRefillStrip, refill_open_q |-> refill_on_q)
+  `UV_ASSERT(NoSpillInLastStrip, spill_valid |-> spill_on_q)
+  `UV_ASSERT(PassStartSpillQuiet, pass_start_i && pass_strip_i == '0 |-> spill_idle && refill_idle)
+  `UV_ASSERT(PassStartRefillQuiet, pass_start_i |-> refill_idle)
+  `UV_ASSERT(CarryWithSequence, carry_push |-> !carry_full[carry_stream])
+  `UV_ASSERT(CarryAtPop, pop[0] |-> carry_head_valid[0])
+  `UV_ASSERT(CarryAtPopB, pop[1] |-> carry_head_valid[1])
+  `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
   // Every sequence taken in a pass gives exactly one result
 `ifndef SYNTHESIS

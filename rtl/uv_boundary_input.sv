@@ -1,9 +1,10 @@
-// Input side of the boundary manager. For the stream whose turn is next it
-// says whether a slot can be formed, and when the advance is decided it takes
-// the residue (with the sequence info on a first residue) into the slot
+// Input side of the boundary manager. Sequence infos are taken from the
+// streamer ahead of their residues, go into the side store and, in a refill
+// strip, to the refill reader. For the stream whose turn is next we say whether
+// a slot can be formed, and when the advance is decided we load the residue and,
+// in a refill strip, the column's H and F from the previous strip into the slot
 // register that feeds element 0. Only inside a sequence does a missing residue
-// hold the array. A stream at a sequence boundary gets an idle slot when it has
-// ended, when its side store is full, or when the streamer has nothing for it.
+// or boundary value hold the array.
 `include "uv_assert.svh"
 
 module uv_boundary_input
@@ -14,6 +15,7 @@ module uv_boundary_input
     input logic job_stop_i,
     input logic pass_start_i,
     input logic in_pass_i,
+    input logic refill_on_i,
 
     // Turn and decision from the advance control
     input  logic stream_i,
@@ -29,55 +31,118 @@ module uv_boundary_input
     input  uv_res_t      [1:0] res_i,
     input  logic         [1:0] stream_end_i,
 
-    // Side store
+    // Side store, written when a sequence info is taken
     input  logic         [1:0] store_full_i,
     output logic               push_o,
     output logic               push_stream_o,
     output uv_seq_info_t       push_data_o,
 
+    // Refill reader: regions to fetch, then column beats and carried records
+    input  logic         [1:0]                    lookup_full_i,
+    output logic         [1:0]                    lookup_push_o,
+    input  logic         [1:0]                    column_valid_i,
+    input  logic         [1:0][        DataW-1:0] column_i,
+    output logic         [1:0]                    column_pop_o,
+    input  logic         [1:0]                    carry_valid_i,
+    input  logic         [1:0][ColW+ScoreW-1:0]   carry_i,
+    output logic         [1:0]                    carry_pop_o,
+
+    // Carried record of a sequence entering the array
+    output logic                   carry_push_o,
+    output logic                   carry_stream_o,
+    output logic [ColW+ScoreW-1:0] carry_data_o,
+
     // Element 0
     output uv_slot_in_t slot_o
 );
 
-  logic [     1:0] in_seq_q;
-  logic            slot_valid_q;
-  logic            slot_first_q;
-  logic [ResW-1:0] slot_code_q;
+  localparam int unsigned WordW = 32;
+  localparam int unsigned WordsPerBeat = DataW / WordW;
+  localparam int unsigned WordIdxW = $clog2(WordsPerBeat);
+  localparam int unsigned AheadW = 6;
+  localparam int unsigned FOffset = 16;
 
-  logic [     1:0] hold_back;
-  logic [     1:0] residue_ok;
-  logic [     1:0] use_residue;
-  logic [     1:0] ready;
-  logic [     1:0] take;
+  logic [     1:0]                in_seq_q;
+  logic [     1:0][ AheadW-1:0]   ahead_q;
+  logic [     1:0][WordIdxW-1:0]  word_q;
+  logic           seq_turn_q;
+  logic           slot_valid_q;
+  logic           slot_first_q;
+  logic [ResW-1:0]                slot_code_q;
+  logic [ScoreW-1:0]              slot_h_q;
+  logic [ScoreW-1:0]              slot_f_q;
 
-  // Slot availability per stream
+  logic [     1:0]                seq_take;
+  logic [     1:0]                residue_ok;
+  logic [     1:0]                boundary_ok;
+  logic [     1:0]                use_residue;
+  logic [     1:0]                ready;
+  logic [     1:0]                take;
+  logic [     1:0]                first_take;
+  logic [     1:0][ WordW-1:0]    word;
+
+  // Sequence infos, one stream per cycle in turn because the side store has one write port
+  for (genvar s = 0; s < 2; s++) begin : gen_seq
+    assign seq_take[s] = seq_valid_i[s] && in_pass_i && !job_stop_i && (seq_turn_q == 1'(s)) &&
+        !store_full_i[s] && !(refill_on_i && lookup_full_i[s]) && (ahead_q[s] != '1);
+    assign seq_ready_o[s] = seq_take[s];
+    assign lookup_push_o[s] = seq_take[s] && refill_on_i;
+  end
+
+  assign push_o = |seq_take;
+  assign push_stream_o = seq_take[1];
+  assign push_data_o = seq_i[seq_take[1]];
+
+  // Slot availability per stream. A first residue needs its info taken, and in
+  // a refill strip the column beat and, for a first residue, the carried record.
   for (genvar s = 0; s < 2; s++) begin : gen_ready
-    assign hold_back[s] = !in_seq_q[s] && store_full_i[s];
-    assign residue_ok[s] = res_valid_i[s] && (!res_i[s].first || seq_valid_i[s]);
-    assign use_residue[s] = !stream_end_i[s] && !hold_back[s] && residue_ok[s];
-    assign ready[s] = !in_seq_q[s] || residue_ok[s];
+    assign word[s] = column_i[s][word_q[s]*WordW+:WordW];
+    assign residue_ok[s] = res_valid_i[s] && (!res_i[s].first || (ahead_q[s] != '0));
+    assign boundary_ok[s] = !refill_on_i ||
+        (column_valid_i[s] && (!res_i[s].first || carry_valid_i[s]));
+    assign use_residue[s] = !stream_end_i[s] && residue_ok[s] && boundary_ok[s];
+    assign ready[s] = !in_seq_q[s] || use_residue[s];
     assign take[s] = advance_i && in_pass_i && !job_stop_i && (stream_i == 1'(s)) && use_residue[s];
+    assign first_take[s] = take[s] && res_i[s].first;
     assign res_ready_o[s] = take[s];
-    assign seq_ready_o[s] = take[s] && res_i[s].first;
+    assign column_pop_o[s] = take[s] && refill_on_i &&
+        (res_i[s].last || (word_q[s] == WordIdxW'(WordsPerBeat - 1)));
+    assign carry_pop_o[s] = first_take[s] && refill_on_i;
   end
 
   assign slot_ready_o = ready[stream_i];
 
-  // Store entry of a new sequence
-  assign push_o = |seq_ready_o;
-  assign push_stream_o = stream_i;
-  assign push_data_o = seq_i[stream_i];
+  // Carried record of the entering sequence, zero in strip 0
+  assign carry_push_o = |first_take;
+  assign carry_stream_o = first_take[1];
+  assign carry_data_o = refill_on_i ? carry_i[first_take[1]] : '0;
 
   // Sequence tracking
   for (genvar s = 0; s < 2; s++) begin : gen_track
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         in_seq_q[s] <= 1'b0;
+        ahead_q[s]  <= '0;
+        word_q[s]   <= '0;
       end else if (job_stop_i || pass_start_i) begin
         in_seq_q[s] <= 1'b0;
-      end else if (take[s]) begin
-        in_seq_q[s] <= !res_i[s].last;
+        ahead_q[s]  <= '0;
+        word_q[s]   <= '0;
+      end else begin
+        if (take[s]) begin
+          in_seq_q[s] <= !res_i[s].last;
+          word_q[s]   <= res_i[s].last ? '0 : word_q[s] + 1'b1;
+        end
+        ahead_q[s] <= ahead_q[s] + AheadW'(seq_take[s]) - AheadW'(first_take[s]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_turn_q <= 1'b0;
+    end else begin
+      seq_turn_q <= !seq_turn_q;
     end
   end
 
@@ -88,40 +153,50 @@ module uv_boundary_input
       slot_first_q <= 1'b0;
     end else if (advance_i) begin
       slot_valid_q <= |take;
-      slot_first_q <= |seq_ready_o;
+      slot_first_q <= |first_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       slot_code_q <= res_i[stream_i].code;
+      slot_h_q <= refill_on_i ? word[stream_i][ScoreW-1:0] : '0;
+      slot_f_q <= refill_on_i ? word[stream_i][FOffset+:ScoreW] : '0;
     end
   end
 
   assign slot_o.valid = slot_valid_q;
   assign slot_o.first = slot_first_q;
   assign slot_o.code  = slot_code_q;
-  assign slot_o.h     = '0;
-  assign slot_o.f     = '0;
+  assign slot_o.h     = slot_h_q;
+  assign slot_o.f     = slot_f_q;
 
   // Streamer protocol
   for (genvar s = 0; s < 2; s++) begin : gen_check
     `UV_ASSERT(FirstAtBoundary, in_pass_i && res_valid_i[s] |-> (res_i[s].first == !in_seq_q[s]))
-    `UV_ASSERT(SeqWithFirst, in_pass_i && res_valid_i[s] && res_i[s].first |-> seq_valid_i[s])
     `UV_ASSERT(NoResidueAfterEnd, in_pass_i && stream_end_i[s] |-> !res_valid_i[s])
     `UV_ASSERT(EndOnlyAtBoundary, in_pass_i && stream_end_i[s] |-> !in_seq_q[s])
+    `UV_ASSERT(EndAfterInfos, in_pass_i && stream_end_i[s] |-> ahead_q[s] == '0)
+    `UV_ASSERT(FirstHasInfo, first_take[s] |-> ahead_q[s] != '0)
+    `UV_ASSERT(RefillBeforeUse, take[s] && refill_on_i |-> column_valid_i[s])
+    `UV_ASSERT(CarryBeforeFirst, first_take[s] && refill_on_i |-> carry_valid_i[s])
     `UV_ASSERT_HANDSHAKE(ResHandshake, res_valid_i[s], res_ready_o[s], res_i[s], clk_i,
                          rst_ni && !job_stop_i)
     `UV_ASSERT_HANDSHAKE(SeqHandshake, seq_valid_i[s], seq_ready_o[s], seq_i[s], clk_i,
-                         rst_ni && !job_stop_i)
+                         rst_ni && !job_stop_i && !pass_start_i)
     `UV_COVER(StarvedAtBoundary,
               advance_i && in_pass_i && (stream_i == 1'(s)) && !in_seq_q[s] &&
-              !stream_end_i[s] && !store_full_i[s] && !residue_ok[s])
+              !stream_end_i[s] && !residue_ok[s])
+    `UV_COVER(RefillLate,
+              advance_i && in_pass_i && refill_on_i && (stream_i == 1'(s)) && residue_ok[s] &&
+              !boundary_ok[s])
   end
 
   `UV_ASSERT(OneTakePerCycle, $onehot0(take))
+  `UV_ASSERT(OneSeqPerCycle, $onehot0(seq_take))
   `UV_ASSERT(IdleOnlyAtBoundary,
              advance_i && in_pass_i && !job_stop_i && !(|take) |-> !in_seq_q[stream_i])
   `UV_ASSERT_KNOWN(TakeKnown, take)
+  `UV_ASSERT_KNOWN(SeqTakeKnown, seq_take)
 
 endmodule

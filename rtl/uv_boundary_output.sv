@@ -1,10 +1,11 @@
 // Output side of the boundary manager. Each advance of a pass the slot leaving
 // element P-1 is captured, and a cycle later its tags are read: an idle slot is
 // skipped, and a valid one is the next column of its stream's oldest stored
-// sequence, the first tag opening it. Per sequence we keep the best column
-// maximum and the first column that reached it, and after the column numbered
-// seq_len the result goes to the hit filter through a small FIFO and the store
-// entry is popped.
+// sequence, the first tag opening it. Per sequence we keep the strip's best
+// column maximum from zero and the first column that reached it. After the
+// column numbered seq_len we merge it with the record carried from the earlier
+// strips, and the result goes to the hit filter in the last strip and to the
+// spill writer in the others.
 `include "uv_assert.svh"
 
 module uv_boundary_output
@@ -16,6 +17,8 @@ module uv_boundary_output
     input logic rst_ni,
     input logic job_stop_i,
     input logic in_pass_i,
+    input logic spill_on_i,
+    input logic result_on_i,
 
     // Element P-1, sampled on every advance
     input logic         capture_i,
@@ -26,6 +29,20 @@ module uv_boundary_output
     input  logic         [1:0] head_valid_i,
     input  uv_seq_info_t [1:0] head_i,
     output logic         [1:0] pop_o,
+    input  logic         [1:0][ColW+ScoreW-1:0] carry_i,
+
+    // Spill writer
+    output logic              spill_valid_o,
+    output logic              spill_stream_o,
+    output logic              spill_first_o,
+    output logic              spill_last_o,
+    output logic [       1:0] spill_word_o,
+    output logic [ScoreW-1:0] spill_h_o,
+    output logic [ScoreW-1:0] spill_f_o,
+    output logic [ AddrW-1:0] spill_region_o,
+    output logic [ScoreW-1:0] spill_score_o,
+    output logic [  ColW-1:0] spill_col_o,
+    input  logic              spill_room_i,
 
     // Hit filter
     output logic       result_valid_o,
@@ -45,6 +62,8 @@ module uv_boundary_output
   logic                                      cap_tag_valid_q;
   logic                                      cap_tag_first_q;
   logic         [    ScoreW-1:0]             cap_col_max_q;
+  logic         [    ScoreW-1:0]             cap_h_q;
+  logic         [    ScoreW-1:0]             cap_f_q;
 
   logic         [           1:0][  ColW-1:0] col_q;
   logic         [           1:0][ScoreW-1:0] best_q;
@@ -61,6 +80,11 @@ module uv_boundary_output
   logic                                      better;
   logic         [    ScoreW-1:0]             best_new;
   logic         [      ColW-1:0]             best_col_new;
+  logic         [    ScoreW-1:0]             carry_score;
+  logic         [      ColW-1:0]             carry_col;
+  logic                                      keep_carry;
+  logic         [    ScoreW-1:0]             final_score;
+  logic         [      ColW-1:0]             final_col;
 
   uv_result_t                                result;
   logic                                      push;
@@ -85,6 +109,8 @@ module uv_boundary_output
       cap_tag_valid_q <= slot_i.valid;
       cap_tag_first_q <= slot_i.first;
       cap_col_max_q   <= slot_i.col_max;
+      cap_h_q         <= slot_i.h;
+      cap_f_q         <= slot_i.f;
     end
   end
 
@@ -125,13 +151,33 @@ module uv_boundary_output
     end
   end
 
-  // Result of a finished sequence
-  assign push             = is_last;
+  // Merge with the carried record: higher score, then lower column, so a tie
+  // across strips keeps the earlier column as a single pass would
+  assign {carry_col, carry_score} = carry_i[cap_stream_q];
+  assign keep_carry = (carry_score > best_new) ||
+      ((carry_score == best_new) && (carry_col < best_col_new));
+  assign final_score = keep_carry ? carry_score : best_new;
+  assign final_col = keep_carry ? carry_col : best_col_new;
+
+  // Boundary row of a spill strip
+  assign spill_valid_o  = is_col && spill_on_i;
+  assign spill_stream_o = cap_stream_q;
+  assign spill_first_o  = (col == ColW'(1));
+  assign spill_last_o   = is_last;
+  assign spill_word_o   = 2'(col - 1'b1);
+  assign spill_h_o      = cap_h_q;
+  assign spill_f_o      = cap_f_q;
+  assign spill_region_o = info.spill_addr;
+  assign spill_score_o  = final_score;
+  assign spill_col_o    = final_col;
+
+  // Result of a finished sequence, last strip only
+  assign push             = is_last && result_on_i;
   assign result.db_index  = info.db_index;
   assign result.strand    = info.strand;
-  assign result.score     = best_new;
-  assign result.saturated = (best_new == ScoreMax);
-  assign result.end_col   = best_col_new;
+  assign result.score     = final_score;
+  assign result.saturated = (final_score == ScoreMax);
+  assign result.end_col   = final_col;
   assign result.seq_len   = info.seq_len;
   assign result.seq_addr  = info.seq_addr;
 
@@ -155,8 +201,8 @@ module uv_boundary_output
 
   // Results still to land: the slot processed now, the one captured now, and
   // the advance being decided.
-  assign room_o = (FifoCountW'(fifo_count) + FifoCountW'(cap_valid_q) + FifoCountW'(capture_i)) <
-      FifoCountW'(ResultDepth);
+  assign room_o = ((FifoCountW'(fifo_count) + FifoCountW'(cap_valid_q) + FifoCountW'(capture_i)) <
+      FifoCountW'(ResultDepth)) && spill_room_i;
   assign busy_o = cap_valid_q || (fifo_count != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,10 +215,6 @@ module uv_boundary_output
 
   assign seq_done_o = seq_done_q;
 
-  // Lint: last-row H and F and the spill address are not read in a single strip
-  logic unused;
-  assign unused = ^{slot_i.h, slot_i.f, info.spill_addr};
-
   // Tags against the store. A sequence opens on a valid first tag, takes valid
   // slots only until its column seq_len, and an idle slot comes only between
   // sequences.
@@ -181,6 +223,9 @@ module uv_boundary_output
   `UV_ASSERT(IdleBetweenSequences, active && !cap_tag_valid_q |-> !open)
   `UV_ASSERT(NoColumnPastEnd, is_col |-> col <= info.seq_len)
   `UV_ASSERT(ResultRoom, push |-> push_ready)
+  `UV_ASSERT_MUTEX(SpillOrResult, spill_on_i && in_pass_i, result_on_i && in_pass_i)
+  `UV_ASSERT(CarryBelowStrip, is_last && keep_carry |-> carry_col != '0 || carry_score == '0)
+  `UV_ASSERT(SpillKnown, spill_valid_o |-> !$isunknown({cap_h_q, cap_f_q}))
   `UV_ASSERT_KNOWN(TagValidKnown, active ? cap_tag_valid_q : 1'b0)
   `UV_ASSERT_KNOWN(TagFirstKnown, is_col ? cap_tag_first_q : 1'b0)
   `UV_ASSERT_KNOWN(PopKnown, pop_o)

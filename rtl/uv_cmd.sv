@@ -162,7 +162,6 @@ module uv_cmd
   logic              addr_misaligned;
   logic              bad_desc;
   logic [StripW-1:0] num_strips;
-  logic              multi_strip;
   logic              bad_len;
 
   assign strand_bad = (Build == BUILD_PROTEIN) ?
@@ -180,11 +179,7 @@ module uv_cmd
   assign num_strips = StripW'((job_cfg_q.query_len >> StripShift)
                              + QueryLenW'(job_cfg_q.query_len[StripShift-1:0] != '0));
 
-  // Queries longer than one strip are refused until the spill and refill path is in place
-  assign multi_strip = (num_strips > StripW'(1));
-
-  assign bad_len = (job_cfg_q.query_len == '0)
-                || (job_cfg_q.query_len > QueryLenW'(QueryLenMax)) || multi_strip;
+  assign bad_len = (job_cfg_q.query_len == '0) || (job_cfg_q.query_len > QueryLenW'(QueryLenMax));
 
   // Result ring checks: empty, misaligned, or ending past the address space.
   // The end in slots is the top address bits plus the 25-bit sum of the low

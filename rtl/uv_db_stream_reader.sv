@@ -88,10 +88,13 @@ module uv_db_stream_reader
   logic        [       PtrW-1:0] wr_ptr_q;
   logic        [       PtrW-1:0] req_ptr_q;
   logic        [       PtrW-1:0] out_ptr_q;
+  logic        [       PtrW-1:0] seq_ptr_q;
   logic        [       PtrW-1:0] out_next;
   logic                          push;
+  logic                          seq_take;
   entry_t                        req_entry;
   entry_t                        out_entry;
+  entry_t                        seq_entry;
 
   // Request side
   req_state_e                    req_state_q;
@@ -150,6 +153,7 @@ module uv_db_stream_reader
   assign out_next = out_ptr_q + 1'b1;
   assign req_entry = entry_q[req_ptr_q[InfoIdxW-1:0]];
   assign out_entry = entry_q[out_ptr_q[InfoIdxW-1:0]];
+  assign seq_entry = entry_q[seq_ptr_q[InfoIdxW-1:0]];
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -169,6 +173,21 @@ module uv_db_stream_reader
       wr_ptr_q <= '0;
     end else if (push) begin
       wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+  end
+
+  // The boundary takes each sequence info ahead of its residues, so that it
+  // can fetch the sequence's spill region before the first residue arrives.
+  // The entry stays queued until the sequence's last residue has left.
+  assign seq_take = seq_valid_o && seq_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_ptr_q <= '0;
+    end else if (stop_i || start_i) begin
+      seq_ptr_q <= '0;
+    end else if (seq_take) begin
+      seq_ptr_q <= seq_ptr_q + 1'b1;
     end
   end
 
@@ -422,13 +441,13 @@ module uv_db_stream_reader
   assign res_o.first = first_q;
   assign res_o.last = seq_last;
 
-  assign seq_valid_o = run_q && (out_ptr_q != wr_ptr_q) && (!seq_busy_q || first_q);
+  assign seq_valid_o = run_q && (seq_ptr_q != wr_ptr_q);
   assign seq_o = '{
-          db_index: out_entry.db_index,
+          db_index: seq_entry.db_index,
           strand: reverse_i ? STRAND_REV : STRAND_FWD,
-          seq_len: out_entry.seq_len,
-          seq_addr: {out_entry.seq_beat, BeatOffW'(0)},
-          spill_addr: {out_entry.spill_beat, BeatOffW'(0)}
+          seq_len: seq_entry.seq_len,
+          seq_addr: {seq_entry.seq_beat, BeatOffW'(0)},
+          spill_addr: {seq_entry.spill_beat, BeatOffW'(0)}
       };
 
   // Stream end once the list is done and every queued sequence has left
@@ -448,7 +467,8 @@ module uv_db_stream_reader
   logic unused_info;
   assign unused_info = ^{info_i.strand, info_i.seq_addr[BeatOffW-1:0],
                          info_i.spill_addr[BeatOffW-1:0], req_entry.db_index,
-                         req_entry.spill_beat};
+                         req_entry.spill_beat, out_entry.db_index, out_entry.seq_beat,
+                         out_entry.spill_beat};
   assign bus_err_o = store_take && data_i.err;
   assign res_err_o = res_valid_o && invalid;
   assign idle_o = (bursts_q == '0);
@@ -471,7 +491,7 @@ module uv_db_stream_reader
   end
 
   `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
-  `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == seq_o.seq_len)))
+  `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_entry.seq_len)))
   `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)
 `endif
 
@@ -480,9 +500,9 @@ module uv_db_stream_reader
   `UV_ASSERT(ResStable, res_valid_o && !res_ready_i && !stop_i |=> $stable(res_o) || stop_i)
   `UV_ASSERT(SeqHold, seq_valid_o && !seq_ready_i && !stop_i |=> seq_valid_o || stop_i)
   `UV_ASSERT(SeqStable, seq_valid_o && !seq_ready_i && !stop_i |=> $stable(seq_o) || stop_i)
-  `UV_ASSERT(SeqWithFirst, seq_valid_o && seq_ready_i |-> res_take && res_o.first)
-  `UV_ASSERT(FirstWithSeq, res_take && res_o.first |-> seq_valid_o && seq_ready_i)
+  `UV_ASSERT(FirstAfterSeq, res_take && res_o.first |-> (seq_ptr_q != out_ptr_q))
   `UV_ASSERT(ResHasSeq, res_valid_o |-> (out_ptr_q != wr_ptr_q))
+  `UV_ASSERT(SeqInQueue, (seq_ptr_q - out_ptr_q) <= (wr_ptr_q - out_ptr_q))
 
   // DMA client
   `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
