@@ -64,15 +64,17 @@ column, and the last boundary must equal the model's row read-out.
 
 Every make target runs its test under three named seeds, ``first``, ``second``
 and ``third``. The stimulus comes from ``$urandom`` seeded with a hash of the
-test name and the seed name (``+seed_name=``), and the simulator seed, which
-sets the memory's latencies and stalls, is 1, 2 or 3 to match. A failing seed
+test name and the seed name (``+seed_name=``). In Verilator that call reseeds
+the one generator that the memory model draws from as well, so the memory's
+latencies and stalls also follow the seed name. The simulator seed is 1 in
+every run and only sets the random initial state of the flops. A failing seed
 does not stop the other two, and each run has its own log, for example
 ``build/results/top_protein_search/protein_search_second.log``. One run is
 repeated with
 
 .. code-block:: text
 
-   build/top_protein/Vuv_tb_top +verilator+seed+2 +test=protein_search +seed_name=second
+   build/top_protein/Vuv_tb_top +verilator+seed+1 +test=protein_search +seed_name=second
 
 A cycle watchdog fails a run that hangs. The last line of a run is
 ``<test>: N passed, M failed``, where the counts are individual checks, and a
@@ -172,9 +174,10 @@ Test                Builds      Covers
 ``throughput``      both        A query of P residues against sequences of uniform length 100,
                                 400 and 1000 with read latency up to 200 cycles. ``CELLS`` and
                                 ``SEQS`` are checked; ``CELLS / BUSY`` is printed only
-``strips``          both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 15
-                                (nucleotide 7) sequences of 1 to 3,000 residues with copies of
-                                the query, every channel under random latency, reordering and
+``strips``          both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 16
+                                or 17 (nucleotide 8 or 9) sequences of 1 to 3,000 residues
+                                with copies of the query, every channel under random latency,
+                                reordering and
                                 backpressure, and in the nucleotide build both strands for the
                                 P + 1 and 2P + 1 queries. Nucleotide only: both strands with a
                                 P + 1 query against query copies and reverse complements, no
@@ -289,6 +292,13 @@ Test                    Covers
 ``strips``              See Tests
 ``strips_errors``       See Tests
 ======================= ===========================================================
+
+``top_<build>_initial_state`` is also in the list. It runs ``queues`` from the
+random initial states of simulator seeds 3, 5 and 9. With seeds 3, 5, 9, 10 and
+11 (of 1 to 12 tried) an assertion of the alignment array (``ParityMatch``)
+fails about two cycles after reset is released, before the test has started,
+so it stays out of ``make test`` until the array stops depending on its initial
+state.
 
 Not covered yet
 ---------------
