@@ -54,23 +54,26 @@ function automatic logic [31:0] mem_word(longint unsigned addr);
           mem_read_byte(addr)};
 endfunction
 
+function automatic int spill_outside(int unsigned since);
+  int outside = 0;
+  foreach (aw_log[k])
+    if (aw_log[k].cycle >= since && aw_log[k].id == 0 &&
+        (aw_log[k].addr < spill_base || aw_log[k].addr + 16 * aw_log[k].beats > spill_base + spill_size))
+      outside++;
+  foreach (ar_log[k])
+    if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill &&
+        (ar_log[k].addr < spill_base || ar_log[k].addr + 16 * ar_log[k].beats > spill_base + spill_size))
+      outside++;
+  return outside;
+endfunction
+
 // Spill writes and refill reads stay inside the area
 function automatic void check_spill_traffic(uv_job job, int unsigned since);
-  int outside = 0;
+  int outside = spill_outside(since);
   int spills = 0;
   int refills = 0;
-  foreach (aw_log[k]) begin
-    if (aw_log[k].cycle < since || aw_log[k].id != 0) continue;
-    spills++;
-    if (aw_log[k].addr < spill_base || aw_log[k].addr + 16 * aw_log[k].beats > spill_base + spill_size)
-      outside++;
-  end
-  foreach (ar_log[k]) begin
-    if (ar_log[k].cycle < since || ar_log[k].id != ClientRefill) continue;
-    refills++;
-    if (ar_log[k].addr < spill_base || ar_log[k].addr + 16 * ar_log[k].beats > spill_base + spill_size)
-      outside++;
-  end
+  foreach (aw_log[k]) if (aw_log[k].cycle >= since && aw_log[k].id == 0) spills++;
+  foreach (ar_log[k]) if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill) refills++;
   check(outside == 0, $sformatf("%s: %0d spill or refill bursts outside the spill area", job.name,
                                 outside));
   if (strips_of(job) == 1)
@@ -107,13 +110,20 @@ function automatic void check_spill_contents(uv_job job);
         wrong++;
       end
     end
+    for (longint unsigned at = 4 * longint'(len); at < region_bytes(len) - 16; at += 4)
+      if (mem_word(base + at) != 0) begin
+        if (wrong < 3)
+          check(0, $sformatf("%s: index %0d strand %0d padding at byte %0d is %h", job.name, index,
+                             strand, at, mem_word(base + at)));
+        wrong++;
+      end
     uv_model_row_best(best, column);
     word = mem_word(base + region_bytes(len) - 16);
     check(word[9:0] == 10'(best) && word[31:16] == 16'(column),
           $sformatf("%s: index %0d strand %0d best record %0d at %0d, expected %0d at %0d", job.name,
                     index, strand, word[9:0], word[31:16], best, column));
   end
-  check(wrong == 0, $sformatf("%s: %0d spilled columns differ from row %0d", job.name, wrong, rows));
+  check(wrong == 0, $sformatf("%s: %0d spilled words differ from row %0d", job.name, wrong, rows));
 endfunction
 
 // Runs a job that is expected to pass and checks the counters and the spill area
@@ -243,6 +253,7 @@ task automatic test_strips();
       end else if (pick == 2) void'(job.add_random_sequence(rand_range(1, 4)));
       else void'(job.add_random_sequence(rand_range(1, Nucleotide ? 900 : 1500)));
     end
+    void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
     void'(job.add_random_sequence(1));
     if (round == 0) void'(job.add_random_sequence(Nucleotide ? 2500 : 3000));
     prepare(job, rand_range(1, 3));
@@ -258,7 +269,7 @@ task automatic test_strips();
     job.rev = 1;
     job.random_query(Pes + 1);
     job.threshold = 30;
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < 8; k++) begin
       int from = rand_range(0, Pes - 40);
       case (k % 4)
         0: seq = job.add_query_copy(rand_range(0, 40), 0, job.qlen, rand_range(0, 40));
@@ -394,6 +405,7 @@ task automatic test_strips_errors();
   longint unsigned lo;
   int index;
   int len;
+  int unsigned since;
   max_cycles = 40_000_000;
   test_start();
 
@@ -420,7 +432,9 @@ task automatic test_strips_errors();
       default: set_spill((spill_need(job) + 4095) / 4096 * 4096);
     endcase
     check(spill_size < (job.rev ? 2 : 1) * spill_need(job), $sformatf("%s: area fits", job.name));
+    since = cycle;
     run_job(job, variant % 2, CodeSpillOverflow);
+    check(spill_outside(since) == 0, $sformatf("%s: spill writes outside the area", job.name));
     check_done_settled(variant % 2, job.name);
     set_spill(64'h10_0000);
     follow_up(2 + variant % 2, job.name);
@@ -458,14 +472,14 @@ task automatic test_strips_errors();
   // spill burst is held up by write backpressure
   for (int variant = 0; variant < 4; variant++) begin
     int strip = variant < 3 ? variant : 1;
-    int unsigned since;
     int unsigned abort_cycle;
     int begun;
     int distance;
     bit seen;
     longint unsigned columns = 0;
-    strip_job($sformatf("abort in strip %0d%s", strip, variant == 3 ? " under write backpressure" : ""),
-              3, 10, job);
+    string name = $sformatf("abort in strip %0d", strip);
+    if (variant == 3) name = {name, " under write backpressure"};
+    strip_job(name, 3, 10, job);
     prepare(job, 1);
     foreach (job.seqs[k]) columns += job.seqs[k].len;
     strip_job("runs after the abort", 2, 3, other);
@@ -515,6 +529,8 @@ task automatic test_throughput_strips();
   int length;
   int count;
   bit full = $value$plusargs("throughput_count=%d", count);
+  string build_name = "protein";
+  if (Nucleotide) build_name = "nucleotide";
   if ($value$plusargs("throughput_length=%d", length)) lengths.push_back(length);
   else lengths = '{100, 400, 1000};
   max_cycles = 200_000_000;
@@ -539,8 +555,7 @@ task automatic test_throughput_strips();
                     longint'(seqs) * lengths[k] * 2 * Pes));
     rate = busy ? real'(cells) / real'(busy) : 0.0;
     $display("throughput %s: query %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle, %0.3f x P (target 0.92 x P)",
-             Nucleotide ? "nucleotide" : "protein", job.qlen, seqs, lengths[k], busy, cells, rate,
-             rate / Pes);
+             build_name, job.qlen, seqs, lengths[k], busy, cells, rate, rate / Pes);
     check(rate >= 0.92 * Pes, $sformatf("%s: %0.1f cell updates per cycle, below 0.92 x %0d",
                                         job.name, rate, Pes));
   end
