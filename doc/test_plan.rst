@@ -100,15 +100,17 @@ Checks on every job
 * A register-only completion sets ``Q_STATUS`` (code, halted, index),
   ``IRQ_STATUS.DONE[q]`` and ``HALT[q]`` and the halted bit in ``STATUS``, and
   writes nothing to its ring.
-* A job of more than one strip has ``CELLS`` equal to the strands times the
-  database residues times ``QLEN`` and ``SEQS`` equal to the results. Its spill
-  writes (AWID 0) and refill reads (ARID 5) fall inside the spill area, and a
-  job of one strip issues neither. After the job, every column of every region
-  holds H and F of row (S - 1) x P of the model, for a query of S strips, and
-  the last 16 bytes of the region hold the model's best over rows 1 to
-  (S - 1) x P with its end column. Regions of a reverse-only job are not read,
-  because the specification places them only for the forward strand and for
-  both strands.
+* In the strip tests every job that completes normally has ``CELLS`` equal to
+  the strands times the database residues times ``QLEN``, and ``SEQS`` equal
+  to the results. Its spill writes (AWID 0) and refill reads (ARID 5) fall
+  inside the spill area, and a job of one strip issues neither. After a job of
+  S strips, every column of every region holds H and F of row (S - 1) x P of
+  the model, the rest of the last column beat is 0, and the last 16 bytes of
+  the region hold the model's best over rows 1 to (S - 1) x P with its end
+  column. Regions of a reverse-only job are not read, because the
+  specification places them only for the forward strand and for both strands.
+  A job that ends with ``SPILL_OVERFLOW`` writes nothing outside the area
+  either.
 * At the end of every run, the APB and AXI checkers must have seen no violation.
   APB4 allows ``PREADY`` and ``PSLVERR`` to be high outside the access phase, so
   the checker only prints a note when they are.
@@ -119,87 +121,91 @@ Tests
 Every test below runs in both builds unless the table says otherwise. The make
 target is ``top_<build>_<test>``, for example ``top_nucleotide_search``.
 
-=================== =========== ================================================================
-Test                Builds      Covers
-=================== =========== ================================================================
-``search``          both        Three jobs of random sequences (protein 200 to 300 of length 1
-                                to 400, nucleotide 40 to 60 of length 1 to 600) with copies of
-                                the query for high scores. Protein with random BLOSUM-like
-                                matrices and alphabets of 20, 32 and 5 residues, matrix bits
-                                7:6 random. Nucleotide forward only, reverse only and both,
-                                with run-time match, mismatch and N scores, N residues and
-                                reverse complements of the query. Junk in every reserved
-                                descriptor and segment field and in the ignored header bits,
-                                a zero-byte segment, threshold 0, gap extend equal to gap open
-``corners``         both        Length-1 sequences with junk padding, a query of exactly P
-                                residues, one very long sequence among short ones, a matrix of
-                                only negative scores with threshold 0 (no hit), the best
-                                score at several columns, a best of exactly 1023 (protein) or
-                                1022 and 1024 (nucleotide), and one far above
-``short_run``       nucleotide  2,000 sequences of length 1 on both strands, which must finish
-``long_then_short`` both        A sequence of 2,000 residues followed by 2,100 of length 1, then
-                                a job of 2,100 length-1 sequences followed by sequences of 2,000
-                                and 1,500 residues, each of which must finish. The query has P
-                                residues or fewer and the threshold lets some length-1
-                                sequences hit. Nucleotide on both strands
-``invariants``      both        The same sequences in two jobs, the second in reverse order
-                                with other sequences between, must give the same records. A
-                                job of scores around 1023 checks SAT against the exact score
-``errors``          both        Each descriptor check of the Errors table, including two
-                                failing checks at once (the first in table order wins), bad
-                                segment address and size, sequence length 0, a record past its
-                                segment, invalid residues in the query and the database,
-                                SLVERR and DECERR on residues, headers, segment list, query
-                                and record writes, ring overflow and a ring that is exactly
-                                full. Register-only completions for ring size 0, a misaligned
-                                ring, a ring past 2^48, SLVERR on the descriptor read and on
-                                the completion write. After each the next job of the halted
-                                queue waits while another queue runs, and runs after
-                                ``RESUME``. Two register-only completions in a row keep their
-                                own codes in ``Q_STATUS`` and ``ERR_INFO``
-``abort``           both        Abort of a running job, then another queue's job completes.
-                                Abort of pending jobs with an invalid ring among them and a
-                                doorbell after the abort. Abort of an idle queue. Aborts near
-                                the completion entry write, 34 on a fixed schedule and 40
-                                with random latency and stalls
-``queues``          both        Two jobs on each queue released together by ``CTRL.ENABLE``
-                                complete in priority and ring order. Jobs added while a queue 3
-                                job runs go by priority, and clearing the enable lets the
-                                running job finish but starts no other
-``reset``           both        Reset values and access rules of every register, then a reset
-                                of block and memory while a read burst, and in a second round
-                                a write burst, is outstanding. An APB read whose setup phase is
-                                the first cycle after ``rst_ni`` rises waits for the internal
-                                reset and returns the ID. A job then runs correctly
-``throughput``      both        A query of P residues against sequences of uniform length 100,
-                                400 and 1000 with read latency up to 200 cycles. ``CELLS`` and
-                                ``SEQS`` are checked; ``CELLS / BUSY`` is printed only
-``strips``          both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 16
-                                or 17 (nucleotide 8 or 9) sequences of 1 to 3,000 residues
-                                with copies of the query, every channel under random latency,
-                                reordering and
-                                backpressure, and in the nucleotide build both strands for the
-                                P + 1 and 2P + 1 queries. Nucleotide only: both strands with a
-                                P + 1 query against query copies and reverse complements, no
-                                sequence its own reverse complement. Ties across strips:
-                                strip 0 reaches the best score at a later column than strip 1
-                                (or strip 2 of a three-strip query), so the end column is the
-                                later strip's, and the other way round. Sequences of 500 to
-                                2,000 residues between runs of 10 to 40 sequences of 1 to 3
-                                residues. A spill area that the regions fill exactly, on both
-                                strands in the nucleotide build
-``strips_errors``   both        A query of P with ``SPILL_SIZE`` 0 completes. ``SPILL_OVERFLOW``
-                                for an area 4 KB short, for no area, and in the nucleotide
-                                build for an area that holds one strand's regions but not both
-                                in halves. SLVERR and DECERR on the spill write and on the
-                                refill read of a column and of the best record (the last 16
-                                bytes of a region), and on every spill write under heavy AW and
-                                W backpressure, with client 8 or 5 in ``ERR_INFO``. Aborts of a
-                                three-strip job in strip 0, strip 1 and strip 2, and one while
-                                a spill burst is held up by write backpressure. After each
-                                failure a job on another queue must complete correctly, and
-                                ``Q_DONE`` must not move again
-=================== =========== ================================================================
+===================== =========== ================================================================
+Test                  Builds      Covers
+===================== =========== ================================================================
+``search``            both        Three jobs of random sequences (protein 200 to 300 of length 1
+                                  to 400, nucleotide 40 to 60 of length 1 to 600) with copies of
+                                  the query for high scores. Protein with random BLOSUM-like
+                                  matrices and alphabets of 20, 32 and 5 residues, matrix bits
+                                  7:6 random. Nucleotide forward only, reverse only and both,
+                                  with run-time match, mismatch and N scores, N residues and
+                                  reverse complements of the query. Junk in every reserved
+                                  descriptor and segment field and in the ignored header bits,
+                                  a zero-byte segment, threshold 0, gap extend equal to gap open
+``corners``           both        Length-1 sequences with junk padding, a query of exactly P
+                                  residues, one very long sequence among short ones, a matrix of
+                                  only negative scores with threshold 0 (no hit), the best
+                                  score at several columns, a best of exactly 1023 (protein) or
+                                  1022 and 1024 (nucleotide), and one far above
+``short_run``         nucleotide  2,000 sequences of length 1 on both strands, which must finish
+``long_then_short``   both        A sequence of 2,000 residues followed by 2,100 of length 1, then
+                                  a job of 2,100 length-1 sequences followed by sequences of 2,000
+                                  and 1,500 residues, each of which must finish. The query has P
+                                  residues or fewer and the threshold lets some length-1
+                                  sequences hit. Nucleotide on both strands
+``invariants``        both        The same sequences in two jobs, the second in reverse order
+                                  with other sequences between, must give the same records. A
+                                  job of scores around 1023 checks SAT against the exact score
+``errors``            both        Each descriptor check of the Errors table, including two
+                                  failing checks at once (the first in table order wins), bad
+                                  segment address and size, sequence length 0, a record past its
+                                  segment, invalid residues in the query and the database,
+                                  SLVERR and DECERR on residues, headers, segment list, query
+                                  and record writes, ring overflow and a ring that is exactly
+                                  full. Register-only completions for ring size 0, a misaligned
+                                  ring, a ring past 2^48, SLVERR on the descriptor read and on
+                                  the completion write. After each the next job of the halted
+                                  queue waits while another queue runs, and runs after
+                                  ``RESUME``. Two register-only completions in a row keep their
+                                  own codes in ``Q_STATUS`` and ``ERR_INFO``
+``abort``             both        Abort of a running job, then another queue's job completes.
+                                  Abort of pending jobs with an invalid ring among them and a
+                                  doorbell after the abort. Abort of an idle queue. Aborts near
+                                  the completion entry write, 34 on a fixed schedule and 40
+                                  with random latency and stalls
+``queues``            both        Two jobs on each queue released together by ``CTRL.ENABLE``
+                                  complete in priority and ring order. Jobs added while a queue 3
+                                  job runs go by priority, and clearing the enable lets the
+                                  running job finish but starts no other
+``reset``             both        Reset values and access rules of every register, then a reset
+                                  of block and memory while a read burst, and in a second round
+                                  a write burst, is outstanding. An APB read whose setup phase is
+                                  the first cycle after ``rst_ni`` rises waits for the internal
+                                  reset and returns the ID. A job then runs correctly
+``throughput``        both        A query of P residues against sequences of uniform length 100,
+                                  400 and 1000 with read latency up to 200 cycles. ``CELLS`` and
+                                  ``SEQS`` are checked; ``CELLS / BUSY`` is printed only
+``long_query``        both        Queries of two and three strips with the spill area set, on one
+                                  and both strands, and ``SPILL_OVERFLOW`` for a spill area that
+                                  is too small
+``throughput_strips`` both        The throughput target on fewer sequences, see Throughput
+``strips``            both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 16
+                                  or 17 (nucleotide 8 or 9) sequences of 1 to 3,000 residues
+                                  with copies of the query, every channel under random latency,
+                                  reordering and
+                                  backpressure, and in the nucleotide build both strands for the
+                                  P + 1 and 2P + 1 queries. Nucleotide only: both strands with a
+                                  P + 1 query against query copies and reverse complements, no
+                                  sequence its own reverse complement. Ties across strips:
+                                  strip 0 reaches the best score at a later column than strip 1
+                                  (or strip 2 of a three-strip query), so the end column is the
+                                  later strip's, and the other way round. Sequences of 500 to
+                                  2,000 residues between runs of 10 to 40 sequences of 1 to 3
+                                  residues. A spill area that the regions fill exactly, on both
+                                  strands in the nucleotide build
+``strips_errors``     both        A query of P with ``SPILL_SIZE`` 0 completes. ``SPILL_OVERFLOW``
+                                  for an area 4 KB short, for no area, and in the nucleotide
+                                  build for an area that holds one strand's regions but not both
+                                  in halves. SLVERR and DECERR on the spill write and on the
+                                  refill read of a column and of the best record (the last 16
+                                  bytes of a region), and on every spill write under heavy AW and
+                                  W backpressure, with client 8 or 5 in ``ERR_INFO``. Aborts of a
+                                  three-strip job in strip 0, strip 1 and strip 2, and one while
+                                  a spill burst is held up by write backpressure. After each
+                                  failure a job on another queue must complete correctly, and
+                                  ``Q_DONE`` must not move again
+===================== =========== ================================================================
 
 The strip tests give the spill area 4 MB unless the test sizes it. A strip is
 seen from the AXI log, where strip 0 begins with its first spill write and
@@ -233,6 +239,22 @@ Each prints one line that starts with ``throughput`` and gives the build, the
 query, the sequences, ``BUSY``, ``CELLS`` and the figure as a fraction of P. The
 long targets run on the ``first`` seed only, with a time limit of 12 hours,
 and are not part of ``make test``.
+
+The figures below were measured on the strip design as first merged. The CI rows are the
+``first`` seed of ``top_<build>_throughput_strips``.
+
+===================================== ========== ==================
+Target                                Length     CELLS / BUSY
+===================================== ========== ==================
+``top_protein_throughput_strips``     100        120.1 (0.938 x P)
+\                                     400        120.5 (0.942 x P)
+\                                     1,000      119.6 (0.934 x P)
+``top_nucleotide_throughput_strips``  100        478.0 (0.934 x P)
+\                                     400        480.8 (0.939 x P)
+\                                     1,000      480.5 (0.938 x P)
+``top_protein_throughput_full_100``   100        127.3 (0.994 x P)
+``top_protein_throughput_full_400``   400        127.8 (0.998 x P)
+===================================== ========== ==================
 
 Cover points
 ------------
@@ -276,29 +298,14 @@ issued. The test prints how many trials of each round fell in each range.
 Known failures
 --------------
 
-The datapath handles queries of at most P residues, and a longer query ends
-with ``BAD_LENGTH`` until strips are built. The tests below are written against
-the specification and are expected to fail until then. They are in
-``TOP_TESTS_KNOWN_FAIL``, which ``make test`` does not run, and can be run with
-``make top_known_fail``.
+Tests that fail on their merits are kept out of ``make test`` and listed in
+``TOP_TESTS_KNOWN_FAIL``, which ``make top_known_fail`` runs.
 
-======================= ===========================================================
-Test                    Covers
-======================= ===========================================================
-``long_query``          Queries of two and three strips with the spill area set, on
-                        one and both strands, and ``SPILL_OVERFLOW`` for a spill area
-                        that is too small
-``throughput_strips``   The throughput target on fewer sequences, see Throughput
-``strips``              See Tests
-``strips_errors``       See Tests
-======================= ===========================================================
-
-``top_<build>_initial_state`` is also in the list. It runs ``queues`` from the
-random initial states of simulator seeds 3, 5 and 9. With seeds 3, 5, 9, 10 and
-11 (of 1 to 12 tried) an assertion of the alignment array (``ParityMatch``)
-fails about two cycles after reset is released, before the test has started,
-so it stays out of ``make test`` until the array stops depending on its initial
-state.
+``top_<build>_initial_state`` runs ``queues`` from the random initial states of
+simulator seeds 3, 5 and 9. With seeds 3, 5, 9, 10 and 11 (of 1 to 12 tried) an
+assertion of the alignment array (``ParityMatch``) fails about two cycles after
+reset is released, before the test has started. It stays out of ``make test``
+until the array stops depending on its initial state.
 
 Not covered yet
 ---------------

@@ -22,13 +22,14 @@ $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
 
 # Tests that pass or fail on their merits
-TOP_TESTS_protein := search corners long_then_short invariants errors abort queues reset throughput
+TOP_TESTS_protein := search corners long_then_short invariants errors abort queues reset throughput \
+  long_query throughput_strips strips strips_errors
 TOP_TESTS_nucleotide := search corners short_run long_then_short invariants errors abort queues reset \
-  throughput
+  throughput long_query throughput_strips strips strips_errors
 
-# Tests that need queries longer than P, which run in strips
-TOP_KNOWN_FAIL_protein := long_query throughput_strips strips strips_errors
-TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips strips strips_errors
+# Tests that fail on their merits and are left out of make test
+TOP_KNOWN_FAIL_protein :=
+TOP_KNOWN_FAIL_nucleotide :=
 
 # A failing seed does not stop the others
 define top_test_rule
