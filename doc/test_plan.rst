@@ -240,21 +240,25 @@ query, the sequences, ``BUSY``, ``CELLS`` and the figure as a fraction of P. The
 long targets run on the ``first`` seed only, with a time limit of 12 hours,
 and are not part of ``make test``.
 
-The figures below were measured on the strip design as first merged. The CI rows are the
-``first`` seed of ``top_<build>_throughput_strips``.
+The figures below were measured on the strip design as first merged. The CI
+rows are the ``first`` seed of ``top_<build>_throughput_strips``.
 
-===================================== ========== ==================
-Target                                Length     CELLS / BUSY
-===================================== ========== ==================
-``top_protein_throughput_strips``     100        120.1 (0.938 x P)
-\                                     400        120.5 (0.942 x P)
-\                                     1,000      119.6 (0.934 x P)
-``top_nucleotide_throughput_strips``  100        478.0 (0.934 x P)
-\                                     400        480.8 (0.939 x P)
-\                                     1,000      480.5 (0.938 x P)
-``top_protein_throughput_full_100``   100        127.3 (0.994 x P)
-``top_protein_throughput_full_400``   400        127.8 (0.998 x P)
-===================================== ========== ==================
+======================================== ====== =================
+Target                                   Length CELLS / BUSY
+======================================== ====== =================
+``top_protein_throughput_strips``        100    120.1 (0.938 x P)
+\                                        400    120.5 (0.942 x P)
+\                                        1,000  119.6 (0.934 x P)
+``top_nucleotide_throughput_strips``     100    478.0 (0.934 x P)
+\                                        400    480.8 (0.939 x P)
+\                                        1,000  480.5 (0.938 x P)
+``top_protein_throughput_full_100``      100    127.3 (0.994 x P)
+``top_protein_throughput_full_400``      400    127.8 (0.998 x P)
+``top_nucleotide_throughput_full_100``   100    506.0 (0.988 x P)
+======================================== ====== =================
+
+``top_nucleotide_throughput_full_400``, ``top_nucleotide_throughput_full_1000``
+and both ``limits`` targets have not been run yet.
 
 Cover points
 ------------
