@@ -103,6 +103,11 @@ task automatic test_search();
         foreach (seq.residues[j]) if (seq.residues[j] < 4) seq.residues[j] = 3 - seq.residues[j];
       end
     end
+    if (!Nucleotide && round == 0) begin
+      // A diagonal of at least 9 makes a full copy of the P-residue query saturate
+      void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
+      for (int q = 0; q < 32; q++) if (job.score_of(q, q) < 9) job.set_score(q, q, 9);
+    end
     prepare(job, rand_range(2, 5), -1, round == 1 ? 1 : -1);
     note($sformatf("%s: %0d sequences, query %0d, %0d hits, %0d list entries", job.name,
                    job.seqs.size(), job.qlen, uv_model_num_hits(job.model), uv_model_num_list(job.model)));
