@@ -515,26 +515,49 @@ module uv_boundary
   `UV_ASSERT(CarryAtPopB, pop[1] |-> carry_head_valid[1])
   `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
-  // Every sequence taken in a pass gives exactly one result
+  // Every sequence taken in a pass finishes exactly once, every column that
+  // enters leaves, and in a spill or refill strip every column is spilled or
+  // refilled exactly once
 `ifndef SYNTHESIS
   int unsigned seq_taken;
   int unsigned seq_finished;
+  int unsigned col_in;
+  int unsigned col_spilled;
+  int unsigned col_refilled;
+  int unsigned carry_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_taken <= 0;
       seq_finished <= 0;
+      col_in <= 0;
+      col_spilled <= 0;
+      col_refilled <= 0;
+      carry_taken <= 0;
     end else if (pass_start_i || job_stop_i) begin
       seq_taken <= 0;
       seq_finished <= 0;
+      col_in <= 0;
+      col_spilled <= 0;
+      col_refilled <= 0;
+      carry_taken <= 0;
     end else begin
       seq_taken <= seq_taken + 32'(push);
       seq_finished <= seq_finished + 32'($countones(pop));
+      col_in <= col_in + 32'(advance_q && slot_o.valid);
+      col_spilled <= col_spilled + 32'(spill_valid);
+      col_refilled <= col_refilled + 32'(|res_ready_o && refill_on_q);
+      carry_taken <= carry_taken + 32'($countones(refill_carry_pop));
     end
   end
 
   `UV_ASSERT(FinishedNotAhead, seq_finished <= seq_taken)
   `UV_ASSERT(OneResultPerSequence, pass_done_d |-> seq_finished == seq_taken)
+  `UV_ASSERT(SpilledNotAhead, col_spilled <= col_in)
+  `UV_ASSERT(EveryColumnSpilled, pass_done_d && spill_on_q |-> col_spilled == col_in)
+  `UV_ASSERT(EveryColumnRefilled, pass_done_d && refill_on_q |-> col_refilled == col_in)
+  `UV_ASSERT(EveryCarryTaken, pass_done_d && refill_on_q |-> carry_taken == seq_taken)
+  `UV_ASSERT(NoSpillOutsideStrip, spill_valid |-> !job_stop_i)
 `endif
 
 endmodule
