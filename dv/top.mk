@@ -8,7 +8,13 @@ TOP_DEPS := $(TOP_SOURCES) $(TOP_MODEL) $(wildcard $(DV)/top/*.svh) \
 TOP_VL_FLAGS := -j 4 --output-split-cfuncs 1000 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module uv_tb_top \
   -I$(DV)/top -I$(DV)/env -CFLAGS -O1
 
-# The stimulus seed comes from the test name; this one sets the initial state
+# Every test runs under three named seeds. The stimulus seed is a hash of the
+# test name and the seed name, and the simulator seed (memory timing and the
+# initial state) follows the name too.
+TOP_SEED_NAMES := first second third
+TOP_SEED_first := 1
+TOP_SEED_second := 2
+TOP_SEED_third := 3
 TOP_SEED := 1
 
 $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
@@ -23,12 +29,15 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
   throughput
 
 # Tests that need queries longer than P, which run in strips
-TOP_KNOWN_FAIL_protein := long_query throughput_strips
-TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips
+TOP_KNOWN_FAIL_protein := long_query throughput_strips strips strips_errors
+TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips strips strips_errors
 
+# A failing seed does not stop the others
 define top_test_rule
 top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@$$(call run_sim,$(1)_$(2),$$<,$$(TOP_SEED),+test=$(1)_$(2))
+	@status=0; \
+	$$(foreach s,$$(TOP_SEED_NAMES),{ $$(call run_sim,$(1)_$(2)_$$(s),$$<,$$(TOP_SEED_$$(s)),+test=$(1)_$(2) +seed_name=$$(s)); } || status=1;) \
+	exit $$$$status
 .PHONY: top_$(1)_$(2)
 endef
 
@@ -40,6 +49,29 @@ TOP_TESTS_KNOWN_FAIL += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(T
 
 top_known_fail: $(TOP_TESTS_KNOWN_FAIL)
 .PHONY: top_known_fail
+
+# Long runs outside CI, on the first seed only: the longest query against the
+# longest sequence, and the throughput figure on 2,000 sequences per length
+TOP_LONG_TIMEOUT := 43200
+TOP_THROUGHPUT_LENGTHS := 100 400 1000
+
+define top_limits_rule
+top_$(1)_limits: TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_$(1)_limits: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim,$(1)_limits_first,$$<,$$(TOP_SEED_first),+test=$(1)_limits +seed_name=first)
+.PHONY: top_$(1)_limits
+endef
+
+define top_throughput_rule
+top_$(1)_throughput_full_$(2): TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_$(1)_throughput_full_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim,$(1)_throughput_full_$(2)_first,$$<,$$(TOP_SEED_first),+test=$(1)_throughput_strips +seed_name=first +throughput_length=$(2) +throughput_count=2000)
+	@grep '^throughput ' $$(RESULTS)/$$@/$(1)_throughput_full_$(2)_first.log
+.PHONY: top_$(1)_throughput_full_$(2)
+endef
+
+$(foreach b,protein nucleotide,$(eval $(call top_limits_rule,$(b))) \
+  $(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_rule,$(b),$(l)))))
 
 # Reference model against a full-matrix evaluation
 CXX ?= g++
