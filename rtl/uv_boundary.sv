@@ -131,7 +131,7 @@ module uv_boundary
   // Carried records, stored per sequence beside the side store
   logic                                   carry_push;
   logic                                   carry_stream;
-  logic         [     CarryW-1:0]         carry_data;
+  logic         [ CarryW-1:0]             carry_data;
   logic         [        1:0]             carry_head_valid;
   logic         [        1:0][CarryW-1:0] carry_head;
   logic         [        1:0]             carry_full;
@@ -155,11 +155,11 @@ module uv_boundary
   logic                                   spill_first;
   logic                                   spill_last;
   logic         [        1:0]             spill_word;
-  logic         [     ScoreW-1:0]         spill_h;
-  logic         [     ScoreW-1:0]         spill_f;
-  logic         [      AddrW-1:0]         spill_region;
-  logic         [     ScoreW-1:0]         spill_score;
-  logic         [       ColW-1:0]         spill_col;
+  logic         [ ScoreW-1:0]             spill_h;
+  logic         [ ScoreW-1:0]             spill_f;
+  logic         [  AddrW-1:0]             spill_region;
+  logic         [ ScoreW-1:0]             spill_score;
+  logic         [   ColW-1:0]             spill_col;
   logic                                   spill_room;
   logic                                   spill_busy;
   logic                                   spill_err;
@@ -277,38 +277,38 @@ module uv_boundary
   end
 
   uv_boundary_input u_input (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_stop_i   (job_stop_i),
-      .pass_start_i (pass_start_i),
-      .in_pass_i    (in_pass_q),
-      .refill_on_i  (refill_on_q),
-      .stream_i     (stream_next),
-      .advance_i    (advance_d),
-      .slot_ready_o (slot_ready),
-      .seq_valid_i  (seq_valid_i),
-      .seq_ready_o  (seq_ready_o),
-      .seq_i        (seq_i),
-      .res_valid_i  (res_valid_i),
-      .res_ready_o  (res_ready_o),
-      .res_i        (res_i),
-      .stream_end_i (stream_end_i),
-      .store_full_i (store_full),
-      .push_o       (push),
-      .push_stream_o(push_stream),
-      .push_data_o  (push_data),
-      .lookup_full_i  (lookup_full),
-      .lookup_push_o  (lookup_push),
-      .column_valid_i (column_valid),
-      .column_i       (column),
-      .column_pop_o   (column_pop),
-      .carry_valid_i  (refill_carry_valid),
-      .carry_i        (refill_carry),
-      .carry_pop_o    (refill_carry_pop),
-      .carry_push_o   (carry_push),
-      .carry_stream_o (carry_stream),
-      .carry_data_o   (carry_data),
-      .slot_o       (slot_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_stop_i    (job_stop_i),
+      .pass_start_i  (pass_start_i),
+      .in_pass_i     (in_pass_q),
+      .refill_on_i   (refill_on_q),
+      .stream_i      (stream_next),
+      .advance_i     (advance_d),
+      .slot_ready_o  (slot_ready),
+      .seq_valid_i   (seq_valid_i),
+      .seq_ready_o   (seq_ready_o),
+      .seq_i         (seq_i),
+      .res_valid_i   (res_valid_i),
+      .res_ready_o   (res_ready_o),
+      .res_i         (res_i),
+      .stream_end_i  (stream_end_i),
+      .store_full_i  (store_full),
+      .push_o        (push),
+      .push_stream_o (push_stream),
+      .push_data_o   (push_data),
+      .lookup_full_i (lookup_full),
+      .lookup_push_o (lookup_push),
+      .column_valid_i(column_valid),
+      .column_i      (column),
+      .column_pop_o  (column_pop),
+      .carry_valid_i (refill_carry_valid),
+      .carry_i       (refill_carry),
+      .carry_pop_o   (refill_carry_pop),
+      .carry_push_o  (carry_push),
+      .carry_stream_o(carry_stream),
+      .carry_data_o  (carry_data),
+      .slot_o        (slot_o)
   );
 
   uv_boundary_refill u_refill (

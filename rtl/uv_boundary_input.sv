@@ -38,14 +38,14 @@ module uv_boundary_input
     output uv_seq_info_t       push_data_o,
 
     // Refill reader: regions to fetch, then column beats and carried records
-    input  logic         [1:0]                    lookup_full_i,
-    output logic         [1:0]                    lookup_push_o,
-    input  logic         [1:0]                    column_valid_i,
-    input  logic         [1:0][        DataW-1:0] column_i,
-    output logic         [1:0]                    column_pop_o,
-    input  logic         [1:0]                    carry_valid_i,
-    input  logic         [1:0][ColW+ScoreW-1:0]   carry_i,
-    output logic         [1:0]                    carry_pop_o,
+    input  logic [1:0]                  lookup_full_i,
+    output logic [1:0]                  lookup_push_o,
+    input  logic [1:0]                  column_valid_i,
+    input  logic [1:0][      DataW-1:0] column_i,
+    output logic [1:0]                  column_pop_o,
+    input  logic [1:0]                  carry_valid_i,
+    input  logic [1:0][ColW+ScoreW-1:0] carry_i,
+    output logic [1:0]                  carry_pop_o,
 
     // Carried record of a sequence entering the array
     output logic                   carry_push_o,
@@ -62,24 +62,24 @@ module uv_boundary_input
   localparam int unsigned AheadW = 6;
   localparam int unsigned FOffset = 16;
 
-  logic [     1:0]                in_seq_q;
-  logic [     1:0][ AheadW-1:0]   ahead_q;
-  logic [     1:0][WordIdxW-1:0]  word_q;
-  logic           seq_turn_q;
-  logic           slot_valid_q;
-  logic           slot_first_q;
-  logic [ResW-1:0]                slot_code_q;
-  logic [ScoreW-1:0]              slot_h_q;
-  logic [ScoreW-1:0]              slot_f_q;
+  logic [       1:0]               in_seq_q;
+  logic [       1:0][  AheadW-1:0] ahead_q;
+  logic [       1:0][WordIdxW-1:0] word_q;
+  logic                            seq_turn_q;
+  logic                            slot_valid_q;
+  logic                            slot_first_q;
+  logic [  ResW-1:0]               slot_code_q;
+  logic [ScoreW-1:0]               slot_h_q;
+  logic [ScoreW-1:0]               slot_f_q;
 
-  logic [     1:0]                seq_take;
-  logic [     1:0]                residue_ok;
-  logic [     1:0]                boundary_ok;
-  logic [     1:0]                use_residue;
-  logic [     1:0]                ready;
-  logic [     1:0]                take;
-  logic [     1:0]                first_take;
-  logic [     1:0][ WordW-1:0]    word;
+  logic [       1:0]               seq_take;
+  logic [       1:0]               residue_ok;
+  logic [       1:0]               boundary_ok;
+  logic [       1:0]               use_residue;
+  logic [       1:0]               ready;
+  logic [       1:0]               take;
+  logic [       1:0]               first_take;
+  logic [       1:0][   WordW-1:0] word;
 
   // Sequence infos, one stream per cycle in turn because the side store has one write port
   for (genvar s = 0; s < 2; s++) begin : gen_seq
@@ -110,12 +110,12 @@ module uv_boundary_input
     assign carry_pop_o[s] = first_take[s] && refill_on_i;
   end
 
-  assign slot_ready_o = ready[stream_i];
+  assign slot_ready_o   = ready[stream_i];
 
   // Carried record of the entering sequence, zero in strip 0
-  assign carry_push_o = |first_take;
+  assign carry_push_o   = |first_take;
   assign carry_stream_o = first_take[1];
-  assign carry_data_o = refill_on_i ? carry_i[first_take[1]] : '0;
+  assign carry_data_o   = refill_on_i ? carry_i[first_take[1]] : '0;
 
   // Sequence tracking
   for (genvar s = 0; s < 2; s++) begin : gen_track

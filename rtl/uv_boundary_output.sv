@@ -26,9 +26,9 @@ module uv_boundary_output
     input uv_slot_out_t slot_i,
 
     // Side store
-    input  logic         [1:0] head_valid_i,
-    input  uv_seq_info_t [1:0] head_i,
-    output logic         [1:0] pop_o,
+    input  logic         [1:0]                  head_valid_i,
+    input  uv_seq_info_t [1:0]                  head_i,
+    output logic         [1:0]                  pop_o,
     input  logic         [1:0][ColW+ScoreW-1:0] carry_i,
 
     // Spill writer
@@ -160,26 +160,26 @@ module uv_boundary_output
   assign final_col = keep_carry ? carry_col : best_col_new;
 
   // Boundary row of a spill strip
-  assign spill_valid_o  = is_col && spill_on_i;
+  assign spill_valid_o = is_col && spill_on_i;
   assign spill_stream_o = cap_stream_q;
-  assign spill_first_o  = (col == ColW'(1));
-  assign spill_last_o   = is_last;
-  assign spill_word_o   = 2'(col - 1'b1);
-  assign spill_h_o      = cap_h_q;
-  assign spill_f_o      = cap_f_q;
+  assign spill_first_o = (col == ColW'(1));
+  assign spill_last_o = is_last;
+  assign spill_word_o = 2'(col - 1'b1);
+  assign spill_h_o = cap_h_q;
+  assign spill_f_o = cap_f_q;
   assign spill_region_o = info.spill_addr;
-  assign spill_score_o  = final_score;
-  assign spill_col_o    = final_col;
+  assign spill_score_o = final_score;
+  assign spill_col_o = final_col;
 
   // Result of a finished sequence, last strip only
-  assign push             = is_last && result_on_i;
-  assign result.db_index  = info.db_index;
-  assign result.strand    = info.strand;
-  assign result.score     = final_score;
+  assign push = is_last && result_on_i;
+  assign result.db_index = info.db_index;
+  assign result.strand = info.strand;
+  assign result.score = final_score;
   assign result.saturated = (final_score == ScoreMax);
-  assign result.end_col   = final_col;
-  assign result.seq_len   = info.seq_len;
-  assign result.seq_addr  = info.seq_addr;
+  assign result.end_col = final_col;
+  assign result.seq_len = info.seq_len;
+  assign result.seq_addr = info.seq_addr;
 
   uv_fifo #(
       .Width($bits(uv_result_t)),

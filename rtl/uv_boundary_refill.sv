@@ -16,10 +16,10 @@ module uv_boundary_refill
     input logic issue_en_i,
 
     // Regions to fetch, in sequence order per stream
-    input  logic [1:0]                lookup_push_i,
-    input  logic [1:0][AddrW-1:0]     lookup_addr_i,
-    input  logic [1:0][SeqLenW-1:0]   lookup_len_i,
-    output logic [1:0]                lookup_full_o,
+    input  logic [1:0]              lookup_push_i,
+    input  logic [1:0][  AddrW-1:0] lookup_addr_i,
+    input  logic [1:0][SeqLenW-1:0] lookup_len_i,
+    output logic [1:0]              lookup_full_o,
 
     // DMA read client
     output logic          req_valid_o,
@@ -75,38 +75,38 @@ module uv_boundary_refill
   } tag_t;
 
   // Request register shared by both streams
-  logic                                    req_valid_q;
-  uv_dma_req_t                             req_q;
-  logic                                    last_grant_q;
-  logic        [      1:0]                 want;
-  logic        [      1:0]                 grant;
-  logic                                    req_free;
+  logic                                           req_valid_q;
+  uv_dma_req_t                                    req_q;
+  logic                                           last_grant_q;
+  logic         [          1:0]                   want;
+  logic         [          1:0]                   grant;
+  logic                                           req_free;
 
   // Outstanding bursts in issue order
-  logic                                    tag_ready;
-  logic                                    tag_valid;
-  tag_t                                    tag_head;
-  logic        [TagCountW-1:0]             tag_count;
-  logic                                    tag_pop;
-  logic                                    land_carry;
-  logic        [      1:0]                 land_column;
+  logic                                           tag_ready;
+  logic                                           tag_valid;
+  tag_t                                           tag_head;
+  logic         [TagCountW-1:0]                   tag_count;
+  logic                                           tag_pop;
+  logic                                           land_carry;
+  logic         [          1:0]                   land_column;
 
-  logic        [      1:0][   SizeW-1:0]   size;
-  logic        [      1:0][BeatAddrW-1:0]  burst_addr;
+  logic         [          1:0][       SizeW-1:0] size;
+  logic         [          1:0][   BeatAddrW-1:0] burst_addr;
 
   // Per-stream fetch walk
-  fetch_state_e [1:0]                      state_q;
-  logic        [      1:0][BeatAddrW-1:0]  cur_q;
-  logic        [      1:0][  RegionW-1:0]  left_q;
-  logic        [      1:0][BeatAddrW-1:0]  carry_addr_q;
-  logic        [      1:0][LandCountW-1:0] land_resv_q;
-  logic        [      1:0][CarryCountW-1:0] carry_resv_q;
+  fetch_state_e [          1:0]                   state_q;
+  logic         [          1:0][   BeatAddrW-1:0] cur_q;
+  logic         [          1:0][     RegionW-1:0] left_q;
+  logic         [          1:0][   BeatAddrW-1:0] carry_addr_q;
+  logic         [          1:0][  LandCountW-1:0] land_resv_q;
+  logic         [          1:0][ CarryCountW-1:0] carry_resv_q;
 
-  logic        [      1:0]                 lookup_valid;
-  lookup_t     [      1:0]                 lookup_head;
-  logic        [      1:0]                 lookup_pop;
-  logic        [      1:0][LookupCountW-1:0] lookup_count;
-  logic        [      1:0]                 lookup_ready;
+  logic         [          1:0]                   lookup_valid;
+  lookup_t      [          1:0]                   lookup_head;
+  logic         [          1:0]                   lookup_pop;
+  logic         [          1:0][LookupCountW-1:0] lookup_count;
+  logic         [          1:0]                   lookup_ready;
 
   // Beats of a region split at 16 beats and at 4 KB pages
   for (genvar s = 0; s < 2; s++) begin : gen_size
@@ -278,17 +278,17 @@ module uv_boundary_refill
   // Landing per stream: records in a small FIFO, column beats in a RAM with a
   // two-beat prefetch in front of the input side
   for (genvar s = 0; s < 2; s++) begin : gen_land
-    logic [  LandPtrW-1:0] wr_ptr_q;
-    logic [  LandPtrW-1:0] rd_ptr_q;
-    logic [LandCountW-1:0] landed_q;
-    logic                  loading_q;
-    logic                  rd_en;
-    logic [     DataW-1:0] rd_data;
-    logic [     DataW-1:0] pre_q     [2];
-    logic                  pre_head_q;
-    logic [           1:0] pre_count_q;
-    logic                  carry_push;
-    logic                  carry_ready;
+    logic [   LandPtrW-1:0] wr_ptr_q;
+    logic [   LandPtrW-1:0] rd_ptr_q;
+    logic [ LandCountW-1:0] landed_q;
+    logic                   loading_q;
+    logic                   rd_en;
+    logic [      DataW-1:0] rd_data;
+    logic [      DataW-1:0] pre_q       [2];
+    logic                   pre_head_q;
+    logic [            1:0] pre_count_q;
+    logic                   carry_push;
+    logic                   carry_ready;
     logic [CarryCountW-1:0] carry_count;
 
     assign rd_en = (landed_q != '0) && ((2'(pre_count_q) + 2'(loading_q)) < 2'd2) && !job_stop_i;
@@ -332,7 +332,7 @@ module uv_boundary_refill
         if (rd_en) begin
           rd_ptr_q <= rd_ptr_q + 1'b1;
         end
-        landed_q <= landed_q + LandCountW'(land_column[s]) - LandCountW'(rd_en);
+        landed_q  <= landed_q + LandCountW'(land_column[s]) - LandCountW'(rd_en);
         loading_q <= rd_en;
         if (column_pop_i[s]) begin
           pre_head_q <= !pre_head_q;
@@ -348,7 +348,7 @@ module uv_boundary_refill
 
     always_ff @(posedge clk_i) begin
       if (loading_q) begin
-        pre_q[pre_head_q ^ (pre_count_q == 2'd1)] <= rd_data;
+        pre_q[pre_head_q^(pre_count_q==2'd1)] <= rd_data;
       end
     end
 
@@ -374,8 +374,8 @@ module uv_boundary_refill
         .count_o    (carry_count)
     );
 
-    `UV_ASSERT(LandedInReserve, landed_q + LandCountW'(pre_count_q) + LandCountW'(loading_q) <=
-               land_resv_q[s])
+    `UV_ASSERT(LandedInReserve,
+               landed_q + LandCountW'(pre_count_q) + LandCountW'(loading_q) <= land_resv_q[s])
     `UV_ASSERT(ReserveInRange, land_resv_q[s] <= LandCountW'(LandDepth))
     `UV_ASSERT(CarryInReserve, carry_count <= carry_resv_q[s])
     `UV_ASSERT(CarryRoom, carry_push |-> carry_ready)
@@ -396,9 +396,9 @@ module uv_boundary_refill
   `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
   `UV_ASSERT(DataExpected, data_valid_i |-> tag_valid)
   `UV_ASSERT(CarryBurstOneBeat, data_valid_i && tag_head.carry |-> data_i.last)
-  `UV_ASSERT(ReqNoPageCross,
-             req_valid_o |-> ({1'b0, req_o.addr[PageBeatW+BeatOffW-1:BeatOffW]} +
-                              (PageBeatW + 1)'(req_o.len)) < (PageBeatW + 1)'(1 << PageBeatW))
+  `UV_ASSERT(
+      ReqNoPageCross,
+      req_valid_o |-> ({1'b0, req_o.addr[PageBeatW+BeatOffW-1:BeatOffW]} + (PageBeatW + 1)'(req_o.len)) < (PageBeatW + 1)'(1 << PageBeatW))
   `UV_ASSERT(TagsInLimit, tag_count <= TagCountW'(MaxReadsOutstanding))
   `UV_ASSERT(OneGrant, $onehot0(grant))
   `UV_ASSERT_KNOWN(ReqValidKnown, req_valid_o)

@@ -15,16 +15,16 @@ module uv_boundary_spill
     input logic job_stop_i,
 
     // Columns of a spill strip from the output side
-    input logic                   col_valid_i,
-    input logic                   col_stream_i,
-    input logic                   col_first_i,
-    input logic                   col_last_i,
-    input logic [          1:0]   col_word_i,
-    input logic [ScoreW-1:0]      col_h_i,
-    input logic [ScoreW-1:0]      col_f_i,
-    input logic [AddrW-1:0]       col_region_i,
-    input logic [ScoreW-1:0]      best_score_i,
-    input logic [ColW-1:0]        best_col_i,
+    input logic              col_valid_i,
+    input logic              col_stream_i,
+    input logic              col_first_i,
+    input logic              col_last_i,
+    input logic [       1:0] col_word_i,
+    input logic [ScoreW-1:0] col_h_i,
+    input logic [ScoreW-1:0] col_f_i,
+    input logic [ AddrW-1:0] col_region_i,
+    input logic [ScoreW-1:0] best_score_i,
+    input logic [  ColW-1:0] best_col_i,
 
     // DMA write client
     output logic          req_valid_o,
@@ -71,20 +71,20 @@ module uv_boundary_spill
   // Mover state
   logic                                    move_q;
   logic                                    move_stream_q;
-  logic [SizeW-1:0]                        move_left_q;
+  logic   [    SizeW-1:0]                  move_left_q;
   logic                                    move_pick_q;
   logic                                    fetch_q;
   logic                                    fetch_stream_q;
   logic                                    fetch_last_q;
-  logic [       1:0]                       burst_valid;
-  burst_t [     1:0]                       burst_head;
-  logic [       1:0]                       burst_pop;
-  logic [       1:0][BurstCountW-1:0]      burst_count;
-  logic [       1:0][  BufCountW-1:0]      buf_count_q;
-  logic [       1:0][    BufPtrW-1:0]      buf_rd_ptr_q;
-  logic [       1:0][      DataW-1:0]      buf_rd_data;
-  logic [       1:0]                       best_pending_q;
-  logic [       1:0][    BurstLenW:0]      open_len_q;
+  logic   [          1:0]                  burst_valid;
+  burst_t [          1:0]                  burst_head;
+  logic   [          1:0]                  burst_pop;
+  logic   [          1:0][BurstCountW-1:0] burst_count;
+  logic   [          1:0][  BufCountW-1:0] buf_count_q;
+  logic   [          1:0][    BufPtrW-1:0] buf_rd_ptr_q;
+  logic   [          1:0][      DataW-1:0] buf_rd_data;
+  logic   [          1:0]                  best_pending_q;
+  logic   [          1:0][    BurstLenW:0] open_len_q;
   logic                                    start;
   logic                                    start_stream;
   logic                                    fetch;
@@ -93,10 +93,10 @@ module uv_boundary_spill
   burst_t                                  req_head;
   logic                                    out_ready;
   logic                                    out_valid;
-  logic [ OutCountW-1:0]                   out_count;
-  logic [     PendW-1:0]                   pending_q;
+  logic   [OutCountW-1:0]                  out_count;
+  logic   [    PendW-1:0]                  pending_q;
   logic                                    req_take;
-  logic [           2:0]                   req_count;
+  logic   [          2:0]                  req_count;
 
   // Assembly, buffer and burst cutting per stream
   for (genvar s = 0; s < 2; s++) begin : gen_stream
@@ -111,7 +111,7 @@ module uv_boundary_spill
     logic [BeatAddrW-1:0] beat_addr;
     logic [BeatAddrW-1:0] open_addr_q;
     logic [BeatAddrW-1:0] burst_addr;
-    logic [    BurstLenW:0] burst_len;
+    logic [  BurstLenW:0] burst_len;
     logic                 cut;
     logic [  BufPtrW-1:0] wr_ptr_q;
     logic                 burst_ready;
@@ -272,12 +272,12 @@ module uv_boundary_spill
   always_ff @(posedge clk_i) begin
     if (start) begin
       move_stream_q <= start_stream;
-      move_left_q <= SizeW'(burst_head[start_stream].len) + 1'b1;
+      move_left_q   <= SizeW'(burst_head[start_stream].len) + 1'b1;
     end else if (fetch) begin
       move_left_q <= move_left_q - 1'b1;
     end
     fetch_stream_q <= move_stream_q;
-    fetch_last_q <= (move_left_q == SizeW'(1));
+    fetch_last_q   <= (move_left_q == SizeW'(1));
   end
 
   uv_fifo #(
@@ -353,9 +353,9 @@ module uv_boundary_spill
   `UV_ASSERT(FetchFromBuffer, fetch && !job_stop_i |-> buf_count_q[move_stream_q] != '0)
   `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
   `UV_ASSERT_HANDSHAKE(DataHandshake, data_valid_o, data_ready_i, data_o)
-  `UV_ASSERT(ReqNoPageCross,
-             req_valid_o |-> ({1'b0, req_o.addr[PageBeatW+BeatOffW-1:BeatOffW]} +
-                              (PageBeatW + 1)'(req_o.len)) < (PageBeatW + 1)'(1 << PageBeatW))
+  `UV_ASSERT(
+      ReqNoPageCross,
+      req_valid_o |-> ({1'b0, req_o.addr[PageBeatW+BeatOffW-1:BeatOffW]} + (PageBeatW + 1)'(req_o.len)) < (PageBeatW + 1)'(1 << PageBeatW))
   `UV_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
   `UV_ASSERT_KNOWN(DataValidKnown, data_valid_o)
   `UV_ASSERT_KNOWN(IdleKnown, idle_o)

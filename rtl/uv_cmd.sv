@@ -240,7 +240,7 @@ module uv_cmd
       prof_start_q <= 1'b0;
       pass_start_q <= 1'b0;
       list_start_q <= 1'b0;
-      tb_start_q <= 1'b0;
+      tb_start_q   <= 1'b0;
 
       if (stop) begin
         state_q <= ST_STOP;
@@ -595,9 +595,9 @@ module uv_cmd
   // A unit must not report an error in the cycle the completion is taken,
   // because the request can no longer be withdrawn then
   `UV_ASSERT(NoErrorAtCommit, cmpl_valid_o && cmpl_ready_i && code_q == ERR_NONE |-> !err_any)
-  `UV_ASSERT(NoErrorAfterCommit,
-             err_any |-> state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_TB, ST_CMPL,
-                                         ST_STOP})
+  `UV_ASSERT(
+      NoErrorAfterCommit,
+      err_any |-> state_q inside {ST_START, ST_PROFILE, ST_PASS, ST_LIST, ST_TB, ST_CMPL, ST_STOP})
   `UV_ASSERT(JobStartOneCycle, job_start_o |=> !job_start_o)
   `UV_ASSERT(JobEndOneCycle, job_end_valid_o |=> !job_end_valid_o)
   `UV_ASSERT(ProfStartOneCycle, prof_start_o |=> !prof_start_o)
