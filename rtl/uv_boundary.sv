@@ -1,13 +1,9 @@
-// Strip boundary manager. It feeds element 0 one slot per advance, stream A on
-// even and stream B on odd advances of a pass, and decides each advance a
-// cycle ahead so the array's clock gates see a registered enable. The output
-// side follows every slot back out of element P-1 by its tags and keeps each
-// sequence's best column. In every strip but the last the boundary row and the
-// merged best record go to the spill area, in every strip but the first they
-// come back from it into element 0, and only the last strip gives results. The
-// first pass after reset begins with a flush of idle slots through the whole
-// array, and a job stop flushes until no slot of ours is left, so every slot in
-// the array carries tags that we sent.
+// Strip boundary manager. It feeds element 0 one slot per advance, A and B in
+// turn, and decides each advance a cycle ahead so the array's clock gates see a
+// registered enable. The output side follows every slot out of element P-1 by
+// its tags, spills the last row and the merged best record in every strip but
+// the last, and gives results in the last strip only. After reset and on a job
+// stop the array is flushed with idle slots, so every slot in it is one we sent.
 `include "uv_assert.svh"
 
 module uv_boundary

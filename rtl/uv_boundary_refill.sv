@@ -1,10 +1,8 @@
-// Refill reader of the boundary manager. Each stream keeps a short list of the
-// spill regions of its coming sequences and reads every region ahead of the
-// array: first the one-beat best record at the region's end, then the column
-// beats in bursts of up to 16. Landing room is reserved per stream before a
-// request goes out, so returning data is always taken and one stream never
-// waits behind the other. Column beats wait in a RAM per stream and reach the
-// input side through a two-beat prefetch, records through a small FIFO.
+// Refill reader of the boundary manager. Each stream reads the spill regions of
+// its coming sequences ahead of the array, first the one-beat best record at
+// the region's end, then the column beats in bursts of up to 16. Landing room
+// is reserved per stream before a request goes out, so data is always taken and
+// one stream never waits behind the other.
 `include "uv_assert.svh"
 
 module uv_boundary_refill

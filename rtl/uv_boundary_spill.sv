@@ -1,10 +1,8 @@
 // Spill writer of the boundary manager. Columns leaving the array are packed
-// four to a beat per stream, and after a sequence's last column its best record
-// follows as the region's last beat. Beats wait in a RAM per stream and are cut
-// into bursts at 16 beats, at 4 KB pages and at the region end. A burst is
-// copied whole into the DMA's staging before its request, so the DMA never
-// holds a partial burst. The output side stops the array through room_o before
-// a RAM or the burst list could overflow.
+// four to a beat per stream, and the best record follows as the region's last
+// beat. Beats wait in a RAM per stream and are cut into bursts at 16 beats, at
+// 4 KB pages and at the region end, and each burst is copied whole into the
+// DMA's staging before its request.
 `include "uv_assert.svh"
 
 module uv_boundary_spill
