@@ -1,13 +1,9 @@
-// Strip boundary manager. It feeds element 0 one slot per advance, stream A on
-// even and stream B on odd advances of a pass, and decides each advance a
-// cycle ahead so the array's clock gates see a registered enable. The output
-// side follows every slot back out of element P-1 by its tags and keeps each
-// sequence's best column. In every strip but the last the boundary row and the
-// merged best record go to the spill area, in every strip but the first they
-// come back from it into element 0, and only the last strip gives results. The
-// first pass after reset begins with a flush of idle slots through the whole
-// array, and a job stop flushes until no slot of ours is left, so every slot in
-// the array carries tags that we sent.
+// Strip boundary manager. It feeds element 0 one slot per advance, A and B in
+// turn, and decides each advance a cycle ahead so the array's clock gates see a
+// registered enable. The output side follows every slot out of element P-1 by
+// its tags, spills the last row and the merged best record in every strip but
+// the last, and gives results in the last strip only. After reset and on a job
+// stop the array is flushed with idle slots, so every slot in it is one we sent.
 `include "uv_assert.svh"
 
 module uv_boundary
@@ -131,7 +127,7 @@ module uv_boundary
   // Carried records, stored per sequence beside the side store
   logic                                   carry_push;
   logic                                   carry_stream;
-  logic         [     CarryW-1:0]         carry_data;
+  logic         [ CarryW-1:0]             carry_data;
   logic         [        1:0]             carry_head_valid;
   logic         [        1:0][CarryW-1:0] carry_head;
   logic         [        1:0]             carry_full;
@@ -155,11 +151,11 @@ module uv_boundary
   logic                                   spill_first;
   logic                                   spill_last;
   logic         [        1:0]             spill_word;
-  logic         [     ScoreW-1:0]         spill_h;
-  logic         [     ScoreW-1:0]         spill_f;
-  logic         [      AddrW-1:0]         spill_region;
-  logic         [     ScoreW-1:0]         spill_score;
-  logic         [       ColW-1:0]         spill_col;
+  logic         [ ScoreW-1:0]             spill_h;
+  logic         [ ScoreW-1:0]             spill_f;
+  logic         [  AddrW-1:0]             spill_region;
+  logic         [ ScoreW-1:0]             spill_score;
+  logic         [   ColW-1:0]             spill_col;
   logic                                   spill_room;
   logic                                   spill_busy;
   logic                                   spill_err;
@@ -277,38 +273,38 @@ module uv_boundary
   end
 
   uv_boundary_input u_input (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_stop_i   (job_stop_i),
-      .pass_start_i (pass_start_i),
-      .in_pass_i    (in_pass_q),
-      .refill_on_i  (refill_on_q),
-      .stream_i     (stream_next),
-      .advance_i    (advance_d),
-      .slot_ready_o (slot_ready),
-      .seq_valid_i  (seq_valid_i),
-      .seq_ready_o  (seq_ready_o),
-      .seq_i        (seq_i),
-      .res_valid_i  (res_valid_i),
-      .res_ready_o  (res_ready_o),
-      .res_i        (res_i),
-      .stream_end_i (stream_end_i),
-      .store_full_i (store_full),
-      .push_o       (push),
-      .push_stream_o(push_stream),
-      .push_data_o  (push_data),
-      .lookup_full_i  (lookup_full),
-      .lookup_push_o  (lookup_push),
-      .column_valid_i (column_valid),
-      .column_i       (column),
-      .column_pop_o   (column_pop),
-      .carry_valid_i  (refill_carry_valid),
-      .carry_i        (refill_carry),
-      .carry_pop_o    (refill_carry_pop),
-      .carry_push_o   (carry_push),
-      .carry_stream_o (carry_stream),
-      .carry_data_o   (carry_data),
-      .slot_o       (slot_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_stop_i    (job_stop_i),
+      .pass_start_i  (pass_start_i),
+      .in_pass_i     (in_pass_q),
+      .refill_on_i   (refill_on_q),
+      .stream_i      (stream_next),
+      .advance_i     (advance_d),
+      .slot_ready_o  (slot_ready),
+      .seq_valid_i   (seq_valid_i),
+      .seq_ready_o   (seq_ready_o),
+      .seq_i         (seq_i),
+      .res_valid_i   (res_valid_i),
+      .res_ready_o   (res_ready_o),
+      .res_i         (res_i),
+      .stream_end_i  (stream_end_i),
+      .store_full_i  (store_full),
+      .push_o        (push),
+      .push_stream_o (push_stream),
+      .push_data_o   (push_data),
+      .lookup_full_i (lookup_full),
+      .lookup_push_o (lookup_push),
+      .column_valid_i(column_valid),
+      .column_i      (column),
+      .column_pop_o  (column_pop),
+      .carry_valid_i (refill_carry_valid),
+      .carry_i       (refill_carry),
+      .carry_pop_o   (refill_carry_pop),
+      .carry_push_o  (carry_push),
+      .carry_stream_o(carry_stream),
+      .carry_data_o  (carry_data),
+      .slot_o        (slot_o)
   );
 
   uv_boundary_refill u_refill (
@@ -515,26 +511,49 @@ module uv_boundary
   `UV_ASSERT(CarryAtPopB, pop[1] |-> carry_head_valid[1])
   `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
-  // Every sequence taken in a pass gives exactly one result
+  // Every sequence taken in a pass finishes exactly once, every column that
+  // enters leaves, and in a spill or refill strip every column is spilled or
+  // refilled exactly once
 `ifndef SYNTHESIS
   int unsigned seq_taken;
   int unsigned seq_finished;
+  int unsigned col_in;
+  int unsigned col_spilled;
+  int unsigned col_refilled;
+  int unsigned carry_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_taken <= 0;
       seq_finished <= 0;
+      col_in <= 0;
+      col_spilled <= 0;
+      col_refilled <= 0;
+      carry_taken <= 0;
     end else if (pass_start_i || job_stop_i) begin
       seq_taken <= 0;
       seq_finished <= 0;
+      col_in <= 0;
+      col_spilled <= 0;
+      col_refilled <= 0;
+      carry_taken <= 0;
     end else begin
       seq_taken <= seq_taken + 32'(push);
       seq_finished <= seq_finished + 32'($countones(pop));
+      col_in <= col_in + 32'(advance_q && slot_o.valid);
+      col_spilled <= col_spilled + 32'(spill_valid);
+      col_refilled <= col_refilled + 32'(|res_ready_o && refill_on_q);
+      carry_taken <= carry_taken + 32'($countones(refill_carry_pop));
     end
   end
 
   `UV_ASSERT(FinishedNotAhead, seq_finished <= seq_taken)
   `UV_ASSERT(OneResultPerSequence, pass_done_d |-> seq_finished == seq_taken)
+  `UV_ASSERT(SpilledNotAhead, col_spilled <= col_in)
+  `UV_ASSERT(EveryColumnSpilled, pass_done_d && spill_on_q |-> col_spilled == col_in)
+  `UV_ASSERT(EveryColumnRefilled, pass_done_d && refill_on_q |-> col_refilled == col_in)
+  `UV_ASSERT(EveryCarryTaken, pass_done_d && refill_on_q |-> carry_taken == seq_taken)
+  `UV_ASSERT(NoSpillOutsideStrip, spill_valid |-> !job_stop_i)
 `endif
 
 endmodule
