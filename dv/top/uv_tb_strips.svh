@@ -344,14 +344,18 @@ task automatic test_strips();
   run_strips_job(job, 0);
 endtask
 
-// A job of the given number of strips with one full copy of the query
+// A job of the given number of strips with copies of the query. The
+// nucleotide query is long, so there each copy only spans a strip boundary.
 task automatic strip_job(string name, int strips, int seqs, output uv_job job);
   job = new_job(name);
   if (!Nucleotide) job.blosum_like_matrix();
   job.random_query((strips - 1) * Pes + rand_range(Pes / 2, Pes));
   job.threshold = 25;
-  for (int k = 0; k < seqs; k++) void'(job.add_random_sequence(rand_range(100, Nucleotide ? 500 : 700)));
-  void'(job.add_query_copy(5, 0, job.qlen, 5));
+  for (int k = 0; k < seqs; k++) void'(job.add_random_sequence(rand_range(100, Nucleotide ? 300 : 700)));
+  if (Nucleotide)
+    for (int s = 1; s < strips; s++) void'(job.add_query_copy(5, s * Pes - 60, 120, 5));
+  else
+    void'(job.add_query_copy(5, 0, job.qlen, 5));
 endtask
 
 // Another queue's job after a failed one
@@ -479,7 +483,7 @@ task automatic test_strips_errors();
     longint unsigned columns = 0;
     string name = $sformatf("abort in strip %0d", strip);
     if (variant == 3) name = {name, " under write backpressure"};
-    strip_job(name, 3, 10, job);
+    strip_job(name, 3, Nucleotide ? 6 : 10, job);
     prepare(job, 1);
     foreach (job.seqs[k]) columns += job.seqs[k].len;
     strip_job("runs after the abort", 2, 3, other);
