@@ -254,6 +254,7 @@ Target                                   Length CELLS / BUSY
 \                                        1,000  480.5 (0.938 x P)
 ``top_protein_throughput_full_100``      100    127.3 (0.994 x P)
 ``top_protein_throughput_full_400``      400    127.8 (0.998 x P)
+``top_protein_throughput_full_1000``     1,000  127.9 (0.999 x P)
 ``top_nucleotide_throughput_full_100``   100    506.0 (0.988 x P)
 ======================================== ====== =================
 
