@@ -72,7 +72,7 @@ task automatic test_search();
       job.mismatch = round == 2 ? -4 : -3;
       job.nscore = round == 2 ? 0 : -1;
       job.alpha = $urandom_range(63, 0);
-      job.random_query(round == 0 ? Pes : rand_range(Pes / 4, Pes));
+      job.random_query(round == 0 ? Pes : rand_range(round == 2 ? Pes / 2 : Pes / 4, Pes));
       job.threshold = round == 2 ? 12 : rand_range(30, 60);
     end else begin
       job.alpha = round == 0 ? 20 : (round == 1 ? 32 : 5);
@@ -107,6 +107,11 @@ task automatic test_search();
       // A diagonal of at least 9 makes a full copy of the P-residue query saturate
       void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
       for (int q = 0; q < 32; q++) if (job.score_of(q, q) < 9) job.set_score(q, q, 9);
+    end
+    if (Nucleotide && round == 2) begin
+      // Match 5 over at least P/2 residues saturates once N is out of the query
+      foreach (job.query[k]) if (job.query[k] == 4) job.query[k] = 8'($urandom_range(3, 0));
+      void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
     end
     prepare(job, rand_range(2, 5), -1, round == 1 ? 1 : -1);
     note($sformatf("%s: %0d sequences, query %0d, %0d hits, %0d list entries", job.name,
