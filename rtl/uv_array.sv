@@ -9,7 +9,8 @@ module uv_array
   import uv_pkg::*;
 #(
     parameter uv_build_e Build = BUILD_PROTEIN,
-    localparam int unsigned Pes = build_pes(Build),
+    // Shorter chains are only built for timing the elements
+    parameter int unsigned Pes = build_pes(Build),
     localparam int unsigned RowBits = row_bits(Build),
     localparam int unsigned CodeW = (Build == BUILD_NUCLEOTIDE) ? NucResW : ResW
 ) (

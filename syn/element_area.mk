@@ -1,4 +1,5 @@
-# Cell area of one alignment array element per build, from Yosys on ASAP7
+# Cell area of one alignment array element per build, from Yosys on ASAP7,
+# and the slow-corner slack of a four-element chain from OpenSTA
 ELEMENT_AREA_SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ELEMENT_AREA_RTL ?= $(if $(RTL),$(RTL),$(ELEMENT_AREA_SYN_DIR)/../rtl)
 ELEMENT_AREA_DIR ?= $(BUILD_DIR)/element_area
@@ -8,6 +9,7 @@ ELEMENT_AREA_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_n
                      SIMPLE_RVT_SS_nldm_211120
 ELEMENT_AREA_SEQ_LIB := SEQ_RVT_SS_nldm_220123
 YOSYS ?= yosys
+STA ?= sta
 
 # Synthesis settings come from the flow configuration, so the element is
 # mapped the way the full synthesis maps it. Unset flow variables take the
@@ -41,4 +43,12 @@ element_area:
 	    > $(ELEMENT_AREA_DIR)/$$build.out 2>&1 \
 	    || { cat $(ELEMENT_AREA_DIR)/$$build.out; echo "element_area: Yosys failed for $$build"; exit 1; }; \
 	  grep "^element_area " $(ELEMENT_AREA_DIR)/$$build.out || exit 1; \
+	done
+	@for name in protein nucleotide; do \
+	  ELEMENT_NETLIST=$(ELEMENT_AREA_DIR)/$${name}_chain.v ELEMENT_NAME=$$name \
+	  ELEMENT_OUT=$(ELEMENT_AREA_DIR) ELEMENT_PERIOD=$(ELEMENT_AREA_PERIOD) \
+	  $(STA) -no_init -no_splash -exit $(ELEMENT_AREA_SYN_DIR)/element_timing.tcl \
+	    > $(ELEMENT_AREA_DIR)/$${name}_timing.out 2>&1 \
+	    || { cat $(ELEMENT_AREA_DIR)/$${name}_timing.out; echo "element_area: timing failed for $$name"; exit 1; }; \
+	  grep "^element_timing " $(ELEMENT_AREA_DIR)/$${name}_timing.out || exit 1; \
 	done

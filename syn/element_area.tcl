@@ -47,33 +47,38 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
-# Read the element, its clock gate mapped to the platform cell
-foreach lib $libs {
-  read_liberty -lib $lib
-}
-read_verilog -D OPENROAD_CLKGATE $platform/yoSys/cells_clkgate_R.v
-read_slang -D SYNTHESIS -D UV_ASAP7_CLKGATE -I $rtl/common \
-  $rtl/uv_pkg.sv $rtl/common/uv_clock_gate.sv $rtl/uv_array_pe.sv \
-  --top uv_array_pe -G Build=$build
-hierarchy -check -top uv_array_pe
+# Read and map one top, its clock gates mapped to the platform cell
+proc map_top {top parameters} {
+  global platform rtl libs operation_args adder_map seq_lib logic_liberty dont_use abc_script \
+    constr_file
+  foreach lib $libs {
+    read_liberty -lib $lib
+  }
+  read_verilog -D OPENROAD_CLKGATE $platform/yoSys/cells_clkgate_R.v
+  read_slang -D SYNTHESIS -D UV_ASAP7_CLKGATE -I $rtl/common \
+    $rtl/uv_pkg.sv $rtl/common/uv_clock_gate.sv $rtl/uv_array_pe.sv $rtl/uv_array.sv \
+    --top $top {*}$parameters
+  hierarchy -check -top $top
 
-# Map
-synth -flatten -run :fine {*}$operation_args
-synth -top uv_array_pe -run fine: -noabc {*}$operation_args
-opt -purge
-if {$adder_map ne ""} {
-  extract_fa
-  techmap -map $adder_map
-  techmap
-  opt -fast -purge
+  synth -flatten -run :fine {*}$operation_args
+  synth -top $top -run fine: -noabc {*}$operation_args
+  opt -purge
+  if {$adder_map ne ""} {
+    extract_fa
+    techmap -map $adder_map
+    techmap
+    opt -fast -purge
+  }
+  dfflibmap -liberty $seq_lib {*}$dont_use
+  opt
+  setundef -zero
+  abc -script $abc_script {*}$logic_liberty {*}$dont_use -constr $constr_file \
+    -D $::env(ELEMENT_PERIOD)
+  splitnets
+  opt_clean -purge
 }
-dfflibmap -liberty $seq_lib {*}$dont_use
-opt
-setundef -zero
-abc -script $abc_script {*}$logic_liberty {*}$dont_use -constr $constr_file \
-  -D $::env(ELEMENT_PERIOD)
-splitnets
-opt_clean -purge
+
+map_top uv_array_pe [list -G Build=$build]
 
 # Report
 set report $out_dir/[string tolower $build].stat
@@ -91,3 +96,10 @@ if {$area eq ""} {
 }
 set name [string tolower [string map {BUILD_ ""} $build]]
 puts [format "element_area %s: %.2f um^2 per element" $name $area]
+
+# A chain of four elements for the slow-corner timing step, so that the paths
+# from one element into the next are timed as well
+design -reset
+map_top uv_array [list -G Build=$build -G Pes=4]
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+write_verilog -noattr -noexpr $out_dir/${name}_chain.v
