@@ -3,6 +3,11 @@
 uv_pkg.sv
 common/uv_arbiter.sv
 common/uv_clock_gate.sv
+common/uv_full_adder.sv
+common/uv_half_adder.sv
+common/uv_majority.sv
+common/uv_ripple_compare.sv
+common/uv_ripple_subtract.sv
 common/uv_fifo.sv
 common/uv_ram_pkg.sv
 common/uv_ram_1p.sv

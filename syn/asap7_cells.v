@@ -10,6 +10,34 @@ module OPENROAD_CLKGATE (
 endmodule
 
 (* blackbox *)
+module FAx1_ASAP7_75t_R (
+  input  A,
+  input  B,
+  input  CI,
+  output CON,
+  output SN
+);
+endmodule
+
+(* blackbox *)
+module HAxp5_ASAP7_75t_R (
+  input  A,
+  input  B,
+  output CON,
+  output SN
+);
+endmodule
+
+(* blackbox *)
+module MAJIxp5_ASAP7_75t_R (
+  input  A,
+  input  B,
+  input  C,
+  output Y
+);
+endmodule
+
+(* blackbox *)
 module fakeram7_64x21 (
   input           clk,
   input           ce_in,

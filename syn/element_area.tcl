@@ -9,9 +9,9 @@ set out_dir  $::env(ELEMENT_OUT)
 set libs     [lsort [glob $out_dir/lib/*.lib]]
 
 # The steps and settings below follow the flow's own synthesis script with the
-# project's configuration (dont-use list, adder map, ABC script, clock period),
-# so the figure tracks what the full synthesis builds. The settings come in
-# from the make fragment, which takes them from the flow configuration.
+# project's configuration (defines, dont-use list, adder map, ABC script, clock
+# period), so the figure tracks what the full synthesis builds. The settings
+# come in from the make fragment, which takes them from the flow configuration.
 set dont_use {}
 foreach pattern $::env(ELEMENT_DONT_USE) {
   lappend dont_use -dont_use $pattern
@@ -47,7 +47,7 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
-# Read and map one top, its clock gates mapped to the platform cell
+# Read and map one top, its clock gates and adder cells mapped to the platform cells
 proc map_top {top parameters} {
   global platform rtl libs operation_args adder_map seq_lib logic_liberty dont_use abc_script \
     constr_file
@@ -55,8 +55,12 @@ proc map_top {top parameters} {
     read_liberty -lib $lib
   }
   read_verilog -D OPENROAD_CLKGATE $platform/yoSys/cells_clkgate_R.v
-  read_slang -D SYNTHESIS -D UV_ASAP7_CLKGATE -I $rtl/common \
-    $rtl/uv_pkg.sv $rtl/common/uv_clock_gate.sv $rtl/uv_array_pe.sv $rtl/uv_array.sv \
+  set sources [list $rtl/uv_pkg.sv]
+  foreach name {clock_gate full_adder half_adder majority ripple_compare ripple_subtract} {
+    lappend sources $rtl/common/uv_$name.sv
+  }
+  lappend sources $rtl/uv_array_pe.sv $rtl/uv_array.sv
+  read_slang -D SYNTHESIS {*}$::env(ELEMENT_DEFINES) -I $rtl/common {*}$sources \
     --top $top {*}$parameters
   hierarchy -check -top $top
 
@@ -95,6 +99,7 @@ if {$area eq ""} {
   error "no chip area in $report"
 }
 set name [string tolower [string map {BUILD_ ""} $build]]
+write_verilog -noattr -noexpr $out_dir/${name}_element.v
 puts [format "element_area %s: %.2f um^2 per element" $name $area]
 
 # A chain of four elements for the slow-corner timing step, so that the paths

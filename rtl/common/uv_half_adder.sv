@@ -1,0 +1,25 @@
+// Half adder cell wrapper, both outputs inverted as in the library cell
+module uv_half_adder (
+    input  logic a_i,
+    input  logic b_i,
+    output logic carry_no,
+    output logic sum_no
+);
+
+`ifdef UV_ASAP7_MACROS
+
+  HAxp5_ASAP7_75t_R u_cell (
+      .A  (a_i),
+      .B  (b_i),
+      .CON(carry_no),
+      .SN (sum_no)
+  );
+
+`else
+
+  assign carry_no = !(a_i && b_i);
+  assign sum_no   = !(a_i ^ b_i);
+
+`endif
+
+endmodule
