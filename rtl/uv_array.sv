@@ -38,27 +38,71 @@ module uv_array
       .clk_o    (row_clk)
   );
 
+  // Scores on the links keep alternate bits inverted, the way the elements'
+  // adder and majority cells use them
+  localparam logic [ScoreW-1:0] OddBits = ScoreW'(10'b10_1010_1010);
+  localparam logic [ScoreW-1:0] EvenBits = ~OddBits;
+  localparam int unsigned LinkRowBits = (Build == BUILD_NUCLEOTIDE) ? NucResW : RowBits;
+
   // Links, index k enters element k
-  logic [RowBits-1:0] row    [Pes+1];
-  logic               active [Pes+1];
-  logic               valid  [Pes+1];
-  logic               first  [Pes+1];
-  logic [  CodeW-1:0] code   [Pes+1];
-  logic [ ScoreW-1:0] h      [Pes+1];
-  logic [   ScoreW:0] h_open [Pes+1];
-  logic [ ScoreW-1:0] f      [Pes+1];
-  logic [ ScoreW-1:0] col_max[Pes+1];
+  logic [LinkRowBits-1:0] row       [Pes+1];
+  logic                   active    [Pes+1];
+  logic                   valid     [Pes+1];
+  logic                   first     [Pes+1];
+  logic [      CodeW-1:0] code      [Pes+1];
+  logic [     ScoreW-1:0] h         [Pes+1];
+  logic [       ScoreW:0] h_open    [Pes+1];
+  logic [     ScoreW-1:0] h_open_inv[Pes+1];
+  logic [     ScoreW-1:0] f         [Pes+1];
+  logic [     ScoreW-1:0] col_max   [Pes+1];
+
+  // Job constants
+  logic [       GapW-1:0] gap_open;
+  logic [       GapW-1:0] gap_ext;
+  logic [       SubW-1:0] match;
+  logic [       SubW-1:0] mismatch;
+  logic [       SubW-1:0] n_score;
+
+  assign gap_open = gap_open_i ^ OddBits[GapW-1:0];
+  assign gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
+  assign match = match_i ^ OddBits[SubW-1:0];
+  assign mismatch = mismatch_i ^ OddBits[SubW-1:0];
+  assign n_score = n_score_i ^ OddBits[SubW-1:0];
 
   // Boundary slot into element 0
-  assign row[0] = row_i;
+  logic [ScoreW:0] h_open_in;
+
+  assign h_open_in = {1'b0, slot_i.h} - (ScoreW + 1)'(gap_open_i);
   assign active[0] = 1'b0;
-  assign valid[0] = slot_i.valid;
   assign first[0] = slot_i.first;
-  assign code[0] = slot_i.code[CodeW-1:0];
-  assign h[0] = slot_i.h;
-  assign h_open[0] = {1'b0, slot_i.h} - (ScoreW + 1)'(gap_open_i);
-  assign f[0] = slot_i.f;
-  assign col_max[0] = '0;
+  assign h[0] = slot_i.h ^ EvenBits;
+  assign h_open[0] = {h_open_in[ScoreW], h_open_in[ScoreW-1:0] ^ OddBits};
+  assign h_open_inv[0] = h_open_in[ScoreW-1:0] ^ EvenBits;
+  assign f[0] = slot_i.f ^ EvenBits;
+  assign col_max[0] = OddBits;
+
+  // A nucleotide row past the end of the query enters as code 7, and an idle
+  // nucleotide slot carries code 7 in place of a valid tag
+  if (Build == BUILD_NUCLEOTIDE) begin : g_nucleotide_in
+    uv_nuc_row_t row_in;
+
+    assign row_in   = uv_nuc_row_t'(row_i);
+    assign row[0]   = row_in.active ? row_in.code : '1;
+    assign valid[0] = 1'b0;
+    assign code[0]  = slot_i.valid ? slot_i.code[CodeW-1:0] : '1;
+  end else begin : g_protein_in
+    uv_prot_row_t row_in;
+    uv_prot_row_t row_coded;
+
+    assign row_in = uv_prot_row_t'(row_i);
+    assign row_coded.active = row_in.active;
+    for (genvar d = 0; d < AlphaMax; d++) begin : g_code_scores
+      assign row_coded.scores[d] = row_in.scores[d] ^ OddBits[SubW-1:0];
+    end
+    assign row[0]   = row_coded;
+    assign valid[0] = slot_i.valid;
+    assign code[0]  = slot_i.code[CodeW-1:0];
+  end
 
   // Elements
   for (genvar k = 0; k < Pes; k++) begin : g_pe
@@ -74,16 +118,17 @@ module uv_array
         .row_i         (row[k]),
         .row_o         (row[k+1]),
         .active_o      (active[k+1]),
-        .gap_open_i    (gap_open_i),
-        .gap_ext_i     (gap_ext_i),
-        .match_i       (match_i),
-        .mismatch_i    (mismatch_i),
-        .n_score_i     (n_score_i),
+        .gap_open_i    (gap_open),
+        .gap_ext_i     (gap_ext),
+        .match_i       (match),
+        .mismatch_i    (mismatch),
+        .n_score_i     (n_score),
         .valid_i       (valid[k]),
         .first_i       (first[k]),
         .code_i        (code[k]),
         .h_i           (h[k]),
         .h_open_i      (h_open[k]),
+        .h_open_inv_i  (h_open_inv[k]),
         .f_i           (f[k]),
         .col_max_i     (col_max[k]),
         .above_active_i(active[k]),
@@ -92,20 +137,46 @@ module uv_array
         .code_o        (code[k+1]),
         .h_o           (h[k+1]),
         .h_open_o      (h_open[k+1]),
+        .h_open_inv_o  (h_open_inv[k+1]),
         .f_o           (f[k+1]),
         .col_max_o     (col_max[k+1])
     );
   end
 
   // Element P-1 out
-  assign slot_o.valid = valid[Pes];
   assign slot_o.first = first[Pes];
-  assign slot_o.h = h[Pes];
-  assign slot_o.f = f[Pes];
-  assign slot_o.col_max = col_max[Pes];
+  assign slot_o.h = h[Pes] ^ EvenBits;
+  assign slot_o.f = f[Pes] ^ EvenBits;
+  assign slot_o.col_max = col_max[Pes] ^ OddBits;
 
   logic unused_tail;
-  assign unused_tail = ^{row[Pes], active[Pes], code[Pes], h_open[Pes], slot_i.code};
+  assign unused_tail = ^{row[Pes], active[Pes], code[Pes], h_open[Pes], h_open_inv[Pes], slot_i.code};
+
+  if (Build == BUILD_NUCLEOTIDE) begin : g_nucleotide_out
+    // A slot leaves exactly 2P advances after it entered, so once 2P advances
+    // have passed since reset the slot out is one that entered after reset.
+    // Until then it is idle, whatever its code.
+    localparam int unsigned FillW = $clog2(2 * Pes + 1);
+    localparam logic [FillW-1:0] FillAdvances = FillW'(2 * Pes);
+
+    logic [FillW-1:0] fill_count_q;
+    logic             filled;
+    logic             unused_valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_count_q <= '0;
+      end else if (advance_i && !filled) begin
+        fill_count_q <= fill_count_q + FillW'(1);
+      end
+    end
+
+    assign filled = fill_count_q == FillAdvances;
+    assign slot_o.valid = filled && !(code[Pes][2] && code[Pes][1]);
+    assign unused_valid = valid[Pes];
+  end else begin : g_protein_out
+    assign slot_o.valid = valid[Pes];
+  end
 
   // Checks
   `UV_ASSERT_KNOWN(AdvanceKnown, advance_i)
