@@ -102,8 +102,8 @@ Alignment array
 
 Element i of a strip holds query row i. A slot travels from element 0 to element
 P-1 and carries one database column of one stream: the residue code, H and F of
-the row above, the running column maximum, and the valid and first-of-sequence
-tags. Each element does the two-step update of the paper: E, F and the diagonal
+the row above, the running column maximum, the first-of-sequence tag and, in
+the protein build, a valid tag. Each element does the two-step update of the paper: E, F and the diagonal
 term in step one, and H in step two. While stream A is in step one of an
 element, stream B is in step two, so every element finishes one cell per
 advance, and a slot takes 2P advances to cross the array.
@@ -138,12 +138,90 @@ The whole array moves on one advance enable. The boundary manager computes it a
 cycle ahead and registers it, and it drives one clock gate per element. An enable
 mux on every array flop would cost about a quarter of a nucleotide element, so
 the clock gate is the stall mechanism and the array's datapath flops have no
-enable. Only the two valid tags of each element are reset, so the array holds
-no valid slot after a reset. Every other array flop starts unknown, so before
-the first pass after a reset the boundary manager advances the array 2P times
-with idle slots, and from then on every slot in the array is one it sent. The row registers form their own shift chain from element 0
-to element P-1 on a separate clock gate, so loading a strip's rows needs no mux
-either.
+enable. The row registers form their own shift chain from element 0 to element
+P-1 on a separate clock gate, so loading a strip's rows needs no mux either.
+
+Idle slots and reset
+~~~~~~~~~~~~~~~~~~~~
+
+In the protein build each element carries the valid tag of both its slots, and
+only these two flops are reset, so the array holds no valid slot after a reset.
+The nucleotide build carries no valid tag in the elements. An idle slot enters
+element 0 with code 7, which a valid slot never has, and ``uv_array`` takes
+``slot_o.valid`` from the code leaving element P-1. The codes out of element P-1
+are unknown until the first slot sent after reset arrives, and because a slot
+leaves exactly 2P advances after it entered, a reset counter of the advances
+since reset holds ``slot_o.valid`` low until then. That counter has 11 flops,
+in place of the 1,024 reset flops of the element tags. A nucleotide row
+past the end of the query is shifted in as code 7 as well, in place of the row's
+active bit.
+
+In both builds every other array flop starts unknown, so before the first pass
+after a reset the boundary manager advances the array 2P times with idle slots,
+and from then on every slot in the array is one it sent.
+
+Element arithmetic
+~~~~~~~~~~~~~~~~~~
+
+The element has four carry chains (H minus gap open, E and F minus gap extend,
+and the diagonal add) and five compares (E, F, the column maximum and the two of
+step two). They are built from the library's full-adder, half-adder and
+inverting majority cells, which take far less area than the mapper's own gates
+for the same logic. The wrappers ``uv_full_adder``, ``uv_half_adder``
+and ``uv_majority`` instantiate the ASAP7 cells when ``UV_ASAP7_MACROS`` is
+defined, as it is in the flow and in the element area script, and otherwise hold
+a behavioural model for lint and simulation. ``uv_ripple_subtract`` and
+``uv_ripple_compare`` chain them. Above the 6-bit gap costs only a borrow
+ripples, so those bits take a half adder or two gates instead of a full adder.
+
+The cells invert their outputs. A chain therefore takes its operands with
+alternate bits inverted, and then no inverter sits between two bits. We keep
+every score that meets a cell in one of two codings, odd bits inverted or even
+bits inverted. The library flop has only an inverted output, so a register can
+hold either coding for free, and each register holds the one that puts its
+output straight on the cell pin or the next register that reads it. The links
+carry the codings below, and ``uv_array`` converts at both ends of the chain.
+For example, H of 5 (``0000000101``) travels with its even bits inverted as
+``0101010000``.
+
+=================================== =====================================
+Link or constant                    Coding
+=================================== =====================================
+``h``, ``f``                        even bits inverted
+``h_open``                          odd bits inverted, plain borrow on top
+``h_open_inv``                      even bits inverted
+``col_max``                         odd bits inverted
+``code``, ``first``                 plain
+gap costs, scores and protein rows  odd bits inverted
+=================================== =====================================
+
+A compare wants its two operands in opposite codings and a select wants them in
+the same one, so every compare-select pair pays one inverter per bit somewhere.
+H minus gap open is inverted once in the element that forms it and travels in
+both codings, which serves the E pair of that element and the F pair of the
+next one.
+
+Element area and timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make element_area`` maps one element of each build with Yosys, the ASAP7
+slow-corner Liberty and the flow's settings, and times a chain of four elements
+with OpenSTA at 575 MHz. The clock is ideal and there are no wires, so both
+figures are before placement. The slack below is for register to register paths,
+which is what the elements see inside the array.
+
+=============================== ============ ============ ===========================
+Figure                          Protein      Nucleotide   Target
+=============================== ============ ============ ===========================
+Element area before placement   140.33 um^2  58.86 um^2   180 and 60 um^2 after
+                                                          placement
+Worst setup slack, register to  438.5 ps     425.2 ps     0 ps or more
+register
+=============================== ============ ============ ===========================
+
+The nucleotide element holds 111 flops (32.37 um^2), which the two-step,
+two-stream scheme needs, and 26.5 um^2 of logic. The worst path is step two of the
+last element, whose own column maximum merge follows the three-way maximum.
 
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
 residue. A nucleotide row is just the 3-bit query code, and the score is picked
