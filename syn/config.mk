@@ -17,6 +17,10 @@ export VERILOG_INCLUDE_DIRS = $(UV_RTL_DIR)/common
 export VERILOG_DEFINES = -D UV_ASAP7_MACROS -D UV_ASAP7_CLKGATE -D OPENROAD_CLKGATE
 export VERILOG_TOP_PARAMS = Build $(UV_BUILD_ENUM_$(UV_BUILD))
 export SYNTH_HDL_FRONTEND = slang
+
+# Units under the top stay separate modules so the area report can charge
+# every cell to one of them. Each unit is flattened inside.
+export SYNTH_CANONICALIZE_TCL = $(UV_SYN_DIR)/keep_units.tcl
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 

@@ -1,0 +1,59 @@
+# Slow-corner timing and unit area of a synthesized netlist
+STA ?= sta
+TIMING_DIR = $(BUILD_DIR)/timing
+TIMING_PATHS ?= 30
+AREA_SHARE_MIN := 65
+
+# Slow-corner standard cells and the macros the wrappers may pick
+TIMING_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+TIMING_LIBS = $(addprefix $(TIMING_NLDM)/asap7sc7p5t_, \
+    AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+    OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    SEQ_RVT_SS_nldm_220123.lib) \
+  $(foreach m,$(UV_MACROS),$(TIMING_NLDM)/$(m).lib)
+
+synth_netlist = $(ORFS_WORK)/results/asap7/uv_swa/$(1)/1_2_yosys.v
+
+.PHONY: timing area $(BUILDS:%=timing-%) $(BUILDS:%=area-%)
+
+timing: $(BUILDS:%=timing-%)
+
+area: $(BUILDS:%=area-%)
+
+# A report counts only if every section is there. Negative setup slack fails.
+$(BUILDS:%=timing-%): timing-%:
+	@test -f $(call synth_netlist,$*) || { echo "timing $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
+	@mkdir -p $(TIMING_DIR)
+	@echo "timing $*: $(STA) on $(call synth_netlist,$*)"
+	@TIMING_NETLIST=$(call synth_netlist,$*) TIMING_SDC=$(SYN)/constraint.sdc \
+	  TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(TOP) TIMING_PATHS=$(TIMING_PATHS) \
+	  $(STA) -no_splash -no_init -exit $(SYN)/timing.tcl > $(TIMING_DIR)/$*.log 2>&1 \
+	  || { grep -v '^Warning' $(TIMING_DIR)/$*.log | tail -n 20; echo "timing $*: sta failed, log $(TIMING_DIR)/$*.log"; exit 1; }
+	@grep -v '^Warning 1212' $(TIMING_DIR)/$*.log > $(TIMING_DIR)/$*.rpt
+	@for section in '== Setup summary' '^worst setup slack ' '^total negative slack ' \
+	    '== Worst endpoints' '== Worst paths' 'slack \((MET|VIOLATED)\)' '== End'; do \
+	  grep -q -E "$$section" $(TIMING_DIR)/$*.rpt \
+	    || { echo "timing $*: report $(TIMING_DIR)/$*.rpt lacks '$$section'"; exit 1; }; \
+	done
+	@grep -E '^(worst setup slack|total negative slack|failing endpoints|worst hold slack)' \
+	  $(TIMING_DIR)/$*.rpt | sed 's/^/timing $*: /'
+	@sed -n '/== Worst endpoints/,/^$$/p' $(TIMING_DIR)/$*.rpt | sed -n '4,13p'
+	@awk '/^worst setup slack / { exit ($$4 < 0) }' $(TIMING_DIR)/$*.rpt \
+	  || { echo "timing $*: setup violated, report $(TIMING_DIR)/$*.rpt"; exit 1; }
+
+$(BUILDS:%=area-%): area-%:
+	@test -f $(call synth_netlist,$*) || { echo "area $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
+	@mkdir -p $(TIMING_DIR)
+	@status=0; \
+	  AREA_NETLIST=$(call synth_netlist,$*) AREA_LIBS="$(TIMING_LIBS)" AREA_TOP=$(TOP) \
+	  AREA_ARRAY=u_array AREA_SHARE_MIN=$(AREA_SHARE_MIN) \
+	  $(STA) -no_splash -no_init -exit $(SYN)/area.tcl > $(TIMING_DIR)/$*.area.log 2>&1 \
+	  || status=$$?; \
+	  grep -v '^Warning' $(TIMING_DIR)/$*.area.log > $(TIMING_DIR)/$*.area.rpt; \
+	  grep '^area: error' $(TIMING_DIR)/$*.area.rpt || true; \
+	  sed -n '/== Unit area/,/== End/{/^==/d;/^$$/d;s/^/area $*: /;p}' $(TIMING_DIR)/$*.area.rpt; \
+	  for section in '== Unit area' '^total ' '^array share ' '== End'; do \
+	    grep -q -E "$$section" $(TIMING_DIR)/$*.area.rpt \
+	      || { echo "area $*: report $(TIMING_DIR)/$*.area.rpt lacks '$$section'"; exit 1; }; \
+	  done; \
+	  exit $$status
