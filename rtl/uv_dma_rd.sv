@@ -2,8 +2,8 @@
 // landing room for the whole burst, so R is always accepted: each beat lands in
 // the client's region of a shared RAM, and the regions drain one beat per cycle
 // into a small output buffer per client. Room comes back as a beat leaves the
-// RAM. A request is taken in the cycle it wins the round-robin, so ready
-// depends on the client's valid and length in that cycle.
+// RAM. A client whose request fits wins the round-robin a cycle ahead and sees
+// a registered ready, so the handshake needs no logic from its valid.
 `include "uv_assert.svh"
 
 module uv_dma_rd
@@ -81,7 +81,10 @@ module uv_dma_rd
   logic          [NumRdClients-1:0]                ar_gnt;
   logic          [     ClientW-1:0]                ar_gnt_idx;
   logic                                            ar_gnt_valid;
-  logic                                            ar_load_ok;
+  logic                                            offer_ok;
+  logic                                            offer_take;
+  logic          [NumRdClients-1:0]                offer_q;
+  logic          [     ClientW-1:0]                offer_idx_q;
   logic                                            ar_take;
   logic          [NumRdClients-1:0]                accept;
   logic          [       PendW-1:0]                pend_q;
@@ -131,11 +134,14 @@ module uv_dma_rd
     assign req_fits[k] = rd_req_valid_i[k] && (room_q[k] > RoomW'(rd_req_i[k].len));
   end
 
-  // The AR register is refilled only once empty, so at most one AR per two cycles
-  assign ar_load_ok = !ar_valid_q && (pend_q < PendW'(MaxReadsOutstanding));
-  assign ar_take = ar_load_ok && ar_gnt_valid;
-  assign accept = ar_load_ok ? ar_gnt : '0;
-  assign rd_req_ready_o = accept;
+  // Offer ready for the next cycle only when the AR register will be free
+  // then and no request is taken now. A client's room cannot shrink before
+  // its own request is taken, and the handshake rules keep an offered
+  // request valid and unchanged, so the offer is always taken. At most one
+  // AR goes out every two cycles.
+  assign offer_ok = (!ar_valid_q || axi_arready_i) && !ar_take &&
+      (pend_q < PendW'(MaxReadsOutstanding));
+  assign offer_take = offer_ok && ar_gnt_valid;
 
   uv_arbiter #(
       .N(NumRdClients)
@@ -143,11 +149,25 @@ module uv_dma_rd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (req_fits),
-      .take_i     (ar_take),
+      .take_i     (offer_take),
       .gnt_o      (ar_gnt),
       .gnt_idx_o  (ar_gnt_idx),
       .gnt_valid_o(ar_gnt_valid)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q     <= '0;
+      offer_idx_q <= '0;
+    end else begin
+      offer_q     <= offer_ok ? ar_gnt : '0;
+      offer_idx_q <= ar_gnt_idx;
+    end
+  end
+
+  assign accept = offer_q & rd_req_valid_i;
+  assign ar_take = |accept;
+  assign rd_req_ready_o = offer_q;
 
   // AR register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,8 +177,8 @@ module uv_dma_rd
       ar_len_q   <= '0;
     end else if (ar_take) begin
       ar_valid_q <= 1'b1;
-      ar_id_q    <= ar_gnt_idx;
-      ar_len_q   <= rd_req_i[ar_gnt_idx].len;
+      ar_id_q    <= offer_idx_q;
+      ar_len_q   <= rd_req_i[offer_idx_q].len;
     end else if (axi_arready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -166,7 +186,7 @@ module uv_dma_rd
 
   always_ff @(posedge clk_i) begin
     if (ar_take) begin
-      ar_addr_q <= rd_req_i[ar_gnt_idx].addr;
+      ar_addr_q <= rd_req_i[offer_idx_q].addr;
     end
   end
 
@@ -341,6 +361,8 @@ module uv_dma_rd
                rd_req_valid_i[k] |->
         ({1'b0, rd_req_i[k].addr[11:BeatOffW]} + 9'(rd_req_i[k].len) < 9'(PageBytes / BeatBytes)))
     `UV_ASSERT_HANDSHAKE(DataHandshake, rd_data_valid_o[k], rd_data_ready_i[k], rd_data_o[k])
+    `UV_ASSERT(OfferTaken, offer_q[k] |-> rd_req_valid_i[k])
+    `UV_ASSERT(OfferFits, offer_q[k] |-> (room_q[k] > RoomW'(rd_req_i[k].len)))
     `UV_ASSERT(RoomInRange, room_q[k] <= RoomW'(Size))
     `UV_ASSERT(LandedInRoom, landed_q[k] <= RoomW'(Size) - room_q[k])
     `UV_ASSERT(CreditInRange, credit_q[k] <= 2'(OutDepth))
@@ -352,7 +374,7 @@ module uv_dma_rd
   // its way to a client. Room is held from the grant until the beat leaves the
   // RAM, so this also covers the AR register and every burst in flight.
   always_comb begin
-    idle_o = !fetch_valid_q && (&out_empty);
+    idle_o = !fetch_valid_q && (&out_empty) && (offer_q == '0);
     for (int unsigned k = 0; k < NumRdClients; k++) begin
       idle_o &= (room_q[k] == RoomW'(land_depth(k)));
     end
@@ -384,7 +406,8 @@ module uv_dma_rd
   `UV_ASSERT(RReadyHigh, 1'b1 |=> axi_rready_o)
   `UV_ASSERT(RForKnownId, r_valid_q |-> (r_id_q < AxiIdW'(NumRdClients)))
   `UV_ASSERT(ROwed, r_valid_q && (r_id_q < AxiIdW'(NumRdClients)) |-> (owed_q[r_id_q] != '0))
-  `UV_ASSERT(OneGrant, $onehot0(accept))
+  `UV_ASSERT(OneGrant, $onehot0(offer_q))
+  `UV_ASSERT(ArFreeForTake, ar_take |-> !ar_valid_q)
   `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0) && !r_valid_q)
   `UV_ASSERT_KNOWN(ArValidKnown, axi_arvalid_o)
   `UV_ASSERT_KNOWN(RValidKnown, axi_rvalid_i)

@@ -3,7 +3,8 @@
 // Bursts queue for W in AW order, and the W engine reads their beats from the
 // RAM into a registered output buffer, so W never waits on a client. Each client
 // has a small response FIFO with room reserved when its AW is issued, so BREADY
-// stays high. Data and requests are taken in the cycle they win the round-robin.
+// stays high. Data beats and requests win the round-robin a cycle ahead, so
+// every ready a client sees comes straight from a register.
 `include "uv_assert.svh"
 
 module uv_dma_wr
@@ -85,6 +86,10 @@ module uv_dma_wr
   logic     [NumWrClients-1:0]                 push_gnt;
   logic     [     ClientW-1:0]                 push_idx;
   logic                                        push_valid;
+  logic     [NumWrClients-1:0]                 push_offer_q;
+  logic     [     ClientW-1:0]                 push_idx_q;
+  logic     [NumWrClients-1:0]                 push;
+  logic                                        push_any;
 
   logic     [NumWrClients-1:0][ StageCntW-1:0] stage_room_q;
   logic     [NumWrClients-1:0][ StageCntW-1:0] staged_q;
@@ -97,7 +102,10 @@ module uv_dma_wr
   logic     [NumWrClients-1:0]                 aw_gnt;
   logic     [     ClientW-1:0]                 aw_gnt_idx;
   logic                                        aw_gnt_valid;
-  logic                                        aw_load_ok;
+  logic                                        aw_offer_ok;
+  logic                                        aw_offer_take;
+  logic     [NumWrClients-1:0]                 aw_offer_q;
+  logic     [     ClientW-1:0]                 aw_offer_idx_q;
   logic                                        aw_take;
   logic     [NumWrClients-1:0]                 accept;
   logic     [       PendW-1:0]                 pend_q;
@@ -132,9 +140,15 @@ module uv_dma_wr
   logic     [NumWrClients-1:0]                 resp_pop;
   logic     [NumWrClients-1:0]                 resp_push_ready;
 
-  // Data pushes, one client per cycle
+  // Data pushes, one client per cycle. A client with a beat waiting and room
+  // for one more beat after this cycle's push is offered ready for the next
+  // cycle. A client pushing now stays a candidate, so a lone client streams
+  // one beat per cycle, and an offer it does not use costs one cycle.
+  assign push = push_offer_q & wr_data_valid_i;
+  assign push_any = |push;
+
   for (genvar k = 0; k < NumWrClients; k++) begin : gen_push_req
-    assign push_req[k] = wr_data_valid_i[k] && (stage_room_q[k] != '0);
+    assign push_req[k] = wr_data_valid_i[k] && (stage_room_q[k] > StageCntW'(push[k]));
   end
 
   uv_arbiter #(
@@ -149,16 +163,26 @@ module uv_dma_wr
       .gnt_valid_o(push_valid)
   );
 
-  assign wr_data_ready_o = push_gnt;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_offer_q <= '0;
+      push_idx_q   <= '0;
+    end else begin
+      push_offer_q <= push_gnt;
+      push_idx_q   <= push_idx;
+    end
+  end
+
+  assign wr_data_ready_o = push_offer_q;
 
   uv_ram_1r1w #(
       .Width(DataW),
       .Depth(StageDepth)
   ) u_stage (
       .clk_i    (clk_i),
-      .wr_en_i  (push_valid),
-      .wr_addr_i(wr_ptr_q[push_idx]),
-      .wr_data_i(wr_data_i[push_idx].data),
+      .wr_en_i  (push_any),
+      .wr_addr_i(wr_ptr_q[push_idx_q]),
+      .wr_data_i(wr_data_i[push_idx_q].data),
       .rd_en_i  (w_issue),
       .rd_addr_i(rd_ptr_q[wq_head.id]),
       .rd_data_o(stage_rd_data)
@@ -171,10 +195,13 @@ module uv_dma_wr
         (resp_used_q[k] != PendW'(MaxWritesOutstanding));
   end
 
-  assign aw_load_ok = !aw_valid_q && (pend_q < PendW'(MaxWritesOutstanding));
-  assign aw_take = aw_load_ok && aw_gnt_valid;
-  assign accept = aw_load_ok ? aw_gnt : '0;
-  assign wr_req_ready_o = accept;
+  // Offer ready for the next cycle only when the AW register will be free
+  // then and no request is taken now. Staged beats and response room cannot
+  // shrink before the client's own request is taken, and an offered request
+  // stays valid and unchanged, so the offer is always taken.
+  assign aw_offer_ok = (!aw_valid_q || axi_awready_i) && !aw_take &&
+      (pend_q < PendW'(MaxWritesOutstanding));
+  assign aw_offer_take = aw_offer_ok && aw_gnt_valid;
 
   uv_arbiter #(
       .N(NumWrClients)
@@ -182,11 +209,25 @@ module uv_dma_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (req_ready),
-      .take_i     (aw_take),
+      .take_i     (aw_offer_take),
       .gnt_o      (aw_gnt),
       .gnt_idx_o  (aw_gnt_idx),
       .gnt_valid_o(aw_gnt_valid)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_offer_q     <= '0;
+      aw_offer_idx_q <= '0;
+    end else begin
+      aw_offer_q     <= aw_offer_ok ? aw_gnt : '0;
+      aw_offer_idx_q <= aw_gnt_idx;
+    end
+  end
+
+  assign accept = aw_offer_q & wr_req_valid_i;
+  assign aw_take = |accept;
+  assign wr_req_ready_o = aw_offer_q;
 
   // AW register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,8 +237,8 @@ module uv_dma_wr
       aw_len_q   <= '0;
     end else if (aw_take) begin
       aw_valid_q <= 1'b1;
-      aw_id_q    <= aw_gnt_idx;
-      aw_len_q   <= wr_req_i[aw_gnt_idx].len;
+      aw_id_q    <= aw_offer_idx_q;
+      aw_len_q   <= wr_req_i[aw_offer_idx_q].len;
     end else if (axi_awready_i) begin
       aw_valid_q <= 1'b0;
     end
@@ -205,7 +246,7 @@ module uv_dma_wr
 
   always_ff @(posedge clk_i) begin
     if (aw_take) begin
-      aw_addr_q <= wr_req_i[aw_gnt_idx].addr;
+      aw_addr_q <= wr_req_i[aw_offer_idx_q].addr;
     end
   end
 
@@ -309,12 +350,10 @@ module uv_dma_wr
     localparam int unsigned Base = stage_base(k);
     localparam int unsigned Size = stage_depth(k);
 
-    logic                 push;
     logic                 fetch;
     logic [StageCntW-1:0] claim_beats;
     logic [    PendW-1:0] resp_count;
 
-    assign push = push_gnt[k];
     assign fetch = w_issue && (wq_head.id == ClientW'(k));
     assign claim_beats = accept[k] ? StageCntW'(wr_req_i[k].len) + 1'b1 : '0;
     assign b_hit[k] = b_valid_q && (b_id_q == AxiIdW'(k));
@@ -327,10 +366,10 @@ module uv_dma_wr
         rd_ptr_q[k]     <= StageAddrW'(Base);
         resp_used_q[k]  <= '0;
       end else begin
-        stage_room_q[k] <= stage_room_q[k] - StageCntW'(push) + StageCntW'(fetch);
-        staged_q[k]     <= staged_q[k] + StageCntW'(push) - claim_beats;
+        stage_room_q[k] <= stage_room_q[k] - StageCntW'(push[k]) + StageCntW'(fetch);
+        staged_q[k]     <= staged_q[k] + StageCntW'(push[k]) - claim_beats;
         resp_used_q[k]  <= resp_used_q[k] + PendW'(accept[k]) - PendW'(resp_pop[k]);
-        if (push) begin
+        if (push[k]) begin
           wr_ptr_q[k] <= (wr_ptr_q[k] == StageAddrW'(Base + Size - 1)) ?
               StageAddrW'(Base) : wr_ptr_q[k] + 1'b1;
         end
@@ -366,6 +405,8 @@ module uv_dma_wr
     `UV_ASSERT(ReqNoPageCross,
                wr_req_valid_i[k] |->
         ({1'b0, wr_req_i[k].addr[11:BeatOffW]} + 9'(wr_req_i[k].len) < 9'(PageBytes / BeatBytes)))
+    `UV_ASSERT(OfferTaken, aw_offer_q[k] |-> wr_req_valid_i[k])
+    `UV_ASSERT(PushHasRoom, push[k] |-> (stage_room_q[k] != '0))
     `UV_ASSERT(StageInRange, stage_room_q[k] <= StageCntW'(Size))
     `UV_ASSERT(StagedInRange, staged_q[k] <= StageCntW'(Size) - stage_room_q[k])
     `UV_ASSERT(RespNoOverflow, b_hit[k] |-> resp_push_ready[k])
@@ -421,7 +462,7 @@ module uv_dma_wr
             void'(pushed_bursts[k].pop_front());
           end
         end
-        if (push_gnt[k]) begin
+        if (push[k]) begin
           pushed_beats[k]++;
           if (wr_data_i[k].last) begin
             pushed_bursts[k].push_back(pushed_beats[k]);
@@ -446,7 +487,9 @@ module uv_dma_wr
   `UV_ASSERT(BReadyHigh, 1'b1 |=> axi_bready_o)
   `UV_ASSERT(BForKnownId, b_valid_q |-> (b_id_q < AxiIdW'(NumWrClients)))
   `UV_ASSERT(BOwed, b_valid_q && (b_id_q < AxiIdW'(NumWrClients)) |-> (owed_q[b_id_q] != '0))
-  `UV_ASSERT(OneGrant, $onehot0(accept))
+  `UV_ASSERT(OneGrant, $onehot0(aw_offer_q))
+  `UV_ASSERT(OnePush, $onehot0(push_offer_q))
+  `UV_ASSERT(AwFreeForTake, aw_take |-> !aw_valid_q)
   `UV_ASSERT(
       IdleQuiet,
       idle_o |-> !aw_valid_q && (pend_q == '0) && !wq_valid && !w_fetch_q && w_out_empty && !b_valid_q)
