@@ -153,7 +153,6 @@ module uv_regs
   logic       [NumNarrow-1:0][   CountW-1:0] narrow_q;
   logic       [  NumWide-1:0][   CellsW-1:0] wide_step_q;
   logic       [NumNarrow-1:0]                narrow_step_q;
-  logic                                      perf_clear_q;
 
   // Queue status seen by the host
   logic       [NumQueues-1:0]                halted;
@@ -448,11 +447,9 @@ module uv_regs
     if (!rst_ni) begin
       wide_step_q   <= '0;
       narrow_step_q <= '0;
-      perf_clear_q  <= 1'b0;
     end else begin
       wide_step_q   <= wide_step;
       narrow_step_q <= narrow_step;
-      perf_clear_q  <= perf_clear;
     end
   end
 
@@ -463,6 +460,19 @@ module uv_regs
 
   for (genvar i = 0; i < NumWide; i++) begin : g_wide
     logic [CountW:0] lo_sum;
+    logic            clear_q;
+
+    // One clear register per counter keeps each clear net to about 100
+    // loads instead of one net to all 480. The keep attribute stops synthesis
+    // from merging the copies back into one.
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clear_q <= 1'b0;
+      end else begin
+        clear_q <= perf_clear;
+      end
+    end
 
     assign lo_sum = {1'b0, wide_lo_q[i]} + (CountW + 1)'(wide_step_q[i]);
     assign capture_request[i] = read_ok && in_perf && perf_index == PerfBusyLo + 4'(2 * i);
@@ -474,7 +484,7 @@ module uv_regs
         wide_carry_q[i] <= 1'b0;
         capture_q[i] <= '0;
         capture_load_q[i] <= 1'b0;
-      end else if (perf_clear_q) begin
+      end else if (clear_q) begin
         wide_lo_q[i] <= '0;
         wide_hi_q[i] <= '0;
         wide_carry_q[i] <= 1'b0;
@@ -493,10 +503,21 @@ module uv_regs
   end
 
   for (genvar i = 0; i < NumNarrow; i++) begin : g_narrow
+    logic clear_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clear_q <= 1'b0;
+      end else begin
+        clear_q <= perf_clear;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         narrow_q[i] <= '0;
-      end else if (perf_clear_q) begin
+      end else if (clear_q) begin
         narrow_q[i] <= '0;
       end else begin
         narrow_q[i] <= narrow_q[i] + CountW'(narrow_step_q[i]);
