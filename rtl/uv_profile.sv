@@ -64,6 +64,7 @@ module uv_profile
   localparam int unsigned BurstW = $clog2(BurstMax + 1);
   localparam int unsigned OutstandingW = $clog2(MatrixBeats + StripBeats + 1);
   localparam int unsigned StripFirstW = StripW + RowIdxW;
+  localparam int unsigned AddrLowW = 16;
 
   typedef enum logic [2:0] {
     LoadIdle,
@@ -94,6 +95,7 @@ module uv_profile
 
   req_e                            req_q;
   logic         [       AddrW-1:0] req_addr_q;
+  logic                            req_carry_q;
   logic         [  BeatCountW-1:0] req_left_q;
   logic         [      BurstW-1:0] burst_q;
   logic                            burst_planned_q;
@@ -114,6 +116,8 @@ module uv_profile
   logic         [   RowCountW-1:0] strip_rows;
   logic         [  StripBeatW-1:0] strip_beats;
   logic         [       AddrW-1:0] query_strip_addr;
+  logic         [      AddrLowW:0] query_strip_low;
+  logic         [      AddrLowW:0] req_next_low;
   logic         [     PageBeatW:0] page_left;
   logic         [      BurstW-1:0] burst_plan;
   logic                            req_take;
@@ -151,7 +155,13 @@ module uv_profile
   end
 
   assign strip_beats = StripBeatW'((strip_rows_q + RowCountW'(CodesPerBeat - 1)) >> PosW);
-  assign query_strip_addr = job_cfg_i.query_addr + AddrW'({strip_q, {StripByteShift{1'b0}}});
+  // Address adds cover the low 16 bits only. Their carry reaches the high
+  // bits a cycle later, while no request is planned yet.
+  assign query_strip_low = {1'b0, job_cfg_i.query_addr[AddrLowW-1:0]} +
+      (AddrLowW + 1)'({strip_q, {StripByteShift{1'b0}}});
+  assign query_strip_addr = {job_cfg_i.query_addr[AddrW-1:AddrLowW], query_strip_low[AddrLowW-1:0]};
+  assign req_next_low = {1'b0, req_addr_q[AddrLowW-1:0]} +
+      (AddrLowW + 1)'({burst_q, {BeatOffW{1'b0}}});
 
   // Load sequencing
   assign fetch_done = (matrix_rx_q == BeatCountW'(MatrixBeats)) && (query_rx_q == query_beats_q);
@@ -279,11 +289,26 @@ module uv_profile
       if (req_last && req_q == ReqMatrix) begin
         req_addr_q <= query_strip_addr;
       end else begin
-        req_addr_q <= req_addr_q + AddrW'({burst_q, {BeatOffW{1'b0}}});
+        req_addr_q[AddrLowW-1:0] <= req_next_low[AddrLowW-1:0];
       end
+    end else if (req_carry_q) begin
+      req_addr_q[AddrW-1:AddrLowW] <= req_addr_q[AddrW-1:AddrLowW] + 1'b1;
     end
     if (!burst_planned_q) begin
       burst_q <= burst_plan;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_carry_q <= 1'b0;
+    end else if (state_q == LoadPlan) begin
+      req_carry_q <= !load_matrix_q && query_strip_low[AddrLowW];
+    end else if (req_take) begin
+      req_carry_q <= (req_last && req_q == ReqMatrix) ? query_strip_low[AddrLowW] :
+          req_next_low[AddrLowW];
+    end else begin
+      req_carry_q <= 1'b0;
     end
   end
 
@@ -534,6 +559,10 @@ module uv_profile
       rd_req_valid_o |-> (({1'b0, rd_req_o.addr[BeatOffW+:PageBeatW]} + (PageBeatW + 1)'(rd_req_o.len)) < (PageBeatW + 1)'(PageBeats)))
   `UV_ASSERT(BurstAligned, rd_req_valid_o |-> (rd_req_o.addr[BeatOffW-1:0] == '0))
   `UV_ASSERT(BurstWithinPhase, rd_req_valid_o |-> (BeatCountW'(burst_q) <= req_left_q))
+  `UV_ASSERT(AddrCarryLanded, rd_req_valid_o |-> !req_carry_q)
+  initial begin
+    `UV_ASSERT_I(StripOffsetInLowAdd, StripW + StripByteShift < AddrLowW)
+  end
   `UV_ASSERT(StartWhenIdle, start_i |-> idle_o)
   `UV_ASSERT(ShiftOnlyWhenLoading, row_shift_o |-> (state_q inside {LoadShift, LoadTail}))
   `UV_ASSERT(RowKnown, row_shift_o |-> !$isunknown(row_o))
