@@ -38,6 +38,8 @@ module uv_result_writer
   localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1);
   localparam int unsigned RecOffW = $clog2(RecBytes);
   localparam int unsigned SlotAddrW = AddrW - RecOffW;
+  localparam int unsigned SlotLowW = 16;
+  localparam int unsigned SlotHighW = SlotAddrW - SlotLowW;
 
   typedef enum logic [1:0] {
     BurstIdle,
@@ -247,13 +249,22 @@ module uv_result_writer
     end
   end
 
-  // Address of the slot being written, one past the last record's slot
+  // Address of the slot being written, one past the last record's slot. The
+  // high part takes an increment registered a cycle ahead when the low part
+  // wraps, so no carry runs through all 44 bits. Records are at least three
+  // cycles apart, and the first one two cycles after the base load.
+  logic [SlotHighW-1:0] slot_high_inc_q;
+
   always_ff @(posedge clk_i) begin
     if (base_load_q) begin
       slot_addr_q <= job_cfg_i.ring_base[AddrW-1:RecOffW];
     end else if (rec_written) begin
-      slot_addr_q <= slot_addr_q + 1'b1;
+      slot_addr_q[SlotLowW-1:0] <= slot_addr_q[SlotLowW-1:0] + 1'b1;
+      if (&slot_addr_q[SlotLowW-1:0]) begin
+        slot_addr_q[SlotAddrW-1:SlotLowW] <= slot_high_inc_q;
+      end
     end
+    slot_high_inc_q <= slot_addr_q[SlotAddrW-1:SlotLowW] + 1'b1;
   end
 
   assign cmpl_done_o = cmpl_done_q;
@@ -278,6 +289,9 @@ module uv_result_writer
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(CmplRespAlone, wr_resp_valid_i && (cmpl_q == CmplWait) |-> (outstanding_q == 1))
   `UV_ASSERT(SlotNonZero, slot_q != '0)
+  `UV_ASSERT(
+      SlotHighIncReady,
+      rec_written && (&slot_addr_q[SlotLowW-1:0]) |-> (slot_high_inc_q == slot_addr_q[SlotAddrW-1:SlotLowW] + 1'b1))
   `UV_ASSERT(SlotInRing, rec_written |-> (slot_q < job_cfg_i.ring_size))
   `UV_ASSERT(StartWhenIdle, job_start_i |-> idle_o)
   `UV_ASSERT(NoRecordDuringCompletion, (cmpl_q != CmplNone) |-> !rec_written)
