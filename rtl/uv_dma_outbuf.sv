@@ -1,7 +1,8 @@
 // Output buffer behind a RAM read port. The oldest entry sits in a register
 // that drives the output, and the others wait in a small FIFO. The caller keeps
-// a credit count, so a read is issued only when its data will find room; a
-// buffer of Depth entries then sustains Depth/3 entries per cycle.
+// a credit count, so a read is issued only when its data will find room. A
+// buffer of Depth entries then sustains Depth entries per trip of the credit
+// around the loop, three cycles on the write side and four on the read side.
 `include "uv_assert.svh"
 
 module uv_dma_outbuf #(

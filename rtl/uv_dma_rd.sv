@@ -1,8 +1,8 @@
 // Read side of the DMA. A client request is taken only when the client has
 // landing room for the whole burst, so R is always accepted: each beat lands in
 // the client's region of a shared RAM, and the regions drain one beat per cycle
-// into a small output buffer per client. Room comes back as a beat leaves the
-// RAM. A client whose request fits wins the round-robin a cycle ahead and sees
+// into a small output buffer per client. Room comes back when a beat is
+// granted its RAM read. A client whose request fits wins the round-robin a cycle ahead and sees
 // a registered ready, so the handshake needs no logic from its valid.
 `include "uv_assert.svh"
 
@@ -68,7 +68,7 @@ module uv_dma_rd
     return base;
   endfunction
 
-  // The refill client needs more than a third of a beat per cycle
+  // The refill client needs more than a quarter of a beat per cycle
   function automatic int unsigned out_depth(int unsigned client);
     return (client == RdRefill) ? 2 : 1;
   endfunction
@@ -122,6 +122,9 @@ module uv_dma_rd
   logic          [NumRdClients-1:0]                drain_gnt;
   logic          [     ClientW-1:0]                drain_idx;
   logic                                            drain_valid;
+  logic                                            read_valid_q;
+  logic          [     ClientW-1:0]                read_client_q;
+  logic          [   LandAddrW-1:0]                read_addr_q;
   logic                                            fetch_valid_q;
   logic          [     ClientW-1:0]                fetch_client_q;
   logic          [   LandAddrW-1:0]                fetch_addr_q;
@@ -259,8 +262,8 @@ module uv_dma_rd
   );
 
   // The last and err tags stay in flops, read in the cycle after the data RAM
-  // read from the registered address. A tag array behind the RAM wrapper would
-  // put its 256-to-1 read mux behind the drain arbiter in one cycle.
+  // read from the registered address, so their 256-to-1 read mux starts from
+  // a register.
   always_ff @(posedge clk_i) begin
     if (land_wr_en) begin
       land_tag_q[land_wr_addr] <= {r_last_q, r_err_q};
@@ -286,26 +289,36 @@ module uv_dma_rd
       .gnt_valid_o(drain_valid)
   );
 
-  assign land_rd_en   = drain_valid;
-  assign land_rd_addr = rd_ptr_q[drain_idx];
-
+  // The RAM read goes out a cycle after the grant from a registered address,
+  // because the grant and pointer mux would otherwise drive the macro address
+  // pins in the same cycle. Counters and credits move with the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      read_client_q  <= '0;
       fetch_valid_q  <= 1'b0;
       fetch_client_q <= '0;
     end else begin
-      fetch_valid_q  <= drain_valid;
-      fetch_client_q <= drain_idx;
+      read_valid_q   <= drain_valid;
+      read_client_q  <= drain_idx;
+      fetch_valid_q  <= read_valid_q;
+      fetch_client_q <= read_client_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (drain_valid) begin
-      fetch_addr_q <= land_rd_addr;
+      read_addr_q <= rd_ptr_q[drain_idx];
+    end
+    if (read_valid_q) begin
+      fetch_addr_q <= read_addr_q;
     end
   end
 
-  assign fetch_data = '{data: land_rd_data, last: land_rd_tag[1], err: land_rd_tag[0]};
+  assign land_rd_en   = read_valid_q;
+  assign land_rd_addr = read_addr_q;
+
+  assign fetch_data   = '{data: land_rd_data, last: land_rd_tag[1], err: land_rd_tag[0]};
 
   // Per-client counters, pointers and output buffers
   for (genvar k = 0; k < NumRdClients; k++) begin : gen_client
@@ -374,7 +387,7 @@ module uv_dma_rd
   // its way to a client. Room is held from the grant until the beat leaves the
   // RAM, so this also covers the AR register and every burst in flight.
   always_comb begin
-    idle_o = !fetch_valid_q && (&out_empty) && (offer_q == '0);
+    idle_o = !read_valid_q && !fetch_valid_q && (&out_empty) && (offer_q == '0);
     for (int unsigned k = 0; k < NumRdClients; k++) begin
       idle_o &= (room_q[k] == RoomW'(land_depth(k)));
     end
@@ -408,6 +421,7 @@ module uv_dma_rd
   `UV_ASSERT(ROwed, r_valid_q && (r_id_q < AxiIdW'(NumRdClients)) |-> (owed_q[r_id_q] != '0))
   `UV_ASSERT(OneGrant, $onehot0(offer_q))
   `UV_ASSERT(ArFreeForTake, ar_take |-> !ar_valid_q)
+  `UV_ASSERT(NoWriteOverRead, land_wr_en && read_valid_q |-> (land_wr_addr != read_addr_q))
   `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0) && !r_valid_q)
   `UV_ASSERT_KNOWN(ArValidKnown, axi_arvalid_o)
   `UV_ASSERT_KNOWN(RValidKnown, axi_rvalid_i)
