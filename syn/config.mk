@@ -19,8 +19,11 @@ export VERILOG_TOP_PARAMS = Build $(UV_BUILD_ENUM_$(UV_BUILD))
 export SYNTH_HDL_FRONTEND = slang
 
 # Units under the top stay separate modules so the area report can charge
-# every cell to one of them. Each unit is flattened inside.
+# every cell to one of them. Each unit is flattened inside. Hierarchical
+# optimization still carries constants and unused outputs across the unit
+# ports, which would otherwise keep logic behind tied-off client ports.
 export SYNTH_CANONICALIZE_TCL = $(UV_SYN_DIR)/keep_units.tcl
+export SYNTH_OPT_HIER = 1
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
