@@ -216,6 +216,33 @@ DMA counts outstanding bursts against the limits of 16 reads and 8 writes. An
 error response is passed back to the client with the data or the B response, and
 every issued burst always completes.
 
+Every ready the DMA gives a client comes from a register. A client whose request
+fits wins the round-robin one cycle and sees ready the next, and the handshake
+rules keep its request valid and unchanged in between, so the offer is always
+taken. Write data works the same way, and a client that pushed in the last
+cycle stays a candidate, so a lone client still streams one beat per cycle.
+
+The read landing RAM holds 256 beats of 128 bits in regions of fixed size, one
+per client. A client can keep at most its region in flight, so a region must
+cover the client's rate times the read latency. The DMA unit bench asks for
+1/8 beat per cycle on a stream client and 1/4 on the refill client at 200
+cycles of read latency.
+
+=============== ======= ==============================================
+Client          Beats   Reason
+=============== ======= ==============================================
+command         16      one 4-beat descriptor burst at a time
+profile         32      matrix and query strip, between passes
+stream headers  32      1/8 beat per cycle over 200 cycles
+stream A, B     32      1/8 beat per cycle over 200 cycles
+refill          64      1/4 beat per cycle over 200 cycles
+traceback read  48      result ring, sequences and scratch area
+=============== ======= ==============================================
+
+The RAM is two rows of two 128 x 64 macros, and the two tag bits of each beat
+(last and error) stay in flops. A RAM of 128 beats would save two macros, but
+the refill and stream regions alone need 160 beats.
+
 Hit filter and result writer
 ----------------------------
 
@@ -270,3 +297,78 @@ Traceback        a 1000 x 1000 transcript within         three passes at 32 cell
 Clock            575 MHz at the slow corner              10-bit array steps; the traceback's loop
                                                          step is two 16-bit subtracts and a select
 ================ ======================================= ==========================================
+
+Measured area and timing
+------------------------
+
+``make synth-<build>`` runs the OpenROAD flow's synthesis with every unit under
+the top kept as its own module, so each standard cell belongs to exactly one
+unit. Hierarchical optimization still removes logic behind tied-off ports across
+unit boundaries. The figures below come from that netlist. ``make
+area-<build>`` sums the library cell areas per unit, with macros apart, and
+``make timing-<build>`` times the netlist with OpenSTA at the slow corner (ASAP7
+SS libraries and the macro models) against the 575 MHz clock of the constraint
+file.
+
+Timing is before placement. Clocks are ideal, nets have no wire load, and the
+reset synchronizer and the asynchronous reset pins are left out because the
+reset net is not buffered yet.
+
+Standard-cell and macro area in um^2, from ``make area-protein`` and ``make
+area-nucleotide``:
+
+================== ================= ============== ==================== =================
+Unit               Protein std cells Protein macros Nucleotide std cells Nucleotide macros
+================== ================= ============== ==================== =================
+Alignment array               18,320              0               33,941                 0
+Database streamer              1,994              0                2,621                 0
+DMA                            1,331          1,559                1,329             1,559
+Registers                        869              0                  862                 0
+Profile loader                   656            309                  187               185
+Boundary manager                 578            688                  574               688
+Hit filter                       546            336                  570               336
+Command processor                546              0                  530                 0
+Result writer                    143              0                  144                 0
+Reset synchronizer                 1              0                    1                 0
+Top level                          5              0                    5                 0
+Total                         24,987          2,892               40,764             2,769
+================== ================= ============== ==================== =================
+
+===================== ========== =========== ============ =======================
+Figure                Protein    Nucleotide  Target       Make target
+===================== ========== =========== ============ =======================
+Array share           73.3%      83.3%       at least 65% ``make area-<build>``
+Outside the array     6,667 um^2 6,824 um^2               ``make area-<build>``
+Outside limit (35/65) 9,865 um^2 18,276 um^2              ``make area-<build>``
+Worst setup slack     +331.5 ps  -286.7 ps   at least 0   ``make timing-<build>``
+===================== ========== =========== ============ =======================
+
+The outside figure is everything but the array, and its limit is 35/65 of the
+array, which keeps the array at 65% of the standard-cell area. The traceback
+engine is not built yet and has a budget of about 5,000 um^2 in the protein
+build. With it, the protein build would need 1,802 um^2 less outside the
+array. The largest flop buffers outside the array in the protein build are the
+entry buffers of the two stream readers (1,088 flops), the profile loader's
+strip store (640), the hit filter's input FIFO and the boundary manager's result
+FIFO (496 each), and the job configuration copy in the command processor (383).
+None of them is large enough for a macro shape to beat flops.
+
+The worst setup paths start at the boundary manager's advance register and end
+in the stream readers. The same register drove the clock gate enable of every
+element, and with 512 elements that net alone took about 700 ps before
+placement, so the nucleotide build failed by 286.7 ps. The array now has its own
+copy of the register. The other measures aim at what placement adds, long wires
+and buffer trees:
+
+* Every DMA ready to a client comes from a register (see DMA).
+* The landing RAM read address is registered, so the drain arbiter no longer
+  drives the macro address pins in its own cycle.
+* The address adds of the profile loader and the result writer cover 16 bits.
+  Their carry reaches the high bits a cycle later, when no request depends on
+  them yet.
+* Each performance counter has its own copy of the clear register, so no clear
+  net has more than about 100 loads.
+
+Keeping the units apart costs about 2% against a flat synthesis (27,309 um^2
+flat for the protein build before these changes, 27,879 um^2 with the units
+kept).
