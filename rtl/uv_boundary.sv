@@ -264,21 +264,7 @@ module uv_boundary
       .seq_done_o    (perf_seq_done_o)
   );
 
-  // The array gets its own copy of the advance register. Its net reaches the
-  // clock gate of every element, and the logic here must not wait behind that
-  // buffer tree. The keep attribute stops synthesis from merging the copies.
-  logic array_advance_q;
-
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      array_advance_q <= 1'b0;
-    end else begin
-      array_advance_q <= advance_d;
-    end
-  end
-
-  assign advance_o = array_advance_q;
+  assign advance_o = advance_q;
   assign pass_done_o = pass_done_q;
   assign idle_o = !in_pass_q && !pending_q && !advance_q && (drain_q == DrainW'(Latency)) &&
       !parity_q && !out_busy;
@@ -318,7 +304,6 @@ module uv_boundary
   `UV_ASSERT(RowsInStrip, pass_start_i |-> rows_left != '0 && !rows_left[StripRowW])
   `UV_ASSERT(AdvanceOnlyInPassOrStop, advance_o |-> $past(in_pass_q || pending_q || job_stop_i))
   `UV_ASSERT(AdvanceRegistered, advance_o == $past(advance_d))
-  `UV_ASSERT(AdvanceCopiesEqual, advance_o == advance_q)
   `UV_ASSERT(PassEndsEven, pass_done_o |-> !parity_q && drain_q == DrainW'(Latency))
   `UV_ASSERT(PassEndsStoreEmpty, pass_done_o |-> &store_empty)
   `UV_ASSERT(StopEndsDrained, job_stop_i && idle_o |-> &store_empty && !result_valid_o)
