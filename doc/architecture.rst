@@ -354,11 +354,12 @@ FIFO (496 each), and the job configuration copy in the command processor (383).
 None of them is large enough for a macro shape to beat flops.
 
 The worst setup paths start at the boundary manager's advance register and end
-in the stream readers. The same register drove the clock gate enable of every
-element, and with 512 elements that net alone took about 700 ps before
-placement, so the nucleotide build failed by 286.7 ps. The array now has its own
-copy of the register. The other measures aim at what placement adds, long wires
-and buffer trees:
+in the stream readers. The same register drives the clock gate enable of every
+element, and with 512 elements that net alone takes about 700 ps before
+placement, so the nucleotide build fails by 286.7 ps. The fix is a separate copy
+of the register for the array, which is not in this release (see the README's
+known issues). The measures below aim at what placement adds, long wires and
+buffer trees:
 
 * Every DMA ready to a client comes from a register (see DMA).
 * The landing RAM read address is registered, so the drain arbiter no longer
