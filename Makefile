@@ -67,6 +67,7 @@ TOP_TESTS :=
 -include $(sort $(wildcard $(DV)/*/unit.mk))
 -include $(DV)/top.mk
 -include $(sort $(wildcard $(SYN)/*.mk))
+include $(DV)/mutants/mutants.mk
 
 ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -76,6 +77,7 @@ ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 
 help:
 	@echo "targets: lint elab test format-check clean"
+	@echo "  mutants-draw, mutants, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
 	@echo "  lint-<build>, elab-<build> for one build of: $(BUILDS)"
 	@echo "  tests: $(strip $(ALL_TESTS))"
 

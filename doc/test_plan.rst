@@ -181,6 +181,134 @@ shorter than planned. The second round runs fresh jobs with random latency and
 stalls and writes the abort 0 to 39 cycles after the last record write has been
 issued. The test prints how many trials of each round fell in each range.
 
+Mutants
+-------
+
+We check the tests themselves by planting faults in the RTL. A mutant is one RTL
+line changed by one operator from a fixed list. It is applied to a copy of
+``rtl/`` in the build folder and run against one named test, which must then
+fail. These are deliberate test bugs and never reach the product sources. Every
+mutant is a row of ``dv/mutants/mutants.tsv``:
+
+============ ===============================================================
+Column       Content
+============ ===============================================================
+``id``       ``m01``, ``m02`` and so on, never reused
+``unit``     Unit of the architecture
+``class``    ``control`` or ``datapath``
+``file``     File in ``rtl/``
+``line``     Line number
+``operator`` Operator that made the fault
+``old``      The line as it reads in the sources, without indentation
+``new``      The line with the fault
+``test``     Make target that must fail
+``status``   Empty, ``waived: <reason>`` or ``equivalent: <eqy file>``
+============ ===============================================================
+
+There are 30 mutants, three per unit, half of them in control logic:
+
+================= ========================================= ======= ======== =======================
+Unit              Files                                     Control Datapath Default test
+================= ========================================= ======= ======== =======================
+regs              ``uv_regs.sv``                            2       1        ``top_protein_reset``
+cmd               ``uv_cmd.sv``                             1       2        ``top_protein_errors``
+dma               ``uv_dma*.sv``                            2       1        ``test_dma``
+db_stream         ``uv_db_stream*.sv``                      1       2        ``top_protein_search``
+profile           ``uv_profile.sv``                         2       1        ``top_protein_search``
+array             ``uv_array.sv``, ``uv_array_pe.sv``       1       2        ``test_array``
+boundary          ``uv_boundary*.sv``                       2       1        ``top_protein_search``
+hit_filter        ``uv_hit_filter.sv``                      1       2        ``top_protein_search``
+traceback         ``uv_traceback*.sv``, ``uv_tb_pe.sv``     2       1        set when it lands
+result_writer     ``uv_result_writer.sv``                   1       2        ``top_protein_search``
+================= ========================================= ======= ======== =======================
+
+The shares, tests and hint words live in ``dv/mutants/units.tsv``. The top level
+and ``rtl/common`` belong to no unit and get no mutants.
+
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+``make mutants-draw`` runs ``dv/mutants/draw.py``. For every unit that holds
+fewer rows of a class than its share, it lists the unit's candidate lines of that
+class and draws the missing number with ``shuf``. The random source is a byte
+stream hashed from the seed ``ulva-mutants``, the unit, the class and the unit's
+earlier draws, so the same tree always gives the same draw. A second ``shuf``
+picks one of the faults that the operators allow on each drawn line. Rows are
+only ever appended, and a unit without sources in ``rtl/`` (traceback today)
+keeps its share until it lands.
+
+A candidate line is an ``if`` or ``case`` condition, an assignment or a
+``return`` on which at least one operator applies. Comments, declarations,
+module headers, port connections, ``for`` headers, macro calls (so every
+assertion), code under ```ifndef SYNTHESIS`` and conditions on parameters alone
+are never drawn. A line is control when it is an ``if`` or ``case`` condition or
+when its target's name contains a control word (``state``, ``valid``,
+``ready``, ``start``, ``done``, ``count``, ``pending``, ``head``, ``tail``,
+``err`` and the others listed in ``mutant_lines.py``). Every other line is
+datapath.
+
+============== ===============================================================
+Operator       Fault
+============== ===============================================================
+``eq``         ``==`` and ``!=`` swapped
+``logic``      ``&&`` and ``||`` swapped
+``bitwise``    Binary ``&`` and ``|`` swapped
+``arith``      Binary ``+`` and ``-`` swapped
+``relational`` ``<`` becomes ``<=``, ``<=`` becomes ``<``, and the same for ``>``
+``condition``  ``if (c)`` becomes ``if (!(c))``, ``c ? a : b`` becomes ``!(c) ? a : b``
+``const_bit``  ``1'b0`` and ``1'b1`` swapped
+``const_fill`` ``'0`` and ``'1`` swapped
+``drop_term``  ``a + b`` becomes ``a``, and ``a - b`` too
+``off_by_one`` A decimal constant on a line with a compare goes up by one
+``negation``   A ``!`` or ``~`` removed
+============== ===============================================================
+
+Nothing inside a bit select is changed. The row's test is the unit's default
+test, or the test of the first hint word found in the line (for example a line
+of ``uv_cmd`` that reads ``abort`` gets ``top_protein_abort``). A line inside a
+nucleotide-only generate block gets the nucleotide version of the test. The
+test column should be read over before the table is committed, because the table
+is committed before any run.
+
+Running them
+~~~~~~~~~~~~
+
+``make mutants`` runs ``dv/mutants/run.py`` on every row, ``make
+mutants-<unit>`` on one unit's rows and ``MUTANT_IDS=m03,m07`` on chosen rows.
+It first checks that every row's old text is still at its line and stops with an
+error if one is not. Every named test then runs on an unchanged copy and must
+pass. After that each row is applied to a copy, the test is built and run, and
+the outcome is one of these:
+
+============== ================================================================ =====
+Outcome        Meaning                                                          Kill
+============== ================================================================ =====
+``killed``     The run log shows a failed check (``FAIL``), an assertion        yes
+               (``%Error``) or the cycle watchdog (``%Fatal``)
+``survived``   The test passed                                                  no
+``no build``   The mutated copy did not build                                   no
+``no verdict`` The run failed with none of those lines, because it hit five     no
+               times the unchanged run's time (at least 120 s) or crashed
+``timeout``    Build and run took more than 1,200 s                             no
+============== ================================================================ =====
+
+The run ends with ``mutants: N killed, M survived`` and fails unless every row
+is killed or is a survivor whose status accepts it. A survivor gets a new test
+that kills it (its test column then names that test), or an eqy proof
+(``equivalent: <file>``, a file in ``dv/mutants/eqy/`` that the runner runs in the
+mutant's copy, with the unchanged sources in ``../pristine/rtl``), or a waiver
+with its reason. At most two rows may be waived. A row that does not build or
+whose line has gone moves to ``dv/mutants/removed.tsv`` with a ``reason``
+column, and the next draw gives its unit a new line.
+
+Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
+repository that is built at the same relative paths, so the generated C++ is the
+same text in every slot and ccache shares the objects. The runner also builds
+the simulators with ``--output-groups 0``, so that a one-line change recompiles
+a few generated files instead of a quarter of the model. ``.ci/run`` runs ``make
+mutants`` after ``make test`` once the table is in the repository. Before that
+the step is skipped, and after it a missing or empty table fails.
+
 Known failures
 --------------
 

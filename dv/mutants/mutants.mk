@@ -1,0 +1,28 @@
+# Mutant draw and run
+MUTANTS_DIR := $(DV)/mutants
+MUTANT_TABLE ?= $(MUTANTS_DIR)/mutants.tsv
+MUTANT_REMOVED ?= $(MUTANTS_DIR)/removed.tsv
+MUTANT_SEED := ulva-mutants
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+MUTANT_WORK ?= $(BUILD_DIR)/mutants
+MUTANT_UNITS ?=
+MUTANT_IDS ?=
+MUTANT_UNIT_NAMES := $(shell awk -F'\t' '!/^\#/ && $$1 != "unit" {print $$1}' $(MUTANTS_DIR)/units.tsv)
+
+# The runner adds these to every simulator build of a mutant. One C++ file per
+# generated file keeps a one-line change from recompiling a whole output group.
+MUTANT_VL_FLAGS ?=
+VL_TEST_FLAGS += $(MUTANT_VL_FLAGS)
+
+.PHONY: mutants mutants-draw $(MUTANT_UNIT_NAMES:%=mutants-%)
+
+mutants-draw:
+	@python3 -B $(MUTANTS_DIR)/draw.py --root $(ROOT) --table $(MUTANT_TABLE) \
+	  --removed $(MUTANT_REMOVED) --units $(MUTANTS_DIR)/units.tsv --seed $(MUTANT_SEED)
+
+mutants:
+	@python3 -B $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	  --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' --ids '$(MUTANT_IDS)'
+
+$(MUTANT_UNIT_NAMES:%=mutants-%): mutants-%:
+	@$(MAKE) mutants MUTANT_UNITS=$*
