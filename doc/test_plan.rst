@@ -234,8 +234,9 @@ class and draws the missing number with ``shuf``. The random source is a byte
 stream hashed from the seed ``ulva-mutants``, the unit, the class and the unit's
 earlier draws, so the same tree always gives the same draw. A second ``shuf``
 picks one of the faults that the operators allow on each drawn line. Rows are
-only ever appended, and a unit without sources in ``rtl/`` (traceback today)
-keeps its share until it lands.
+only ever appended. A unit without sources in ``rtl/`` or without its default
+test (traceback today) keeps its share, and its rows are drawn in the change
+that brings both, so they join CI together with the unit's own tests.
 
 A candidate line is an ``if`` or ``case`` condition, an assignment or a
 ``return`` on which at least one operator applies. Comments, declarations,

@@ -51,12 +51,12 @@ def read_units(path):
     return units
 
 
-def catching_test(unit, text):
+def catching_test(unit, text, known_tests):
     """The unit's test, or the test of the first hint word that the line contains."""
     words = set(re.findall(r"[a-z0-9]+", text.lower()))
     for hint in unit["hints"].split(","):
         word, _, test = hint.partition(":")
-        if test and word in words:
+        if known_tests.get(test) and word in words:
             return test
     return unit["test"]
 
@@ -119,6 +119,14 @@ def main():
                 print(f"{name}: no sources in rtl/ yet, {sum(wanted.values())} rows wait for them")
                 continue
 
+            # A unit joins once its own test exists
+            for test in [unit["test"]] + [hint.partition(":")[2] for hint in unit["hints"].split(",")]:
+                if test and test not in checked_tests:
+                    checked_tests[test] = make_target_exists(root, test)
+            if not checked_tests[unit["test"]]:
+                print(f"{name}: no make target {unit['test']} yet, {sum(wanted.values())} rows wait for it")
+                continue
+
             # Candidate lines of the unit
             candidates = []
             for file_name in files:
@@ -143,7 +151,7 @@ def main():
                     next_id += 1
                     choices = mutations(candidate.text)
                     pick = int(shuf([str(i) for i in range(len(choices))], 1, f"{args.seed}/{row_id}", scratch)[0])
-                    test = catching_test(unit, candidate.text)
+                    test = catching_test(unit, candidate.text, checked_tests)
                     if candidate.nucleotide_only:
                         test = test.replace("protein", "nucleotide")
                     if test not in checked_tests:
@@ -164,7 +172,7 @@ def main():
                     })
 
     if not new_rows:
-        print(f"mutants-draw: no rows added, {len(rows)} in {table}")
+        print(f"mutants-draw: none added, {len(rows)} rows in {table}")
         return
 
     # Append only
@@ -178,7 +186,7 @@ def main():
             stream.write("\t".join(row[column] for column in TABLE_COLUMNS) + "\n")
     for row in new_rows:
         print(f"{row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} {row['operator']}: {row['new']}")
-    print(f"mutants-draw: {len(new_rows)} rows added, {len(rows) + len(new_rows)} in {table}")
+    print(f"mutants-draw: {len(new_rows)} added, {len(rows) + len(new_rows)} rows in {table}")
 
 
 if __name__ == "__main__":

@@ -178,6 +178,7 @@ def scan_file(path, relative_name):
         code = strip_comment(text).strip()
         if not code:
             continue
+        commented = code != raw.strip()
 
         # Preprocessor and macro lines
         if code.startswith("`"):
@@ -214,7 +215,8 @@ def scan_file(path, relative_name):
         first_word = re.match(r"[A-Za-z_]\w*", code)
         if first_word and first_word.group(0) in DECLARATION_WORDS:
             continue
-        if re.match(r"for\s*\(", code) or code.startswith(".") or '"' in code:
+        # A line with a comment is skipped, because the table holds whole lines
+        if commented or re.match(r"for\s*\(", code) or code.startswith(".") or '"' in code:
             continue
         if re.match(r"[A-Za-z_]\w*(::\w+)?\s+[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)*=", code) and not code.startswith("assign"):
             continue
@@ -404,7 +406,7 @@ def mutations(code):
     for match in re.finditer(r"(?<![\w'])'([01])(?![\w'])", region_text):
         position = start + match.start()
         add("const_fill", position, 2, "'1" if match.group(1) == "0" else "'0")
-    if re.search(r"==|!=|<|>", region_text.replace("<=", "", 1) if not is_condition_line(code) else region_text):
+    if re.search(r"==|!=|<|>", region_text):
         for match in re.finditer(r"(?<![\w'$.])(\d+)(?![\w'.])", region_text):
             position = start + match.start()
             if in_select(position):
@@ -412,8 +414,9 @@ def mutations(code):
             add("off_by_one", position, len(match.group(1)), str(int(match.group(1)) + 1))
 
     # Inverted condition of an if or of a ternary select
-    if is_condition_line(code) and code.lstrip().find("if") >= 0 and re.search(r"\bif\s*\(", code):
-        open_index = re.search(r"\bif\s*\(", code).end() - 1
+    if_match = re.search(r"\bif\s*\(", code)
+    if is_condition_line(code) and if_match:
+        open_index = if_match.end() - 1
         close_index = closing(code, open_index)
         if close_index is not None:
             condition = code[open_index + 1:close_index - 1]
