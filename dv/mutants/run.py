@@ -6,6 +6,7 @@ import os
 import queue
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -92,7 +93,7 @@ def apply_row(slot, pristine, row):
 
 
 def run_test(slot, test, environment, sim_limit, wall_limit, extra_flags):
-    """Build and run one test in a slot. Returns status, seconds and the log folder."""
+    """Build and run one test in a slot, giving its outcome and seconds."""
     results = slot / "build" / "results"
     if results.exists():
         shutil.rmtree(results)
@@ -102,14 +103,16 @@ def run_test(slot, test, environment, sim_limit, wall_limit, extra_flags):
     command = ["make", "ROOT=.", "BUILD_DIR=build", f"TEST_TIMEOUT={sim_limit}",
                f"MUTANT_VL_FLAGS={extra_flags}", test]
     start = time.monotonic()
-    try:
-        with (slot / "make.log").open("w") as log:
-            completed = subprocess.run(command, cwd=slot, env=environment, stdout=log,
-                                       stderr=subprocess.STDOUT, timeout=wall_limit,
-                                       start_new_session=True)
-        code = completed.returncode
-    except subprocess.TimeoutExpired:
-        return "timeout", time.monotonic() - start
+    with (slot / "make.log").open("w") as log:
+        process = subprocess.Popen(command, cwd=slot, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=wall_limit)
+        except subprocess.TimeoutExpired:
+            # The whole group goes, or the simulator would outlive make
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.monotonic() - start
     seconds = time.monotonic() - start
 
     logs = sorted((results / test).glob("*.log")) if (results / test).exists() else []
@@ -215,12 +218,15 @@ def main():
     logs.mkdir()
     print_lock = threading.Lock()
 
-    def keep_logs(slot, name):
+    def keep_logs(slot, name, since):
         destination = logs / name
         destination.mkdir(parents=True, exist_ok=True)
         shutil.copy2(slot / "make.log", destination / "make.log")
+
+        # Build logs of this run only, the slot keeps older ones
         for log in (slot / "build").glob("*/build.log"):
-            shutil.copy2(log, destination / f"{log.parent.name}.build.log")
+            if log.stat().st_mtime >= since:
+                shutil.copy2(log, destination / f"{log.parent.name}.build.log")
         results = slot / "build" / "results"
         if results.exists():
             for log in results.rglob("*.log"):
@@ -239,8 +245,9 @@ def main():
         try:
             apply_row(slot, pristine, None)
             for test in group:
+                since = time.time() - 1
                 status, seconds = run_test(slot, test, environment, 3600, args.build_limit * 2, args.vl_flags)
-                keep_logs(slot, f"baseline-{test}")
+                keep_logs(slot, f"baseline-{test}", since)
                 with print_lock:
                     print(f"baseline {test}: {'passed' if status == 'survived' else status} ({seconds:.0f} s)")
                 if status != "survived":
@@ -269,9 +276,10 @@ def main():
             if problem:
                 status, seconds = "no build", 0.0
             else:
+                since = time.time() - 1
                 status, seconds = run_test(slot, row["test"], environment, limits[row["test"]],
                                            args.build_limit, args.vl_flags)
-                keep_logs(slot, row["id"])
+                keep_logs(slot, row["id"], since)
             if status == "survived" and row["status"].startswith("equivalent:"):
                 proofs[row["id"]] = prove_equivalent(slot, row, environment)
             outcomes[row["id"]] = (status, seconds)
