@@ -276,8 +276,9 @@ Running them
 
 ``make mutants`` runs ``dv/mutants/run.py`` on every row, ``make
 mutants-<unit>`` on one unit's rows and ``MUTANT_IDS=m03,m07`` on chosen rows.
-It first checks that every row's old text is still at its line and stops with an
-error if one is not. Every named test then runs on an unchanged copy and must
+It refuses a table with changes that are not committed, because the table must
+be committed before any run. It then checks that every row's old text is still
+at its line and stops with an error if one is not. Every named test then runs on an unchanged copy and must
 pass. After that each row is applied to a copy, the test is built and run, and
 the outcome is one of these:
 

@@ -187,6 +187,18 @@ def main():
         status = row["status"]
         if status and not re.match(r"(waived: \S.*|equivalent: \S+)$", status):
             sys.exit(f"error: {row['id']} has status '{status}'")
+
+    # The project table runs only as committed, so no row changes after its run
+    in_git = shutil.which("git") and subprocess.run(
+        ["git", "-C", str(root), "rev-parse", "--git-dir"], capture_output=True).returncode == 0
+    if table.resolve() == root / "dv" / "mutants" / "mutants.tsv" and in_git:
+        tracked = subprocess.run(["git", "-C", str(root), "ls-files", "--error-unmatch", str(table)],
+                                 capture_output=True).returncode == 0
+        changed = subprocess.run(["git", "-C", str(root), "status", "--porcelain", "--", str(table)],
+                                 capture_output=True, text=True).stdout.strip()
+        if not tracked or changed:
+            sys.exit(f"error: commit {table} before running it")
+
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.ids:
