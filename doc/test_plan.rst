@@ -307,8 +307,15 @@ Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
 repository that is built at the same relative paths, so the generated C++ is the
 same text in every slot and ccache shares the objects. The runner also builds
 the simulators with ``--output-groups 0``, so that a one-line change recompiles
-a few generated files instead of a quarter of the model. ``.ci/run`` runs ``make
-mutants`` after ``make test`` once the table is in the repository. Before that
+a few generated files instead of a quarter of the model. On the shared 8-core
+machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
+62 s for a mutant of a protein top-level test (a full build alone takes about
+130 s there when the machine is quiet), 7 to 23 s for a DMA mutant and about
+160 s for a nucleotide one. An element mutant of ``test_array`` took several
+minutes, because the element is most of that model and both builds are
+recompiled. The first build of each simulator fills the cache and costs as much
+as a build without it. ``.ci/run`` runs ``make mutants`` after ``make test``
+once the table is in the repository. Before that
 the step is skipped, and after it a missing or empty table fails.
 
 Known failures
