@@ -14,7 +14,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from mutant_lines import TABLE_COLUMNS, read_table, table_fields
+from mutant_lines import OPERATORS, TABLE_COLUMNS, read_table, table_fields
 
 # Everything a test build reads from the repository
 COPIED = ["Makefile", "rtl", "dv", "lint", "syn"]
@@ -184,6 +184,8 @@ def main():
     if len(waived) > 2:
         sys.exit(f"error: {len(waived)} rows are waived, two at most")
     for row in rows:
+        if row["operator"] not in OPERATORS:
+            sys.exit(f"error: {row['id']} names operator '{row['operator']}', which is not in the list")
         status = row["status"]
         if status and not re.match(r"(waived: \S.*|equivalent: \S+)$", status):
             sys.exit(f"error: {row['id']} has status '{status}'")
