@@ -311,7 +311,8 @@ a few generated files instead of a quarter of the model. On the shared 8-core
 machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
 62 s for a mutant of a protein top-level test (a full build alone takes about
 130 s there when the machine is quiet), 7 to 23 s for a DMA mutant and about
-160 s for a nucleotide one. An element mutant of ``test_array`` took several
+160 s for a nucleotide one. A mutant that hangs the simulation runs to its limit
+and took 140 to 320 s. An element mutant of ``test_array`` took 12 to 17
 minutes, because the element is most of that model and both builds are
 recompiled. The first build of each simulator fills the cache and costs as much
 as a build without it. ``.ci/run`` runs ``make mutants`` after ``make test``
