@@ -75,6 +75,18 @@ package uv_pkg;
   localparam int unsigned TbBandMargin = 16;
   localparam int unsigned TbRunW = 14;
   localparam int unsigned TbOpsPerRecord = 15;
+  localparam int unsigned TbPeIdxW = $clog2(TbPes);
+  localparam int unsigned TbBandW = 20;
+  localparam int unsigned TbDirW = 4;
+  localparam int unsigned TbDirDepth = 2048;
+  localparam logic [TbRunW-1:0] TbRunMax = '1;
+  localparam logic signed [TbScoreW-1:0] TbScoreLimit = 16'sh7fff;
+  localparam logic signed [TbScoreW-1:0] TbScoreMin = 16'sh8000;
+
+  // Unreachable cells of the anchored passes sit at this floor. It is far
+  // enough below zero that no subtract of a gap cost from it wraps, and no
+  // path through it can climb back to the exact score.
+  localparam logic signed [TbScoreW-1:0] TbFloor = -16'sd16384;
 
   // Queues and ring formats
   localparam int unsigned NumQueues = 4;
@@ -275,6 +287,119 @@ package uv_pkg;
     uv_err_e              code;
     uv_rec_type_e         rec_type;
   } uv_cmpl_rec_t;
+
+  // Traceback H source of a cell
+  typedef enum logic [1:0] {
+    TB_SRC_DIAG = 2'd0,
+    TB_SRC_E    = 2'd1,
+    TB_SRC_F    = 2'd2
+  } uv_tb_src_e;
+
+  // Traceback direction bits of one cell
+  typedef struct packed {
+    uv_tb_src_e h_src;
+    logic       e_extend;
+    logic       f_extend;
+  } uv_tb_dir_t;
+
+  // Traceback column slot between elements. The band field counts down by
+  // one per element and is inside the band from 0 to the band width.
+  typedef struct packed {
+    logic                       valid;
+    logic                       live;
+    logic [ResW-1:0]            code;
+    logic [ColW-1:0]            col;
+    logic signed [TbBandW-1:0]  band;
+    logic signed [TbScoreW-1:0] h;
+    logic signed [TbScoreW-1:0] f;
+    logic signed [TbScoreW-1:0] best;
+    logic [TbPeIdxW-1:0]        best_row;
+  } uv_tb_slot_t;
+
+  // Traceback read stream: beats from addr up, or down from the beat below addr
+  localparam int unsigned TbBeatCountW = 17;
+
+  typedef struct packed {
+    logic [AddrW-1:0]        addr;
+    logic [TbBeatCountW-1:0] beats;
+    logic                    down;
+  } uv_tb_read_cmd_t;
+
+  // Traceback residue unpacking of one read stream command
+  localparam int unsigned TbLaneW = 5;
+
+  typedef struct packed {
+    logic [TbLaneW-1:0]      lane;
+    logic [TbBeatCountW-1:0] count;
+    logic                    down;
+    logic                    complement;
+  } uv_tb_unpack_cmd_t;
+
+  // One traceback pass over a rectangle of rows and columns
+  localparam int unsigned TbWordW = 26;
+  localparam int unsigned TbStripW = QueryLenW - TbPeIdxW + 1;
+
+  typedef struct packed {
+    logic                      anchored;
+    logic [QueryLenW-1:0]      rows;
+    logic [ColW-1:0]           cols;
+    logic                      band_en;
+    logic signed [TbBandW-1:0] band_lo;
+    logic [TbBandW-1:0]        band_width;
+    logic [QueryLenW-1:0]      query_first;
+    logic                      query_down;
+    logic [SeqLenW-1:0]        seq_first;
+    logic                      seq_down;
+    logic                      complement;
+    logic [AddrW-1:0]          seq_base;
+    logic                      dir_en;
+    logic [TbWordW-1:0]        win_lo;
+    logic [TbWordW-1:0]        win_hi;
+  } uv_tb_pass_t;
+
+  // Geometry of one strip of a pass
+  typedef struct packed {
+    logic [QueryLenW-1:0] base_row;
+    logic [TbPeIdxW:0]    rows;
+    logic [ColW-1:0]      first_col;
+    logic [ColW-1:0]      last_col;
+    logic [ColW-1:0]      prev_last_col;
+    logic                 first;
+    logic                 last;
+  } uv_tb_strip_t;
+
+  function automatic uv_tb_strip_t tb_strip(uv_tb_pass_t pass, logic [TbStripW-1:0] strip);
+    uv_tb_strip_t                geometry;
+    logic signed [TbBandW+1:0]   base;
+    logic signed [TbBandW+1:0]   low;
+    logic signed [TbBandW+1:0]   high;
+    logic signed [TbBandW+1:0]   prev_high;
+    logic signed [TbBandW+1:0]   cols;
+    logic        [QueryLenW-1:0] left;
+
+    geometry.base_row = QueryLenW'(strip) << TbPeIdxW;
+    left = pass.rows - geometry.base_row;
+    geometry.rows = (left >= QueryLenW'(TbPes)) ? (TbPeIdxW + 1)'(TbPes) : (TbPeIdxW + 1)'(left);
+    geometry.first = (strip == '0);
+    geometry.last = (left <= QueryLenW'(TbPes));
+
+    base = $signed({1'b0, (TbBandW + 1)'(geometry.base_row)});
+    cols = $signed({1'b0, (TbBandW + 1)'(pass.cols)});
+    low = base + (TbBandW + 2)'(pass.band_lo);
+    high = low + $signed({2'b0, pass.band_width}) + $signed({1'b0, (TbBandW + 1)'(geometry.rows)});
+    prev_high = low + $signed({2'b0, pass.band_width});
+
+    if (pass.band_en) begin
+      geometry.first_col = (low <= 0) ? '0 : ColW'(low);
+      geometry.last_col = (high >= cols) ? pass.cols : ColW'(high);
+      geometry.prev_last_col = (prev_high >= cols) ? pass.cols : ColW'(prev_high);
+    end else begin
+      geometry.first_col = '0;
+      geometry.last_col = pass.cols;
+      geometry.prev_last_col = pass.cols;
+    end
+    return geometry;
+  endfunction
 
   // Job configuration, held stable by the command processor for the whole job
   typedef struct packed {

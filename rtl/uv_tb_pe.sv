@@ -1,0 +1,236 @@
+// Traceback element
+`include "uv_assert.svh"
+
+// One query row of the traceback engine with 16-bit signed scores. Step one
+// takes the slot from the row above and forms F, the diagonal term and their
+// maximum, and step two closes the E and H loop of the row. Each step is one
+// register stage, so a column spends two advances in the element and step one
+// of the next column runs beside step two of this one.
+module uv_tb_pe
+  import uv_pkg::*;
+#(
+    parameter uv_build_e Build = BUILD_PROTEIN,
+    parameter int unsigned Index = 0,
+    localparam int unsigned RowBits = row_bits(Build)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+
+    // Query row chain
+    input  logic               row_shift_i,
+    input  logic [RowBits-1:0] row_i,
+    output logic [RowBits-1:0] row_o,
+
+    // Pass constants
+    input logic signed [TbScoreW-1:0] floor_i,
+    input logic        [    GapW-1:0] gap_open_i,
+    input logic        [    GapW-1:0] gap_ext_i,
+    input logic        [    SubW-1:0] match_i,
+    input logic        [    SubW-1:0] mismatch_i,
+    input logic        [    SubW-1:0] n_score_i,
+    input logic                       band_en_i,
+    input logic        [ TbBandW-1:0] band_width_i,
+
+    input  uv_tb_slot_t slot_i,
+    output uv_tb_slot_t slot_o,
+    output uv_tb_dir_t  dir_o
+);
+
+  typedef logic signed [TbScoreW-1:0] score_t;
+
+  logic        [RowBits-1:0] row_q;
+  logic                      active;
+  logic signed [   SubW-1:0] sub;
+
+  score_t                    open_cost;
+  score_t                    ext_cost;
+  score_t                    diag_q;
+
+  // Step one
+  score_t                    f_ext;
+  score_t                    f_open;
+  score_t                    f_new;
+  logic signed [ TbScoreW:0] d_wide;
+  score_t                    d_new;
+  logic                      in_band;
+  logic                      live_cell;
+
+  logic                      s1_valid_q;
+  uv_tb_slot_t               s1_slot_q;
+  logic                      s1_cell_q;
+  score_t                    s1_f_q;
+  score_t                    s1_d_q;
+  score_t                    s1_t_q;
+  logic                      s1_f_extend_q;
+  logic                      s1_take_f_q;
+
+  // Step two
+  score_t                    e_q;
+  score_t                    h_q;
+  score_t                    e_ext;
+  score_t                    h_open;
+  logic                      ext_ge_open;
+  logic                      ext_ge_floor;
+  logic                      open_ge_floor;
+  logic                      ext_gt_t;
+  logic                      open_gt_t;
+  score_t                    e_new;
+  score_t                    h_new;
+  logic                      out_valid_q;
+  uv_tb_slot_t               out_slot_q;
+  uv_tb_dir_t                dir_q;
+
+  assign open_cost = score_t'({1'b0, gap_open_i});
+  assign ext_cost  = score_t'({1'b0, gap_ext_i});
+
+  // Query row and substitution score
+  always_ff @(posedge clk_i) begin
+    if (row_shift_i) begin
+      row_q <= row_i;
+    end
+  end
+
+  assign row_o = row_q;
+
+  if (Build == BUILD_NUCLEOTIDE) begin : g_nuc
+    uv_nuc_row_t        row;
+    logic [NucResW-1:0] db_code;
+
+    assign row = uv_nuc_row_t'(row_q);
+    assign db_code = slot_i.code[NucResW-1:0];
+    assign active = row.active;
+
+    always_comb begin
+      if (row.code == NucN || db_code == NucN) begin
+        sub = n_score_i;
+      end else if (row.code == db_code) begin
+        sub = match_i;
+      end else begin
+        sub = mismatch_i;
+      end
+    end
+  end else begin : g_prot
+    uv_prot_row_t row;
+
+    assign row = uv_prot_row_t'(row_q);
+    assign active = row.active;
+    assign sub = row.scores[slot_i.code];
+
+    logic unused;
+    assign unused = ^{match_i, mismatch_i, n_score_i};
+  end
+
+  // Step one: F, the diagonal term and their maximum
+  assign f_ext = slot_i.f - ext_cost;
+  assign f_open = slot_i.h - open_cost;
+
+  always_comb begin
+    f_new = floor_i;
+    if (f_ext >= f_open && f_ext > floor_i) begin
+      f_new = f_ext;
+    end else if (f_open > f_ext && f_open > floor_i) begin
+      f_new = f_open;
+    end
+  end
+
+  assign d_wide = (TbScoreW + 1)'(diag_q) + (TbScoreW + 1)'(sub);
+  assign d_new = (d_wide > (TbScoreW + 1)'(TbScoreLimit)) ? TbScoreLimit : score_t'(d_wide);
+
+  assign in_band = !band_en_i || (slot_i.band >= 0 && slot_i.band <= $signed({1'b0, band_width_i}));
+  assign live_cell = slot_i.live && active && in_band;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      s1_valid_q <= slot_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      s1_slot_q     <= slot_i;
+      s1_cell_q     <= live_cell;
+      s1_f_q        <= live_cell ? f_new : floor_i;
+      s1_d_q        <= live_cell ? d_new : floor_i;
+      s1_t_q        <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
+      s1_f_extend_q <= f_ext >= f_open;
+      s1_take_f_q   <= f_new > d_new;
+      if (slot_i.valid) begin
+        diag_q <= slot_i.h;
+      end
+    end
+  end
+
+  // Step two: the E and H loop, all compares in parallel
+  assign e_ext = e_q - ext_cost;
+  assign h_open = h_q - open_cost;
+  assign ext_ge_open = e_ext >= h_open;
+  assign ext_ge_floor = e_ext >= floor_i;
+  assign open_ge_floor = h_open >= floor_i;
+  assign ext_gt_t = e_ext > s1_t_q;
+  assign open_gt_t = h_open > s1_t_q;
+
+  always_comb begin
+    e_new = floor_i;
+    h_new = s1_t_q;
+    if (ext_ge_open && ext_ge_floor) begin
+      e_new = e_ext;
+    end else if (!ext_ge_open && open_ge_floor) begin
+      e_new = h_open;
+    end
+    if (ext_ge_open && ext_ge_floor && ext_gt_t) begin
+      h_new = e_ext;
+    end else if (!ext_ge_open && open_ge_floor && open_gt_t) begin
+      h_new = h_open;
+    end
+    if (!s1_cell_q) begin
+      e_new = floor_i;
+      h_new = floor_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      out_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      if (s1_valid_q) begin
+        e_q <= e_new;
+        h_q <= h_new;
+      end
+      out_slot_q      <= s1_slot_q;
+      out_slot_q.h    <= h_new;
+      out_slot_q.f    <= s1_f_q;
+      out_slot_q.band <= s1_slot_q.band - 1'b1;
+      if (s1_cell_q && s1_d_q > s1_slot_q.best) begin
+        out_slot_q.best     <= s1_d_q;
+        out_slot_q.best_row <= TbPeIdxW'(Index);
+      end
+      dir_q.e_extend <= ext_ge_open;
+      dir_q.f_extend <= s1_f_extend_q;
+      if (h_new != s1_t_q) begin
+        dir_q.h_src <= TB_SRC_E;
+      end else begin
+        dir_q.h_src <= s1_take_f_q ? TB_SRC_F : TB_SRC_DIAG;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_o = out_slot_q;
+    slot_o.valid = out_valid_q;
+  end
+
+  assign dir_o = dir_q;
+
+  `UV_ASSERT_KNOWN(ValidKnown, {s1_valid_q, out_valid_q})
+  `UV_ASSERT(FloorHeld, (s1_valid_q && s1_cell_q) |-> (s1_t_q >= floor_i))
+
+endmodule

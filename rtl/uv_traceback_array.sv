@@ -1,0 +1,68 @@
+// Traceback element chain
+`include "uv_assert.svh"
+
+module uv_traceback_array
+  import uv_pkg::*;
+#(
+    parameter uv_build_e Build = BUILD_PROTEIN,
+    localparam int unsigned RowBits = row_bits(Build)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+
+    // Rows enter at the last element and reach element 0 after TbPes shifts
+    input logic               row_shift_i,
+    input logic [RowBits-1:0] row_i,
+
+    input logic signed [TbScoreW-1:0] floor_i,
+    input logic        [    GapW-1:0] gap_open_i,
+    input logic        [    GapW-1:0] gap_ext_i,
+    input logic        [    SubW-1:0] match_i,
+    input logic        [    SubW-1:0] mismatch_i,
+    input logic        [    SubW-1:0] n_score_i,
+    input logic                       band_en_i,
+    input logic        [ TbBandW-1:0] band_width_i,
+
+    input  uv_tb_slot_t                   slot_i,
+    output uv_tb_slot_t                   slot_o,
+    output uv_tb_dir_t  [TbPes-1:0]       dir_o
+);
+
+  uv_tb_slot_t [TbPes:0] slot;
+  logic [TbPes:0][RowBits-1:0] row;
+
+  assign slot[0] = slot_i;
+  assign row[TbPes] = row_i;
+
+  for (genvar e = 0; e < TbPes; e++) begin : g_pe
+    uv_tb_pe #(
+        .Build(Build),
+        .Index(e)
+    ) u_pe (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .advance_i   (advance_i),
+        .row_shift_i (row_shift_i),
+        .row_i       (row[e+1]),
+        .row_o       (row[e]),
+        .floor_i     (floor_i),
+        .gap_open_i  (gap_open_i),
+        .gap_ext_i   (gap_ext_i),
+        .match_i     (match_i),
+        .mismatch_i  (mismatch_i),
+        .n_score_i   (n_score_i),
+        .band_en_i   (band_en_i),
+        .band_width_i(band_width_i),
+        .slot_i      (slot[e]),
+        .slot_o      (slot[e+1]),
+        .dir_o       (dir_o[e])
+    );
+  end
+
+  assign slot_o = slot[TbPes];
+
+  logic unused;
+  assign unused = ^row[0];
+
+endmodule
