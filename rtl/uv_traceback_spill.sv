@@ -1,0 +1,243 @@
+// Traceback strip boundary writes
+`include "uv_assert.svh"
+
+// Packs the bottom row H and F of each column, four columns to a beat, into
+// the scratch area at 4 bytes per column, and writes it in bursts that end on
+// 256-byte lines. The B responses come back in order, so the acknowledged end
+// of the current strip tells the boundary reader how far the next strip may
+// read. Beats leave only once their burst is closed, because the DMA pairs
+// staged beats with requests in order and a flush must not leave half a burst.
+module uv_traceback_spill
+  import uv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic pass_start_i,
+
+    input logic [AddrW-1:0] scratch_base_i,
+
+    // One column per cycle while ready
+    input  logic                       col_valid_i,
+    output logic                       col_ready_o,
+    input  logic [ColW-1:0]            col_i,
+    input  logic                       col_last_i,
+    input  logic signed [TbScoreW-1:0] h_i,
+    input  logic signed [TbScoreW-1:0] f_i,
+
+    // Strips whose writes all have their B response, and how far the next one is acknowledged
+    output logic [TbStripW-1:0] strips_done_o,
+    output logic [ColW-3:0]     acked_end_o,
+
+    output logic          wr_req_valid_o,
+    input  logic          wr_req_ready_i,
+    output uv_dma_req_t   wr_req_o,
+    output logic          wr_data_valid_o,
+    input  logic          wr_data_ready_i,
+    output uv_dma_wdata_t wr_data_o,
+    input  logic          wr_resp_valid_i,
+    output logic          wr_resp_ready_o,
+    input  uv_dma_wresp_t wr_resp_i,
+
+    output logic err_o,
+    output logic idle_o
+);
+
+  localparam int unsigned StageDepth = 32;
+  localparam int unsigned BeatIdxW = ColW - 2;
+  localparam int unsigned LineBeats = BurstMax;
+  localparam int unsigned ClosedW = $clog2(StageDepth + 1);
+
+  typedef struct packed {
+    logic [BeatIdxW-1:0]  first;
+    logic [BurstLenW-1:0] len;
+    logic                 last;
+  } burst_t;
+
+  // Beat being packed
+  logic [DataW-1:0]    pack_q;
+  logic                open_q;
+  logic [BeatIdxW-1:0] open_first_q;
+  logic [BurstLenW:0]  open_beats_q;
+
+  logic [BeatIdxW-1:0] beat_idx;
+  logic [1:0]          lane;
+  logic                beat_close;
+  logic                burst_close;
+  logic [DataW-1:0]    beat_data;
+  logic                col_take;
+
+  logic                stage_ready;
+  logic                stage_valid;
+  logic [DataW-1:0]    stage_data;
+  logic                stage_last;
+  logic [$clog2(StageDepth+1)-1:0] stage_count;
+
+  logic                burst_ready;
+  logic                req_pending;
+  burst_t              req_burst;
+  burst_t              burst_in;
+  logic                req_take;
+  logic                data_take;
+  logic                resp_take;
+  logic [ClosedW-1:0]  closed_q;
+
+  logic                resp_valid;
+  burst_t              resp_burst;
+  logic [TbStripW-1:0] strips_done_q;
+  logic [BeatIdxW-1:0] acked_end_q;
+  logic                err_q;
+
+  assign beat_idx = col_i[ColW-1:2];
+  assign lane = col_i[1:0];
+  assign beat_close = (lane == 2'd3) || col_last_i;
+  assign burst_close = beat_close &&
+      ((beat_idx[$clog2(LineBeats)-1:0] == '1) || col_last_i);
+
+  assign col_ready_o = !flush_i && (stage_count < ($clog2(StageDepth + 1))'(StageDepth - 1)) &&
+      burst_ready;
+  assign col_take = col_valid_i && col_ready_o;
+
+  always_comb begin
+    beat_data = pack_q;
+    beat_data[lane*32+:32] = {f_i, h_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (col_take) begin
+      pack_q <= beat_data;
+    end
+  end
+
+  // Open burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      open_first_q <= '0;
+      open_beats_q <= '0;
+    end else if (flush_i) begin
+      open_q <= 1'b0;
+    end else if (col_take && beat_close) begin
+      if (burst_close) begin
+        open_q <= 1'b0;
+      end else begin
+        open_q       <= 1'b1;
+        open_first_q <= open_q ? open_first_q : beat_idx;
+        open_beats_q <= open_q ? open_beats_q + 1'b1 : (BurstLenW + 1)'(1);
+      end
+    end
+  end
+
+  uv_fifo #(
+      .Width(DataW + 1),
+      .Depth(StageDepth)
+  ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i && (closed_q == '0)),
+      .in_valid_i (col_take && beat_close),
+      .in_ready_o (stage_ready),
+      .in_data_i  ({beat_data, burst_close}),
+      .out_valid_o(stage_valid),
+      .out_ready_i(data_take),
+      .out_data_o ({stage_data, stage_last}),
+      .count_o    (stage_count)
+  );
+
+  always_comb begin
+    burst_in.first = open_q ? open_first_q : beat_idx;
+    burst_in.len = open_q ? BurstLenW'(open_beats_q) : '0;
+    burst_in.last = col_last_i;
+  end
+
+  uv_fifo #(
+      .Width($bits(burst_t)),
+      .Depth(4)
+  ) u_requests (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (col_take && burst_close),
+      .in_ready_o (burst_ready),
+      .in_data_i  (burst_in),
+      .out_valid_o(req_pending),
+      .out_ready_i(req_take),
+      .out_data_o (req_burst),
+      .count_o    ()
+  );
+
+  assign wr_req_valid_o = req_pending;
+  assign wr_req_o.addr = scratch_base_i + (AddrW'(req_burst.first) << BeatOffW);
+  assign wr_req_o.len = req_burst.len;
+  assign req_take = wr_req_valid_o && wr_req_ready_i;
+
+  // Beats of closed bursts, also during a flush
+  assign wr_data_valid_o = stage_valid && (closed_q != '0);
+  assign wr_data_o.data = stage_data;
+  assign wr_data_o.last = stage_last;
+  assign data_take = wr_data_valid_o && wr_data_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= '0;
+    end else begin
+      closed_q <= closed_q + ((col_take && burst_close) ? ClosedW'(burst_in.len) + 1'b1 : '0) -
+          ClosedW'(data_take);
+    end
+  end
+
+  // Responses in request order
+  uv_fifo #(
+      .Width($bits(burst_t)),
+      .Depth(MaxWritesOutstanding)
+  ) u_responses (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_take),
+      .in_ready_o (),
+      .in_data_i  (req_burst),
+      .out_valid_o(resp_valid),
+      .out_ready_i(resp_take),
+      .out_data_o (resp_burst),
+      .count_o    ()
+  );
+
+  assign wr_resp_ready_o = 1'b1;
+  assign resp_take = wr_resp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strips_done_q <= '0;
+      acked_end_q   <= '0;
+      err_q         <= 1'b0;
+    end else begin
+      if (pass_start_i) begin
+        strips_done_q <= '0;
+        acked_end_q   <= '0;
+      end else if (resp_take) begin
+        if (resp_burst.last) begin
+          strips_done_q <= strips_done_q + 1'b1;
+          acked_end_q   <= '0;
+        end else begin
+          acked_end_q <= resp_burst.first + BeatIdxW'(resp_burst.len) + 1'b1;
+        end
+      end
+      err_q <= resp_take && wr_resp_i.err;
+    end
+  end
+
+  assign strips_done_o = strips_done_q;
+  assign acked_end_o = acked_end_q;
+  assign err_o = err_q;
+  assign idle_o = !open_q && !req_pending && (closed_q == '0) && !resp_valid;
+
+  logic unused;
+  assign unused = ^{stage_ready, wr_resp_i};
+
+  `UV_ASSERT(RespExpected, wr_resp_valid_i |-> resp_valid)
+  `UV_ASSERT(StageRoom, col_take && beat_close |-> stage_ready)
+  `UV_ASSERT_HANDSHAKE(ReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `UV_ASSERT_HANDSHAKE(DataHandshake, wr_data_valid_o, wr_data_ready_i, wr_data_o)
+
+endmodule

@@ -1,0 +1,602 @@
+// Traceback pass over a rectangle
+`include "uv_assert.svh"
+
+// Runs one pass of the traceback engine strip by strip. The query rows of a
+// strip are shifted into the element chain, then every column of the strip
+// enters element 0 on one advance with its residue and the boundary row
+// above, and the chain drains before the next strip loads. Query, residue and
+// boundary fetches run ahead of the chain on strip counters of their own.
+module uv_traceback_sweep
+  import uv_pkg::*;
+#(
+    parameter uv_build_e Build = BUILD_PROTEIN
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    input uv_job_cfg_t job_cfg_i,
+
+    input  logic        start_i,
+    input  uv_tb_pass_t pass_i,
+    output logic        done_o,
+
+    // Largest diagonal term, lowest column first, then lowest row
+    output logic signed [ TbScoreW-1:0] best_o,
+    output logic        [     ColW-1:0] best_col_o,
+    output logic        [QueryLenW-1:0] best_row_o,
+    output logic        [  TbWordW-1:0] words_o,
+
+    // Read streams: query, residues, boundary
+    output logic          [2:0]      rd_req_valid_o,
+    input  logic          [2:0]      rd_req_ready_i,
+    output uv_dma_req_t   [2:0]      rd_req_o,
+    input  logic          [2:0]      land_valid_i,
+    input  logic          [DataW-1:0] land_data_i,
+
+    output logic                        lut_valid_o,
+    output logic [            ResW-1:0] lut_query_code_o,
+    input  logic [AlphaMax*SubW-1:0]    lut_row_i,
+
+    output logic          wr_req_valid_o,
+    input  logic          wr_req_ready_i,
+    output uv_dma_req_t   wr_req_o,
+    output logic          wr_data_valid_o,
+    input  logic          wr_data_ready_i,
+    output uv_dma_wdata_t wr_data_o,
+    input  logic          wr_resp_valid_i,
+    output logic          wr_resp_ready_o,
+    input  uv_dma_wresp_t wr_resp_i,
+
+    output logic                          dir_we_o,
+    output logic [$clog2(TbDirDepth)-1:0] dir_addr_o,
+    output uv_tb_dir_t [TbPes-1:0]        dir_data_o,
+
+    output logic wr_err_o,
+    output logic idle_o
+);
+
+  localparam bit IsNuc = (Build == BUILD_NUCLEOTIDE);
+  localparam int unsigned RowBits = row_bits(Build);
+  localparam int unsigned LaneShift = IsNuc ? 5 : 4;
+  localparam int unsigned DirAddrW = $clog2(TbDirDepth);
+  localparam int unsigned StepW = ColW + 2;
+  localparam int unsigned Drain = 2 * TbPes;
+
+  localparam int unsigned QueryIdx = 0;
+  localparam int unsigned ResIdx = 1;
+  localparam int unsigned BoundIdx = 2;
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StLoad,
+    StRun,
+    StFinish
+  } state_e;
+
+  state_e                            state_q;
+  uv_tb_pass_t                       pass_q;
+  logic        [      TbStripW-1:0]  strips;
+
+  // Read command from an element range, upward or downward
+  function automatic uv_tb_read_cmd_t range_cmd(logic [AddrW-1:0] base, logic [ColW:0] first,
+                                                logic [ColW:0] count, logic down);
+    uv_tb_read_cmd_t cmd;
+    logic [ColW:0] low;
+    logic [ColW:0] high;
+    low = down ? first - count + 1'b1 : first;
+    high = down ? first : first + count - 1'b1;
+    cmd.beats = TbBeatCountW'((high >> LaneShift) - (low >> LaneShift) + 1'b1);
+    cmd.down = down;
+    cmd.addr = base + (AddrW'(down ? (high >> LaneShift) + 1'b1 : (low >> LaneShift)) << BeatOffW);
+    return cmd;
+  endfunction
+
+  assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
+
+  // Query stream
+
+  logic            [TbStripW-1:0]  query_strip_q;
+  uv_tb_strip_t                    query_geo;
+  logic            [ColW:0]        query_first;
+  logic                            query_push;
+  uv_tb_read_cmd_t                 query_cmd;
+  uv_tb_unpack_cmd_t               query_unpack;
+  logic                            query_cmd_ready;
+  logic                            query_unpack_ready;
+  logic                            query_beat_valid;
+  logic                            query_beat_ready;
+  logic            [DataW-1:0]     query_beat;
+  logic                            query_code_valid;
+  logic                            query_code_ready;
+  logic            [ResW-1:0]      query_code;
+  logic                            query_idle;
+
+  assign query_geo = tb_strip(pass_q, query_strip_q);
+  assign query_first = pass_q.query_down ?
+      (ColW + 1)'(pass_q.query_first) - (ColW + 1)'(query_geo.base_row) :
+      (ColW + 1)'(pass_q.query_first) + (ColW + 1)'(query_geo.base_row);
+  assign query_cmd = range_cmd(job_cfg_i.query_addr, query_first, (ColW + 1)'(query_geo.rows),
+                               pass_q.query_down);
+  assign query_unpack = '{
+          lane: TbLaneW'(query_first[LaneShift-1:0]),
+          count: TbBeatCountW'(query_geo.rows),
+          down: pass_q.query_down,
+          complement: 1'b0
+      };
+  assign query_push = (state_q != StIdle) && (query_strip_q < strips) && query_cmd_ready &&
+      query_unpack_ready;
+
+  uv_traceback_reader #(
+      .Depth(8)
+  ) u_query_reader (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cmd_valid_i (query_push),
+      .cmd_ready_o (query_cmd_ready),
+      .cmd_i       (query_cmd),
+      .limit_en_i  (1'b0),
+      .limit_i     ('0),
+      .req_valid_o (rd_req_valid_o[QueryIdx]),
+      .req_ready_i (rd_req_ready_i[QueryIdx]),
+      .req_o       (rd_req_o[QueryIdx]),
+      .land_valid_i(land_valid_i[QueryIdx]),
+      .land_data_i (land_data_i),
+      .beat_valid_o(query_beat_valid),
+      .beat_ready_i(query_beat_ready),
+      .beat_o      (query_beat),
+      .idle_o      (query_idle)
+  );
+
+  uv_traceback_unpack #(
+      .Build(Build)
+  ) u_query_unpack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cmd_valid_i (query_push),
+      .cmd_ready_o (query_unpack_ready),
+      .cmd_i       (query_unpack),
+      .beat_valid_i(query_beat_valid),
+      .beat_ready_o(query_beat_ready),
+      .beat_i      (query_beat),
+      .code_valid_o(query_code_valid),
+      .code_ready_i(query_code_ready),
+      .code_o      (query_code)
+  );
+
+  // Residue stream
+
+  logic            [TbStripW-1:0]  res_strip_q;
+  uv_tb_strip_t                    res_geo;
+  logic            [ColW-1:0]      res_first_col;
+  logic            [ColW:0]        res_count;
+  logic            [ColW:0]        res_first;
+  logic                            res_push;
+  uv_tb_read_cmd_t                 res_cmd;
+  uv_tb_unpack_cmd_t               res_unpack;
+  logic                            res_cmd_ready;
+  logic                            res_unpack_ready;
+  logic                            res_unpack_valid;
+  logic                            res_unpack_take;
+  uv_tb_unpack_cmd_t               res_unpack_head;
+  logic                            res_beat_valid;
+  logic                            res_beat_ready;
+  logic            [DataW-1:0]     res_beat;
+  logic                            res_code_valid;
+  logic                            res_code_ready;
+  logic            [ResW-1:0]      res_code;
+  logic                            res_idle;
+
+  // Column 0 is the left border and has no residue
+  assign res_geo = tb_strip(pass_q, res_strip_q);
+  assign res_first_col = (res_geo.first_col == '0) ? ColW'(1) : res_geo.first_col;
+  assign res_count = (ColW + 1)'(res_geo.last_col) - (ColW + 1)'(res_first_col) + 1'b1;
+  assign res_first = pass_q.seq_down ?
+      (ColW + 1)'(pass_q.seq_first) - (ColW + 1)'(res_first_col - 1'b1) :
+      (ColW + 1)'(pass_q.seq_first) + (ColW + 1)'(res_first_col - 1'b1);
+  assign res_cmd = range_cmd(pass_q.seq_base, res_first, res_count, pass_q.seq_down);
+  assign res_unpack = '{
+          lane: TbLaneW'(res_first[LaneShift-1:0]),
+          count: TbBeatCountW'(res_count),
+          down: pass_q.seq_down,
+          complement: pass_q.complement
+      };
+  assign res_push = (state_q != StIdle) && (res_strip_q < strips) && res_cmd_ready &&
+      res_unpack_ready;
+
+  uv_traceback_reader #(
+      .Depth(32)
+  ) u_res_reader (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cmd_valid_i (res_push),
+      .cmd_ready_o (res_cmd_ready),
+      .cmd_i       (res_cmd),
+      .limit_en_i  (1'b0),
+      .limit_i     ('0),
+      .req_valid_o (rd_req_valid_o[ResIdx]),
+      .req_ready_i (rd_req_ready_i[ResIdx]),
+      .req_o       (rd_req_o[ResIdx]),
+      .land_valid_i(land_valid_i[ResIdx]),
+      .land_data_i (land_data_i),
+      .beat_valid_o(res_beat_valid),
+      .beat_ready_i(res_beat_ready),
+      .beat_o      (res_beat),
+      .idle_o      (res_idle)
+  );
+
+  uv_fifo #(
+      .Width($bits(uv_tb_unpack_cmd_t)),
+      .Depth(2)
+  ) u_res_unpack_cmds (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (res_push),
+      .in_ready_o (res_unpack_ready),
+      .in_data_i  (res_unpack),
+      .out_valid_o(res_unpack_valid),
+      .out_ready_i(res_unpack_take),
+      .out_data_o (res_unpack_head),
+      .count_o    ()
+  );
+
+  uv_traceback_unpack #(
+      .Build(Build)
+  ) u_res_unpack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cmd_valid_i (res_unpack_valid),
+      .cmd_ready_o (res_unpack_take),
+      .cmd_i       (res_unpack_head),
+      .beat_valid_i(res_beat_valid),
+      .beat_ready_o(res_beat_ready),
+      .beat_i      (res_beat),
+      .code_valid_o(res_code_valid),
+      .code_ready_i(res_code_ready),
+      .code_o      (res_code)
+  );
+
+  // Boundary stream, strips after the first
+
+  logic            [TbStripW-1:0]  bound_strip_q;
+  logic            [TbStripW-1:0]  bound_reading_q;
+  uv_tb_strip_t                    bound_geo;
+  logic            [ColW-1:0]      bound_last;
+  logic                            bound_push;
+  uv_tb_read_cmd_t                 bound_cmd;
+  logic                            bound_cmd_ready;
+  logic                            bound_limit_en;
+  logic            [AddrW-1:0]     bound_limit;
+  logic                            bound_beat_valid;
+  logic                            bound_beat_ready;
+  logic            [DataW-1:0]     bound_beat;
+  logic                            bound_idle;
+  logic            [TbStripW-1:0]  strips_done;
+  logic            [ColW-3:0]      acked_end;
+
+  assign bound_geo = tb_strip(pass_q, bound_strip_q);
+  assign bound_last = (bound_geo.last_col < bound_geo.prev_last_col) ? bound_geo.last_col :
+      bound_geo.prev_last_col;
+  always_comb begin
+    bound_cmd.down = 1'b0;
+    bound_cmd.addr = job_cfg_i.scratch_base + (AddrW'(bound_geo.first_col[ColW-1:2]) << BeatOffW);
+    bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) -
+        TbBeatCountW'(bound_geo.first_col[ColW-1:2]) + 1'b1;
+  end
+  assign bound_push = (state_q != StIdle) && (bound_strip_q < strips) && bound_cmd_ready;
+
+  // Reads of a strip follow the acknowledged writes of the strip above
+  assign bound_limit_en = (strips_done < bound_reading_q);
+  assign bound_limit = (strips_done + 1'b1 == bound_reading_q) ?
+      job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
+
+  uv_traceback_reader #(
+      .Depth(64)
+  ) u_bound_reader (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .cmd_valid_i (bound_push),
+      .cmd_ready_o (bound_cmd_ready),
+      .cmd_i       (bound_cmd),
+      .limit_en_i  (bound_limit_en),
+      .limit_i     (bound_limit),
+      .req_valid_o (rd_req_valid_o[BoundIdx]),
+      .req_ready_i (rd_req_ready_i[BoundIdx]),
+      .req_o       (rd_req_o[BoundIdx]),
+      .land_valid_i(land_valid_i[BoundIdx]),
+      .land_data_i (land_data_i),
+      .beat_valid_o(bound_beat_valid),
+      .beat_ready_i(bound_beat_ready),
+      .beat_o      (bound_beat),
+      .idle_o      (bound_idle)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_strip_q   <= '0;
+      res_strip_q     <= '0;
+      bound_strip_q   <= '0;
+      bound_reading_q <= '0;
+    end else if (start_i) begin
+      query_strip_q   <= '0;
+      res_strip_q     <= '0;
+      bound_strip_q   <= TbStripW'(1);
+      bound_reading_q <= '0;
+    end else begin
+      if (query_push) begin
+        query_strip_q <= query_strip_q + 1'b1;
+      end
+      if (res_push) begin
+        res_strip_q <= res_strip_q + 1'b1;
+      end
+      if (bound_push) begin
+        bound_strip_q   <= bound_strip_q + 1'b1;
+        bound_reading_q <= bound_strip_q;
+      end
+    end
+  end
+
+  // Element chain
+
+  logic                            advance;
+  logic                            row_shift;
+  logic            [RowBits-1:0]   row;
+  logic signed     [TbScoreW-1:0]  floor_value;
+  uv_tb_slot_t                     slot_in;
+  uv_tb_slot_t                     slot_out;
+  uv_tb_dir_t      [TbPes-1:0]     dirs;
+
+  assign floor_value = pass_q.anchored ? TbFloor : '0;
+
+  uv_traceback_array #(
+      .Build(Build)
+  ) u_array (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .advance_i   (advance),
+      .row_shift_i (row_shift),
+      .row_i       (row),
+      .floor_i     (floor_value),
+      .gap_open_i  (job_cfg_i.gap_open),
+      .gap_ext_i   (job_cfg_i.gap_ext),
+      .match_i     (job_cfg_i.match),
+      .mismatch_i  (job_cfg_i.mismatch),
+      .n_score_i   (job_cfg_i.n_score),
+      .band_en_i   (pass_q.band_en),
+      .band_width_i(pass_q.band_width),
+      .slot_i      (slot_in),
+      .slot_o      (slot_out),
+      .dir_o       (dirs)
+  );
+
+  // Strip sequencing
+
+  logic            [TbStripW-1:0]  strip_q;
+  uv_tb_strip_t                    geo_q;
+  logic            [StepW-1:0]     step_q;
+  logic            [StepW-1:0]     cols;
+  logic            [TbPeIdxW:0]    load_q;
+  logic                            load_pending_q;
+  logic                            load_active_q;
+  logic            [ResW-1:0]      load_code_q;
+  logic            [TbWordW-1:0]   word_base_q;
+  logic                            strip_end;
+  logic                            load_take;
+
+  logic signed     [TbScoreW-1:0]  best_q;
+  logic            [ColW-1:0]      best_col_q;
+  logic            [QueryLenW-1:0] best_row_q;
+  logic                            done_q;
+
+  assign cols = StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
+  assign strip_end = advance && (step_q == cols + StepW'(Drain - 1));
+
+  // Row load: one query code per cycle into the look-up, rows past the end inactive
+  assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
+      ((load_q >= geo_q.rows) || query_code_valid);
+  assign query_code_ready = (state_q == StLoad) && (load_q < geo_q.rows);
+  assign lut_valid_o = load_take && (load_q < geo_q.rows);
+  assign lut_query_code_o = query_code;
+  assign row_shift = load_pending_q;
+
+  if (IsNuc) begin : g_nuc_row
+    uv_nuc_row_t nuc_row;
+    assign nuc_row.active = load_active_q;
+    assign nuc_row.code = load_code_q[NucResW-1:0];
+    assign row = RowBits'(nuc_row);
+
+    logic unused;
+    assign unused = ^lut_row_i;
+  end else begin : g_prot_row
+    uv_prot_row_t prot_row;
+    assign prot_row.active = load_active_q;
+    assign prot_row.scores = lut_row_i;
+    assign row = RowBits'(prot_row);
+  end
+
+  // Column slot into element 0
+  logic                            feeding;
+  logic            [ColW-1:0]      col;
+  logic            [1:0]           bound_lane;
+  logic                            from_memory;
+  logic                            res_ok;
+  logic                            top_ok;
+  logic                            out_ok;
+  logic                            spill_valid;
+  logic                            spill_ready;
+
+  assign feeding = (state_q == StRun) && (step_q < cols);
+  assign col = geo_q.first_col + ColW'(step_q);
+  assign bound_lane = col[1:0];
+  assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
+  assign res_ok = (col == '0) || res_code_valid;
+  assign top_ok = !from_memory || bound_beat_valid;
+  assign spill_valid = slot_out.valid && !geo_q.last;
+  assign out_ok = !spill_valid || spill_ready;
+  assign advance = (state_q == StRun) && (!feeding || (res_ok && top_ok)) && out_ok;
+
+  assign res_code_ready = advance && feeding && (col != '0);
+  assign bound_beat_ready = advance && feeding && from_memory &&
+      ((bound_lane == 2'd3) || (col == geo_q.last_col) || (col == geo_q.prev_last_col));
+
+  always_comb begin
+    slot_in = '0;
+    slot_in.valid = feeding;
+    slot_in.live = (col != '0);
+    slot_in.code = (col == '0) ? '0 : res_code;
+    slot_in.col = col;
+    slot_in.band = $signed(TbBandW'(col)) - $signed(TbBandW'(geo_q.base_row)) - TbBandW'(1) -
+        pass_q.band_lo;
+    slot_in.best = TbScoreMin;
+    slot_in.best_row = '0;
+    if (geo_q.first) begin
+      slot_in.h = (col == '0) ? '0 : floor_value;
+      slot_in.f = floor_value;
+    end else if (from_memory) begin
+      slot_in.h = bound_beat[bound_lane*32+:TbScoreW];
+      slot_in.f = bound_beat[bound_lane*32+TbScoreW+:TbScoreW];
+    end else begin
+      slot_in.h = floor_value;
+      slot_in.f = floor_value;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      pass_q         <= '0;
+      strip_q        <= '0;
+      geo_q          <= '0;
+      step_q         <= '0;
+      load_q         <= '0;
+      load_pending_q <= 1'b0;
+      word_base_q    <= '0;
+      best_q         <= TbScoreMin;
+      best_col_q     <= '0;
+      best_row_q     <= '0;
+      done_q         <= 1'b0;
+    end else begin
+      done_q         <= 1'b0;
+      load_pending_q <= load_take;
+      if (flush_i) begin
+        state_q <= StIdle;
+      end else begin
+        unique case (state_q)
+          StIdle: begin
+            if (start_i) begin
+              state_q     <= StLoad;
+              pass_q      <= pass_i;
+              strip_q     <= '0;
+              geo_q       <= tb_strip(pass_i, '0);
+              load_q      <= '0;
+              word_base_q <= '0;
+              best_q      <= TbScoreMin;
+              best_col_q  <= '0;
+              best_row_q  <= '0;
+            end
+          end
+          StLoad: begin
+            if (load_take) begin
+              load_q <= load_q + 1'b1;
+            end
+            if (load_q == (TbPeIdxW + 1)'(TbPes) && !load_pending_q) begin
+              state_q <= StRun;
+              step_q  <= '0;
+            end
+          end
+          StRun: begin
+            if (advance) begin
+              step_q <= step_q + 1'b1;
+            end
+            if (strip_end) begin
+              word_base_q <= word_base_q + TbWordW'(cols) + TbWordW'(Drain);
+              strip_q     <= strip_q + 1'b1;
+              geo_q       <= tb_strip(pass_q, strip_q + 1'b1);
+              load_q      <= '0;
+              state_q     <= geo_q.last ? StFinish : StLoad;
+            end
+          end
+          StFinish: begin
+            if (spill_idle && query_idle && res_idle && bound_idle) begin
+              state_q <= StIdle;
+              done_q  <= 1'b1;
+            end
+          end
+          default: state_q <= StIdle;
+        endcase
+      end
+
+      // Column maxima of the diagonal term, lowest column then lowest row
+      if (advance && slot_out.valid && slot_out.best != TbScoreMin) begin
+        if (slot_out.best > best_q || (slot_out.best == best_q && slot_out.col < best_col_q)) begin
+          best_q     <= slot_out.best;
+          best_col_q <= slot_out.col;
+          best_row_q <= geo_q.base_row + QueryLenW'(slot_out.best_row) + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_take) begin
+      load_active_q <= (load_q < geo_q.rows);
+      load_code_q   <= query_code;
+    end
+  end
+
+  // Direction bits, one word per advance, kept when inside the window
+  logic [TbWordW-1:0] word;
+
+  assign word = word_base_q + TbWordW'(step_q);
+  assign dir_we_o = advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
+  assign dir_addr_o = word[DirAddrW-1:0];
+  assign dir_data_o = dirs;
+
+  // Bottom row to the scratch area
+  logic spill_idle;
+
+  uv_traceback_spill u_spill (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .pass_start_i   (start_i),
+      .scratch_base_i (job_cfg_i.scratch_base),
+      .col_valid_i    (advance && spill_valid),
+      .col_ready_o    (spill_ready),
+      .col_i          (slot_out.col),
+      .col_last_i     (slot_out.col == geo_q.last_col),
+      .h_i            (slot_out.h),
+      .f_i            (slot_out.f),
+      .strips_done_o  (strips_done),
+      .acked_end_o    (acked_end),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_resp_valid_i(wr_resp_valid_i),
+      .wr_resp_ready_o(wr_resp_ready_o),
+      .wr_resp_i      (wr_resp_i),
+      .err_o          (wr_err_o),
+      .idle_o         (spill_idle)
+  );
+
+  assign done_o = done_q;
+  assign best_o = best_q;
+  assign best_col_o = best_col_q;
+  assign best_row_o = best_row_q;
+  assign words_o = word_base_q;
+  assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle;
+
+  `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
+  `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
+  `UV_ASSERT(SpillColumnTaken, advance && spill_valid |-> spill_ready)
+
+endmodule

@@ -1,0 +1,321 @@
+// Traceback walk-back over the direction bits
+`include "uv_assert.svh"
+
+// Follows the direction bits of the banded pass from the start cell to the end
+// cell and merges the steps into runs. The banded pass runs backward from the
+// end cell, so this walk already visits the alignment from its start. Words
+// of the direction RAM are numbered in the order the pass wrote them, and a
+// walk only ever moves to lower words. When it leaves the window held in the
+// RAM, the pass is run again for the window below. A counting walk only
+// counts runs, an emitting walk also sends the operation records.
+module uv_traceback_walk
+  import uv_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    input logic        start_i,
+    input logic        emit_i,
+    input logic        fresh_i,
+    input uv_tb_pass_t pass_i,
+    input logic [TbWordW-1:0] words_i,
+    output logic       done_o,
+    output logic [31:0] runs_o,
+
+    // Rerun of the banded pass for a window of words
+    output logic               rerun_o,
+    output logic [TbWordW-1:0] rerun_lo_o,
+    output logic [TbWordW-1:0] rerun_hi_o,
+    input  logic               rerun_done_i,
+
+    output logic                          dir_re_o,
+    output logic [$clog2(TbDirDepth)-1:0] dir_addr_o,
+    input  uv_tb_dir_t [TbPes-1:0]        dir_data_i,
+
+    output logic    rec_valid_o,
+    input  logic    rec_ready_i,
+    output uv_rec_t rec_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned DirAddrW = $clog2(TbDirDepth);
+  localparam logic [TbWordW-1:0] Window = TbWordW'(TbDirDepth);
+  localparam int unsigned Drain = 2 * TbPes;
+  localparam int unsigned SlotW = $clog2(TbOpsPerRecord + 1);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StGeometry,
+    StBase,
+    StPrev,
+    StCheck,
+    StRerun,
+    StRead,
+    StStep,
+    StFlush,
+    StSend,
+    StDone
+  } state_e;
+
+  typedef enum logic [1:0] {
+    InH,
+    InE,
+    InF
+  } cell_state_e;
+
+  state_e                      state_q;
+  cell_state_e                 cell_q;
+  logic                        emit_q;
+  logic                        forced_q;
+  uv_tb_pass_t                 pass_q;
+  logic        [ TbStripW-1:0] strip_q;
+  uv_tb_strip_t                geo_q;
+  uv_tb_strip_t                prev_geo_q;
+  logic        [  TbWordW-1:0] word_base_q;
+  logic        [QueryLenW-1:0] row_q;
+  logic        [     ColW-1:0] col_q;
+  logic        [  TbWordW-1:0] win_lo_q;
+  logic        [  TbWordW-1:0] win_hi_q;
+  logic                        last_step_q;
+
+  // Run being built and the record being filled
+  uv_tb_op_e                   run_op_q;
+  logic        [   TbRunW-1:0] run_len_q;
+  logic                        run_open_q;
+  logic        [         31:0] runs_q;
+  uv_ops_rec_t                 ops_q;
+  logic        [    SlotW-1:0] slot_q;
+  logic                        send_q;
+
+  logic        [TbPeIdxW-1:0]  pe;
+  logic        [  TbWordW-1:0] word;
+  uv_tb_dir_t                  dir;
+  uv_tb_op_e                   op;
+  cell_state_e                 next_cell;
+  logic        [QueryLenW-1:0] next_row;
+  logic        [     ColW-1:0] next_col;
+  logic                        finish;
+  logic                        close_run;
+  uv_tb_run_t                  closed;
+  logic        [  TbWordW-1:0] prev_cols;
+  logic                        run_write;
+
+  assign pe = TbPeIdxW'(row_q - geo_q.base_row - 1'b1);
+  assign word = word_base_q + TbWordW'(col_q - geo_q.first_col) + (TbWordW'(pe) << 1) +
+      TbWordW'(2);
+  assign dir = dir_data_i[pe];
+  assign prev_cols = TbWordW'(prev_geo_q.last_col) - TbWordW'(prev_geo_q.first_col) +
+      TbWordW'(1 + Drain);
+
+  // One step from the cell just read
+  always_comb begin
+    op = OP_MATCH;
+    next_cell = InH;
+    next_row = row_q - 1'b1;
+    next_col = col_q - 1'b1;
+    if (!forced_q && ((cell_q == InE) || (cell_q == InH && dir.h_src == TB_SRC_E))) begin
+      op = OP_DELETE;
+      next_cell = dir.e_extend ? InE : InH;
+      next_row = row_q;
+    end else if (!forced_q && ((cell_q == InF) || (cell_q == InH && dir.h_src == TB_SRC_F))) begin
+      op = OP_INSERT;
+      next_cell = dir.f_extend ? InF : InH;
+      next_col = col_q;
+    end
+  end
+
+  assign finish = (op == OP_MATCH) && (row_q == QueryLenW'(1)) && (col_q == ColW'(1));
+
+  // A run closes when the operation changes or the run is full
+  assign close_run = run_open_q && ((op != run_op_q) || (run_len_q == TbRunMax));
+  assign closed = '{op: run_op_q, run: run_len_q};
+
+  assign dir_re_o = (state_q == StRead);
+  assign dir_addr_o = word[DirAddrW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      cell_q      <= InH;
+      emit_q      <= 1'b0;
+      forced_q    <= 1'b0;
+      pass_q      <= '0;
+      strip_q     <= '0;
+      geo_q       <= '0;
+      prev_geo_q  <= '0;
+      word_base_q <= '0;
+      row_q       <= '0;
+      col_q       <= '0;
+      win_lo_q    <= '0;
+      win_hi_q    <= '0;
+      last_step_q <= 1'b0;
+      run_op_q    <= OP_MATCH;
+      run_len_q   <= '0;
+      run_open_q  <= 1'b0;
+      runs_q      <= '0;
+      slot_q      <= '0;
+      send_q      <= 1'b0;
+    end else if (flush_i) begin
+      state_q <= StIdle;
+      send_q  <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q     <= StGeometry;
+            emit_q      <= emit_i;
+            pass_q      <= pass_i;
+            strip_q     <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
+            row_q       <= pass_i.rows;
+            col_q       <= pass_i.cols;
+            cell_q      <= InH;
+            forced_q    <= 1'b1;
+            last_step_q <= 1'b0;
+            run_open_q  <= 1'b0;
+            runs_q      <= '0;
+            slot_q      <= '0;
+            if (fresh_i) begin
+              win_hi_q <= words_i;
+              win_lo_q <= (words_i > Window) ? words_i - Window : '0;
+            end else if (words_i > Window) begin
+              // Forces a rerun of the top window
+              win_hi_q <= words_i + Window;
+              win_lo_q <= words_i;
+            end
+          end
+        end
+
+        // Geometry of the last strip, and its first word from the total
+        StGeometry: begin
+          geo_q   <= tb_strip(pass_q, strip_q);
+          state_q <= StBase;
+        end
+        StBase: begin
+          word_base_q <= words_i - TbWordW'(geo_q.last_col) + TbWordW'(geo_q.first_col) -
+              TbWordW'(1 + Drain);
+          state_q <= StPrev;
+        end
+        StPrev: begin
+          prev_geo_q <= tb_strip(pass_q, strip_q - 1'b1);
+          state_q    <= StCheck;
+        end
+
+        StCheck: begin
+          if (word < win_lo_q) begin
+            state_q  <= StRerun;
+            win_hi_q <= win_lo_q;
+            win_lo_q <= (win_lo_q > Window) ? win_lo_q - Window : '0;
+          end else begin
+            state_q <= StRead;
+          end
+        end
+        StRerun: begin
+          if (rerun_done_i) begin
+            state_q <= StCheck;
+          end
+        end
+        StRead: begin
+          state_q <= StStep;
+        end
+
+        StStep: begin
+          if (!send_q) begin
+            forced_q <= 1'b0;
+            cell_q   <= next_cell;
+            row_q    <= next_row;
+            col_q    <= next_col;
+
+            // Runs
+            if (close_run) begin
+              runs_q <= runs_q + 1'b1;
+              if (emit_q) begin
+                slot_q <= slot_q + 1'b1;
+                if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
+                  send_q <= 1'b1;
+                end
+              end
+            end
+            if (close_run || !run_open_q) begin
+              run_op_q  <= op;
+              run_len_q <= TbRunW'(1);
+            end else begin
+              run_len_q <= run_len_q + 1'b1;
+            end
+            run_open_q <= 1'b1;
+
+            if (finish) begin
+              state_q <= StFlush;
+            end else if (next_row == geo_q.base_row) begin
+              // Up into the strip above
+              strip_q     <= strip_q - 1'b1;
+              geo_q       <= prev_geo_q;
+              word_base_q <= word_base_q - prev_cols;
+              state_q     <= StPrev;
+            end else begin
+              state_q <= StCheck;
+            end
+          end
+        end
+
+        // Last run and the partly filled record
+        StFlush: begin
+          if (!send_q) begin
+            runs_q <= runs_q + 1'b1;
+            if (emit_q) begin
+              slot_q <= slot_q + 1'b1;
+              send_q <= 1'b1;
+            end
+            state_q <= StSend;
+          end
+        end
+        StSend: begin
+          if (!send_q) begin
+            state_q <= StDone;
+          end
+        end
+        StDone: begin
+          state_q <= StIdle;
+        end
+        default: state_q <= StIdle;
+      endcase
+
+      if (send_q && rec_ready_i) begin
+        send_q <= 1'b0;
+        slot_q <= '0;
+      end
+    end
+  end
+
+  // Runs into the record, unused runs left at zero
+  assign run_write = emit_q && !send_q &&
+      (((state_q == StStep) && close_run) || (state_q == StFlush));
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StIdle && start_i) || (send_q && rec_ready_i)) begin
+      ops_q.runs <= '0;
+    end else if (run_write) begin
+      ops_q.runs[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
+    end
+  end
+
+  always_comb begin
+    rec_o = uv_rec_t'(ops_q);
+    rec_o[7:0] = REC_OPS;
+    rec_o[15:8] = 8'(slot_q);
+  end
+
+  assign rec_valid_o = send_q;
+  assign rerun_o = (state_q == StCheck) && (word < win_lo_q);
+  assign rerun_lo_o = (win_lo_q > Window) ? win_lo_q - Window : '0;
+  assign rerun_hi_o = win_lo_q;
+  assign done_o = (state_q == StDone);
+  assign runs_o = runs_q;
+  assign idle_o = (state_q == StIdle) && !send_q;
+
+  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, rec_o)
+  `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > geo_q.base_row))
+  `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
+
+endmodule
