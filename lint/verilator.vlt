@@ -14,5 +14,6 @@ lint_off -rule SYMRSVDWORD
 // minus one, where the counter cannot exceed the depth at all.
 lint_off -rule CMPCONST -file "*/common/uv_fifo.sv" -match "*CountW'(Depth)*"
 
-// The traceback look-up result has no reader until the traceback engine lands
-lint_off -rule UNUSEDSIGNAL -file "*/uv_swa_top.sv" -match "*'lut_score'*"
+// The strip geometry takes a whole traceback pass and reads only its
+// rectangle and band fields
+lint_off -rule UNUSEDSIGNAL -file "*/uv_pkg.sv" -match "*function variable*'pass'*"

@@ -27,4 +27,12 @@ uv_boundary_output.sv
 uv_boundary.sv
 uv_hit_filter.sv
 uv_result_writer.sv
+uv_tb_pe.sv
+uv_traceback_array.sv
+uv_traceback_reader.sv
+uv_traceback_unpack.sv
+uv_traceback_spill.sv
+uv_traceback_sweep.sv
+uv_traceback_walk.sv
+uv_traceback.sv
 uv_swa_top.sv

@@ -369,34 +369,41 @@ package uv_pkg;
   } uv_tb_strip_t;
 
   function automatic uv_tb_strip_t tb_strip(uv_tb_pass_t pass, logic [TbStripW-1:0] strip);
+    return tb_strip_of(pass.rows, pass.cols, pass.band_en, pass.band_lo, pass.band_width, strip);
+  endfunction
+
+  function automatic uv_tb_strip_t tb_strip_of(logic [QueryLenW-1:0] rows, logic [ColW-1:0] cols,
+                                               logic band_en, logic signed [TbBandW-1:0] band_lo,
+                                               logic [TbBandW-1:0] band_width,
+                                               logic [TbStripW-1:0] strip);
     uv_tb_strip_t                geometry;
     logic signed [TbBandW+1:0]   base;
     logic signed [TbBandW+1:0]   low;
     logic signed [TbBandW+1:0]   high;
     logic signed [TbBandW+1:0]   prev_high;
-    logic signed [TbBandW+1:0]   cols;
+    logic signed [TbBandW+1:0]   last;
     logic        [QueryLenW-1:0] left;
 
     geometry.base_row = QueryLenW'(strip) << TbPeIdxW;
-    left = pass.rows - geometry.base_row;
+    left = rows - geometry.base_row;
     geometry.rows = (left >= QueryLenW'(TbPes)) ? (TbPeIdxW + 1)'(TbPes) : (TbPeIdxW + 1)'(left);
     geometry.first = (strip == '0);
     geometry.last = (left <= QueryLenW'(TbPes));
 
     base = $signed({1'b0, (TbBandW + 1)'(geometry.base_row)});
-    cols = $signed({1'b0, (TbBandW + 1)'(pass.cols)});
-    low = base + (TbBandW + 2)'(pass.band_lo);
-    high = low + $signed({2'b0, pass.band_width}) + $signed({1'b0, (TbBandW + 1)'(geometry.rows)});
-    prev_high = low + $signed({2'b0, pass.band_width});
+    last = $signed({1'b0, (TbBandW + 1)'(cols)});
+    low = base + (TbBandW + 2)'(band_lo);
+    high = low + $signed({2'b0, band_width}) + $signed({1'b0, (TbBandW + 1)'(geometry.rows)});
+    prev_high = low + $signed({2'b0, band_width});
 
-    if (pass.band_en) begin
+    if (band_en) begin
       geometry.first_col = (low <= 0) ? '0 : ColW'(low);
-      geometry.last_col = (high >= cols) ? pass.cols : ColW'(high);
-      geometry.prev_last_col = (prev_high >= cols) ? pass.cols : ColW'(prev_high);
+      geometry.last_col = (high >= last) ? cols : ColW'(high);
+      geometry.prev_last_col = (prev_high >= last) ? cols : ColW'(prev_high);
     end else begin
       geometry.first_col = '0;
-      geometry.last_col = pass.cols;
-      geometry.prev_last_col = pass.cols;
+      geometry.last_col = cols;
+      geometry.prev_last_col = cols;
     end
     return geometry;
   endfunction

@@ -29,8 +29,7 @@ module uv_profile
     output logic          [RowBits-1:0] row_o,
     input  logic                        lut_valid_i,
     input  logic          [   ResW-1:0] lut_query_code_i,
-    input  logic          [   ResW-1:0] lut_db_code_i,
-    output logic          [   SubW-1:0] lut_score_o,
+    output logic [AlphaMax*SubW-1:0]    lut_row_o,
     output uv_unit_err_t                err_o,
     output logic                        idle_o
 );
@@ -422,10 +421,7 @@ module uv_profile
   assign row_shift_o = stage_valid_q && !job_stop_i;
 
   if (IsNuc) begin : gen_nucleotide
-    logic [CodeW-1:0]   stage_code_q;
-    logic [SubW-1:0]    lut_score_q;
-    logic [NucResW-1:0] lut_query;
-    logic [NucResW-1:0] lut_db;
+    logic [CodeW-1:0] stage_code_q;
 
     always_ff @(posedge clk_i) begin
       stage_code_q <= row_code;
@@ -433,31 +429,15 @@ module uv_profile
 
     assign row_o = {stage_active_q, stage_code_q};
 
-    // Look-up from the job's three scores
-    assign lut_query = lut_query_code_i[NucResW-1:0];
-    assign lut_db = lut_db_code_i[NucResW-1:0];
-
-    always_ff @(posedge clk_i) begin
-      if (lut_valid_i) begin
-        if (lut_query == NucN || lut_db == NucN) begin
-          lut_score_q <= job_cfg_i.n_score;
-        end else if (lut_query == lut_db) begin
-          lut_score_q <= job_cfg_i.match;
-        end else begin
-          lut_score_q <= job_cfg_i.mismatch;
-        end
-      end
-    end
-
-    assign lut_score_o = lut_score_q;
+    // The traceback scores nucleotides from the job's scores on its own
+    assign lut_row_o = '0;
 
     logic unused;
-    assign unused = ^{lut_query_code_i[ResW-1:NucResW], lut_db_code_i[ResW-1:NucResW]};
+    assign unused = ^{lut_valid_i, lut_query_code_i};
 
   end else begin : gen_protein
     logic [   HalfRowW-1:0] half_q;
     logic [   HalfRowW-1:0] beat_half;
-    logic [       ResW-1:0] lut_db_q;
     logic                   matrix_write;
     logic                   matrix_row_read;
     logic                   matrix_req;
@@ -507,13 +487,8 @@ module uv_profile
 
     assign row_o = {stage_active_q, matrix_rdata};
 
-    always_ff @(posedge clk_i) begin
-      if (lut_valid_i) begin
-        lut_db_q <= lut_db_code_i;
-      end
-    end
-
-    assign lut_score_o = matrix_rdata[lut_db_q*SubW+:SubW];
+    // Whole matrix row for the traceback, one cycle after the look-up
+    assign lut_row_o = matrix_rdata;
 
     `UV_ASSERT(LookupNotDuringLoad, lut_valid_i |-> !matrix_write && !matrix_row_read)
   end

@@ -1,9 +1,9 @@
-// Result ring writer. Each record from the hit filter becomes a two-beat write
-// burst to the next ring slot from slot 1, with many bursts in flight, and the
-// completion entry goes to slot 0 once every record write has its B response.
-// The beats are taken straight from the hit filter's output register, which
-// holds the record until we accept it after its second beat, so the writer
-// keeps no record data of its own.
+// Result ring writer. Each record from the hit filter or the traceback engine
+// becomes a two-beat write burst to the next ring slot from slot 1, with many
+// bursts in flight, and the completion entry goes to slot 0 once every record
+// write has its B response. The beats are taken straight from the sender's
+// output register, which holds the record until we accept it after its second
+// beat, so the writer keeps no record data of its own.
 `include "uv_assert.svh"
 
 module uv_result_writer
@@ -17,6 +17,11 @@ module uv_result_writer
     input  logic          rec_valid_i,
     output logic          rec_ready_o,
     input  uv_rec_t       rec_i,
+    input  logic          tb_rec_valid_i,
+    output logic          tb_rec_ready_o,
+    input  uv_rec_t       tb_rec_i,
+    output logic [RingSizeW-1:0] rec_count_o,
+    output logic          rec_idle_o,
     input  logic          cmpl_valid_i,
     output logic          cmpl_ready_o,
     input  uv_cmpl_req_t  cmpl_i,
@@ -82,16 +87,27 @@ module uv_result_writer
   uv_rec_t                         burst_data;
   uv_rec_type_e                    rec_type;
 
-  assign rec_type = uv_rec_type_e'(rec_i[7:0]);
+  // Records of the hit filter and of the traceback engine. The engine starts
+  // only after the list is written, so the two never offer a record together.
+  logic    any_rec_valid;
+  uv_rec_t any_rec;
+  logic    any_rec_ready;
+
+  assign any_rec_valid = rec_valid_i || tb_rec_valid_i;
+  assign any_rec = tb_rec_valid_i ? tb_rec_i : rec_i;
+  assign rec_ready_o = any_rec_ready && !tb_rec_valid_i;
+  assign tb_rec_ready_o = any_rec_ready && tb_rec_valid_i;
+
+  assign rec_type = uv_rec_type_e'(any_rec[7:0]);
 
   // Ring occupancy
   assign ring_full = (slot_q >= job_cfg_i.ring_size);
 
   // A record starts its burst unless the job is stopping or the ring is full.
   // The slot address is loaded the cycle after job_start, so records wait for it.
-  assign rec_start = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && rec_valid_i &&
+  assign rec_start = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
       !base_load_q && !job_stop_i && !ring_full;
-  assign rec_drop = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && rec_valid_i &&
+  assign rec_drop = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
       !base_load_q && !job_stop_i && ring_full;
 
   assign data_take = wr_data_valid_o && wr_data_ready_i;
@@ -157,7 +173,7 @@ module uv_result_writer
   // requests in order. What such a burst writes under job stop does not matter.
   assign wr_data_valid_o = (burst_q == BurstLow) || (burst_q == BurstHigh) ||
       ((burst_q == BurstIdle) && (cmpl_q == CmplSend || rec_start));
-  assign burst_data = (cmpl_q != CmplNone) ? uv_rec_t'(cmpl_rec) : rec_i;
+  assign burst_data = (cmpl_q != CmplNone) ? uv_rec_t'(cmpl_rec) : any_rec;
   assign wr_data_o.data = (burst_q == BurstHigh) ? burst_data[RecW-1:DataW] : burst_data[DataW-1:0];
   assign wr_data_o.last = (burst_q == BurstHigh);
 
@@ -169,7 +185,7 @@ module uv_result_writer
 
   // Records are taken after their last beat, dropped when the ring is full,
   // and taken at once under job stop
-  assign rec_ready_o = job_stop_i || rec_drop || rec_written;
+  assign any_rec_ready = job_stop_i || rec_drop || rec_written;
 
   // Completion entry
   always_comb begin
@@ -187,7 +203,7 @@ module uv_result_writer
 
   // An error reported in this cycle must stop the job before it can commit
   assign cmpl_ready_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) &&
-      (outstanding_q == '0) && !rec_valid_i && !job_stop_i && !err_q.valid;
+      (outstanding_q == '0) && !any_rec_valid && !job_stop_i && !err_q.valid;
 
   // Errors, the first one per job
   assign report_overflow = rec_drop && !err_sent_q;
@@ -260,6 +276,8 @@ module uv_result_writer
   assign cmpl_err_o = cmpl_err_q;
   assign err_o = err_q;
   assign idle_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && (outstanding_q == '0);
+  assign rec_count_o = slot_q - 1'b1;
+  assign rec_idle_o = (burst_q == BurstIdle) && (outstanding_q == '0);
 
   logic unused;
   assign unused = ^{job_cfg_i};
@@ -268,6 +286,9 @@ module uv_result_writer
   // is still waiting. The beats of a burst that has begun stay put until taken.
   `UV_ASSERT(RecHeld, rec_valid_i && !rec_ready_o |=> rec_valid_i || job_stop_i)
   `UV_ASSERT(RecStable, rec_valid_i && !rec_ready_o |=> $stable(rec_i) || job_stop_i)
+  `UV_ASSERT(TbRecHeld, tb_rec_valid_i && !tb_rec_ready_o |=> tb_rec_valid_i || job_stop_i)
+  `UV_ASSERT(TbRecStable, tb_rec_valid_i && !tb_rec_ready_o |=> $stable(tb_rec_i) || job_stop_i)
+  `UV_ASSERT_MUTEX(RecSourcesApart, rec_valid_i, tb_rec_valid_i)
   `UV_ASSERT(CmplHeld, cmpl_valid_i && !cmpl_ready_o |=> cmpl_valid_i || job_stop_i)
   `UV_ASSERT(CmplStable, cmpl_valid_i && !cmpl_ready_o |=> $stable(cmpl_i) || job_stop_i)
   `UV_ASSERT_HANDSHAKE(WrReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)

@@ -3,6 +3,8 @@
 // job strip by strip: the profile loader shifts the query rows into the array,
 // the streamer and the boundary manager push the database through it, and the
 // hit filter and result writer put the results into the job's result ring.
+// The traceback engine then recomputes the selected pairs and writes their
+// transcripts behind the other records.
 `include "uv_assert.svh"
 
 module uv_swa_top
@@ -162,29 +164,15 @@ module uv_swa_top
   logic                               rec_ready;
   uv_rec_t                            rec;
 
-  // Traceback look-up port of the profile loader, unused until the engine lands
+  // Traceback engine
+  logic                               tb_rec_valid;
+  logic                               tb_rec_ready;
+  uv_rec_t                            tb_rec;
+  logic            [   RingSizeW-1:0] rec_count;
+  logic                               rec_idle;
   logic                               lut_valid;
   logic            [        ResW-1:0] lut_query_code;
-  logic            [        ResW-1:0] lut_db_code;
-  logic            [        SubW-1:0] lut_score;
-
-  assign lut_valid = 1'b0;
-  assign lut_query_code = '0;
-  assign lut_db_code = '0;
-
-  // The traceback engine is not built yet: its step of the job ends at once,
-  // and its bus ports stay idle
-  assign tb_done = tb_start;
-  assign unit_err[UnitTraceback] = '0;
-  assign unit_idle[UnitTraceback] = 1'b1;
-  assign rd_req_valid[RdTraceback] = 1'b0;
-  assign rd_req[RdTraceback] = '0;
-  assign rd_data_ready[RdTraceback] = 1'b1;
-  assign wr_req_valid[WrScratch] = 1'b0;
-  assign wr_req[WrScratch] = '0;
-  assign wr_data_valid[WrScratch] = 1'b0;
-  assign wr_data[WrScratch] = '0;
-  assign wr_resp_ready[WrScratch] = 1'b1;
+  logic            [AlphaMax*SubW-1:0] lut_row;
 
   uv_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -352,8 +340,7 @@ module uv_swa_top
       .row_o           (row),
       .lut_valid_i     (lut_valid),
       .lut_query_code_i(lut_query_code),
-      .lut_db_code_i   (lut_db_code),
-      .lut_score_o     (lut_score),
+      .lut_row_o       (lut_row),
       .err_o           (unit_err[UnitProfile]),
       .idle_o          (unit_idle[UnitProfile])
   );
@@ -485,6 +472,11 @@ module uv_swa_top
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
+      .tb_rec_valid_i (tb_rec_valid),
+      .tb_rec_ready_o (tb_rec_ready),
+      .tb_rec_i       (tb_rec),
+      .rec_count_o    (rec_count),
+      .rec_idle_o     (rec_idle),
       .cmpl_valid_i   (cmpl_valid),
       .cmpl_ready_o   (cmpl_ready),
       .cmpl_i         (cmpl),
@@ -503,7 +495,43 @@ module uv_swa_top
       .idle_o         (unit_idle[UnitResult])
   );
 
+  uv_traceback #(
+      .Build(Build)
+  ) u_traceback (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .job_cfg_i       (job_cfg),
+      .job_stop_i      (job_stop),
+      .start_i         (tb_start),
+      .done_o          (tb_done),
+      .rec_count_i     (rec_count),
+      .rec_idle_i      (rec_idle),
+      .rd_req_valid_o  (rd_req_valid[RdTraceback]),
+      .rd_req_ready_i  (rd_req_ready[RdTraceback]),
+      .rd_req_o        (rd_req[RdTraceback]),
+      .rd_data_valid_i (rd_data_valid[RdTraceback]),
+      .rd_data_ready_o (rd_data_ready[RdTraceback]),
+      .rd_data_i       (rd_data[RdTraceback]),
+      .wr_req_valid_o  (wr_req_valid[WrScratch]),
+      .wr_req_ready_i  (wr_req_ready[WrScratch]),
+      .wr_req_o        (wr_req[WrScratch]),
+      .wr_data_valid_o (wr_data_valid[WrScratch]),
+      .wr_data_ready_i (wr_data_ready[WrScratch]),
+      .wr_data_o       (wr_data[WrScratch]),
+      .wr_resp_valid_i (wr_resp_valid[WrScratch]),
+      .wr_resp_ready_o (wr_resp_ready[WrScratch]),
+      .wr_resp_i       (wr_resp[WrScratch]),
+      .rec_valid_o     (tb_rec_valid),
+      .rec_ready_i     (tb_rec_ready),
+      .rec_o           (tb_rec),
+      .lut_valid_o     (lut_valid),
+      .lut_query_code_o(lut_query_code),
+      .lut_row_i       (lut_row),
+      .err_o           (unit_err[UnitTraceback]),
+      .idle_o          (unit_idle[UnitTraceback]),
+      .busy_o          (perf.tb_busy)
+  );
+
   assign perf.busy = busy;
-  assign perf.tb_busy = 1'b0;
 
 endmodule

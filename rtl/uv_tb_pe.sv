@@ -137,7 +137,7 @@ module uv_tb_pe
   assign d_wide = (TbScoreW + 1)'(diag_q) + (TbScoreW + 1)'(sub);
   assign d_new = (d_wide > (TbScoreW + 1)'(TbScoreLimit)) ? TbScoreLimit : score_t'(d_wide);
 
-  assign in_band = !band_en_i || (slot_i.band >= 0 && slot_i.band <= $signed({1'b0, band_width_i}));
+  assign in_band = !band_en_i || (slot_i.band >= 0 && slot_i.band <= $signed(band_width_i));
   assign live_cell = slot_i.live && active && in_band;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

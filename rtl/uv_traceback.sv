@@ -105,16 +105,32 @@ module uv_traceback
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (stream_req_valid),
-      .take_i     (rd_take),
+      .take_i     (rd_take && (pick == grant_idx)),
       .gnt_o      (grant),
       .gnt_idx_o  (grant_idx),
       .gnt_valid_o(grant_valid)
   );
 
+  // A request that waits keeps its grant, so the payload holds until taken
+  logic               lock_q;
+  logic [StreamW-1:0] lock_idx_q;
+  logic [StreamW-1:0] pick;
+
+  assign pick = (lock_q && stream_req_valid[lock_idx_q]) ? lock_idx_q : grant_idx;
   assign rd_req_valid_o = grant_valid && tag_ready;
-  assign rd_req_o = stream_req[grant_idx];
+  assign rd_req_o = stream_req[pick];
   assign rd_take = rd_req_valid_o && rd_req_ready_i;
-  assign stream_req_ready = rd_take ? grant : '0;
+  assign stream_req_ready = rd_take ? (Streams'(1) << pick) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q     <= 1'b0;
+      lock_idx_q <= '0;
+    end else begin
+      lock_q     <= rd_req_valid_o && !rd_req_ready_i;
+      lock_idx_q <= pick;
+    end
+  end
 
   uv_fifo #(
       .Width(StreamW),
@@ -125,7 +141,7 @@ module uv_traceback
       .flush_i    (1'b0),
       .in_valid_i (rd_take),
       .in_ready_o (tag_ready),
-      .in_data_i  (grant_idx),
+      .in_data_i  (pick),
       .out_valid_o(tag_valid),
       .out_ready_i(beat_take && rd_data_i.last),
       .out_data_o (tag),
@@ -240,6 +256,14 @@ module uv_traceback
   logic signed [TbBandW-1:0]   band_low;
   logic signed [TbBandW-1:0]   band_high;
 
+  uv_tb_pass_t                   rerun_pass;
+  logic                          dir_we;
+  logic [$clog2(TbDirDepth)-1:0] dir_wr_addr;
+  uv_tb_dir_t [TbPes-1:0]        dir_wr_data;
+  logic                          dir_re;
+  logic [$clog2(TbDirDepth)-1:0] dir_rd_addr;
+  uv_tb_dir_t [TbPes-1:0]        dir_rd_data;
+
   assign reverse = (Build == BUILD_NUCLEOTIDE) && (pair_q.strand == STRAND_REV);
   assign selected = (job_cfg_i.tb_sel == TB_HITS && pair_q.rec_type == REC_HIT) ||
       (job_cfg_i.tb_sel == TB_TOPLIST && pair_q.rec_type == REC_LIST);
@@ -332,7 +356,6 @@ module uv_traceback
   );
 
   // Reruns of the banded pass for the walk keep only their window
-  uv_tb_pass_t rerun_pass;
 
   always_comb begin
     rerun_pass = band_pass_q;
@@ -341,13 +364,6 @@ module uv_traceback
   end
 
   // Direction bits
-
-  logic                          dir_we;
-  logic [$clog2(TbDirDepth)-1:0] dir_wr_addr;
-  uv_tb_dir_t [TbPes-1:0]        dir_wr_data;
-  logic                          dir_re;
-  logic [$clog2(TbDirDepth)-1:0] dir_rd_addr;
-  uv_tb_dir_t [TbPes-1:0]        dir_rd_data;
 
   uv_ram_1p #(
       .Width(TbPes * TbDirW),
@@ -630,7 +646,7 @@ module uv_traceback
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{tag_valid, job_cfg_i, pair_q};
+  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant};
 
   `UV_ASSERT(RecordsApart, !(header_q && walk_rec_valid))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)

@@ -62,6 +62,7 @@ module uv_traceback_reader
   logic        [    CntW-1:0]  drop_q;
   logic                        burst_room;
   logic                        land_drop;
+  logic [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
   logic        [  BurstW-1:0]  taken_q;
   logic                        out_valid_q;
 
@@ -150,7 +151,7 @@ module uv_traceback_reader
       .out_valid_o(head_valid),
       .out_ready_i(head_done),
       .out_data_o (head),
-      .count_o    ()
+      .count_o    (burst_count)
   );
 
   // A burst is read back once all of it has landed
@@ -158,7 +159,7 @@ module uv_traceback_reader
       ((landed_q - head.start) <= CntW'(Depth));
   assign read_beat = head_landed && !flush_i && (!out_valid_q || beat_ready_i);
   assign head_done = read_beat && (taken_q == head.beats - 1'b1);
-  assign read_pos = head.down ? head.start + CntW'(head.beats - 1'b1 - taken_q) :
+  assign read_pos = head.down ? head.start + CntW'(head.beats) - CntW'(1) - CntW'(taken_q) :
       head.start + CntW'(taken_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -191,8 +192,9 @@ module uv_traceback_reader
         if (land_drop) begin
           drop_q <= drop_q - 1'b1;
         end
-        used_q <= used_q + (req_take ? CntW'(burst_beats) : '0) - CntW'(read_beat) -
-            CntW'(land_drop);
+        // A burst read back to front frees its space only once it is all read
+        used_q <= used_q + (req_take ? CntW'(burst_beats) : '0) -
+            (head_done ? CntW'(head.beats) : '0) - CntW'(land_drop);
         if (read_beat) begin
           taken_q <= head_done ? '0 : taken_q + 1'b1;
         end
@@ -221,6 +223,9 @@ module uv_traceback_reader
   assign land_drop = land_valid_i && (drop_q != '0);
   assign beat_valid_o = out_valid_q;
   assign idle_o = !cmd_active_q && (outstanding_q == '0);
+
+  logic unused;
+  assign unused = ^{burst_count, read_pos[PtrW]};
 
   `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
   `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)

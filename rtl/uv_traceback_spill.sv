@@ -83,6 +83,9 @@ module uv_traceback_spill
   logic [ClosedW-1:0]  closed_q;
 
   logic                resp_valid;
+  logic                resp_room;
+  logic [2:0]          req_count;
+  logic [$clog2(MaxWritesOutstanding+1)-1:0] resp_count;
   burst_t              resp_burst;
   logic [TbStripW-1:0] strips_done_q;
   logic [BeatIdxW-1:0] acked_end_q;
@@ -163,7 +166,7 @@ module uv_traceback_spill
       .out_valid_o(req_pending),
       .out_ready_i(req_take),
       .out_data_o (req_burst),
-      .count_o    ()
+      .count_o    (req_count)
   );
 
   assign wr_req_valid_o = req_pending;
@@ -195,12 +198,12 @@ module uv_traceback_spill
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (req_take),
-      .in_ready_o (),
+      .in_ready_o (resp_room),
       .in_data_i  (req_burst),
       .out_valid_o(resp_valid),
       .out_ready_i(resp_take),
       .out_data_o (resp_burst),
-      .count_o    ()
+      .count_o    (resp_count)
   );
 
   assign wr_resp_ready_o = 1'b1;
@@ -233,9 +236,10 @@ module uv_traceback_spill
   assign idle_o = !open_q && !req_pending && (closed_q == '0) && !resp_valid;
 
   logic unused;
-  assign unused = ^{stage_ready, wr_resp_i};
+  assign unused = ^{stage_ready, req_count, resp_count};
 
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> resp_valid)
+  `UV_ASSERT(RespRoom, req_take |-> resp_room)
   `UV_ASSERT(StageRoom, col_take && beat_close |-> stage_ready)
   `UV_ASSERT_HANDSHAKE(ReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `UV_ASSERT_HANDSHAKE(DataHandshake, wr_data_valid_o, wr_data_ready_i, wr_data_o)

@@ -88,7 +88,8 @@ module uv_traceback_sweep
     high = down ? first : first + count - 1'b1;
     cmd.beats = TbBeatCountW'((high >> LaneShift) - (low >> LaneShift) + 1'b1);
     cmd.down = down;
-    cmd.addr = base + (AddrW'(down ? (high >> LaneShift) + 1'b1 : (low >> LaneShift)) << BeatOffW);
+    cmd.addr = base + ((down ? AddrW'(high >> LaneShift) + 1'b1 : AddrW'(low >> LaneShift)) <<
+                       BeatOffW);
     return cmd;
   endfunction
 
@@ -188,6 +189,7 @@ module uv_traceback_sweep
   logic                            res_code_ready;
   logic            [ResW-1:0]      res_code;
   logic                            res_idle;
+  logic            [1:0]           res_unpack_count;
 
   // Column 0 is the left border and has no residue
   assign res_geo = tb_strip(pass_q, res_strip_q);
@@ -241,7 +243,7 @@ module uv_traceback_sweep
       .out_valid_o(res_unpack_valid),
       .out_ready_i(res_unpack_take),
       .out_data_o (res_unpack_head),
-      .count_o    ()
+      .count_o    (res_unpack_count)
   );
 
   uv_traceback_unpack #(
@@ -411,8 +413,8 @@ module uv_traceback_sweep
     assign nuc_row.code = load_code_q[NucResW-1:0];
     assign row = RowBits'(nuc_row);
 
-    logic unused;
-    assign unused = ^lut_row_i;
+    logic unused_row;
+    assign unused_row = ^lut_row_i;
   end else begin : g_prot_row
     uv_prot_row_t prot_row;
     assign prot_row.active = load_active_q;
@@ -430,6 +432,7 @@ module uv_traceback_sweep
   logic                            out_ok;
   logic                            spill_valid;
   logic                            spill_ready;
+  logic                            spill_idle;
 
   assign feeding = (state_q == StRun) && (step_q < cols);
   assign col = geo_q.first_col + ColW'(step_q);
@@ -559,7 +562,6 @@ module uv_traceback_sweep
   assign dir_data_o = dirs;
 
   // Bottom row to the scratch area
-  logic spill_idle;
 
   uv_traceback_spill u_spill (
       .clk_i          (clk_i),
@@ -594,6 +596,10 @@ module uv_traceback_sweep
   assign best_row_o = best_row_q;
   assign words_o = word_base_q;
   assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle;
+
+  logic unused;
+  assign unused = ^{job_cfg_i, query_geo, res_geo, bound_geo, bound_last[1:0], slot_out,
+                    load_code_q, res_unpack_count};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)

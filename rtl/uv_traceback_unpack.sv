@@ -84,6 +84,9 @@ module uv_traceback_unpack
     end
   end
 
+  logic unused;
+  assign unused = ^raw;
+
   `UV_ASSERT(CodeHeld, code_valid_o && !code_ready_i |=> code_valid_o || flush_i)
 
 endmodule

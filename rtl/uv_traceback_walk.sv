@@ -77,15 +77,13 @@ module uv_traceback_walk
   logic        [QueryLenW-1:0] row_q;
   logic        [     ColW-1:0] col_q;
   logic        [  TbWordW-1:0] win_lo_q;
-  logic        [  TbWordW-1:0] win_hi_q;
-  logic                        last_step_q;
 
   // Run being built and the record being filled
   uv_tb_op_e                   run_op_q;
   logic        [   TbRunW-1:0] run_len_q;
   logic                        run_open_q;
   logic        [         31:0] runs_q;
-  uv_ops_rec_t                 ops_q;
+  uv_tb_run_t [TbOpsPerRecord-1:0] ops_q;
   logic        [    SlotW-1:0] slot_q;
   logic                        send_q;
 
@@ -149,8 +147,6 @@ module uv_traceback_walk
       row_q       <= '0;
       col_q       <= '0;
       win_lo_q    <= '0;
-      win_hi_q    <= '0;
-      last_step_q <= 1'b0;
       run_op_q    <= OP_MATCH;
       run_len_q   <= '0;
       run_open_q  <= 1'b0;
@@ -172,16 +168,13 @@ module uv_traceback_walk
             col_q       <= pass_i.cols;
             cell_q      <= InH;
             forced_q    <= 1'b1;
-            last_step_q <= 1'b0;
             run_open_q  <= 1'b0;
             runs_q      <= '0;
             slot_q      <= '0;
+            // A walk after a rerun first reruns the top window
             if (fresh_i) begin
-              win_hi_q <= words_i;
               win_lo_q <= (words_i > Window) ? words_i - Window : '0;
             end else if (words_i > Window) begin
-              // Forces a rerun of the top window
-              win_hi_q <= words_i + Window;
               win_lo_q <= words_i;
             end
           end
@@ -205,7 +198,6 @@ module uv_traceback_walk
         StCheck: begin
           if (word < win_lo_q) begin
             state_q  <= StRerun;
-            win_hi_q <= win_lo_q;
             win_lo_q <= (win_lo_q > Window) ? win_lo_q - Window : '0;
           end else begin
             state_q <= StRead;
@@ -294,16 +286,14 @@ module uv_traceback_walk
 
   always_ff @(posedge clk_i) begin
     if ((state_q == StIdle && start_i) || (send_q && rec_ready_i)) begin
-      ops_q.runs <= '0;
+      ops_q <= '0;
     end else if (run_write) begin
-      ops_q.runs[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
+      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
     end
   end
 
   always_comb begin
-    rec_o = uv_rec_t'(ops_q);
-    rec_o[7:0] = REC_OPS;
-    rec_o[15:8] = 8'(slot_q);
+    rec_o = uv_rec_t'({ops_q, 8'(slot_q), REC_OPS});
   end
 
   assign rec_valid_o = send_q;
@@ -313,6 +303,9 @@ module uv_traceback_walk
   assign done_o = (state_q == StDone);
   assign runs_o = runs_q;
   assign idle_o = (state_q == StIdle) && !send_q;
+
+  logic unused;
+  assign unused = ^{geo_q, prev_geo_q};
 
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, rec_o)
   `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > geo_q.base_row))
