@@ -98,6 +98,9 @@ module uv_traceback
   logic                        rd_take;
   logic                        beat_take;
   logic [$clog2(MaxReadsOutstanding+1)-1:0] tag_count;
+  logic                        lock_q;
+  logic          [StreamW-1:0] lock_idx_q;
+  logic          [StreamW-1:0] pick;
 
   uv_arbiter #(
       .N(Streams)
@@ -112,10 +115,6 @@ module uv_traceback
   );
 
   // A request that waits keeps its grant, so the payload holds until taken
-  logic               lock_q;
-  logic [StreamW-1:0] lock_idx_q;
-  logic [StreamW-1:0] pick;
-
   assign pick = (lock_q && stream_req_valid[lock_idx_q]) ? lock_idx_q : grant_idx;
   assign rd_req_valid_o = grant_valid && tag_ready;
   assign rd_req_o = stream_req[pick];
