@@ -79,6 +79,7 @@ package uv_pkg;
   localparam int unsigned TbBandW = 20;
   localparam int unsigned TbDirW = 4;
   localparam int unsigned TbDirDepth = 2048;
+  localparam int unsigned TbRunDepth = 2048;
   localparam logic [TbRunW-1:0] TbRunMax = '1;
   localparam logic signed [TbScoreW-1:0] TbScoreLimit = 16'sh7fff;
   localparam logic signed [TbScoreW-1:0] TbScoreMin = 16'sh8000;

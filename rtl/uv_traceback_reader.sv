@@ -62,6 +62,7 @@ module uv_traceback_reader
   logic        [    CntW-1:0]  drop_q;
   logic                        burst_room;
   logic                        land_drop;
+  logic                        hold_q;
   logic [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
   logic        [  BurstW-1:0]  taken_q;
   logic                        out_valid_q;
@@ -108,7 +109,9 @@ module uv_traceback_reader
   assign room = (CntW'(Depth) - used_q) >= CntW'(burst_beats);
   assign limit_ok = down_q || !limit_en_i ||
       ((next_addr_q + (AddrW'(burst_beats) << BeatOffW)) <= limit_i);
-  assign issue = cmd_active_q && !flush_i && room && limit_ok && burst_room;
+  // A request on offer stays until taken, also through a flush, because a
+  // client may not withdraw a request
+  assign issue = cmd_active_q && (flush_i ? hold_q : (room && limit_ok && burst_room));
 
   assign req_valid_o = issue;
   assign req_o.addr = burst_addr;
@@ -122,7 +125,7 @@ module uv_traceback_reader
       remaining_q  <= '0;
       down_q       <= 1'b0;
     end else if (flush_i) begin
-      cmd_active_q <= 1'b0;
+      cmd_active_q <= issue && !req_ready_i;
     end else if (cmd_valid_i && cmd_ready_o) begin
       cmd_active_q <= (cmd_i.beats != '0);
       next_addr_q  <= cmd_i.addr;
@@ -169,9 +172,11 @@ module uv_traceback_reader
       used_q        <= '0;
       outstanding_q <= '0;
       drop_q        <= '0;
+      hold_q        <= 1'b0;
       taken_q       <= '0;
       out_valid_q   <= 1'b0;
     end else begin
+      hold_q <= req_valid_o && !req_ready_i;
       if (land_valid_i) begin
         landed_q <= landed_q + 1'b1;
       end
@@ -181,8 +186,11 @@ module uv_traceback_reader
       if (flush_i) begin
         // Beats still to land keep their space until they land, everything
         // landed is dropped
-        used_q      <= outstanding_q - CntW'(land_valid_i);
-        drop_q      <= outstanding_q - CntW'(land_valid_i);
+        if (req_take) begin
+          reserve_q <= reserve_q + CntW'(burst_beats);
+        end
+        used_q      <= outstanding_q + (req_take ? CntW'(burst_beats) : '0) - CntW'(land_valid_i);
+        drop_q      <= outstanding_q + (req_take ? CntW'(burst_beats) : '0) - CntW'(land_valid_i);
         taken_q     <= '0;
         out_valid_q <= 1'b0;
       end else begin
@@ -227,8 +235,7 @@ module uv_traceback_reader
   logic unused;
   assign unused = ^{burst_count, read_pos[PtrW]};
 
-  `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
-  `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)
+  `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
   `UV_ASSERT(LandExpected, land_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(UsedBound, used_q <= CntW'(Depth))
   `UV_ASSERT(BurstQueueRoom, req_take |-> !$isunknown(burst_in))

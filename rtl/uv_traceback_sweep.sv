@@ -75,6 +75,9 @@ module uv_traceback_sweep
   } state_e;
 
   state_e                            state_q;
+  logic                              working;
+  logic                              abandon_q;
+  logic                              fetch_flush;
   uv_tb_pass_t                       pass_q;
   logic        [      TbStripW-1:0]  strips;
 
@@ -92,6 +95,11 @@ module uv_traceback_sweep
                        BeatOffW);
     return cmd;
   endfunction
+
+  // Fetches run only while strips are being computed, and a rerun that has
+  // passed its window drops the fetches it made ahead
+  assign working = (state_q == StLoad) || (state_q == StRun);
+  assign fetch_flush = flush_i || abandon_q;
 
   assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
 
@@ -125,7 +133,7 @@ module uv_traceback_sweep
           down: pass_q.query_down,
           complement: 1'b0
       };
-  assign query_push = (state_q != StIdle) && (query_strip_q < strips) && query_cmd_ready &&
+  assign query_push = working && (query_strip_q < strips) && query_cmd_ready &&
       query_unpack_ready;
 
   uv_traceback_reader #(
@@ -133,7 +141,7 @@ module uv_traceback_sweep
   ) u_query_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (fetch_flush),
       .cmd_valid_i (query_push),
       .cmd_ready_o (query_cmd_ready),
       .cmd_i       (query_cmd),
@@ -155,7 +163,7 @@ module uv_traceback_sweep
   ) u_query_unpack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (fetch_flush),
       .cmd_valid_i (query_push),
       .cmd_ready_o (query_unpack_ready),
       .cmd_i       (query_unpack),
@@ -205,7 +213,7 @@ module uv_traceback_sweep
           down: pass_q.seq_down,
           complement: pass_q.complement
       };
-  assign res_push = (state_q != StIdle) && (res_strip_q < strips) && res_cmd_ready &&
+  assign res_push = working && (res_strip_q < strips) && res_cmd_ready &&
       res_unpack_ready;
 
   uv_traceback_reader #(
@@ -213,7 +221,7 @@ module uv_traceback_sweep
   ) u_res_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (fetch_flush),
       .cmd_valid_i (res_push),
       .cmd_ready_o (res_cmd_ready),
       .cmd_i       (res_cmd),
@@ -236,7 +244,7 @@ module uv_traceback_sweep
   ) u_res_unpack_cmds (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
+      .flush_i    (fetch_flush),
       .in_valid_i (res_push),
       .in_ready_o (res_unpack_ready),
       .in_data_i  (res_unpack),
@@ -251,7 +259,7 @@ module uv_traceback_sweep
   ) u_res_unpack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (fetch_flush),
       .cmd_valid_i (res_unpack_valid),
       .cmd_ready_o (res_unpack_take),
       .cmd_i       (res_unpack_head),
@@ -290,7 +298,7 @@ module uv_traceback_sweep
     bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) -
         TbBeatCountW'(bound_geo.first_col[ColW-1:2]) + 1'b1;
   end
-  assign bound_push = (state_q != StIdle) && (bound_strip_q < strips) && bound_cmd_ready;
+  assign bound_push = working && (bound_strip_q < strips) && bound_cmd_ready;
 
   // Reads of a strip follow the acknowledged writes of the strip above
   assign bound_limit_en = (strips_done < bound_reading_q);
@@ -302,7 +310,7 @@ module uv_traceback_sweep
   ) u_bound_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (fetch_flush),
       .cmd_valid_i (bound_push),
       .cmd_ready_o (bound_cmd_ready),
       .cmd_i       (bound_cmd),
@@ -389,6 +397,7 @@ module uv_traceback_sweep
   logic            [ResW-1:0]      load_code_q;
   logic            [TbWordW-1:0]   word_base_q;
   logic                            strip_end;
+  logic                            past_window;
   logic                            load_take;
 
   logic signed     [TbScoreW-1:0]  best_q;
@@ -398,6 +407,8 @@ module uv_traceback_sweep
 
   assign cols = StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
   assign strip_end = advance && (step_q == cols + StepW'(Drain - 1));
+  assign past_window = pass_q.dir_en &&
+      ((word_base_q + TbWordW'(cols) + TbWordW'(Drain)) >= pass_q.win_hi);
 
   // Row load: one query code per cycle into the look-up, rows past the end inactive
   assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
@@ -484,8 +495,10 @@ module uv_traceback_sweep
       best_col_q     <= '0;
       best_row_q     <= '0;
       done_q         <= 1'b0;
+      abandon_q      <= 1'b0;
     end else begin
       done_q         <= 1'b0;
+      abandon_q      <= 1'b0;
       load_pending_q <= load_take;
       if (flush_i) begin
         state_q <= StIdle;
@@ -522,7 +535,12 @@ module uv_traceback_sweep
               strip_q     <= strip_q + 1'b1;
               geo_q       <= tb_strip(pass_q, strip_q + 1'b1);
               load_q      <= '0;
-              state_q     <= geo_q.last ? StFinish : StLoad;
+              if (geo_q.last || past_window) begin
+                state_q   <= StFinish;
+                abandon_q <= !geo_q.last;
+              end else begin
+                state_q <= StLoad;
+              end
             end
           end
           StFinish: begin

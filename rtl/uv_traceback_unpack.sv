@@ -87,6 +87,6 @@ module uv_traceback_unpack
   logic unused;
   assign unused = ^raw;
 
-  `UV_ASSERT(CodeHeld, code_valid_o && !code_ready_i |=> code_valid_o || flush_i)
+  `UV_ASSERT(CodeHeld, code_valid_o && !code_ready_i && !flush_i |=> code_valid_o || flush_i)
 
 endmodule

@@ -6,8 +6,9 @@
 // end cell, so this walk already visits the alignment from its start. Words
 // of the direction RAM are numbered in the order the pass wrote them, and a
 // walk only ever moves to lower words. When it leaves the window held in the
-// RAM, the pass is run again for the window below. A counting walk only
-// counts runs, an emitting walk also sends the operation records.
+// RAM, the pass is run again for the window below. The counting walk keeps
+// its runs in a run RAM, and when they all fit, the operation records are
+// sent from there. Otherwise a second walk sends them.
 module uv_traceback_walk
   import uv_pkg::*;
 (
@@ -56,6 +57,8 @@ module uv_traceback_walk
     StStep,
     StFlush,
     StSend,
+    StReplay,
+    StReplayTake,
     StDone
   } state_e;
 
@@ -99,6 +102,11 @@ module uv_traceback_walk
   uv_tb_run_t                  closed;
   logic        [  TbWordW-1:0] prev_cols;
   logic                        run_write;
+  logic        [         31:0] kept_q;
+  logic        [         31:0] replay_q;
+  logic                        keep;
+  uv_tb_run_t                  kept_run;
+  uv_tb_run_t                  run_in;
 
   assign pe = TbPeIdxW'(row_q - geo_q.base_row - 1'b1);
   assign word = word_base_q + TbWordW'(col_q - geo_q.first_col) + (TbWordW'(pe) << 1) +
@@ -153,13 +161,20 @@ module uv_traceback_walk
       runs_q      <= '0;
       slot_q      <= '0;
       send_q      <= 1'b0;
+      kept_q      <= '1;
+      replay_q    <= '0;
     end else if (flush_i) begin
       state_q <= StIdle;
       send_q  <= 1'b0;
     end else begin
       unique case (state_q)
         StIdle: begin
-          if (start_i) begin
+          if (start_i && emit_i && (kept_q <= 32'(TbRunDepth))) begin
+            state_q  <= StReplay;
+            emit_q   <= 1'b1;
+            replay_q <= '0;
+            slot_q   <= '0;
+          end else if (start_i) begin
             state_q     <= StGeometry;
             emit_q      <= emit_i;
             pass_q      <= pass_i;
@@ -265,7 +280,30 @@ module uv_traceback_walk
         StSend: begin
           if (!send_q) begin
             state_q <= StDone;
+            if (!emit_q) begin
+              kept_q <= runs_q;
+            end
           end
+        end
+
+        // Runs of the counting walk back from the run RAM
+        StReplay: begin
+          if (!send_q) begin
+            if (replay_q == kept_q) begin
+              send_q  <= (slot_q != '0);
+              state_q <= StSend;
+            end else begin
+              state_q <= StReplayTake;
+            end
+          end
+        end
+        StReplayTake: begin
+          replay_q <= replay_q + 1'b1;
+          slot_q   <= slot_q + 1'b1;
+          if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
+            send_q <= 1'b1;
+          end
+          state_q <= StReplay;
         end
         StDone: begin
           state_q <= StIdle;
@@ -281,14 +319,33 @@ module uv_traceback_walk
   end
 
   // Runs into the record, unused runs left at zero
-  assign run_write = emit_q && !send_q &&
+  assign run_write = (emit_q && !send_q &&
+                      (((state_q == StStep) && close_run) || (state_q == StFlush))) ||
+      (state_q == StReplayTake);
+  assign run_in = (state_q == StReplayTake) ? kept_run : closed;
+
+  // Runs of the counting walk
+  assign keep = !emit_q && !send_q && (runs_q < 32'(TbRunDepth)) &&
       (((state_q == StStep) && close_run) || (state_q == StFlush));
+
+  uv_ram_1r1w #(
+      .Width($bits(uv_tb_run_t)),
+      .Depth(TbRunDepth)
+  ) u_runs (
+      .clk_i    (clk_i),
+      .wr_en_i  (keep),
+      .wr_addr_i(runs_q[$clog2(TbRunDepth)-1:0]),
+      .wr_data_i(closed),
+      .rd_en_i  ((state_q == StReplay) && !send_q && (replay_q != kept_q)),
+      .rd_addr_i(replay_q[$clog2(TbRunDepth)-1:0]),
+      .rd_data_o(kept_run)
+  );
 
   always_ff @(posedge clk_i) begin
     if ((state_q == StIdle && start_i) || (send_q && rec_ready_i)) begin
       ops_q <= '0;
     end else if (run_write) begin
-      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
+      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= run_in;
     end
   end
 
