@@ -2,7 +2,7 @@
 
 TOP_SOURCES := $(DV)/env/uv_apb_if.sv $(DV)/env/uv_tb_pkg.sv $(DV)/env/uv_axi_checker.sv \
   $(DV)/env/uv_axi_mem.sv $(DV)/env/uv_apb_checker.sv $(DV)/top/uv_tb_top.sv
-TOP_MODEL := $(DV)/model/uv_swa_model.cc
+TOP_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_traceback.cc
 TOP_DEPS := $(TOP_SOURCES) $(TOP_MODEL) $(wildcard $(DV)/top/*.svh) \
   $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh)
 TOP_VL_FLAGS := -j 4 --output-split-cfuncs 1000 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module uv_tb_top \
@@ -44,9 +44,11 @@ top_known_fail: $(TOP_TESTS_KNOWN_FAIL)
 # Reference model against a full-matrix evaluation
 CXX ?= g++
 
-$(BUILD_DIR)/top_model/uv_swa_model_check: $(TOP_MODEL) $(DV)/model/uv_swa_model_check.cc
+MODEL_CHECK_SOURCES := $(DV)/model/uv_swa_model_check.cc $(DV)/model/uv_swa_model_check_traceback.cc
+
+$(BUILD_DIR)/top_model/uv_swa_model_check: $(TOP_MODEL) $(MODEL_CHECK_SOURCES)
 	@mkdir -p $(dir $@)
-	$(CXX) -O2 -o $@ $(DV)/model/uv_swa_model_check.cc $(TOP_MODEL)
+	$(CXX) -O2 -o $@ $(MODEL_CHECK_SOURCES) $(TOP_MODEL)
 
 top_model_check: $(BUILD_DIR)/top_model/uv_swa_model_check
 	@$(call run_sim,model_check,$<,$(TOP_SEED),)

@@ -256,6 +256,27 @@ void uv_model_exact_end(int handle, int k, int *score, int *limit, int *end_row,
   *end_col = *limit ? 0 : end.col;
 }
 
+}  // extern "C"
+
+// Inputs of result k for the traceback model in its own file
+bool uv_model_pair_inputs(int handle, int k, std::vector<uint8_t> *query, std::vector<uint8_t> *db,
+                          int score[32][32], int *gap_open, int *gap_ext) {
+  auto found = jobs.find(handle);
+  if (found == jobs.end() || k < 0 || k >= int(found->second.results.size())) return false;
+  const Job &job = found->second;
+  const Result &r = job.results[k];
+  for (const Sequence &s : job.sequences)
+    if (s.index == r.index) *db = r.strand ? reverse_complement(s.residues) : s.residues;
+  *query = job.query;
+  for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) score[q][d] = job.score[q][d];
+  *gap_open = job.gap_open;
+  *gap_ext = job.gap_ext;
+  return true;
+}
+
+extern "C" {
+
 // Transcript runs of one pair, pushed before the rescoring
 std::vector<std::pair<int, int>> transcript;
 

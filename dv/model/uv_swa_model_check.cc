@@ -27,6 +27,8 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
                      int *score);
 }
 
+int check_traceback(int *checks);
+
 namespace {
 
 using Matrix = std::vector<std::vector<int64_t>>;
@@ -209,7 +211,10 @@ int main() {
     uv_model_free_job(handle);
   }
 
+  int traceback_checks = 0;
+  failures += check_traceback(&traceback_checks);
+
   std::printf("model_check: %d results compared, %d saturated\n", compared, saturated);
-  std::printf("model_check: %d passed, %d failed\n", compared + 2 - failures, failures);
+  std::printf("model_check: %d passed, %d failed\n", compared + 2 + traceback_checks - failures, failures);
   return failures != 0;
 }
