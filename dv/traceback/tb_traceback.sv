@@ -1,0 +1,1149 @@
+// Traceback engine unit testbench, with the DMA and the AXI memory behind it
+`include "uv_assert.svh"
+
+module tb_traceback
+  import uv_pkg::*;
+  import uv_tb_pkg::*;
+  import uv_tb_trace_pkg::*;
+#(
+    parameter int unsigned Nucleotide = 0
+);
+
+  localparam uv_build_e Build = Nucleotide ? BUILD_NUCLEOTIDE : BUILD_PROTEIN;
+  localparam int Pes = build_pes(Build);
+  localparam int TracePes = TbPes;
+  localparam int PageSize = 4096;
+  localparam int CycleTarget = 100_000;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam logic [1:0] RespDecerr = 2'b11;
+  localparam int ClientTbRead = 6;
+  localparam int ClientTbWrite = 9;
+
+  typedef logic [AddrW-1:0] addr_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Engine ports
+  uv_job_cfg_t job_cfg;
+  logic job_stop;
+  logic start;
+  logic done;
+  logic [RingSizeW-1:0] rec_count;
+  logic rec_idle;
+  logic tb_rd_req_valid;
+  logic tb_rd_req_ready;
+  uv_dma_req_t tb_rd_req;
+  logic tb_rd_data_valid;
+  logic tb_rd_data_ready;
+  uv_dma_rdata_t tb_rd_data;
+  logic tb_wr_req_valid;
+  logic tb_wr_req_ready;
+  uv_dma_req_t tb_wr_req;
+  logic tb_wr_data_valid;
+  logic tb_wr_data_ready;
+  uv_dma_wdata_t tb_wr_data;
+  logic tb_wr_resp_valid;
+  logic tb_wr_resp_ready;
+  uv_dma_wresp_t tb_wr_resp;
+  logic rec_valid;
+  logic rec_ready;
+  uv_rec_t rec;
+  logic lut_valid;
+  logic [ResW-1:0] lut_query_code;
+  logic [AlphaMax*SubW-1:0] lut_row;
+  uv_unit_err_t err;
+  logic idle;
+  logic busy;
+
+  uv_traceback #(
+      .Build(Build)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .job_cfg_i       (job_cfg),
+      .job_stop_i      (job_stop),
+      .start_i         (start),
+      .done_o          (done),
+      .rec_count_i     (rec_count),
+      .rec_idle_i      (rec_idle),
+      .rd_req_valid_o  (tb_rd_req_valid),
+      .rd_req_ready_i  (tb_rd_req_ready),
+      .rd_req_o        (tb_rd_req),
+      .rd_data_valid_i (tb_rd_data_valid),
+      .rd_data_ready_o (tb_rd_data_ready),
+      .rd_data_i       (tb_rd_data),
+      .wr_req_valid_o  (tb_wr_req_valid),
+      .wr_req_ready_i  (tb_wr_req_ready),
+      .wr_req_o        (tb_wr_req),
+      .wr_data_valid_o (tb_wr_data_valid),
+      .wr_data_ready_i (tb_wr_data_ready),
+      .wr_data_o       (tb_wr_data),
+      .wr_resp_valid_i (tb_wr_resp_valid),
+      .wr_resp_ready_o (tb_wr_resp_ready),
+      .wr_resp_i       (tb_wr_resp),
+      .rec_valid_o     (rec_valid),
+      .rec_ready_i     (rec_ready),
+      .rec_o           (rec),
+      .lut_valid_o     (lut_valid),
+      .lut_query_code_o(lut_query_code),
+      .lut_row_i       (lut_row),
+      .err_o           (err),
+      .idle_o          (idle),
+      .busy_o          (busy)
+  );
+
+  // DMA clients: the engine on read 6 and write 1, the result writer stand-in on write 2
+  logic          [NumRdClients-1:0] rd_req_valid;
+  logic          [NumRdClients-1:0] rd_req_ready;
+  uv_dma_req_t   [NumRdClients-1:0] rd_req;
+  logic          [NumRdClients-1:0] rd_data_valid;
+  logic          [NumRdClients-1:0] rd_data_ready;
+  uv_dma_rdata_t [NumRdClients-1:0] rd_data;
+  logic          [NumWrClients-1:0] wr_req_valid;
+  logic          [NumWrClients-1:0] wr_req_ready;
+  uv_dma_req_t   [NumWrClients-1:0] wr_req;
+  logic          [NumWrClients-1:0] wr_data_valid;
+  logic          [NumWrClients-1:0] wr_data_ready;
+  uv_dma_wdata_t [NumWrClients-1:0] wr_data;
+  logic          [NumWrClients-1:0] wr_resp_valid;
+  logic          [NumWrClients-1:0] wr_resp_ready;
+  uv_dma_wresp_t [NumWrClients-1:0] wr_resp;
+  logic                             dma_idle;
+
+  logic                             ring_req_valid;
+  uv_dma_req_t                      ring_req;
+  logic                             ring_data_valid;
+  uv_dma_wdata_t                    ring_data;
+
+  always_comb begin
+    rd_req_valid = '0;
+    rd_req = '0;
+    rd_data_ready = '1;
+    rd_req_valid[RdTraceback] = tb_rd_req_valid;
+    rd_req[RdTraceback] = tb_rd_req;
+    rd_data_ready[RdTraceback] = tb_rd_data_ready;
+
+    wr_req_valid = '0;
+    wr_req = '0;
+    wr_data_valid = '0;
+    wr_data = '0;
+    wr_resp_ready = '1;
+    wr_req_valid[WrScratch] = tb_wr_req_valid;
+    wr_req[WrScratch] = tb_wr_req;
+    wr_data_valid[WrScratch] = tb_wr_data_valid;
+    wr_data[WrScratch] = tb_wr_data;
+    wr_resp_ready[WrScratch] = tb_wr_resp_ready;
+    wr_req_valid[WrResult] = ring_req_valid;
+    wr_req[WrResult] = ring_req;
+    wr_data_valid[WrResult] = ring_data_valid;
+    wr_data[WrResult] = ring_data;
+  end
+
+  assign tb_rd_req_ready = rd_req_ready[RdTraceback];
+  assign tb_rd_data_valid = rd_data_valid[RdTraceback];
+  assign tb_rd_data = rd_data[RdTraceback];
+  assign tb_wr_req_ready = wr_req_ready[WrScratch];
+  assign tb_wr_data_ready = wr_data_ready[WrScratch];
+  assign tb_wr_resp_valid = wr_resp_valid[WrScratch];
+  assign tb_wr_resp = wr_resp[WrScratch];
+
+  logic [      AxiIdW-1:0] awid;
+  logic [       AddrW-1:0] awaddr;
+  logic [     AxiLenW-1:0] awlen;
+  logic [             2:0] awsize;
+  logic [             1:0] awburst;
+  logic                    awlock;
+  logic [             3:0] awcache;
+  logic [             2:0] awprot;
+  logic [             3:0] awqos;
+  logic                    awvalid;
+  logic                    awready;
+  logic [       DataW-1:0] wdata;
+  logic [       StrbW-1:0] wstrb;
+  logic                    wlast;
+  logic                    wvalid;
+  logic                    wready;
+  logic [      AxiIdW-1:0] bid;
+  logic [             1:0] bresp;
+  logic                    bvalid;
+  logic                    bready;
+  logic [      AxiIdW-1:0] arid;
+  logic [       AddrW-1:0] araddr;
+  logic [     AxiLenW-1:0] arlen;
+  logic [             2:0] arsize;
+  logic [             1:0] arburst;
+  logic                    arlock;
+  logic [             3:0] arcache;
+  logic [             2:0] arprot;
+  logic [             3:0] arqos;
+  logic                    arvalid;
+  logic                    arready;
+  logic [      AxiIdW-1:0] rid;
+  logic [       DataW-1:0] rdata;
+  logic [             1:0] rresp;
+  logic                    rlast;
+  logic                    rvalid;
+  logic                    rready;
+
+  uv_dma u_dma (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_ready_i(rd_data_ready),
+      .rd_data_o      (rd_data),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_data_i      (wr_data),
+      .wr_resp_valid_o(wr_resp_valid),
+      .wr_resp_ready_i(wr_resp_ready),
+      .wr_resp_o      (wr_resp),
+      .idle_o         (dma_idle),
+      .axi_awid_o     (awid),
+      .axi_awaddr_o   (awaddr),
+      .axi_awlen_o    (awlen),
+      .axi_awsize_o   (awsize),
+      .axi_awburst_o  (awburst),
+      .axi_awlock_o   (awlock),
+      .axi_awcache_o  (awcache),
+      .axi_awprot_o   (awprot),
+      .axi_awqos_o    (awqos),
+      .axi_awvalid_o  (awvalid),
+      .axi_awready_i  (awready),
+      .axi_wdata_o    (wdata),
+      .axi_wstrb_o    (wstrb),
+      .axi_wlast_o    (wlast),
+      .axi_wvalid_o   (wvalid),
+      .axi_wready_i   (wready),
+      .axi_bid_i      (bid),
+      .axi_bresp_i    (bresp),
+      .axi_bvalid_i   (bvalid),
+      .axi_bready_o   (bready),
+      .axi_arid_o     (arid),
+      .axi_araddr_o   (araddr),
+      .axi_arlen_o    (arlen),
+      .axi_arsize_o   (arsize),
+      .axi_arburst_o  (arburst),
+      .axi_arlock_o   (arlock),
+      .axi_arcache_o  (arcache),
+      .axi_arprot_o   (arprot),
+      .axi_arqos_o    (arqos),
+      .axi_arvalid_o  (arvalid),
+      .axi_arready_i  (arready),
+      .axi_rid_i      (rid),
+      .axi_rdata_i    (rdata),
+      .axi_rresp_i    (rresp),
+      .axi_rlast_i    (rlast),
+      .axi_rvalid_i   (rvalid),
+      .axi_rready_o   (rready)
+  );
+
+  uv_axi_mem #(
+      .IdW      (AxiIdW),
+      .AddrW    (AddrW),
+      .DataW    (DataW),
+      .MaxReads (MaxReadsOutstanding),
+      .MaxWrites(MaxWritesOutstanding)
+  ) u_mem (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axi_awid_i   (awid),
+      .axi_awaddr_i (awaddr),
+      .axi_awlen_i  (awlen),
+      .axi_awsize_i (awsize),
+      .axi_awburst_i(awburst),
+      .axi_awlock_i (awlock),
+      .axi_awcache_i(awcache),
+      .axi_awprot_i (awprot),
+      .axi_awqos_i  (awqos),
+      .axi_awvalid_i(awvalid),
+      .axi_awready_o(awready),
+      .axi_wdata_i  (wdata),
+      .axi_wstrb_i  (wstrb),
+      .axi_wlast_i  (wlast),
+      .axi_wvalid_i (wvalid),
+      .axi_wready_o (wready),
+      .axi_bid_o    (bid),
+      .axi_bresp_o  (bresp),
+      .axi_bvalid_o (bvalid),
+      .axi_bready_i (bready),
+      .axi_arid_i   (arid),
+      .axi_araddr_i (araddr),
+      .axi_arlen_i  (arlen),
+      .axi_arsize_i (arsize),
+      .axi_arburst_i(arburst),
+      .axi_arlock_i (arlock),
+      .axi_arcache_i(arcache),
+      .axi_arprot_i (arprot),
+      .axi_arqos_i  (arqos),
+      .axi_arvalid_i(arvalid),
+      .axi_arready_o(arready),
+      .axi_rid_o    (rid),
+      .axi_rdata_o  (rdata),
+      .axi_rresp_o  (rresp),
+      .axi_rlast_o  (rlast),
+      .axi_rvalid_o (rvalid),
+      .axi_rready_i (rready)
+  );
+
+  // Job of the current run
+  uv_job current;
+  uv_alloc alloc;
+
+  // Substitution row one cycle after the request, junk otherwise
+  always @(posedge clk) begin
+    logic [AlphaMax*SubW-1:0] row;
+    for (int k = 0; k < AlphaMax * SubW; k += 32) row[k+:32] = $urandom;
+    if (lut_valid && current != null && !Nucleotide) begin
+      for (int d = 0; d < AlphaMax; d++)
+        row[d*SubW+:SubW] = current.matrix[AlphaMax*int'(lut_query_code)+d][SubW-1:0];
+    end
+    lut_row <= row;
+  end
+
+  // Result writer stand-in: takes records with random ready, places them in the
+  // next ring slot and writes them through the DMA
+  record_t accepted[$];
+  int unsigned accepted_slot[$];
+  int unsigned next_slot;
+  addr_t ring_base;
+  int rec_ready_pct = 70;
+  bit work_pending;
+  addr_t ring_addr_q[$];
+  record_t ring_data_q[$];
+  int ring_beat;
+  int ring_writes_out;
+  int unsigned last_ring_b_cycle;
+  bit rec_waiting;
+  uv_rec_t rec_prev;
+
+  assign rec_count = RingSizeW'(next_slot - 1);
+  assign rec_idle = !work_pending && ring_addr_q.size() == 0 && ring_data_q.size() == 0 &&
+      ring_writes_out == 0 && !ring_req_valid && !ring_data_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ready <= 1'b0;
+      ring_req_valid <= 1'b0;
+      ring_req <= '0;
+      ring_data_valid <= 1'b0;
+      ring_data <= '0;
+      ring_addr_q.delete();
+      ring_data_q.delete();
+      ring_beat = 0;
+      ring_writes_out = 0;
+      rec_waiting = 1'b0;
+    end else begin
+      if (rec_waiting && (rec_valid !== 1'b1 || rec !== rec_prev))
+        check(0, "rec_valid_o dropped or rec_o changed before rec_ready_i");
+      if (rec_valid && rec_ready) begin
+        accepted.push_back(record_t'(rec));
+        accepted_slot.push_back(next_slot);
+        ring_addr_q.push_back(ring_base + addr_t'(SlotBytes) * addr_t'(next_slot));
+        ring_data_q.push_back(record_t'(rec));
+        next_slot++;
+      end
+      rec_waiting = rec_valid && !rec_ready;
+      rec_prev = rec;
+      rec_ready <= $urandom_range(99) < rec_ready_pct;
+
+      if (ring_req_valid && wr_req_ready[WrResult]) ring_writes_out++;
+      if (!ring_req_valid || wr_req_ready[WrResult]) begin
+        if (ring_addr_q.size() != 0) begin
+          ring_req_valid <= 1'b1;
+          ring_req <= '{addr: ring_addr_q.pop_front(), len: BurstLenW'(RecBeats - 1)};
+        end else begin
+          ring_req_valid <= 1'b0;
+        end
+      end
+
+      if (ring_data_valid && wr_data_ready[WrResult]) begin
+        ring_beat++;
+        if (ring_beat == RecBeats) begin
+          ring_beat = 0;
+          void'(ring_data_q.pop_front());
+        end
+      end
+      if (ring_data_q.size() != 0) begin
+        ring_data_valid <= 1'b1;
+        ring_data <= '{data: ring_data_q[0][DataW*ring_beat+:DataW], last: ring_beat == RecBeats - 1};
+      end else begin
+        ring_data_valid <= 1'b0;
+      end
+
+      if (wr_resp_valid[WrResult]) begin
+        ring_writes_out--;
+        last_ring_b_cycle = cycle;
+        check(!wr_resp[WrResult].err, "ring write got an error response");
+      end
+    end
+  end
+
+  // Monitor of the engine's requests: address ranges, request rules,
+  // outstanding bursts against idle_o, and quiet after job_stop_i
+  typedef struct {
+    addr_t lo;
+    addr_t hi;
+    string what;
+  } range_t;
+
+  range_t read_ranges[$];
+  range_t write_ranges[$];
+  range_t ring_range;
+  int reads_out;
+  int writes_out;
+  int write_beats_owed;
+  int unsigned stop_cycle;
+  bit stop_seen;
+  int unsigned first_read_cycle;
+  bit first_read_seen;
+  int done_pulses;
+  int err_reports;
+  uv_unit_err_t first_err;
+  int unsigned reads_seen;
+  int unsigned scratch_writes_seen;
+  int unsigned scratch_reads_seen;
+  int unsigned lut_requests;
+  bit rd_valid_prev;
+  uv_dma_req_t rd_req_prev;
+  bit wr_valid_prev;
+  uv_dma_req_t wr_req_prev;
+
+  function automatic bit inside_range(range_t ranges[$], addr_t lo, addr_t hi, output string what);
+    foreach (ranges[r]) begin
+      if (lo >= ranges[r].lo && hi <= ranges[r].hi) begin
+        what = ranges[r].what;
+        return 1'b1;
+      end
+    end
+    what = "";
+    return 1'b0;
+  endfunction
+
+  function automatic void check_request(bit write, uv_dma_req_t req);
+    addr_t lo = req.addr;
+    addr_t hi = req.addr + addr_t'(BeatBytes) * (addr_t'(req.len) + 1);
+    string what;
+    string kind = write ? "write" : "read";
+    bit found;
+    check(lo[BeatOffW-1:0] == 0, $sformatf("%s request at %h not 16-byte aligned", kind, lo));
+    check(lo[AddrW-1:12] == (hi - 1) >> 12, $sformatf("%s request at %h of %0d beats crosses 4 KB", kind,
+                                                     lo, req.len + 1));
+    if (write) found = inside_range(write_ranges, lo, hi, what);
+    else found = inside_range(read_ranges, lo, hi, what);
+    if (!found) begin
+      check(0, $sformatf("%s request at %h of %0d beats outside every buffer of the job", kind, lo,
+                         req.len + 1));
+    end else if (what == "scratch") begin
+      if (write) scratch_writes_seen++;
+      else scratch_reads_seen++;
+    end
+    if (!write && lo >= ring_range.lo && hi <= ring_range.hi && work_pending)
+      check(0, $sformatf("work list read at %h before the ring writes were in", lo));
+    if (stop_seen && cycle > stop_cycle + 2)
+      check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_out = 0;
+      writes_out = 0;
+      write_beats_owed = 0;
+      rd_valid_prev = 1'b0;
+      wr_valid_prev = 1'b0;
+    end else begin
+      if (rd_valid_prev && tb_rd_req_valid !== 1'b1)
+        check(0, "rd_req_valid_o dropped before rd_req_ready_i");
+      if (rd_valid_prev && tb_rd_req_valid && tb_rd_req !== rd_req_prev)
+        check(0, "rd_req_o changed before rd_req_ready_i");
+      if (wr_valid_prev && tb_wr_req_valid !== 1'b1)
+        check(0, "wr_req_valid_o dropped before wr_req_ready_i");
+      if (wr_valid_prev && tb_wr_req_valid && tb_wr_req !== wr_req_prev)
+        check(0, "wr_req_o changed before wr_req_ready_i");
+      rd_valid_prev = tb_rd_req_valid && !tb_rd_req_ready;
+      rd_req_prev = tb_rd_req;
+      wr_valid_prev = tb_wr_req_valid && !tb_wr_req_ready;
+      wr_req_prev = tb_wr_req;
+
+      if (tb_rd_req_valid && tb_rd_req_ready) begin
+        check_request(1'b0, tb_rd_req);
+        reads_out++;
+        reads_seen++;
+      end
+      if (tb_rd_data_valid && tb_rd_data_ready && tb_rd_data.last) reads_out--;
+      if (tb_wr_req_valid && tb_wr_req_ready) begin
+        check_request(1'b1, tb_wr_req);
+        writes_out++;
+        write_beats_owed += int'(tb_wr_req.len) + 1;
+      end
+      if (tb_wr_data_valid && tb_wr_data_ready) write_beats_owed--;
+      if (tb_wr_resp_valid && tb_wr_resp_ready) writes_out--;
+      if (lut_valid) lut_requests++;
+
+      if (idle && (reads_out != 0 || writes_out != 0 || write_beats_owed > 0))
+        check(0, $sformatf("idle_o with %0d reads, %0d writes and %0d write beats outstanding",
+                           reads_out, writes_out, write_beats_owed));
+      if (done) done_pulses++;
+      if (done && rec_valid) check(0, "done_o with a record still waiting");
+      if (err.valid) begin
+        if (err_reports == 0) first_err = err;
+        err_reports++;
+      end
+    end
+  end
+
+  // First traceback read after the work list, for the cycle figure
+  always @(posedge clk) begin
+    if (arvalid && arready && arid == AxiIdW'(RdTraceback) && !first_read_seen &&
+        !(araddr >= ring_range.lo && araddr < ring_range.hi)) begin
+      first_read_seen = 1'b1;
+      first_read_cycle = cycle;
+    end
+  end
+
+  // Work list and run control
+  int unsigned work_count;
+  record_t work[$];
+
+  function automatic record_t hit_record(uv_job job, int k, int kind, int rank);
+    record_t r = '0;
+    r[7:0] = 8'(kind);
+    r[8] = job.result_field(k, "strand") != 0;
+    r[9] = job.result_field(k, "sat") != 0;
+    r[25:16] = 10'(job.result_field(k, "score"));
+    r[63:32] = 32'(job.result_field(k, "index"));
+    r[79:64] = 16'(job.result_field(k, "end"));
+    r[95:80] = 16'(job.seqs[job.result_field(k, "index")].len);
+    r[103:96] = 8'(rank);
+    r[175:128] = 48'(job.seqs[job.result_field(k, "index")].addr);
+    r[223:192] = job.tag;
+    return r;
+  endfunction
+
+  function automatic int need_pages(uv_job job, int tb_sel);
+    int pages = 1;
+    uv_trace_check traced = new(job, tb_sel);
+    foreach (traced.traced[k]) begin
+      int len = job.seqs[job.result_field(k, "index")].len;
+      int need = (8 * len + PageSize - 1) / PageSize;
+      if (need > pages) pages = need;
+    end
+    return pages;
+  endfunction
+
+  function automatic longint cells_traced(uv_job job, int tb_sel);
+    longint cells = 0;
+    uv_trace_check traced = new(job, tb_sel);
+    foreach (traced.traced[k]) cells += longint'(job.qlen) * job.seqs[job.result_field(k, "index")].len;
+    return cells;
+  endfunction
+
+  // Places the job, runs the model and builds its memory image
+  function automatic void prepare(uv_job job);
+    int upper = 1;
+    job.place(alloc, 1, 1);
+    job.run_model();
+    for (int k = 0; k < uv_model_num_results(job.model); k++)
+      upper += 2 + (job.qlen + job.seqs[job.result_field(k, "index")].len) / RunsPerRecord;
+    job.ring_size = job.expected_records() + 1 + upper;
+    job.ring_addr = alloc.take(SlotBytes * job.ring_size, 32, 32 * $urandom_range(4, 0));
+    job.build_image();
+  endfunction
+
+  task automatic load(uv_job job);
+    foreach (job.image[c])
+      foreach (job.image[c].data[b]) u_mem.write_byte(addr_t'(job.image[c].addr + b), job.image[c].data[b]);
+  endtask
+
+  task automatic set_ranges(uv_job job, addr_t scratch_base, int pages);
+    int query_bytes = Nucleotide ? (job.qlen + 1) / 2 : job.qlen;
+    read_ranges.delete();
+    write_ranges.delete();
+    ring_range = '{lo: job.ring_addr + SlotBytes, hi: job.ring_addr + SlotBytes * (work_count + 1),
+                   what: "work list"};
+    read_ranges.push_back(ring_range);
+    read_ranges.push_back('{lo: job.query_addr, hi: job.query_addr + (query_bytes + 15) / 16 * 16,
+                            what: "query"});
+    foreach (job.seqs[s])
+      read_ranges.push_back('{lo: job.seqs[s].addr, hi: job.seqs[s].addr + job.seqs[s].record_bytes(Nucleotide),
+                              what: "sequence"});
+    read_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages, what: "scratch"});
+    write_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages, what: "scratch"});
+  endtask
+
+  // One traceback from start_i to done_o, or to the expected error, or to a stop
+  // after stop_after cycles. Returns the cycles from start_i to done_o.
+  task automatic run_trace(uv_job job, int tb_sel, int expect_code = -1, int expect_client = -1,
+                           int stop_after = 0, int pages = 0, output int unsigned cycles);
+    uv_trace_check transcript_check;
+    record_t transcripts[$];
+    int unsigned started;
+    int unsigned limit;
+    int delay;
+    bit [RingSizeW-1:0] count;
+    addr_t scratch_base;
+    string name = job.name;
+
+    current = job;
+    transcript_check = new(job, tb_sel);
+    cycles = 0;
+
+    // Work list: hit and list records in random order
+    work.delete();
+    for (int k = 0; k < uv_model_num_results(job.model); k++)
+      if (job.result_is_hit(k)) work.push_back(hit_record(job, k, TypeHit, 0));
+    for (int rank = 0; rank < uv_model_num_list(job.model); rank++)
+      work.push_back(hit_record(job, uv_model_list_result(job.model, rank), TypeList, rank));
+    work.shuffle();
+    work_count = work.size();
+
+    if (pages == 0) pages = need_pages(job, tb_sel) + ($urandom_range(3) == 0 ? 1 : 0);
+    scratch_base = alloc.take(PageSize * pages, PageSize, PageSize * $urandom_range(2));
+    set_ranges(job, scratch_base, pages);
+    load(job);
+
+    job_cfg = '0;
+    job_cfg.queue = QueueW'($urandom);
+    job_cfg.desc_index = QueueIdxW'($urandom);
+    job_cfg.tag = job.tag;
+    job_cfg.tb_sel = uv_tb_sel_e'(tb_sel);
+    job_cfg.strand_fwd = job.fwd[0];
+    job_cfg.strand_rev = job.rev[0];
+    job_cfg.alpha_size = AlphaSizeW'(job.alpha);
+    job_cfg.query_len = QueryLenW'(job.qlen);
+    job_cfg.num_strips = StripW'((job.qlen + Pes - 1) / Pes);
+    job_cfg.gap_open = GapW'(job.gap_open);
+    job_cfg.gap_ext = GapW'(job.gap_ext);
+    job_cfg.threshold = ScoreW'(job.threshold);
+    job_cfg.match = SubW'(job.match);
+    job_cfg.mismatch = SubW'(job.mismatch);
+    job_cfg.n_score = SubW'(job.nscore);
+    job_cfg.query_addr = job.query_addr;
+    job_cfg.seg_addr = job.segs_addr;
+    job_cfg.seg_count = SegCountW'(job.nsegs);
+    job_cfg.matrix_addr = job.matrix_addr;
+    job_cfg.ring_base = job.ring_addr;
+    job_cfg.ring_size = RingSizeW'(job.ring_size);
+    job_cfg.scratch_base = scratch_base;
+    job_cfg.scratch_size = AddrW'(PageSize * pages);
+
+    ring_base = job.ring_addr;
+    accepted.delete();
+    accepted_slot.delete();
+    next_slot = work_count + 1;
+    work_pending = 1'b1;
+    done_pulses = 0;
+    err_reports = 0;
+    stop_seen = 1'b0;
+    first_read_seen = 1'b0;
+    scratch_reads_seen = 0;
+    scratch_writes_seen = 0;
+
+    note($sformatf("%s: TB_SEL %0d, query %0d, %0d sequences, %0d work records, %0d traced, scratch %0d pages",
+                   name, tb_sel, job.qlen, job.seqs.size(), work_count, transcript_check.expected_headers(),
+                   pages));
+    repeat ($urandom_range(20, 1)) @(posedge clk);
+    check(idle === 1'b1, $sformatf("%s: idle_o low before start_i", name));
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    started = cycle;
+
+    // The pass's own ring writes complete some time after start_i
+    delay = $urandom_range(300);
+    repeat (delay) @(posedge clk);
+    foreach (work[w])
+      for (int b = 0; b < SlotBytes; b++)
+        u_mem.write_byte(job.ring_addr + addr_t'(SlotBytes * (w + 1) + b), work[w][8*b+:8]);
+    work_pending = 1'b0;
+
+    limit = 200_000 + int'(cells_traced(job, tb_sel) / 4);
+    if (stop_after > 0) begin
+      while (cycle - started < stop_after && done_pulses == 0 && err_reports == 0) @(posedge clk);
+      check(done_pulses == 0 && err_reports == 0,
+            $sformatf("%s: finished before the stop at %0d cycles; pick a larger job", name, stop_after));
+      job_stop <= 1'b1;
+      @(posedge clk);
+      stop_seen = 1'b1;
+      stop_cycle = cycle;
+      wait_idle(name, limit);
+      check(done_pulses == 0, $sformatf("%s: done_o after job_stop_i", name));
+      job_stop <= 1'b0;
+      @(posedge clk);
+      stop_seen = 1'b0;
+      return;
+    end
+
+    while (done_pulses == 0 && err_reports == 0 && cycle - started < limit) @(posedge clk);
+    if (expect_code >= 0) begin
+      check(err_reports != 0, $sformatf("%s: no error reported, expected code %0d", name, expect_code));
+      if (err_reports != 0) begin
+        check(first_err.code == uv_err_e'(expect_code),
+              $sformatf("%s: error code %0d, expected %0d", name, first_err.code, expect_code));
+        if (expect_client >= 0)
+          check(first_err.client == uv_client_e'(expect_client),
+                $sformatf("%s: error client %0d, expected %0d", name, first_err.client, expect_client));
+      end
+      repeat ($urandom_range(20)) @(posedge clk);
+      job_stop <= 1'b1;
+      @(posedge clk);
+      stop_seen = 1'b1;
+      stop_cycle = cycle;
+      wait_idle(name, limit);
+      job_stop <= 1'b0;
+      @(posedge clk);
+      stop_seen = 1'b0;
+      return;
+    end
+
+    check(done_pulses == 1, $sformatf("%s: no done_o within %0d cycles", name, limit));
+    check(err_reports == 0, $sformatf("%s: error code %0d client %0d reported", name, first_err.code,
+                                      first_err.client));
+    if (done_pulses == 0) begin
+      job_stop <= 1'b1;
+      wait_idle(name, limit);
+      job_stop <= 1'b0;
+      @(posedge clk);
+      return;
+    end
+    cycles = cycle - started;
+    wait_idle(name, 5000);
+    check(done_pulses == 1, $sformatf("%s: %0d done_o pulses", name, done_pulses));
+    check(err_reports == 0, $sformatf("%s: error after done_o", name));
+    if (job.qlen > TracePes && transcript_check.expected_headers() != 0 && cells_traced(job, tb_sel) > 0)
+      note($sformatf("%s: %0d scratch writes, %0d scratch reads", name, scratch_writes_seen,
+                     scratch_reads_seen));
+
+    foreach (accepted[a]) transcripts.push_back(accepted[a]);
+    transcript_check.check_records(transcripts, work_count + 1);
+    note($sformatf("%s: %0d records checked in %0d cycles", name, accepted.size(), cycles));
+  endtask
+
+  // Engine idle, its bursts complete and the stand-in's ring writes in
+  task automatic wait_idle(string name, int unsigned limit);
+    int unsigned from = cycle;
+    while (!(idle && reads_out == 0 && writes_out == 0 && rec_idle) && cycle - from < limit) @(posedge clk);
+    check(idle && reads_out == 0 && writes_out == 0,
+          $sformatf("%s: not idle %0d cycles after the end (idle_o %0d, %0d reads, %0d writes out)", name,
+                    limit, idle, reads_out, writes_out));
+    repeat (50) begin
+      @(posedge clk);
+      if (!idle) begin
+        check(0, $sformatf("%s: idle_o fell again without start_i", name));
+        break;
+      end
+    end
+  endtask
+
+  // Jobs
+  function automatic uv_job new_job(string name);
+    uv_job job = new(Nucleotide != 0, name);
+    job.threshold = 1;
+    if (Nucleotide) begin
+      job.fwd = 1;
+      job.rev = 1;
+      job.match = rand_range(1, 6);
+      job.mismatch = rand_range(-6, -1);
+      job.nscore = rand_range(-3, 1);
+    end else begin
+      job.alpha = rand_range(1, 32);
+      job.blosum_like_matrix();
+    end
+    job.gap_open = rand_range(1, 14);
+    job.gap_ext = rand_range(0, job.gap_open);
+    return job;
+  endfunction
+
+  function automatic void random_matrix(uv_job job);
+    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, 31));
+  endfunction
+
+  // Copy of a query stretch with substitutions and gaps
+  function automatic uv_sequence mutated_copy(uv_job job, int lead, int from, int count, int trail,
+                                              int change_pct, int gap_pct);
+    byte unsigned residues[$];
+    uv_sequence seq;
+    for (int k = 0; k < lead; k++) residues.push_back(job.random_residue());
+    for (int k = from; k < from + count && k < job.qlen; k++) begin
+      if ($urandom_range(99) < gap_pct) begin
+        if ($urandom_range(1)) continue;
+        for (int g = rand_range(1, 6); g > 0; g--) residues.push_back(job.random_residue());
+      end
+      residues.push_back($urandom_range(99) < change_pct ? job.random_residue() : job.query[k]);
+    end
+    for (int k = 0; k < trail; k++) residues.push_back(job.random_residue());
+    if (residues.size() == 0) residues.push_back(job.random_residue());
+    seq = job.add_sequence(residues);
+    return seq;
+  endfunction
+
+  // Reverse complement in place, so the reverse strand holds the copy
+  function automatic void reverse_complement(uv_sequence seq);
+    byte unsigned residues[] = new[seq.len];
+    foreach (residues[k]) begin
+      residues[k] = seq.residues[seq.len-1-k];
+      if (residues[k] < 4) residues[k] = 3 - residues[k];
+    end
+    seq.residues = residues;
+  endfunction
+
+  int unsigned cycles_unused;
+
+  task automatic run_random(string name, int qlen_max, int seqs, int len_max, int tb_sel);
+    uv_job job = new_job(name);
+    if (!Nucleotide && $urandom_range(2) == 0) random_matrix(job);
+    job.random_query(rand_range(1, qlen_max));
+    for (int s = 0; s < seqs; s++) begin
+      int len = rand_range(1, len_max);
+      case ($urandom_range(3))
+        0: void'(job.add_random_sequence(len));
+        1: void'(mutated_copy(job, rand_range(0, 40), 0, job.qlen, rand_range(0, 40), 5, 2));
+        default: begin
+          int from = rand_range(0, job.qlen - 1);
+          uv_sequence seq = mutated_copy(job, rand_range(0, 60), from, rand_range(1, job.qlen - from),
+                                         rand_range(0, 60), 15, 4);
+          if (Nucleotide && $urandom_range(1)) reverse_complement(seq);
+        end
+      endcase
+    end
+    job.threshold = rand_range(1, 40);
+    prepare(job);
+    run_trace(job, tb_sel, -1, -1, 0, 0, cycles_unused);
+  endtask
+
+  // ACGG against ATGG and AA against A, with scores +1 and -1
+  task automatic run_ties();
+    uv_job job = new_job("ties");
+    byte unsigned db1[] = '{0, 3, 2, 2};
+    byte unsigned db2[] = '{0};
+    job.gap_open = 5;
+    job.gap_ext = rand_range(0, 5);
+    job.alpha = 5;
+    if (Nucleotide) begin
+      job.match = 1;
+      job.mismatch = -1;
+      job.nscore = -1;
+      job.rev = 0;
+    end else begin
+      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
+    end
+    job.query = '{0, 1, 2, 2};
+    job.qlen = 4;
+    void'(job.add_sequence(db1));
+    prepare(job);
+    run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
+    begin
+      expected_t x = model_header(job, 0);
+      check(x.score == 2 && x.start_row == 3 && x.start_col == 3 && x.end_row == 4 && x.end_col == 4,
+            "ties: model does not give (3, 3) to (4, 4) for ACGG against ATGG");
+    end
+
+    job = new_job("two end rows");
+    job.gap_open = 5;
+    job.gap_ext = 1;
+    job.alpha = 5;
+    if (Nucleotide) begin
+      job.match = 1;
+      job.mismatch = -1;
+      job.nscore = -1;
+      job.rev = 0;
+    end else begin
+      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
+    end
+    job.query = '{0, 0};
+    job.qlen = 2;
+    void'(job.add_sequence(db2));
+    prepare(job);
+    run_trace(job, 2, -1, -1, 0, 0, cycles_unused);
+    begin
+      expected_t x = model_header(job, 0);
+      check(x.score == 1 && x.start_row == 1 && x.start_col == 1 && x.end_row == 1 && x.end_col == 1,
+            "ties: model does not give (1, 1) for AA against A");
+    end
+  endtask
+
+  // Alignments that leave the band: a deletion and an insertion of 17 to 40
+  // around a strong middle stretch, next to pairs with one long gap
+  task automatic run_band();
+    uv_job job = new_job("band exits");
+    byte unsigned query[$];
+    job.gap_open = rand_range(2, 8);
+    job.gap_ext = rand_range(0, 1);
+    if (Nucleotide) begin
+      job.match = 5;
+      job.mismatch = -4;
+      job.nscore = -2;
+    end else begin
+      job.alpha = 20;
+      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
+    end
+    for (int variant = 0; variant < 6; variant++) begin
+      int shift = variant < 4 ? 16 + variant * 6 : rand_range(40, 120);
+      byte unsigned residues[$];
+      byte unsigned stretch;
+      for (int k = 0; k < 140 + shift; k++) begin
+        stretch = job.random_residue();
+        if (k < 40 || k >= 40 + shift) query.push_back(stretch);
+        if (k >= 40 && k < 40 + shift) residues.push_back(job.random_residue());
+        else residues.push_back(stretch);
+        // The insertion that brings the path back to its first diagonal
+        if (k == 99 + shift && variant % 2 == 0)
+          for (int g = 0; g < shift; g++) query.push_back(job.random_residue());
+      end
+      void'(job.add_sequence(residues));
+    end
+    job.query = new[query.size()];
+    foreach (query[k]) job.query[k] = query[k];
+    job.qlen = query.size();
+    job.threshold = 100;
+    prepare(job);
+    run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
+  endtask
+
+  // Exact scores above 32767: W against W at +31
+  task automatic run_limit(int length);
+    uv_job job = new_job($sformatf("limit %0d", length));
+    byte unsigned residues[];
+    job.gap_open = 11;
+    job.gap_ext = 1;
+    if (Nucleotide) begin
+      job.match = 31;
+      job.mismatch = -31;
+      job.nscore = -31;
+      job.rev = 0;
+    end else begin
+      job.alpha = 20;
+      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 31 : -8);
+    end
+    job.query = new[length];
+    job.qlen = length;
+    foreach (job.query[k]) job.query[k] = Nucleotide ? 8'd3 : 8'd18;
+    residues = new[length];
+    foreach (residues[k]) residues[k] = job.query[k];
+    void'(job.add_sequence(residues));
+    // A second pair just under the limit: 1056 x 31 = 32736
+    residues = new[1056];
+    foreach (residues[k]) residues[k] = job.query[k];
+    void'(job.add_sequence(residues));
+    job.threshold = 100;
+    prepare(job);
+    run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
+  endtask
+
+  // Every score negative: no hit, so an empty work list
+  task automatic run_negative();
+    uv_job job = new_job("negative scores");
+    if (Nucleotide) begin
+      job.match = -1;
+      job.mismatch = -2;
+      job.nscore = -3;
+    end else begin
+      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, -1));
+    end
+    job.random_query(rand_range(1, 300));
+    for (int s = 0; s < 5; s++) void'(job.add_random_sequence(rand_range(1, 300)));
+    job.threshold = 0;
+    prepare(job);
+    check(uv_model_num_hits(job.model) == 0, "negative scores: the model finds a hit");
+    run_trace(job, 1 + $urandom_range(1), -1, -1, 0, 0, cycles_unused);
+  endtask
+
+  // Job for the error runs: a query of several engine strips, so the scratch area is used
+  function automatic uv_job error_job(string name);
+    uv_job job = new_job(name);
+    job.random_query(rand_range(3 * TracePes, 8 * TracePes));
+    void'(mutated_copy(job, 30, 0, job.qlen, 30, 10, 3));
+    void'(job.add_random_sequence(rand_range(50, 200)));
+    void'(mutated_copy(job, 10, job.qlen / 2, job.qlen / 2, 300, 10, 3));
+    job.threshold = 30;
+    prepare(job);
+    return job;
+  endfunction
+
+  task automatic run_errors();
+    uv_job job;
+    for (int variant = 0; variant < 5; variant++) begin
+      int client = variant == 4 ? ClientTbWrite : ClientTbRead;
+      logic [1:0] resp = variant % 2 ? RespDecerr : RespSlverr;
+      int pages;
+      job = error_job($sformatf("bus error %0d", variant));
+      pages = need_pages(job, 1);
+      run_trace_fault(job, variant, resp, pages, client);
+    end
+
+    // Scratch area one page short of the longest traced sequence
+    job = error_job("scratch too small");
+    begin
+      int pages = need_pages(job, 1);
+      if (pages == 1) begin
+        void'(mutated_copy(job, 600, 0, job.qlen, 0, 10, 0));
+        prepare(job);
+        pages = need_pages(job, 1);
+      end
+      run_trace(job, 1, CodeSpillOverflow, -1, 0, pages - 1, cycles_unused);
+    end
+  endtask
+
+  // Fault on one of the engine's buffers: 0 work list, 1 query, 2 a traced
+  // sequence, 3 scratch reads, 4 scratch writes
+  task automatic run_trace_fault(uv_job job, int variant, logic [1:0] resp, int pages, int client);
+    addr_t lo;
+    addr_t hi;
+    int k = uv_model_list_result(job.model, 0);
+    uv_sequence seq = job.seqs[job.result_field(k, "index")];
+    int unsigned errors_before;
+    case (variant)
+      0: begin
+        lo = job.ring_addr + SlotBytes;
+        hi = lo + SlotBytes;
+      end
+      1: begin
+        lo = job.query_addr;
+        hi = lo + 16;
+      end
+      2: begin
+        lo = seq.addr + 16;
+        hi = seq.addr + seq.record_bytes(Nucleotide);
+      end
+      default: begin
+        lo = 0;
+        hi = 0;
+      end
+    endcase
+    // The scratch area is placed by run_trace, so fault the whole window it takes from
+    if (variant >= 3) begin
+      lo = alloc.next;
+      hi = alloc.next + PageSize * (pages + 4);
+    end
+    u_mem.add_error_range(variant == 4, lo, hi, resp);
+    errors_before = u_mem.rd_err_beats + u_mem.wr_err_bursts;
+    run_trace(job, 1, CodeBusError, client, 0, pages, cycles_unused);
+    check(u_mem.rd_err_beats + u_mem.wr_err_bursts > errors_before,
+          $sformatf("%s: the memory returned no error response", job.name));
+    u_mem.clear_errors();
+  endtask
+
+  // Stop in the middle of a long traceback, then a normal run
+  task automatic run_stop();
+    uv_job job = new_job("stopped");
+    job.random_query(rand_range(300, 600));
+    void'(mutated_copy(job, 20, 0, job.qlen, 20, 10, 3));
+    void'(mutated_copy(job, 20, 0, job.qlen, 20, 10, 3));
+    job.threshold = 20;
+    prepare(job);
+    run_trace(job, 1, -1, -1, rand_range(200, 3000), 0, cycles_unused);
+  endtask
+
+  // Cycles of one 1000 x 1000 protein pair from its first sequence read to the
+  // B response of its last record
+  task automatic run_cycles(string name, bit long_gaps);
+    uv_job job = new_job(name);
+    byte unsigned residues[$];
+    int unsigned cycles;
+    job.alpha = 20;
+    job.blosum_like_matrix();
+    job.gap_open = 11;
+    job.gap_ext = 1;
+    job.random_query(1000);
+    if (long_gaps) begin
+      // Diagonals 0, +120 and +200: two long deletions inside the band
+      for (int k = 0; k < 300; k++) residues.push_back(job.query[k]);
+      for (int k = 0; k < 120; k++) residues.push_back(job.random_residue());
+      for (int k = 300; k < 580; k++) residues.push_back(job.query[k]);
+      for (int k = 0; k < 80; k++) residues.push_back(job.random_residue());
+      for (int k = 580; k < 800; k++) residues.push_back(job.query[k]);
+    end else begin
+      foreach (job.query[k]) residues.push_back($urandom_range(9) == 0 ? job.random_residue() : job.query[k]);
+    end
+    void'(job.add_sequence(residues));
+    job.threshold = 100;
+    prepare(job);
+    rec_ready_pct = 100;
+    run_trace(job, 1, -1, -1, 0, 0, cycles);
+    check(first_read_seen, $sformatf("%s: no traceback read after the work list", name));
+    check(last_ring_b_cycle > first_read_cycle, $sformatf("%s: no ring write after the first read", name));
+    cycles = last_ring_b_cycle - first_read_cycle;
+    note($sformatf("traceback cycles %s: %0d from the first sequence read to the last record's B (target %0d), %0d records",
+                   name, cycles, CycleTarget, accepted.size()));
+    check(cycles <= CycleTarget, $sformatf("%s: %0d cycles, above the target of %0d", name, cycles,
+                                           CycleTarget));
+    rec_ready_pct = 70;
+  endtask
+
+  // Test sequence
+  string seed_name;
+  string phase;
+  string build_name;
+  int unsigned watchdog;
+
+  initial begin
+    job_stop = 1'b0;
+    start = 1'b0;
+    job_cfg = '0;
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "alder";
+    if (!$value$plusargs("phase=%s", phase)) phase = "all";
+    if (Nucleotide) build_name = "nucleotide";
+    else build_name = "protein";
+    void'($urandom(seed_of({build_name, " ", seed_name})));
+    alloc = new(48'h0000_4100_0000_0000 + 48'h10_0000 * $urandom_range(255));
+
+    u_mem.set_read_latency(1, 200);
+    u_mem.set_write_latency(1, 40);
+    u_mem.set_stalls(15, 15, 15, 10, 10);
+    u_mem.set_ordering(1'b1, 1'b1);
+    if (phase == "cycles") u_mem.set_stalls(0, 0, 0, 0, 0);
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    check(idle === 1'b1, "idle_o low after reset");
+
+    if (phase == "cycles") begin
+      run_cycles("near diagonal", 1'b0);
+      run_cycles("long gaps", 1'b1);
+    end else begin
+      run_ties();
+      run_random("small pairs", 40, 12, 120, 1);
+      run_random("medium pairs", 400, 6, 700, 2);
+      run_negative();
+      run_band();
+      run_errors();
+      run_random("after the errors", 100, 4, 300, 1);
+      run_stop();
+      run_random("after the stop", 200, 4, 400, 2);
+      run_random("long pairs", 2000, 2, 2000, 1);
+      run_limit(seed_name == "alder" ? 2000 : 1100);
+      note($sformatf("cover: %s", trace_cover()));
+      check(uv_trace_check::bands > 0 && uv_trace_check::limits > 0 && uv_trace_check::gapped > 0,
+            "stimulus missed a band exit, the limit or a gapped transcript");
+      if (Nucleotide) check(uv_trace_check::reverse > 0, "stimulus missed a reverse-strand transcript");
+    end
+
+    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
+             checks_passed, checks_failed);
+    if (checks_failed != 0 || checks_passed == 0) $fatal(1, "traceback failed");
+    $finish;
+  end
+
+  // Cycle watchdog over the whole run
+  initial begin
+    watchdog = 30_000_000;
+    void'($value$plusargs("max_cycles=%d", watchdog));
+    wait (cycle > watchdog);
+    $display("traceback: watchdog expired after %0d cycles", cycle);
+    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
+             checks_passed, checks_failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

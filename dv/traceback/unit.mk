@@ -1,0 +1,35 @@
+# Traceback engine unit test, one simulator per build, three named seeds each
+TRACEBACK_DV_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+TRACEBACK_SEEDS := alder birch cedar
+TRACEBACK_SRCS := $(DV)/env/uv_apb_if.sv $(DV)/env/uv_tb_pkg.sv $(DV)/env/uv_tb_trace_pkg.sv \
+  $(DV)/env/uv_axi_checker.sv $(DV)/env/uv_axi_mem.sv $(TRACEBACK_DV_DIR)/tb_traceback.sv
+TRACEBACK_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_traceback.cc
+
+# The engine's sources come from the build's file list once it is there
+traceback_rtl = $(if $(shell grep -s -l '^uv_traceback' $(RTL)/uv_$(1).f),,\
+  $(sort $(wildcard $(RTL)/uv_traceback*.sv)))
+
+.PHONY: traceback_protein traceback_nucleotide traceback_cycles
+
+$(BUILD_DIR)/traceback_%/Vtb_traceback: $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) $(RTL)/uv_%.f \
+    $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VL_TEST_FLAGS) -j 4 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module tb_traceback \
+	  -GNucleotide=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f $(call traceback_rtl,$*) -I$(DV)/env \
+	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) -CFLAGS -O1 --Mdir $(dir $@) -o Vtb_traceback \
+	  > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+# Every seed runs even when an earlier one fails
+traceback_protein traceback_nucleotide: traceback_%: $(BUILD_DIR)/traceback_%/Vtb_traceback
+	@status=0; \
+	for seed in $(TRACEBACK_SEEDS); do \
+	  { $(call run_sim,$$seed,$<,$$(printf '%s' $$seed | cksum | cut -d' ' -f1),+seed=$$seed); } || status=1; \
+	done; \
+	exit $$status
+
+# Cycles of a 1000 x 1000 protein pair, near-diagonal and with long gaps
+traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
+	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles)
+	@grep 'traceback cycles' $(RESULTS)/$@/cycles.log
+
+UNIT_TESTS += traceback_protein traceback_nucleotide traceback_cycles
