@@ -1,6 +1,7 @@
 # Top-level testbench: one simulator per build, one make target per test
 
-TOP_SOURCES := $(DV)/env/uv_apb_if.sv $(DV)/env/uv_tb_pkg.sv $(DV)/env/uv_axi_checker.sv \
+TOP_SOURCES := $(DV)/env/uv_apb_if.sv $(DV)/env/uv_tb_pkg.sv $(DV)/env/uv_tb_trace_pkg.sv \
+  $(DV)/env/uv_axi_checker.sv \
   $(DV)/env/uv_axi_mem.sv $(DV)/env/uv_apb_checker.sv $(DV)/top/uv_tb_top.sv
 TOP_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_traceback.cc
 TOP_DEPS := $(TOP_SOURCES) $(TOP_MODEL) $(wildcard $(DV)/top/*.svh) \
@@ -25,6 +26,11 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 # Tests that need queries longer than P, which run in strips
 TOP_KNOWN_FAIL_protein := long_query throughput_strips
 TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips
+
+# Traceback tests, known to fail while the engine is not in the top
+TOP_TRACEBACK := traceback_hits traceback_list traceback_errors traceback_abort
+TOP_KNOWN_FAIL_protein += $(TOP_TRACEBACK)
+TOP_KNOWN_FAIL_nucleotide += $(TOP_TRACEBACK)
 
 define top_test_rule
 top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top

@@ -1083,6 +1083,7 @@ function automatic void select_test(string name);
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
     test_base = name.substr(build.len(), name.len() - 1);
   foreach (tests[k]) if (tests[k] == test_base) return;
+  if (traceback_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"));
   test_finished = 1'b1;
 endfunction
@@ -1109,3 +1110,5 @@ endfunction
 `UV_TB_TEST(long_then_short)
 `UV_TB_TEST(long_query)
 `UV_TB_TEST(throughput_strips)
+
+`include "uv_tb_traceback_tests.svh"
