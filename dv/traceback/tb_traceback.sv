@@ -397,6 +397,9 @@ module tb_traceback
     string what;
   } range_t;
 
+  int write_lens[$];
+  bit write_lasts[$];
+  int write_beat;
   range_t read_ranges[$];
   range_t write_ranges[$];
   range_t ring_range;
@@ -459,6 +462,9 @@ module tb_traceback
       reads_out = 0;
       writes_out = 0;
       write_beats_owed = 0;
+      write_lens.delete();
+      write_lasts.delete();
+      write_beat = 0;
       rd_valid_prev = 1'b0;
       wr_valid_prev = 1'b0;
     end else begin
@@ -486,7 +492,23 @@ module tb_traceback
         writes_out++;
         write_beats_owed += int'(tb_wr_req.len) + 1;
       end
-      if (tb_wr_data_valid && tb_wr_data_ready) write_beats_owed--;
+      if (tb_wr_data_valid && tb_wr_data_ready) begin
+        write_beats_owed--;
+        write_lasts.push_back(tb_wr_data.last);
+      end
+      if (tb_wr_req_valid && tb_wr_req_ready) write_lens.push_back(int'(tb_wr_req.len));
+      while (write_lens.size() != 0 && write_lasts.size() != 0) begin
+        bit last = write_lasts.pop_front();
+        if (last != (write_beat == write_lens[0]))
+          check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
+                             write_lens[0] + 1, last));
+        if (last || write_beat == write_lens[0]) begin
+          void'(write_lens.pop_front());
+          write_beat = 0;
+        end else begin
+          write_beat++;
+        end
+      end
       if (tb_wr_resp_valid && tb_wr_resp_ready) writes_out--;
       if (lut_valid) lut_requests++;
 
@@ -1112,17 +1134,18 @@ module tb_traceback
       run_cycles("near diagonal", 1'b0);
       run_cycles("long gaps", 1'b1);
     end else begin
-      run_ties();
-      run_random("small pairs", 40, 12, 120, 1);
-      run_random("medium pairs", 400, 6, 700, 2);
-      run_negative();
-      run_band();
-      run_errors();
+      // A phase can be left out with +skip_<phase>, to reach the later ones
+      if (!$test$plusargs("skip_ties")) run_ties();
+      if (!$test$plusargs("skip_small")) run_random("small pairs", 40, 12, 120, 1);
+      if (!$test$plusargs("skip_medium")) run_random("medium pairs", 400, 6, 700, 2);
+      if (!$test$plusargs("skip_negative")) run_negative();
+      if (!$test$plusargs("skip_band")) run_band();
+      if (!$test$plusargs("skip_errors")) run_errors();
       run_random("after the errors", 100, 4, 300, 1);
-      run_stop();
+      if (!$test$plusargs("skip_stop")) run_stop();
       run_random("after the stop", 200, 4, 400, 2);
-      run_random("long pairs", 2000, 2, 2000, 1);
-      run_limit(seed_name == "alder" ? 2000 : 1100);
+      if (!$test$plusargs("skip_long")) run_random("long pairs", 2000, 2, 2000, 1);
+      if (!$test$plusargs("skip_limit")) run_limit(seed_name == "alder" ? 2000 : 1100);
       note($sformatf("cover: %s", trace_cover()));
       check(uv_trace_check::bands > 0 && uv_trace_check::limits > 0 && uv_trace_check::gapped > 0,
             "stimulus missed a band exit, the limit or a gapped transcript");

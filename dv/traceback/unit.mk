@@ -7,7 +7,7 @@ TRACEBACK_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_tracebac
 
 # The engine's sources come from the build's file list once it is there
 traceback_rtl = $(if $(shell grep -s -l '^uv_traceback' $(RTL)/uv_$(1).f),,\
-  $(sort $(wildcard $(RTL)/uv_traceback*.sv)))
+  $(sort $(wildcard $(RTL)/uv_tb_pe*.sv $(RTL)/uv_traceback*.sv)))
 
 .PHONY: traceback_protein traceback_nucleotide traceback_cycles
 
