@@ -31,7 +31,10 @@ AXI monitor (``uv_tb_top``)   Burst rules of the Ports section, outstanding limi
                               handshake trace between the cycles given by
                               ``+axi_trace_from`` and ``+axi_trace_to``
 ``uv_tb_pkg``                 Jobs, memory images, descriptor encoding, record checks
+``uv_tb_trace_pkg``           Transcript record checks, shared with the traceback unit
+                              testbench
 ``uv_swa_model.cc``           Reference model, called through DPI-C
+``uv_swa_model_traceback.cc`` Traceback part of the model: start cell and band
 ============================= =========================================================
 
 The model scores every sequence and strand twice. The clamped pass follows the
@@ -45,12 +48,35 @@ From the results the model forms the hits (score at least ``THRESHOLD`` and
 above 0) and the top-64 list (higher score, lower database index, lower end
 column, forward strand first). A transcript rescoring function recomputes the
 score of a run list and reports runs that leave the matrix or the band, miss the
-end cell, start or end with a gap, or repeat an operation, ready for the
-traceback tests.
+end cell, start or end with a gap, or repeat an operation.
+
+For a traced pair the model takes the exact score S and the end cell from the
+exact pass, and sets ``LIMIT`` when S reaches 32767. A reverse pass from the end
+cell then gives, for every cell, the best alignment that starts with an aligned
+pair there and ends with the aligned pair at the end cell. The start is the cell
+reaching S of highest column, then highest row. A forward pass from the start,
+kept inside the band, decides ``BAND``: it is set when that pass falls short of
+S. The passes keep one row at a time, so a pair of 2,000 by 2,000 residues takes
+well under a second.
 
 The test ``top_model_check`` compares the model with a plain full-matrix
 evaluation of the same recurrences on 300 random jobs of both builds, about a
-fifth of them with saturated scores, and rescores two hand-made transcripts.
+fifth of them with saturated scores, and rescores two hand-made transcripts. It
+then checks the traceback part against an independent evaluation. For 700 tiny
+pairs (up to 5 by 5 residues) every alignment from every start cell to the end
+cell is enumerated. For 800 small pairs (up to 24 by 24) a forward pass anchored
+at each candidate start is run over full matrices. The same anchored pass, kept
+inside the band and walked back, gives a transcript that must rescore to S with
+no rule broken, and a transcript with one run lengthened must be refused. Band
+exits are built from two opposite gaps of 15 to 30 residues around a strong
+middle stretch, which puts the edge of the band (16) inside the sweep. The
+review examples are checked against hand-worked values: ACGG against ATGG
+(match 1, mismatch -1, gap open 5, every gap extend from 0 to 5) must give S = 2,
+start (3, 3) and end (4, 4), and AA against A must give S = 1 with start and end
+(1, 1). Three W-against-W pairs at +31 per residue give 32,736 without
+``LIMIT`` (1,056 residues) and ``LIMIT`` at exactly 32,767 (1,057) and above
+(1,058). The check fails if the stimulus misses band exits, tied starts, gapped
+transcripts or the limit.
 
 Every test takes its stimulus from ``$urandom`` seeded with a hash of the test
 name, so ``protein_search`` always sees the same jobs. The memory's latencies and
@@ -73,6 +99,10 @@ Checks on every job
   ``RECORDS``, and no write past ``RECORDS``.
 * ``Q_DONE`` of the queue reaches exactly the number of jobs submitted,
   ``IRQ_STATUS.DONE[q]`` was set and ``SQ_HEAD`` equals the tail.
+* With ``TB_SEL`` 1 or 2, ``RECORDS`` also counts the transcript records. The
+  hit and list records go through the checks above, and the transcript records
+  through the checks of the next section. Every slot from 1 to ``RECORDS`` must
+  hold one of the four record types.
 * A job that ends with a code leaves it in ``ERR_INFO`` with its queue and
   index, and the failing client for a bus error.
 * A register-only completion sets ``Q_STATUS`` (code, halted, index),
@@ -81,6 +111,27 @@ Checks on every job
 * At the end of every run, the APB and AXI checkers must have seen no violation.
   APB4 allows ``PREADY`` and ``PSLVERR`` to be high outside the access phase, so
   the checker only prints a note when they are.
+
+Transcript checks
+-----------------
+
+A transcript may be any alignment that meets the rules, so the design's runs are
+never compared with the model's. Each traced pair (every hit with ``TB_SEL`` 1,
+every list entry with ``TB_SEL`` 2) must have exactly one transcript header, and
+no other pair may have one. In the header, ``SCORE``, ``BAND``, ``LIMIT``, the
+start and end cells and ``TAG`` must equal the model's, and the reserved bits
+must be 0. With ``BAND`` or ``LIMIT`` set, ``OPS`` must be 0 and no operation
+record may follow. Otherwise the runs are pushed to the model, which rescores
+them and must find S with no rule broken: inside the matrix and the band, from
+the start cell to the end cell, starting and ending with an aligned pair, and no
+two adjacent runs of one operation except a split run of 16,383.
+
+An operation record carries no database index, so the testbench gives each one,
+in slot order, to the oldest header still short of its ceil(``OPS``/15) records.
+A design that interleaved the operation records of two transcripts would fail
+this check even though the specification does not forbid it in so many words.
+Every operation record must hold 15 runs except the last of its transcript, and
+its unused run fields must be 0.
 
 Tests
 -----
@@ -201,22 +252,117 @@ Test                    Covers
                         the specification quotes
 ======================= ===========================================================
 
+Traceback tests
+---------------
+
+The top-level traceback tests run in both builds with queries of at most P
+residues, so they do not depend on strips. Each job sets the scratch registers
+to exactly the need of its longest traced sequence (8 bytes per residue rounded
+up to 4 KB), or one page more, and sizes its ring for the hits, the list and
+every transcript.
+
+======================= ===========================================================
+Test                    Covers
+======================= ===========================================================
+``traceback_hits``      The review examples (ACGG against ATGG, AA against A), then
+                        two jobs of 40 to 48 sequences with ``TB_SEL`` 1: gapped
+                        and substituted copies of the query, some of them saturated,
+                        stretches of it and random sequences, a few dozen hits in
+                        all. Nucleotide on both strands with reverse complements of
+                        the query. The ``TB`` counter must be above 0 afterwards
+``traceback_list``      ``TB_SEL`` 2 on a full list (more than 64 hits, 64 traced)
+``traceback_errors``    SLVERR on the read-back of the result ring (read ID 6,
+                        ``ERR_INFO`` client 6), SLVERR on scratch writes (write ID 1,
+                        client 9), DECERR on scratch reads (client 6), and a scratch
+                        area one page short (``SPILL_OVERFLOW``). After each, a traced
+                        job on the same queue completes normally
+``traceback_abort``     Abort once the engine has read its work list, then a traced
+                        job on another queue. Both queues' ``Q_DONE`` must be exact
+                        2,000 cycles after the completions
+======================= ===========================================================
+
+The cover points of these tests are at least one saturated traced hit, one
+gapped transcript and, in the nucleotide build, one reverse-strand transcript.
+The pairs stay far below the 16-bit limit, and the 1000 x 1000 cycle figure
+needs a query longer than P, so both are measured in the unit testbench.
+
+Traceback unit testbench
+------------------------
+
+``tb_traceback`` (``dv/traceback``) drives ``uv_traceback`` alone, with
+``uv_dma`` and the AXI memory model behind its read client (ID 6) and write
+client (ID 1). A stand-in for the result writer takes records with ready high
+70 % of the time, places them in the next ring slot and writes them through
+write client 2, and ``rec_idle_i`` is low while any of those writes, or the
+pass's own (modelled as a random delay of up to 300 cycles after ``start_i``),
+is outstanding. The work list (hit and list records of the model's results, in
+random order) is written into the ring only when ``rec_idle_i`` rises, so a
+read-back that does not wait for it reads poison. The matrix row appears one
+cycle after ``lut_valid_o`` and junk is driven in every other cycle. The memory
+has read latency up to 200 cycles, write latency up to 40 and backpressure on
+every channel.
+
+Besides the transcript checks, the testbench checks that every request is
+16-byte aligned, stays in a 4 KB page and falls inside the work list, the
+query, a sequence record or the scratch area, that requests and records hold
+still until accepted, that scratch write beats mark their last beat, that
+``idle_o`` is never high with a burst outstanding, that ``done_o`` pulses once
+per run with no record waiting, and that no request is accepted more than two
+cycles after ``job_stop_i``.
+
+Each build has its own make target, ``traceback_protein`` and
+``traceback_nucleotide``, which run three named seeds (alder, birch, cedar) of
+the following phases:
+
+================= ===============================================================
+Phase             Covers
+================= ===============================================================
+ties              The review examples with any gap extend from 0 to 5, against
+                  hand-worked starts and ends
+small pairs       ``TB_SEL`` 1, a query of 1 to 40 residues, 12 sequences
+medium pairs      ``TB_SEL`` 2, a query of up to 400 residues, six sequences of up
+                  to 700
+negative scores   Every score negative: no hit, an empty work list and a prompt
+                  ``done_o``
+band exits        Six pairs with a deletion of 16 to 120 residues and, in every
+                  other one, a matching insertion later, so some alignments leave
+                  the band and one lies on its edge
+errors            SLVERR or DECERR on the work list, the query, a traced sequence,
+                  scratch reads and scratch writes, each on a query of 96 to 256
+                  residues, and a scratch area one page short
+                  (``SPILL_OVERFLOW``). After each, ``job_stop_i`` and a clean idle
+stop              ``job_stop_i`` 200 to 3,000 cycles into a traceback, then a new run
+long pairs        A query and sequences of up to 2,000 residues
+limit             W against W at +31 per residue, 2,000 by 2,000 (seed alder) or
+                  1,100 by 1,100, which must set ``LIMIT``, next to a pair of 1,056
+                  residues at 32,736
+================= ===============================================================
+
+Protein jobs use random alphabets of 1 to 32 residues and either BLOSUM-like
+matrices or fully random signed 6-bit ones. Nucleotide jobs use random match,
+mismatch and N scores on both strands, with reverse complements of query
+stretches. A phase can be left out with ``+skip_<phase>`` to reach later ones.
+
+Traceback cycle figure
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make traceback_cycles`` runs one 1000 x 1000 protein pair twice in the unit
+testbench: a near-diagonal copy of the query (one residue in ten substituted),
+and a copy with two long deletions (120 and 80 residues, on diagonals 0, +120
+and +200, all inside the band). Reads have latency of 1 to 200 cycles, writes 1
+to 40, with no stalls, and the result writer stand-in is always ready. The
+figure counts from the first AR handshake on read ID 6 outside the work list
+(the first read of the pair's traceback) to the B response of the last record
+write on write ID 2. The target is 100,000 cycles, and the run fails above it.
+
 Not covered yet
 ---------------
 
-Traceback (``TB_SEL`` 1 and 2) has no test. The model has the exact end cell
-and the transcript rescoring, but not the anchored reverse pass that finds the
-start cell. The cases below wait for the traceback engine:
-
-* The tie rules for the end and start cells. Query ACGG against ATGG with match
-  1, mismatch -1 and gap open 5 scores 2 with end cell (4, 4). Alignments from
-  (1, 1) and from (3, 3) both score 2, and the start must be (3, 3), the one of
-  highest column. Query AA against A scores 1 at rows 1 and 2 of column 1, and
-  the end must be row 1.
-* A pair whose exact score reaches 32767, the top of the 16-bit range, which
-  must set ``LIMIT`` with no start, end or operations.
-* A pair of 1000 by 1000 residues, with its traceback time measured against
-  100,000 cycles.
+The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
+with queries of more than 32 residues, where the engine must keep strip
+boundaries. A scratch area of 0 with a shorter query is not tested. The
+traceback tests at the top level do not reach the 16-bit limit or the 1000 x
+1000 figure, because both need queries longer than P.
 
 The performance counters other than ``CELLS`` and ``SEQS``, the 64-bit counter
 capture, and an interrupt set and cleared in the same cycle are not checked.
