@@ -63,6 +63,8 @@ Boundary manager    ``uv_boundary``       Array input and output, advance enable
                                           best score, spill and refill, flush
 Hit filter          ``uv_hit_filter``     Threshold, saturation flag, top-64 heap
 Result writer       ``uv_result_writer``  Records and completion entry into the result ring
+Traceback engine    ``uv_traceback``,     Work list read-back, three passes per traced pair on
+                    ``uv_tb_pe``          32 elements with 16-bit scores, transcript records
 =================== ===================== =====================================================
 
 Shared types live in ``uv_pkg``: widths, codes, the memory layouts as packed
@@ -231,6 +233,97 @@ carries its rank.
 The result writer owns the running job's result ring. Records go to consecutive
 slots from slot 1, and the completion entry goes to slot 0 only after every
 record write has its B response.
+
+Traceback engine
+----------------
+
+The traceback engine starts after the top-64 list is written. It notes how
+many records the result writer has placed, waits until their writes have their
+B responses, and reads slots 1 and up back from the ring. Every hit record
+(``TB_SEL`` 1) or list record (``TB_SEL`` 2) names a pair to trace, and the
+engine handles one pair at a time. Its own records go to the result writer in
+the slots behind the work list, so it never reads them back.
+
+A pair is recomputed exactly in three passes over one chain of 32 elements
+(``uv_tb_pe``), each holding one query row with 16-bit signed scores. The
+elements run the same two-step schedule as the array with a single stream:
+element e takes column j on advance j + 2e, step one (F, the diagonal term and
+their maximum) of column j + 1 runs beside step two (E and H) of column j, and
+the chain finishes 32 cells per advance. A query longer than 32 runs in strips,
+and the chain drains (64 advances) and loads the next 32 rows (32 cycles)
+between strips. For a 1000 x 1000 pair a pass is therefore about 32 x 1,100
+cycles.
+
+=========== ================================ =========================================
+Pass        Rectangle and scores             Result
+=========== ================================ =========================================
+Forward     the whole pair, local (floor 0)  exact score S and end cell (ie, je)
+Reverse     rows ie down to 1, columns je    start cell (is, js)
+            down to 1, anchored at (ie, je)
+Banded      rows ie down to is, columns je   ``BAND``, and direction bits for the walk
+            down to js, inside the band
+=========== ================================ =========================================
+
+Each pass tracks the largest diagonal term H(i-1, j-1) + w with its lowest
+column and then lowest row. In the forward pass that is exactly the end cell
+of the specification, because the cell of lowest column holding S is always
+reached on the diagonal. The reverse pass counts rows and columns backward from
+the end cell, so the same rule picks the start of highest column and then
+highest row. The anchored passes start from zero at the corner beyond the end
+cell and from a floor of -16384 everywhere else, and they apply that floor
+where the forward pass applies zero. A cell on a path that scores S never
+drops below -63, and nothing that starts from the floor can climb back to S,
+so the floor changes no result. If the forward pass reaches 32767, the pair
+gets ``LIMIT`` and the other two passes are skipped.
+
+The banded pass runs backward as well, over the band only. Each strip covers
+just the columns where the band meets its rows, and a cell outside the band is
+held at the floor. If its best diagonal term is not S, the optimal alignment
+leaves the band and the header gets ``BAND``. Otherwise the walk starts at the
+start cell and follows the direction bits (the source of H, and whether E and F
+extend or open) toward the end cell, so the runs come out in the order of the
+transcript. The counting walk keeps its runs in a run RAM of 2,048 entries, the
+header with ``OPS`` is sent, and the operation records are then sent from the
+run RAM. A transcript with more runs is sent by a second walk.
+
+Direction bits
+~~~~~~~~~~~~~~
+
+Every advance of the banded pass writes one 128-bit word with the direction
+bits of all 32 elements into a RAM of 2,048 words, so element e of column j in
+a strip sits in word j - first column + 2e + 2 of that strip. The walk only
+ever moves to lower words. A band of more than 2,048 words is kept in
+windows: the first run of the pass leaves the top window in the RAM, and when
+the walk drops below the window, the pass is run again up to the next window
+down and stops there. The cost grows with the square of the number of windows,
+but no pair is refused for its length.
+
+Scratch area and reads
+~~~~~~~~~~~~~~~~~~~~~~
+
+The bottom row of every strip (H and F, 4 bytes per column) is written to the
+scratch area at offset 4j and read back as the top row of the next strip. A
+strip's reads may start before the previous strip has finished, but only up to
+the last of its writes that has its B response, because AXI gives no order
+between reads and writes. The scratch check uses the specification's 8 x L
+bytes rounded up to 4 KB, although a pass needs only 4 x (L + 1).
+
+All reads use the traceback read client. The query rows, the residues and the
+boundary rows of the next strip are fetched ahead by three read streams with
+landing RAMs, and a fourth stream reads the work list. Each stream reserves
+room for a whole burst before its request goes out, and the order of issue
+tells whose data returns. Residues of a reverse pass and of the reverse strand
+are read in descending bursts, and each landed burst is read back to front.
+
+Errors and stop
+~~~~~~~~~~~~~~~
+
+A read or write that gets SLVERR or DECERR, and a pair whose scratch need is
+larger than the scratch area, is reported once to the command processor, which
+then stops the job. Under ``job_stop`` the engine keeps a request that is on
+offer until it is taken, takes every beat and response still due, writes the
+beats of boundary bursts that are complete, and drops everything else. It
+never pulses done for a stopped job.
 
 Reset
 -----

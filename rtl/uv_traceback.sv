@@ -427,7 +427,7 @@ module uv_traceback
   assign rec_valid_o = header_q || walk_rec_valid;
   assign rec_o = header_q ? uv_rec_t'(header) : walk_rec;
 
-  assign rec_in_take = (state_q == StNext) && rec_in_valid;
+  assign rec_in_take = (state_q == StNext) && !header_q && (seen_q != records_q) && rec_in_valid;
   assign list_push = (state_q != StIdle) && (state_q != StWaitRing) && (state_q != StStop) &&
       !flush && (list_left_q != '0) && list_cmd_ready;
 
@@ -516,8 +516,9 @@ module uv_traceback
             end
           end
 
+          // The header is built from the pair, so it goes out before the next one
           StNext: begin
-            if (seen_q == records_q) begin
+            if (!header_q && seen_q == records_q) begin
               state_q <= StFinish;
             end else if (rec_in_take) begin
               seen_q  <= seen_q + 1'b1;
