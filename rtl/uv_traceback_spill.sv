@@ -238,6 +238,36 @@ module uv_traceback_spill
   logic unused;
   assign unused = ^{stage_ready, req_count, resp_count};
 
+`ifndef SYNTHESIS
+  // Beats sent against the closed bursts, in order
+  int unsigned sent_beats;
+  int unsigned closed_lens[$];
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_beats = 0;
+      closed_lens.delete();
+    end else begin
+      if (col_take && burst_close) begin
+        closed_lens.push_back(int'(burst_in.len) + 1);
+      end
+      if (data_take) begin
+        sent_beats++;
+        `UV_ASSERT_I(BeatOfClosedBurst, closed_lens.size() != 0)
+        if (closed_lens.size() != 0) begin
+          `UV_ASSERT_I(LastMatchesBurst, wr_data_o.last == (sent_beats == closed_lens[0]))
+          if (sent_beats == closed_lens[0]) begin
+            void'(closed_lens.pop_front());
+            sent_beats = 0;
+          end
+        end
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+`endif
+
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> resp_valid)
   `UV_ASSERT(RespRoom, req_take |-> resp_room)
   `UV_ASSERT(StageRoom, col_take && beat_close |-> stage_ready)
