@@ -16,6 +16,7 @@ module uv_tb_pe
     input logic clk_i,
     input logic rst_ni,
     input logic advance_i,
+    input logic clear_i,
 
     // Query row chain
     input  logic               row_shift_i,
@@ -143,6 +144,8 @@ module uv_tb_pe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      s1_valid_q <= 1'b0;
     end else if (advance_i) begin
       s1_valid_q <= slot_i.valid;
     end
@@ -193,6 +196,8 @@ module uv_tb_pe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (clear_i) begin
       out_valid_q <= 1'b0;
     end else if (advance_i) begin
       out_valid_q <= s1_valid_q;

@@ -10,6 +10,7 @@ module uv_traceback_array
     input logic clk_i,
     input logic rst_ni,
     input logic advance_i,
+    input logic clear_i,
 
     // Rows enter at the last element and reach element 0 after TbPes shifts
     input logic               row_shift_i,
@@ -43,6 +44,7 @@ module uv_traceback_array
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .advance_i   (advance_i),
+        .clear_i     (clear_i),
         .row_shift_i (row_shift_i),
         .row_i       (row[e+1]),
         .row_o       (row[e]),

@@ -364,12 +364,15 @@ module uv_traceback_sweep
 
   assign floor_value = pass_q.anchored ? TbFloor : '0;
 
+  // A stop can leave columns in the chain, and they must not reach the next pass
+
   uv_traceback_array #(
       .Build(Build)
   ) u_array (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .advance_i   (advance),
+      .clear_i     (flush_i || start_i),
       .row_shift_i (row_shift),
       .row_i       (row),
       .floor_i     (floor_value),
