@@ -27,10 +27,10 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 TOP_KNOWN_FAIL_protein := long_query throughput_strips
 TOP_KNOWN_FAIL_nucleotide := long_query throughput_strips
 
-# Traceback tests, known to fail while the engine is not in the top
-TOP_TRACEBACK := traceback_hits traceback_list traceback_errors traceback_abort
-TOP_KNOWN_FAIL_protein += $(TOP_TRACEBACK)
-TOP_KNOWN_FAIL_nucleotide += $(TOP_TRACEBACK)
+# Traceback tests. The known failures are in the test plan.
+TOP_TESTS_protein += traceback_hits traceback_list traceback_errors
+TOP_KNOWN_FAIL_protein += traceback_abort
+TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
 
 define top_test_rule
 top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top

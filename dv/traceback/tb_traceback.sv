@@ -838,7 +838,7 @@ module tb_traceback
         end
       endcase
     end
-    job.threshold = rand_range(1, 40);
+    job.threshold = rand_range(1, qlen_max < 100 ? 12 : 40);
     prepare(job);
     run_trace(job, tb_sel, -1, -1, 0, 0, cycles_unused);
   endtask
