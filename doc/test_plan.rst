@@ -252,6 +252,27 @@ Test                    Covers
                         the specification quotes
 ======================= ===========================================================
 
+The traceback tests below fail on faults of the engine that are still open.
+They are in ``TOP_TESTS_KNOWN_FAIL`` too, so ``make top_known_fail`` runs them.
+
+=================================== =================================================
+Target                              Failure
+=================================== =================================================
+``traceback_protein``,              Scratch write bursts never set the last flag on
+``traceback_nucleotide``            their final beat. After a bus error and
+                                    ``job_stop_i`` the engine changes a read request
+                                    before it is accepted, and after a stop the DMA's
+                                    write side trips its request-against-last
+                                    assertion in the next run
+``traceback_cycles``                132,855 and 179,245 cycles against 100,000
+``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
+``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
+``top_nucleotide_traceback_list``
+``top_nucleotide_traceback_errors`` The DMA's write side trips its request-against-
+``top_nucleotide_traceback_abort``  last assertion in the job after a scratch write
+                                    error or an abort
+=================================== =================================================
+
 Traceback tests
 ---------------
 
@@ -355,10 +376,22 @@ figure counts from the first AR handshake on read ID 6 outside the work list
 (the first read of the pair's traceback) to the B response of the last record
 write on write ID 2. The target is 100,000 cycles, and the run fails above it.
 
+===================== ==================== =========================
+Pair                  Cycles               Scratch write bursts
+===================== ==================== =========================
+Near-diagonal         132,855              1,236
+Two long deletions    179,245              1,832
+===================== ==================== =========================
+
+Both figures are from ``make traceback_cycles`` and miss the target. The
+transcripts of both pairs are correct.
+
 Not covered yet
 ---------------
 
-The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
+In the unit testbench the phases after the first failing one do not run in a
+seed, so the stop, the long pairs and the limit phases have not yet run against
+the engine in every seed. The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
 with queries of more than 32 residues, where the engine must keep strip
 boundaries. A scratch area of 0 with a shorter query is not tested. The
 traceback tests at the top level do not reach the 16-bit limit or the 1000 x
