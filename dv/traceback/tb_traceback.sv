@@ -399,6 +399,7 @@ module tb_traceback
 
   int write_lens[$];
   bit write_lasts[$];
+  int write_last_errors;
   int write_beat;
   range_t read_ranges[$];
   range_t write_ranges[$];
@@ -499,9 +500,13 @@ module tb_traceback
       if (tb_wr_req_valid && tb_wr_req_ready) write_lens.push_back(int'(tb_wr_req.len));
       while (write_lens.size() != 0 && write_lasts.size() != 0) begin
         bit last = write_lasts.pop_front();
-        if (last != (write_beat == write_lens[0]))
-          check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
-                             write_lens[0] + 1, last));
+        // Counted apart, so a repeated fault does not use up the messages of the run
+        if (last != (write_beat == write_lens[0])) begin
+          write_last_errors++;
+          if (write_last_errors <= 3)
+            check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
+                               write_lens[0] + 1, last));
+        end
         if (last || write_beat == write_lens[0]) begin
           void'(write_lens.pop_front());
           write_beat = 0;
@@ -1152,6 +1157,8 @@ module tb_traceback
       if (Nucleotide) check(uv_trace_check::reverse > 0, "stimulus missed a reverse-strand transcript");
     end
 
+    check(write_last_errors == 0, $sformatf("%0d scratch write beats with a wrong last flag",
+                                            write_last_errors));
     $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
              checks_passed, checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "traceback failed");
