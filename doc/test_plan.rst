@@ -264,7 +264,7 @@ Target                              Failure
                                     before it is accepted, and after a stop the DMA's
                                     write side trips its request-against-last
                                     assertion in the next run
-``traceback_cycles``                132,855 and 179,245 cycles against 100,000
+``traceback_cycles``                102,947 and 109,060 cycles against 100,000
 ``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
 ``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
 ``top_nucleotide_traceback_list``
@@ -379,8 +379,8 @@ write on write ID 2. The target is 100,000 cycles, and the run fails above it.
 ===================== ==================== =========================
 Pair                  Cycles               Scratch write bursts
 ===================== ==================== =========================
-Near-diagonal         132,855              1,236
-Two long deletions    179,245              1,832
+Near-diagonal         102,947              1,084
+Two long deletions    109,060              1,191
 ===================== ==================== =========================
 
 Both figures are from ``make traceback_cycles`` and miss the target. The

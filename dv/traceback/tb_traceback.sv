@@ -409,6 +409,7 @@ module tb_traceback
   int write_beats_owed;
   int unsigned stop_cycle;
   bit stop_seen;
+  bit [1:0] waiting_at_stop;
   int unsigned first_read_cycle;
   bit first_read_seen;
   int done_pulses;
@@ -454,8 +455,12 @@ module tb_traceback
     end
     if (!write && lo >= ring_range.lo && hi <= ring_range.hi && work_pending)
       check(0, $sformatf("work list read at %h before the ring writes were in", lo));
-    if (stop_seen && cycle > stop_cycle + 2)
-      check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+    // A request already waiting when job_stop_i rose may still go out
+    if (stop_seen && cycle > stop_cycle + 2) begin
+      if (write && waiting_at_stop[1]) waiting_at_stop[1] = 1'b0;
+      else if (!write && waiting_at_stop[0]) waiting_at_stop[0] = 1'b0;
+      else check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+    end
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -703,6 +708,7 @@ module tb_traceback
       @(posedge clk);
       stop_seen = 1'b1;
       stop_cycle = cycle;
+      waiting_at_stop = {tb_wr_req_valid, tb_rd_req_valid};
       wait_idle(name, limit);
       check(done_pulses == 0, $sformatf("%s: done_o after job_stop_i", name));
       job_stop <= 1'b0;
@@ -726,6 +732,7 @@ module tb_traceback
       @(posedge clk);
       stop_seen = 1'b1;
       stop_cycle = cycle;
+      waiting_at_stop = {tb_wr_req_valid, tb_rd_req_valid};
       wait_idle(name, limit);
       job_stop <= 1'b0;
       @(posedge clk);
