@@ -259,11 +259,11 @@ They are in ``TOP_TESTS_KNOWN_FAIL`` too, so ``make top_known_fail`` runs them.
 Target                              Failure
 =================================== =================================================
 ``traceback_protein``,              Scratch write bursts never set the last flag on
-``traceback_nucleotide``            their final beat. After a bus error and
-                                    ``job_stop_i`` the engine changes a read request
-                                    before it is accepted, and after a stop the DMA's
+``traceback_nucleotide``            their final beat, and after a stop the DMA's
                                     write side trips its request-against-last
-                                    assertion in the next run
+                                    assertion in the next run. In the nucleotide
+                                    build one band-exit pair gets a transcript that
+                                    rescores to 399 against an exact score of 814
 ``traceback_cycles``                102,947 and 109,060 cycles against 100,000
 ``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
 ``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
