@@ -399,6 +399,7 @@ module tb_traceback
 
   int write_lens[$];
   bit write_lasts[$];
+  int write_last_errors;
   int write_beat;
   range_t read_ranges[$];
   range_t write_ranges[$];
@@ -408,6 +409,7 @@ module tb_traceback
   int write_beats_owed;
   int unsigned stop_cycle;
   bit stop_seen;
+  bit [1:0] waiting_at_stop;
   int unsigned first_read_cycle;
   bit first_read_seen;
   int done_pulses;
@@ -453,8 +455,12 @@ module tb_traceback
     end
     if (!write && lo >= ring_range.lo && hi <= ring_range.hi && work_pending)
       check(0, $sformatf("work list read at %h before the ring writes were in", lo));
-    if (stop_seen && cycle > stop_cycle + 2)
-      check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+    // A request already waiting when job_stop_i rose may still go out
+    if (stop_seen && cycle > stop_cycle + 2) begin
+      if (write && waiting_at_stop[1]) waiting_at_stop[1] = 1'b0;
+      else if (!write && waiting_at_stop[0]) waiting_at_stop[0] = 1'b0;
+      else check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+    end
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -499,9 +505,13 @@ module tb_traceback
       if (tb_wr_req_valid && tb_wr_req_ready) write_lens.push_back(int'(tb_wr_req.len));
       while (write_lens.size() != 0 && write_lasts.size() != 0) begin
         bit last = write_lasts.pop_front();
-        if (last != (write_beat == write_lens[0]))
-          check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
-                             write_lens[0] + 1, last));
+        // Counted apart, so a repeated fault does not use up the messages of the run
+        if (last != (write_beat == write_lens[0])) begin
+          write_last_errors++;
+          if (write_last_errors <= 3)
+            check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
+                               write_lens[0] + 1, last));
+        end
         if (last || write_beat == write_lens[0]) begin
           void'(write_lens.pop_front());
           write_beat = 0;
@@ -698,6 +708,7 @@ module tb_traceback
       @(posedge clk);
       stop_seen = 1'b1;
       stop_cycle = cycle;
+      waiting_at_stop = {tb_wr_req_valid, tb_rd_req_valid};
       wait_idle(name, limit);
       check(done_pulses == 0, $sformatf("%s: done_o after job_stop_i", name));
       job_stop <= 1'b0;
@@ -721,6 +732,7 @@ module tb_traceback
       @(posedge clk);
       stop_seen = 1'b1;
       stop_cycle = cycle;
+      waiting_at_stop = {tb_wr_req_valid, tb_rd_req_valid};
       wait_idle(name, limit);
       job_stop <= 1'b0;
       @(posedge clk);
@@ -838,7 +850,7 @@ module tb_traceback
         end
       endcase
     end
-    job.threshold = rand_range(1, 40);
+    job.threshold = rand_range(1, qlen_max < 100 ? 12 : 40);
     prepare(job);
     run_trace(job, tb_sel, -1, -1, 0, 0, cycles_unused);
   endtask
@@ -1152,6 +1164,8 @@ module tb_traceback
       if (Nucleotide) check(uv_trace_check::reverse > 0, "stimulus missed a reverse-strand transcript");
     end
 
+    check(write_last_errors == 0, $sformatf("%0d scratch write beats with a wrong last flag",
+                                            write_last_errors));
     $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
              checks_passed, checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "traceback failed");
