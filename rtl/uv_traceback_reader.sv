@@ -63,6 +63,7 @@ module uv_traceback_reader
   logic                        burst_room;
   logic                        land_drop;
   logic                        hold_q;
+  logic                        stale_q;
   logic [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
   logic        [  BurstW-1:0]  taken_q;
   logic                        out_valid_q;
@@ -83,7 +84,7 @@ module uv_traceback_reader
   logic                        head_done;
   logic        [    CntW-1:0]  read_pos;
 
-  assign cmd_ready_o = !cmd_active_q && !flush_i;
+  assign cmd_ready_o = !cmd_active_q && !stale_q && !flush_i;
 
   // Burst size: the command's rest, 16 beats, and the 4 KB page
   always_comb begin
@@ -110,8 +111,10 @@ module uv_traceback_reader
   assign limit_ok = down_q || !limit_en_i ||
       ((next_addr_q + (AddrW'(burst_beats) << BeatOffW)) <= limit_i);
   // A request on offer stays until taken, also through a flush, because a
-  // client may not withdraw a request
-  assign issue = cmd_active_q && (flush_i ? hold_q : (room && limit_ok && burst_room));
+  // client may not withdraw a request. After the flush it is the only burst
+  // left of its command, and its beats are dropped when they land.
+  assign issue = stale_q ||
+      (cmd_active_q && (flush_i ? hold_q : (room && limit_ok && burst_room)));
 
   assign req_valid_o = issue;
   assign req_o.addr = burst_addr;
@@ -124,8 +127,8 @@ module uv_traceback_reader
       next_addr_q  <= '0;
       remaining_q  <= '0;
       down_q       <= 1'b0;
-    end else if (flush_i) begin
-      cmd_active_q <= issue && !req_ready_i;
+    end else if (flush_i || stale_q) begin
+      cmd_active_q <= 1'b0;
     end else if (cmd_valid_i && cmd_ready_o) begin
       cmd_active_q <= (cmd_i.beats != '0);
       next_addr_q  <= cmd_i.addr;
@@ -148,7 +151,7 @@ module uv_traceback_reader
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (req_take),
+      .in_valid_i (req_take && !stale_q),
       .in_ready_o (burst_room),
       .in_data_i  (burst_in),
       .out_valid_o(head_valid),
@@ -173,10 +176,14 @@ module uv_traceback_reader
       outstanding_q <= '0;
       drop_q        <= '0;
       hold_q        <= 1'b0;
+      stale_q       <= 1'b0;
       taken_q       <= '0;
       out_valid_q   <= 1'b0;
     end else begin
       hold_q <= req_valid_o && !req_ready_i;
+      if (flush_i || stale_q) begin
+        stale_q <= issue && !req_ready_i;
+      end
       if (land_valid_i) begin
         landed_q <= landed_q + 1'b1;
       end
@@ -197,9 +204,8 @@ module uv_traceback_reader
         if (req_take) begin
           reserve_q <= reserve_q + CntW'(burst_beats);
         end
-        if (land_drop) begin
-          drop_q <= drop_q - 1'b1;
-        end
+        drop_q <= drop_q + ((req_take && stale_q) ? CntW'(burst_beats) : '0) -
+            CntW'(land_drop);
         // A burst read back to front frees its space only once it is all read
         used_q <= used_q + (req_take ? CntW'(burst_beats) : '0) -
             (head_done ? CntW'(head.beats) : '0) - CntW'(land_drop);
@@ -230,7 +236,7 @@ module uv_traceback_reader
 
   assign land_drop = land_valid_i && (drop_q != '0);
   assign beat_valid_o = out_valid_q;
-  assign idle_o = !cmd_active_q && (outstanding_q == '0);
+  assign idle_o = !cmd_active_q && !stale_q && (outstanding_q == '0);
 
   logic unused;
   assign unused = ^{burst_count, read_pos[PtrW]};
