@@ -298,6 +298,12 @@ the walk drops below the window, the pass is run again up to the next window
 down and stops there. The cost grows with the square of the number of windows,
 but no pair is refused for its length.
 
+A rerun that stops early drops the reads it has fetched ahead. A read request
+that is on offer at that moment still goes out, because a DMA client cannot
+withdraw a request, and its beats are dropped as they land. The stream takes no
+new command until that request is accepted, which keeps the next pass from
+reading the old command's beats.
+
 Scratch area and reads
 ~~~~~~~~~~~~~~~~~~~~~~
 
