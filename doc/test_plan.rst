@@ -115,6 +115,27 @@ Checks on every job
   APB4 allows ``PREADY`` and ``PSLVERR`` to be high outside the access phase, so
   the checker only prints a note when they are.
 
+Transcript checks
+-----------------
+
+A transcript may be any alignment that meets the rules, so the design's runs are
+never compared with the model's. Each traced pair (every hit with ``TB_SEL`` 1,
+every list entry with ``TB_SEL`` 2) must have exactly one transcript header, and
+no other pair may have one. In the header, ``SCORE``, ``BAND``, ``LIMIT``, the
+start and end cells and ``TAG`` must equal the model's, and the reserved bits
+must be 0. With ``BAND`` or ``LIMIT`` set, ``OPS`` must be 0 and no operation
+record may follow. Otherwise the runs are pushed to the model, which rescores
+them and must find S with no rule broken: inside the matrix and the band, from
+the start cell to the end cell, starting and ending with an aligned pair, and no
+two adjacent runs of one operation except a split run of 16,383.
+
+An operation record carries no database index, so the testbench gives each one,
+in slot order, to the oldest header still short of its ceil(``OPS``/15) records.
+A design that interleaved the operation records of two transcripts would fail
+this check even though the specification does not forbid it in so many words.
+Every operation record must hold 15 runs except the last of its transcript, and
+its unused run fields must be 0.
+
 Tests
 -----
 
@@ -260,6 +281,119 @@ Target                                   Length CELLS / BUSY
 
 ``top_nucleotide_throughput_full_400``, ``top_nucleotide_throughput_full_1000``
 and both ``limits`` targets have not been run yet.
+
+Traceback tests
+---------------
+
+The top-level traceback tests run in both builds with queries of at most P
+residues, so they do not depend on strips. Each job sets the scratch registers
+to exactly the need of its longest traced sequence (8 bytes per residue rounded
+up to 4 KB), or one page more, and sizes its ring for the hits, the list and
+every transcript.
+
+======================= ===========================================================
+Test                    Covers
+======================= ===========================================================
+``traceback_hits``      The review examples (ACGG against ATGG, AA against A), then
+                        two jobs of 40 to 48 sequences with ``TB_SEL`` 1: gapped
+                        and substituted copies of the query, some of them saturated,
+                        stretches of it and random sequences, a few dozen hits in
+                        all. Nucleotide on both strands with reverse complements of
+                        the query. The ``TB`` counter must be above 0 afterwards
+``traceback_list``      ``TB_SEL`` 2 on a full list (more than 64 hits, 64 traced)
+``traceback_errors``    SLVERR on the read-back of the result ring (read ID 6,
+                        ``ERR_INFO`` client 6), SLVERR on scratch writes (write ID 1,
+                        client 9), DECERR on scratch reads (client 6), and a scratch
+                        area one page short (``SPILL_OVERFLOW``). After each, a traced
+                        job on the same queue completes normally
+``traceback_abort``     Abort once the engine has read its work list, then a traced
+                        job on another queue. Both queues' ``Q_DONE`` must be exact
+                        2,000 cycles after the completions
+======================= ===========================================================
+
+The cover points of these tests are at least one saturated traced hit, one
+gapped transcript and, in the nucleotide build, one reverse-strand transcript.
+The pairs stay far below the 16-bit limit, and the 1000 x 1000 cycle figure
+needs a query longer than P, so both are measured in the unit testbench.
+
+Traceback unit testbench
+------------------------
+
+``tb_traceback`` (``dv/traceback``) drives ``uv_traceback`` alone, with
+``uv_dma`` and the AXI memory model behind its read client (ID 6) and write
+client (ID 1). A stand-in for the result writer takes records with ready high
+70 % of the time, places them in the next ring slot and writes them through
+write client 2, and ``rec_idle_i`` is low while any of those writes, or the
+pass's own (modelled as a random delay of up to 300 cycles after ``start_i``),
+is outstanding. The work list (hit and list records of the model's results, in
+random order) is written into the ring only when ``rec_idle_i`` rises, so a
+read-back that does not wait for it reads poison. The matrix row appears one
+cycle after ``lut_valid_o`` and junk is driven in every other cycle. The memory
+has read latency up to 200 cycles, write latency up to 40 and backpressure on
+every channel.
+
+Besides the transcript checks, the testbench checks that every request is
+16-byte aligned, stays in a 4 KB page and falls inside the work list, the
+query, a sequence record or the scratch area, that requests and records hold
+still until accepted, that scratch write beats mark their last beat, that
+``idle_o`` is never high with a burst outstanding, that ``done_o`` pulses once
+per run with no record waiting, and that no request is accepted more than two
+cycles after ``job_stop_i``.
+
+Each build has its own make target, ``traceback_protein`` and
+``traceback_nucleotide``, which run three named seeds (alder, birch, cedar) of
+the following phases:
+
+================= ===============================================================
+Phase             Covers
+================= ===============================================================
+ties              The review examples with any gap extend from 0 to 5, against
+                  hand-worked starts and ends
+small pairs       ``TB_SEL`` 1, a query of 1 to 40 residues, 12 sequences
+medium pairs      ``TB_SEL`` 2, a query of up to 400 residues, six sequences of up
+                  to 700
+negative scores   Every score negative: no hit, an empty work list and a prompt
+                  ``done_o``
+band exits        Six pairs with a deletion of 16 to 120 residues and, in every
+                  other one, a matching insertion later, so some alignments leave
+                  the band and one lies on its edge
+errors            SLVERR or DECERR on the work list, the query, a traced sequence,
+                  scratch reads and scratch writes, each on a query of 96 to 256
+                  residues, and a scratch area one page short
+                  (``SPILL_OVERFLOW``). After each, ``job_stop_i`` and a clean idle
+stop              ``job_stop_i`` 200 to 3,000 cycles into a traceback, then a new run
+long pairs        A query and sequences of up to 2,000 residues
+limit             W against W at +31 per residue, 2,000 by 2,000 (seed alder) or
+                  1,100 by 1,100, which must set ``LIMIT``, next to a pair of 1,056
+                  residues at 32,736
+================= ===============================================================
+
+Protein jobs use random alphabets of 1 to 32 residues and either BLOSUM-like
+matrices or fully random signed 6-bit ones. Nucleotide jobs use random match,
+mismatch and N scores on both strands, with reverse complements of query
+stretches. A phase can be left out with ``+skip_<phase>`` to reach later ones.
+
+Traceback cycle figure
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make traceback_cycles`` runs one 1000 x 1000 protein pair twice in the unit
+testbench: a near-diagonal copy of the query (one residue in ten substituted),
+and a copy with two long deletions (120 and 80 residues, on diagonals 0, +120
+and +200, all inside the band). Reads have latency of 1 to 200 cycles, writes 1
+to 40, with no stalls, and the result writer stand-in is always ready. The
+figure counts from the first AR handshake on read ID 6 outside the work list
+(the first read of the pair's traceback) to the B response of the last record
+write on write ID 2. The target is 100,000 cycles, and the run fails above it.
+
+===================== ==================== =========================
+Pair                  Cycles               Scratch write bursts
+===================== ==================== =========================
+Near-diagonal         102,947              1,084
+Two long deletions    109,060              1,191
+===================== ==================== =========================
+
+Both figures are from ``make traceback_cycles`` and miss the target. The
+transcripts of both pairs are correct.
 
 Cover points
 ------------
@@ -450,22 +584,37 @@ assertion of the alignment array (``ParityMatch``) fails about two cycles after
 reset is released, before the test has started. It stays out of ``make test``
 until the array stops depending on its initial state.
 
+The traceback tests below fail on faults of the engine that are still open.
+They are in ``TOP_TESTS_KNOWN_FAIL`` too, so ``make top_known_fail`` runs them.
+
+=================================== =================================================
+Target                              Failure
+=================================== =================================================
+``traceback_protein``,              Scratch write bursts never set the last flag on
+``traceback_nucleotide``            their final beat, and after a stop the DMA's
+                                    write side trips its request-against-last
+                                    assertion in the next run. In the nucleotide
+                                    build one band-exit pair gets a transcript that
+                                    rescores to 399 against an exact score of 814
+``traceback_cycles``                102,947 and 109,060 cycles against 100,000
+``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
+``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
+``top_nucleotide_traceback_list``
+``top_nucleotide_traceback_errors`` The DMA's write side trips its request-against-
+``top_nucleotide_traceback_abort``  last assertion in the job after a scratch write
+                                    error or an abort
+=================================== =================================================
+
 Not covered yet
 ---------------
 
-Traceback (``TB_SEL`` 1 and 2) has no test. The model has the exact end cell
-and the transcript rescoring, but not the anchored reverse pass that finds the
-start cell. The cases below wait for the traceback engine:
-
-* The tie rules for the end and start cells. Query ACGG against ATGG with match
-  1, mismatch -1 and gap open 5 scores 2 with end cell (4, 4). Alignments from
-  (1, 1) and from (3, 3) both score 2, and the start must be (3, 3), the one of
-  highest column. Query AA against A scores 1 at rows 1 and 2 of column 1, and
-  the end must be row 1.
-* A pair whose exact score reaches 32767, the top of the 16-bit range, which
-  must set ``LIMIT`` with no start, end or operations.
-* A pair of 1000 by 1000 residues, with its traceback time measured against
-  100,000 cycles.
+In the unit testbench the phases after the first failing one do not run in a
+seed, so the stop, the long pairs and the limit phases have not yet run against
+the engine in every seed. The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
+with queries of more than 32 residues, where the engine must keep strip
+boundaries. A scratch area of 0 with a shorter query is not tested. The
+traceback tests at the top level do not reach the 16-bit limit or the 1000 x
+1000 figure, because both need queries longer than P.
 
 The performance counters other than ``CELLS`` and ``SEQS``, the 64-bit counter
 capture, and an interrupt set and cleared in the same cycle are not checked.

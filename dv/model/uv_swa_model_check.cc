@@ -31,6 +31,8 @@ int uv_model_row_f(int j);
 void uv_model_row_best(int *score, int *col);
 }
 
+int check_traceback(int *checks);
+
 namespace {
 
 using Matrix = std::vector<std::vector<int64_t>>;
@@ -294,12 +296,15 @@ int main() {
     uv_model_free_job(handle);
   }
 
+  int traceback_checks = 0;
+  failures += check_traceback(&traceback_checks);
+
   std::printf("model_check: %d results compared, %d saturated, %d split into strips\n", compared, saturated,
               strip_checks);
   if (strip_checks < 100) {
     std::printf("%%Error: only %d results split into more than one strip\n", strip_checks);
     failures++;
   }
-  std::printf("model_check: %d passed, %d failed\n", compared + 2 - failures, failures);
+  std::printf("model_check: %d passed, %d failed\n", compared + 2 + traceback_checks - failures, failures);
   return failures != 0;
 }

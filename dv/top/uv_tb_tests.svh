@@ -1075,6 +1075,7 @@ function automatic void select_test(string name);
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
     test_base = name.substr(build.len(), name.len() - 1);
   foreach (tests[k]) if (tests[k] == test_base) return;
+  if (traceback_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"));
   test_finished = 1'b1;
 endfunction
@@ -1104,3 +1105,5 @@ endfunction
 `UV_TB_TEST(strips)
 `UV_TB_TEST(strips_errors)
 `UV_TB_TEST(limits)
+
+`include "uv_tb_traceback_tests.svh"
