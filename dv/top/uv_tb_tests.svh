@@ -613,6 +613,17 @@ function automatic void abort_sweep_summary(string round);
   abort_late = 0;
 endfunction
 
+// A job for the abort sweeps must have records to lose. Random nucleotide
+// scores can leave the query copy below the threshold, so we draw again.
+task automatic sweep_job(string name, output uv_job job);
+  for (int attempt = 0; attempt < 20; attempt++) begin
+    error_job(name, job);
+    job.threshold = 15;
+    prepare(job, 1);
+    if (job.expected_records() > 0) break;
+  end
+endtask
+
 // With fixed latencies, no stalls and no reordering, every run of one job keeps
 // the schedule of an undisturbed run. The abort then goes in at a planned
 // distance from where the completion write would have been.
@@ -628,9 +639,7 @@ task automatic abort_sweep_fixed();
   int targets[$] = '{48, 40, 32};
 
   for (int target = 24; target >= -6; target--) targets.push_back(target);
-  error_job("abort sweep on a fixed schedule", job);
-  job.threshold = 15;
-  prepare(job, 1);
+  sweep_job("abort sweep on a fixed schedule", job);
   check(job.expected_records() > 0, "abort sweep: job without records");
   u_mem.set_read_latency(12, 12);
   u_mem.set_write_latency(6, 6);
@@ -677,9 +686,7 @@ task automatic abort_sweep_random();
   int distance;
   mem_configure(200, 40, 1'b1);
   for (int delay = 0; delay < 40; delay++) begin
-    error_job($sformatf("abort sweep, random latency, delay %0d", delay), job);
-    job.threshold = 15;
-    prepare(job, 1);
+    sweep_job($sformatf("abort sweep, random latency, delay %0d", delay), job);
     check(job.expected_records() > 0, "abort sweep: job without records");
     aw_log.delete();
     submit(job, 0);
