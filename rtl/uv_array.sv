@@ -56,18 +56,49 @@ module uv_array
   logic [     ScoreW-1:0] f         [Pes+1];
   logic [     ScoreW-1:0] col_max   [Pes+1];
 
-  // Job constants
-  logic [       GapW-1:0] gap_open;
-  logic [       GapW-1:0] gap_ext;
-  logic [       SubW-1:0] match;
-  logic [       SubW-1:0] mismatch;
-  logic [       SubW-1:0] n_score;
+  // Job constants. Each group of elements gets its own copy through two
+  // register levels, because a single net to every element is far too slow
+  // before buffering. The job's configuration changes only between jobs, long
+  // before the first advance of a pass, so the two cycles of delay never show.
+  // The copies carry keep so that synthesis does not merge them again.
+  localparam int unsigned GroupPes = 16;
+  localparam int unsigned NumGroups = (Pes + GroupPes - 1) / GroupPes;
+  localparam int unsigned GroupsPerBranch = 8;
+  localparam int unsigned NumBranches = (NumGroups + GroupsPerBranch - 1) / GroupsPerBranch;
 
-  assign gap_open = gap_open_i ^ OddBits[GapW-1:0];
-  assign gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
-  assign match = match_i ^ OddBits[SubW-1:0];
-  assign mismatch = mismatch_i ^ OddBits[SubW-1:0];
-  assign n_score = n_score_i ^ OddBits[SubW-1:0];
+  typedef struct packed {
+    logic [GapW-1:0] gap_open;
+    logic [GapW-1:0] gap_ext;
+    logic [SubW-1:0] match;
+    logic [SubW-1:0] mismatch;
+    logic [SubW-1:0] n_score;
+  } job_const_t;
+
+  job_const_t job_const;
+
+  assign job_const.gap_open = gap_open_i ^ OddBits[GapW-1:0];
+  assign job_const.gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
+  assign job_const.match = match_i ^ OddBits[SubW-1:0];
+  assign job_const.mismatch = mismatch_i ^ OddBits[SubW-1:0];
+  assign job_const.n_score = n_score_i ^ OddBits[SubW-1:0];
+
+  for (genvar b = 0; b < NumBranches; b++) begin : g_branch
+    (* keep *) job_const_t const_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      const_q <= job_const;
+    end
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    (* keep *) job_const_t const_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      const_q <= g_branch[g/GroupsPerBranch].const_q;
+    end
+  end
 
   // Boundary slot into element 0
   logic [ScoreW:0] h_open_in;
@@ -118,11 +149,11 @@ module uv_array
         .row_i         (row[k]),
         .row_o         (row[k+1]),
         .active_o      (active[k+1]),
-        .gap_open_i    (gap_open),
-        .gap_ext_i     (gap_ext),
-        .match_i       (match),
-        .mismatch_i    (mismatch),
-        .n_score_i     (n_score),
+        .gap_open_i    (g_group[k/GroupPes].const_q.gap_open),
+        .gap_ext_i     (g_group[k/GroupPes].const_q.gap_ext),
+        .match_i       (g_group[k/GroupPes].const_q.match),
+        .mismatch_i    (g_group[k/GroupPes].const_q.mismatch),
+        .n_score_i     (g_group[k/GroupPes].const_q.n_score),
         .valid_i       (valid[k]),
         .first_i       (first[k]),
         .code_i        (code[k]),
