@@ -19,11 +19,13 @@ $(BUILD_DIR)/traceback_%/Vtb_traceback: $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) $(R
 	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) -CFLAGS -O1 --Mdir $(dir $@) -o Vtb_traceback \
 	  > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
-# Every seed runs even when an earlier one fails
+# Every seed runs even when an earlier one fails. The checksum of the seed name
+# is reduced modulo 2^31 - 1 because Verilator refuses simulator seeds from 2^31.
 traceback_protein traceback_nucleotide: traceback_%: $(BUILD_DIR)/traceback_%/Vtb_traceback
 	@status=0; \
 	for seed in $(TRACEBACK_SEEDS); do \
-	  { $(call run_sim,$$seed,$<,$$(printf '%s' $$seed | cksum | cut -d' ' -f1),+seed=$$seed); } || status=1; \
+	  sim_seed=$$(( $$(printf '%s' $$seed | cksum | cut -d' ' -f1) % 2147483647 )); \
+	  { $(call run_sim,$$seed,$<,$$sim_seed,+seed=$$seed); } || status=1; \
 	done; \
 	exit $$status
 
