@@ -504,7 +504,8 @@ module tb_traceback
       end
       if (tb_wr_req_valid && tb_wr_req_ready) write_lens.push_back(int'(tb_wr_req.len));
       while (write_lens.size() != 0 && write_lasts.size() != 0) begin
-        bit last = write_lasts.pop_front();
+        automatic bit last;
+        last = write_lasts.pop_front();
         // Counted apart, so a repeated fault does not use up the messages of the run
         if (last != (write_beat == write_lens[0])) begin
           write_last_errors++;
