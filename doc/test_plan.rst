@@ -258,12 +258,18 @@ They are in ``TOP_TESTS_KNOWN_FAIL`` too, so ``make top_known_fail`` runs them.
 =================================== =================================================
 Target                              Failure
 =================================== =================================================
-``traceback_protein``,              Scratch write bursts never set the last flag on
-``traceback_nucleotide``            their final beat, and after a stop the DMA's
-                                    write side trips its request-against-last
-                                    assertion in the next run. In the nucleotide
-                                    build one band-exit pair gets a transcript that
-                                    rescores to 399 against an exact score of 814
+``traceback_protein``,              On every seed the DMA's write side trips its
+``traceback_nucleotide``            request-against-last assertion in the run after
+                                    a scratch write error or a stop, which ends the
+                                    simulation. In the nucleotide build one
+                                    band-exit pair gets a transcript that rescores
+                                    to 399 against an exact score of 814 (alder).
+                                    With ``+skip_errors +skip_stop`` the protein
+                                    build passes on alder and cedar. Birch then
+                                    trips the walk's ``StepsInside`` assertion on
+                                    the long pairs in both builds, and the
+                                    nucleotide long pairs give wrong scores on
+                                    alder and cedar
 ``traceback_cycles``                102,947 and 109,060 cycles against 100,000
 ``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
 ``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
