@@ -543,6 +543,9 @@ task automatic test_throughput_strips();
   foreach (lengths[k]) begin
     int seqs = full ? count : (Nucleotide ? 36_000 : 20_000) / lengths[k];
     real rate;
+    longint unsigned advances;
+    logic [31:0] stall_in;
+    logic [31:0] stall_out;
     job = new_job($sformatf("two strips, length %0d", lengths[k]));
     if (!Nucleotide) job.blosum_like_matrix();
     job.random_query(2 * Pes);
@@ -554,6 +557,13 @@ task automatic test_throughput_strips();
     run_job(job, 0, CodeOk, 1'b0, -1, 8 * seqs * lengths[k] + 200_000);
     read_counter64(RegPerfBusy, busy);
     read_counter64(RegPerfCells, cells);
+    read_counter64(RegPerfAdv, advances);
+    reg_read(RegPerfStallIn, stall_in);
+    reg_read(RegPerfStallOut, stall_out);
+    // A cycle of a pass advances, waits for input or waits for room, never two
+    check(advances + stall_in + stall_out <= busy,
+          $sformatf("%s: ADV %0d + STALL_IN %0d + STALL_OUT %0d above BUSY %0d", job.name,
+                    advances, stall_in, stall_out, busy));
     check(cells == longint'(seqs) * lengths[k] * 2 * Pes,
           $sformatf("%s: CELLS %0d, expected %0d", job.name, cells,
                     longint'(seqs) * lengths[k] * 2 * Pes));
