@@ -87,6 +87,7 @@ module uv_traceback
 
   logic          [Streams-1:0] stream_req_valid;
   logic          [Streams-1:0] stream_req_ready;
+  logic          [Streams-1:0] stream_req_held;
   uv_dma_req_t   [Streams-1:0] stream_req;
   logic          [Streams-1:0] stream_land;
   logic          [Streams-1:0] grant;
@@ -120,6 +121,7 @@ module uv_traceback
   assign rd_req_o = stream_req[pick];
   assign rd_take = rd_req_valid_o && rd_req_ready_i;
   assign stream_req_ready = rd_take ? (Streams'(1) << pick) : '0;
+  assign stream_req_held = lock_q ? (Streams'(1) << lock_idx_q) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,6 +190,7 @@ module uv_traceback
       .limit_i     ('0),
       .req_valid_o (stream_req_valid[ListIdx]),
       .req_ready_i (stream_req_ready[ListIdx]),
+      .req_held_i  (stream_req_held[ListIdx]),
       .req_o       (stream_req[ListIdx]),
       .land_valid_i(stream_land[ListIdx]),
       .land_data_i (rd_data_i.data),
@@ -332,6 +335,7 @@ module uv_traceback
       .words_o         (words),
       .rd_req_valid_o  (stream_req_valid[2:0]),
       .rd_req_ready_i  (stream_req_ready[2:0]),
+      .rd_req_held_i   (stream_req_held[2:0]),
       .rd_req_o        (stream_req[2:0]),
       .land_valid_i    (stream_land[2:0]),
       .land_data_i     (rd_data_i.data),

@@ -27,6 +27,8 @@ module uv_traceback_reader
     output logic        req_valid_o,
     input  logic        req_ready_i,
     output uv_dma_req_t req_o,
+    // The request was on offer at the read client last cycle and not taken
+    input  logic        req_held_i,
 
     input logic             land_valid_i,
     input logic [DataW-1:0] land_data_i,
@@ -62,7 +64,6 @@ module uv_traceback_reader
   logic        [    CntW-1:0]  drop_q;
   logic                        burst_room;
   logic                        land_drop;
-  logic                        hold_q;
   logic                        stale_q;
   logic [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
   logic        [  BurstW-1:0]  taken_q;
@@ -110,11 +111,12 @@ module uv_traceback_reader
   assign room = (CntW'(Depth) - used_q) >= CntW'(burst_beats);
   assign limit_ok = down_q || !limit_en_i ||
       ((next_addr_q + (AddrW'(burst_beats) << BeatOffW)) <= limit_i);
-  // A request on offer stays until taken, also through a flush, because a
-  // client may not withdraw a request. After the flush it is the only burst
-  // left of its command, and its beats are dropped when they land.
+  // A request on offer at the read client stays until taken, also through a
+  // flush, because a client may not withdraw a request. After the flush it is
+  // the only burst left of its command, and its beats are dropped when they
+  // land. A request that lost arbitration is withdrawn.
   assign issue = stale_q ||
-      (cmd_active_q && (flush_i ? hold_q : (room && limit_ok && burst_room)));
+      (cmd_active_q && (flush_i ? req_held_i : (room && limit_ok && burst_room)));
 
   assign req_valid_o = issue;
   assign req_o.addr = burst_addr;
@@ -175,12 +177,10 @@ module uv_traceback_reader
       used_q        <= '0;
       outstanding_q <= '0;
       drop_q        <= '0;
-      hold_q        <= 1'b0;
       stale_q       <= 1'b0;
       taken_q       <= '0;
       out_valid_q   <= 1'b0;
     end else begin
-      hold_q <= req_valid_o && !req_ready_i;
       if (flush_i || stale_q) begin
         stale_q <= issue && !req_ready_i;
       end
@@ -241,7 +241,10 @@ module uv_traceback_reader
   logic unused;
   assign unused = ^{burst_count, read_pos[PtrW]};
 
-  `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
+  // A flush may withdraw a request that the read client did not offer
+  `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
+  `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)
+  `UV_ASSERT(OfferKept, flush_i && req_held_i |-> req_valid_o)
   `UV_ASSERT(LandExpected, land_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(UsedBound, used_q <= CntW'(Depth))
   `UV_ASSERT(BurstQueueRoom, req_take |-> !$isunknown(burst_in))
