@@ -102,7 +102,9 @@ function automatic void check_spill_contents(uv_job job);
     uv_model_row_state(job.model, k, rows);
     for (int j = 1; j <= len; j++) begin
       word = mem_word(base + 4 * (j - 1));
-      if (word[9:0] != 10'(uv_model_row_h(j)) || word[25:16] != 10'(uv_model_row_f(j))) begin
+      // Reserved bits of a column word are written as 0
+      if (word[9:0] != 10'(uv_model_row_h(j)) || word[25:16] != 10'(uv_model_row_f(j)) ||
+          word[15:10] != 0 || word[31:26] != 0) begin
         if (wrong < 3)
           check(0, $sformatf("%s: index %0d strand %0d column %0d spilled H %0d F %0d, expected %0d %0d",
                              job.name, index, strand, j, word[9:0], word[25:16], uv_model_row_h(j),
@@ -119,6 +121,10 @@ function automatic void check_spill_contents(uv_job job);
       end
     uv_model_row_best(best, column);
     word = mem_word(base + region_bytes(len) - 16);
+    check(word[15:10] == 0 && mem_word(base + region_bytes(len) - 12) == 0 &&
+          mem_word(base + region_bytes(len) - 8) == 0 && mem_word(base + region_bytes(len) - 4) == 0,
+          $sformatf("%s: index %0d strand %0d best record has reserved bits set", job.name, index,
+                    strand));
     check(word[9:0] == 10'(best) && word[31:16] == 16'(column),
           $sformatf("%s: index %0d strand %0d best record %0d at %0d, expected %0d at %0d", job.name,
                     index, strand, word[9:0], word[31:16], best, column));
