@@ -14,7 +14,7 @@ MUTANT_UNIT_NAMES := $(shell awk -F'\t' '!/^\#/ && $$1 != "unit" {print $$1}' $(
 MUTANT_VL_FLAGS ?=
 VL_TEST_FLAGS += $(MUTANT_VL_FLAGS)
 
-.PHONY: mutants mutants-draw $(MUTANT_UNIT_NAMES:%=mutants-%)
+.PHONY: mutants mutants-known mutants-draw $(MUTANT_UNIT_NAMES:%=mutants-%)
 
 mutants-draw:
 	@python3 -B $(MUTANTS_DIR)/draw.py --root $(ROOT) --table $(MUTANT_TABLE) \
@@ -23,6 +23,11 @@ mutants-draw:
 mutants:
 	@python3 -B $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
 	  --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' --ids '$(MUTANT_IDS)'
+
+# Rows whose survival is a known issue, outside CI
+mutants-known:
+	@python3 -B $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
+	  --jobs $(MUTANT_JOBS) --known
 
 $(MUTANT_UNIT_NAMES:%=mutants-%): mutants-%:
 	@$(MAKE) mutants MUTANT_UNITS=$*

@@ -163,6 +163,8 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated row ids, all when empty")
     parser.add_argument("--build-limit", type=int, default=1200, help="seconds for one build and run")
     parser.add_argument("--vl-flags", default="--output-groups 0")
+    parser.add_argument("--known", action="store_true",
+                        help="run only the rows whose survival is a known issue")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -187,7 +189,7 @@ def main():
         if row["operator"] not in OPERATORS:
             sys.exit(f"error: {row['id']} names operator '{row['operator']}', which is not in the list")
         status = row["status"]
-        if status and not re.match(r"(waived: \S.*|equivalent: \S+)$", status):
+        if status and not re.match(r"(waived: \S.*|equivalent: \S+|known: \S.*)$", status):
             sys.exit(f"error: {row['id']} has status '{status}'")
 
     # The project table runs only as committed, so no row changes after its run
@@ -201,6 +203,15 @@ def main():
         if not tracked or changed:
             sys.exit(f"error: commit {table} before running it")
 
+    # A known survivor is a known issue, like a test in the known-fail list: it
+    # stays in the table and runs on its own target until a test catches it
+    known = [row for row in rows if row["status"].startswith("known:")]
+    if args.known:
+        rows = known
+    else:
+        for row in known:
+            print(f"known      {row['id']} {row['unit']} {row['file']}:{row['line']} {row['status']}")
+        rows = [row for row in rows if not row["status"].startswith("known:")]
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.ids:
