@@ -4,9 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part in
 it and who worked concrete cases through it. Every fault that a reviewer could
 show is listed below with the fix that is now in the design or the
-specification, and with the test or run that covers it. "Not built" means that
-the unit the fault belongs to is not part of this release, so the fix exists in
-the specification and the architecture only.
+specification, and with the test or run that covers it.
 
 Make targets are named as in the Makefile. Top-level tests are named
 ``top_<build>_<test>`` and described in ``test_plan.rst``.
@@ -17,36 +15,45 @@ First review
 ===== ======== ================================ ================================ ==================================
 Id    Severity Failing case                     Fix                              Covered by
 ===== ======== ================================ ================================ ==================================
-DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence   ``top_nucleotide_long_query``, in
-               a query of P+1 residues. The two position and strand, best        the known-fail list until strips
-               strands of one sequence spill to record carried per strand, and   are built
-               the same region and strip 1      the overflow check counts both
-               refills one strand from the
-               other's boundary
-DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_<build>_abort`` (abort of a
-               while AW/W backpressure holds    array advances every cycle, its  running job under random AXI
-               the spill buffer full. The       outputs are discarded, unissued  backpressure, then another
-               array cannot drain and every     bursts are dropped and issued    queue's job). Spill and refill
-               queue hangs                      ones complete                    errors are not built yet
-DR-3  critical Every-hit traceback with about   The traceback engine reads its   Not built
-               200 hits. Requests queue on chip work list back from the result
-               while tracebacks wait for the    ring after the pass
-               pass, the queue fills and the
-               array stops for good
-DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    Not built
-               hit takes about 130,000 cycles   single-stream schedule, 32 cells
-               before the banded pass, over the per cycle, about 80,000 cycles
-               100,000 target                   in all
-DR-5  major    The array reports the end column Every traced pair gets the exact Not built. The end-cell rule is in
-               only, but the reverse pass needs forward pass, which gives the    the specification and the model
-               the end row                      end cell                         (``top_model_check``)
+DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence   ``top_nucleotide_strips`` (both
+               a query of P+1 residues. The two position and strand, best        strands, queries of P+1 and 2P+1,
+               strands of one sequence spill to record carried per strand, and   no sequence its own reverse
+               the same region and strip 1      the overflow check counts both   complement, each strand's spill
+               refills one strand from the                                       region checked word by word) and
+               other's boundary                                                  ``top_nucleotide_long_query``
+DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_<build>_strips_errors``
+               while AW/W backpressure holds    array advances every cycle, its  (SLVERR and DECERR on spill
+               the spill buffer full. The       outputs are discarded, unissued  writes, refill columns and best
+               array cannot drain and every     bursts are dropped and issued    records under AW/W backpressure,
+               queue hangs                      ones complete                    aborts in strips 0 to 2 and during
+                                                                                 a spill burst held by 90%
+                                                                                 backpressure, each followed by
+                                                                                 another queue's job) and
+                                                                                 ``top_<build>_abort``
+DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_protein_traceback_hits`` and
+               200 hits. Requests queue on chip work list back from the result   ``top_protein_traceback_list``
+               while tracebacks wait for the    ring after the pass              (about 95 traced pairs, and a full
+               pass, the queue fills and the                                     list of 118 hits). The nucleotide
+               array stops for good                                              tests with 200 hits are known
+                                                                                 failures
+DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``: 102,947
+               hit takes about 130,000 cycles   single-stream schedule, 32 cells cycles near-diagonal and 109,060
+               before the banded pass, over the per cycle, about 80,000 cycles   with long gaps. Open, the target
+               100,000 target                   in all                           is missed (known issues)
+DR-5  major    The array reports the end column Every traced pair gets the exact ``top_model_check`` (model against
+               only, but the reverse pass needs forward pass, which gives the    full matrices), and the start and
+               the end row                      end cell                         end cells of every transcript
+                                                                                 header in
+                                                                                 ``top_protein_traceback_*`` and
+                                                                                 the traceback unit bench
 DR-6  major    The completion write of a job is Issuing the completion write is  ``top_<build>_abort`` (abort at 34
                issued and an abort arrives      the commit point, with a         fixed and 40 random delays around
                before its B. The job completes  specified window before AWVALID  the completion write), every
                a second time                                                     test's exactly-once check
-DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Not built
-               62,000, and 16-bit rescoring     16-bit limit and flags the pair
-               wraps
+DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Phase "limit" of the traceback unit
+               62,000, and 16-bit rescoring     16-bit limit and flags the pair  bench (``traceback_protein``, a known
+               wraps                                                             failure on other phases), and
+                                                                                 ``top_model_check`` for the model
 DR-8  major    Ring size 0, or SLVERR on the    Ring fields are checked first,   ``top_<build>_errors``
                descriptor fetch: the error      and such a job completes through
                completion goes to a ring that   its queue registers only
@@ -61,17 +68,20 @@ DR-10 major    The nucleotide element counted   Element squeezed and measured   
 DR-11 major    The protein array is about       Macros from about 1 kbit,        Not run: needs ``make pnr``
                17,400 um^2, so everything else  single-stream traceback element,
                must stay under 9,400 um^2       every unit budgeted
-DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  Not built (strips)
-               and strip 1 reaches 50 at column then merges by higher score,
-               20. A strictly-greater update    then lower column
-               seeded with the carried record
-               keeps column 80
+DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips`` (ties from
+               and strip 1 reaches 50 at column then merges by higher score,     strip 0 to strip 1 and to strip 2,
+               20. A strictly-greater update    then lower column                in both directions) and
+               seeded with the carried record                                    ``top_model_check`` (every result
+               keeps column 80                                                   split into strips and merged)
 DR-13 minor    Stream identity taken from clock Stream identity follows the      ``test_array`` (random stalls of
                parity: a one-cycle stall swaps  advance count                    odd and even length), and random
                A and B                                                           backpressure in every top test
-DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read ``top_<build>_throughput``
-               reads cover only about 300       latency random up to 200 cycles  (latency up to 200 cycles)
-               cycles of latency
+DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read ``top_<build>_throughput_strips``
+               reads cover only about 300       latency random up to 200 cycles  (2P query, lengths 100, 400 and
+               cycles of latency                                                 1,000, reduced) and
+                                                                                 ``top_<build>_throughput_full_<n>``
+                                                                                 (2,000 sequences), latency up to
+                                                                                 200 cycles
 DR-15 minor    Step two as three compare-       Element i+1 merges H of element  One OpenSTA run at the slow corner
                selects in series, up to 2.3 ns  i into the column maximum in its on a synthesized chain of four
                                                 step one                         elements, outside the Makefile:
@@ -106,7 +116,8 @@ R2-4  minor    Threshold 50 and scores 80, 40   Only hits enter the top-64 list,
                whether the list takes non-hits,
                and a zero score has no end cell
                to trace from
-R2-5  minor    Query ACGG against ATGG: two     End cell of lowest column, then  Not built. The rules are in the
-               starts score the same, and AA    lowest row. Start of highest     specification, and the end-cell
-               against A has two end rows       column, then highest row         rule is in the model
+R2-5  minor    Query ACGG against ATGG: two     End cell of lowest column, then  ``top_model_check`` (hand-worked
+               starts score the same, and AA    lowest row. Start of highest     cells), ``top_protein_traceback_hits``
+               against A has two end rows       column, then highest row         and the "ties" phase of the
+                                                                                 traceback unit bench
 ===== ======== ================================ ================================ ==================================
