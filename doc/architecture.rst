@@ -530,7 +530,9 @@ Measured area and timing
 ``make synth-<build>`` runs the OpenROAD flow's synthesis with every unit under
 the top kept as its own module, so each standard cell belongs to exactly one
 unit. Hierarchical optimization still removes logic behind tied-off ports across
-unit boundaries. The figures below come from that netlist. ``make
+unit boundaries. The figures below come from that netlist, synthesized before
+the strip path, the element redesign and the traceback engine were merged, so
+they describe the single-strip design with the earlier element. ``make
 area-<build>`` sums the library cell areas per unit, with macros apart, and
 ``make timing-<build>`` times the netlist with OpenSTA at the slow corner (ASAP7
 SS libraries and the macro models) against the 575 MHz clock of the constraint
