@@ -577,7 +577,11 @@ The table's 27 rows were drawn once, for every unit but the traceback engine,
 whose own tests do not pass yet and whose three rows wait for them. The first
 run of the committed table, on the same loaded machine, took 36 minutes on three
 slots: 20 rows were killed and 7 survived. One survivor (``m06``, a reset value
-that is loaded before any use) is waived and six are marked ``known``.
+that is loaded before any use) is waived. Three were then killed by better
+tests: ``m04`` by ``top_protein_abort``, ``m19`` by
+``top_protein_strips_errors`` and ``m21`` by ``top_protein_strips`` once it
+checked the reserved bits of the spill area. The other three (``m01``, ``m09``
+and ``m11``) survived those too and are marked ``known``.
 
 ``.ci/run`` runs ``make mutants`` after ``make test``
 once the table is in the repository. Before that

@@ -119,7 +119,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 
 - The traceback unit bench passes its three seeds in the protein build
   (`make traceback_protein`) and two of three in the nucleotide build
-  (`make traceback_nucleotide`, seed birch fails). Both targets stay in the
+  (`make traceback_nucleotide`, where seed birch ran past the target's
+  900-second limit on a loaded machine, in its bus error phase). Both targets stay in the
   known-fail list (`make top_known_fail`) with `top_protein_traceback_abort` and
   the four `top_nucleotide_traceback_*` tests, which have not been rerun on the
   last engine fixes. In the first job after a scratch write error or a stop, the
@@ -164,10 +165,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   parity check (`ParityMatch`) fires two cycles after reset. The likely cause is
   the behavioural clock-gate latch keeping a random initial value in Verilator
   until its enable changes. Not yet fixed, and kept out of `make test`.
-- Six of the 27 mutants in `dv/mutants/mutants.tsv` survive their tests and are
-  marked `known` there (m01, m04, m09, m11, m19, m21, each with its reason), so
+- Three of the 27 mutants in `dv/mutants/mutants.tsv` survive every test tried
+  and are marked `known` there (m01, m09, m11, each with its reason), so
   `make mutants` lists them without running them and `make mutants-known` runs
-  them. One more (m06) is waived. The traceback engine's three rows are not
+  them. One more (m06, a reset value loaded before any use) is waived. The traceback engine's three rows are not
   drawn yet, because its own tests do not pass.
 - `make top_<build>_limits` (8,192-residue query against a 65,535-residue
   sequence) was not run to the end.
