@@ -104,8 +104,10 @@ make traceback_cycles   # 1000 x 1000 protein traceback cycle count
 | Cell updates per cycle, 2P query, 2,000 sequences of length 400 | protein 0.998 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_400` |
 | Cell updates per cycle, 2P query, 2,000 sequences of length 1,000 | protein 0.999 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_1000` |
 | 1000 x 1000 protein traceback | 102,947 cycles near-diagonal, 109,060 with long gaps | 100,000 | `make traceback_cycles` |
-| Array share of standard-cell area | protein 73.3%, nucleotide 83.3% (before the strip path, element redesign and traceback engine were merged) | at least 65% after placement | `make area-<build>` |
-| Worst setup slack, synthesized netlist, slow corner, 575 MHz | protein +331.5 ps, nucleotide -286.7 ps (same netlists) | at least 0 | `make timing-<build>` |
+| Protein standard-cell area, synthesized, this design | 42,742 um^2 (array 17,468, traceback engine 16,025), and 20,897 um^2 of macros | | `make synth-protein area-protein` |
+| Array share of standard-cell area, protein, this design | 40.9% | at least 65% after placement | `make area-protein` |
+| Worst setup slack, protein, this design, slow corner, 575 MHz | -747.6 ps (traceback engine paths; array +264.0 ps, every other unit above +237 ps) | at least 0 | `make timing-protein` |
+| Array share and worst slack before the strips, element redesign and traceback engine were merged | protein 73.3% and +331.5 ps, nucleotide 83.3% and -286.7 ps | | `make area-<build> timing-<build>` |
 
 The throughput runs use read latency random up to 200 cycles and count
 `CELLS / BUSY`. The element figures come from Yosys with the ASAP7 slow-corner
@@ -134,8 +136,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the square of the window count.
 - The traceback spill's staging FIFO is 4,128 bits of flops, over the flow's
   4,096-bit limit for memories outside a macro, so `make synth` stops on it. The
-  figures below were measured with `SYNTH_MEMORY_MAX_BITS=8192` on the command
-  line. The FIFO must move behind the RAM wrapper (three `fakeregfile_32x46`).
+  synthesized figures above were measured with `SYNTH_MEMORY_MAX_BITS=8192` on the command
+  line (protein only). The FIFO must move behind the RAM wrapper (three
+  `fakeregfile_32x46`).
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
@@ -146,15 +149,20 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   was not run. The 111 flops (32.37 um^2) are what the two-step, two-stream
   scheme needs, and two redesigns (74.75 to 59.46, then 58.86 um^2) did not
   reach the aim.
-- The synthesis, area and timing figures above were measured before the strip
-  path, the element redesign and the traceback engine were merged, and
-  `make synth timing area` has not been run to the end on the landed design. A
-  protein run of the merged design before the array's job constants were
-  registered per group of elements failed setup by 3,967.5 ps on those
-  unbuffered constants (a fan-out of 256 per bit), which the group copies now
-  address, not yet measured.
+- The protein build with the traceback engine misses the array share by far:
+  40.9% against 65% (`make area-protein`). The engine alone is 16,025 um^2 of
+  standard cells and 16,364 um^2 of macros against a budget of about 5,000
+  um^2, and everything outside the array is 25,274 um^2 against 9,406 um^2.
+  Its timing fails too: -747.6 ps from the engine's boundary reader into the
+  DMA's landing-room count, and -689.8 ps into its direction RAM address
+  (`make timing-protein`). The engine needs an area and timing pass.
+- A protein run of the merged design before the array's job constants were
+  registered per group of 16 elements failed setup by 3,967.5 ps on those
+  unbuffered constants (a fan-out of 256 per bit). With the group copies the
+  array has +264.0 ps. The nucleotide build of this design has not been
+  synthesized.
 - The nucleotide build missed 575 MHz before placement by 286.7 ps
-  (`make timing-nucleotide`, before the merge). The boundary manager's advance
+  (`make timing-nucleotide`, before the merge, the last nucleotide run). The boundary manager's advance
   register drives every element's clock gate enable and the stream readers, and
   that net alone takes about 700 ps before buffering. A separate copy of the
   register for the array was tried and withdrawn, because it made the path
