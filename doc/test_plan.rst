@@ -280,7 +280,8 @@ Target                                   Length CELLS / BUSY
 ======================================== ====== =================
 
 ``top_nucleotide_throughput_full_400``, ``top_nucleotide_throughput_full_1000``
-and both ``limits`` targets have not been run yet.
+and ``top_nucleotide_limits`` have not been run to the end yet.
+``top_protein_limits`` passed with 4,376 checks in 25 minutes.
 
 Traceback tests
 ---------------

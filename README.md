@@ -103,6 +103,7 @@ make traceback_cycles   # 1000 x 1000 protein traceback cycle count
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100 | protein 0.994 x P, nucleotide 0.988 x P | 0.92 x P | `make top_<build>_throughput_full_100` |
 | Cell updates per cycle, 2P query, 2,000 sequences of length 400 | protein 0.998 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_400` |
 | Cell updates per cycle, 2P query, 2,000 sequences of length 1,000 | protein 0.999 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_1000` |
+| 8,192-residue query against a set with a 65,535-residue sequence, protein | passed, 4,376 checks | scores equal to a single pass | `make top_protein_limits` |
 | 1000 x 1000 protein traceback | 102,947 cycles near-diagonal, 109,060 with long gaps | 100,000 | `make traceback_cycles` |
 | Protein standard-cell area, synthesized, this design | 42,742 um^2 (array 17,468, traceback engine 16,025), and 20,897 um^2 of macros | | `make synth-protein area-protein` |
 | Array share of standard-cell area, protein, this design | 40.9% | at least 65% after placement | `make area-protein` |
@@ -178,8 +179,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   `make mutants` lists them without running them and `make mutants-known` runs
   them. One more (m06, a reset value loaded before any use) is waived. The traceback engine's three rows are not
   drawn yet, because its own tests do not pass.
-- `make top_<build>_limits` (8,192-residue query against a 65,535-residue
-  sequence) was not run to the end.
+- `make top_nucleotide_limits` (8,192-residue query against a 65,535-residue
+  sequence) was not run to the end. The protein run passed its 4,376 checks in
+  25 minutes (`make top_protein_limits`).
 - `make format-check` fails on the testbench files, which are not
   Verible-formatted. CI takes about 40 to 60 minutes on 8 cores, well over its
   ten-minute aim, because every random test runs three seeds and the mutants
