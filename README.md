@@ -183,7 +183,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   sequence) was not run to the end. The protein run passed its 4,376 checks in
   25 minutes (`make top_protein_limits`).
 - `make format-check` fails on the testbench files, which are not
-  Verible-formatted. CI takes about 40 to 60 minutes on 8 cores, well over its
+  Verible-formatted. CI takes about 51 minutes on 8 cores, well over its
   ten-minute aim, because every random test runs three seeds and the mutants
   rebuild the simulators.
 - The stream readers need about 3 cycles per sequence to set up, so sequences
