@@ -2,8 +2,9 @@
 // landing room for the whole burst, so R is always accepted: each beat lands in
 // the client's region of a shared RAM, and the regions drain one beat per cycle
 // into a small output buffer per client. Room comes back when a beat is
-// granted its RAM read. A client whose request fits wins the round-robin a cycle ahead and sees
-// a registered ready, so the handshake needs no logic from its valid.
+// granted its RAM read. Client valids and lengths are registered before the
+// room check and the round-robin, and the winner sees a registered ready a
+// cycle later, so no client input reaches the room arithmetic.
 `include "uv_assert.svh"
 
 module uv_dma_rd
@@ -50,7 +51,14 @@ module uv_dma_rd
   localparam int unsigned PendW = $clog2(MaxReadsOutstanding + 1);
   localparam int unsigned LandTagW = 2;
 
-  // Landing region of each client, in beats
+  // Landing region of each client, in beats. Room is held from the offer until
+  // the beat leaves the RAM, so a streaming client needs its rate times about
+  // 210 cycles plus one 16-beat burst. That is 52 + 16 for the refill client
+  // (1/4 beat per cycle) and 17 + 16 for the stream headers (whole records,
+  // 0.08 beat per cycle at length 100). Streams A and B need 7 + 16 but keep
+  // 32 for the unit bench's 1/8 beat per cycle, and the profile loader keeps
+  // two matrix bursts in flight. The sum passes one row of 128 x 64 macros,
+  // so the second row holds the command client's 16 and the traceback's 48.
   function automatic int unsigned land_depth(int unsigned client);
     case (client)
       RdCmd: return 16;
@@ -77,6 +85,8 @@ module uv_dma_rd
   localparam int unsigned LandAddrW = $clog2(LandDepth);
 
   // Request side
+  logic          [NumRdClients-1:0]                want_q;
+  logic          [NumRdClients-1:0][BurstLenW-1:0] want_len_q;
   logic          [NumRdClients-1:0]                req_fits;
   logic          [NumRdClients-1:0]                ar_gnt;
   logic          [     ClientW-1:0]                ar_gnt_idx;
@@ -86,7 +96,6 @@ module uv_dma_rd
   logic          [NumRdClients-1:0]                offer_q;
   logic          [     ClientW-1:0]                offer_idx_q;
   logic                                            ar_take;
-  logic          [NumRdClients-1:0]                accept;
   logic          [       PendW-1:0]                pend_q;
 
   logic                                            ar_valid_q;
@@ -132,16 +141,31 @@ module uv_dma_rd
   logic          [NumRdClients-1:0]                out_empty;
   uv_dma_rdata_t                                   fetch_data;
 
-  // Client requests that fit their landing room
+  // Registered requests. A client offered ready this cycle is taken now, so
+  // its request seen here is not a new one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+    end else begin
+      want_q <= rd_req_valid_i & ~offer_q;
+    end
+  end
+
+  for (genvar k = 0; k < NumRdClients; k++) begin : gen_want_len
+    always_ff @(posedge clk_i) begin
+      want_len_q[k] <= rd_req_i[k].len;
+    end
+  end
+
+  // Requests that fit their landing room
   for (genvar k = 0; k < NumRdClients; k++) begin : gen_fit
-    assign req_fits[k] = rd_req_valid_i[k] && (room_q[k] > RoomW'(rd_req_i[k].len));
+    assign req_fits[k] = want_q[k] && (room_q[k] > RoomW'(want_len_q[k]));
   end
 
   // Offer ready for the next cycle only when the AR register will be free
-  // then and no request is taken now. A client's room cannot shrink before
-  // its own request is taken, and the handshake rules keep an offered
-  // request valid and unchanged, so the offer is always taken. At most one
-  // AR goes out every two cycles.
+  // then and no request is taken now. A registered request is still on offer
+  // and unchanged, because the client has not seen ready since, so the offer
+  // is always taken. At most one AR goes out every two cycles.
   assign offer_ok = (!ar_valid_q || axi_arready_i) && !ar_take &&
       (pend_q < PendW'(MaxReadsOutstanding));
   assign offer_take = offer_ok && ar_gnt_valid;
@@ -168,8 +192,7 @@ module uv_dma_rd
     end
   end
 
-  assign accept = offer_q & rd_req_valid_i;
-  assign ar_take = |accept;
+  assign ar_take = |offer_q;
   assign rd_req_ready_o = offer_q;
 
   // AR register
@@ -181,7 +204,7 @@ module uv_dma_rd
     end else if (ar_take) begin
       ar_valid_q <= 1'b1;
       ar_id_q    <= offer_idx_q;
-      ar_len_q   <= rd_req_i[offer_idx_q].len;
+      ar_len_q   <= want_len_q[offer_idx_q];
     end else if (axi_arready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -328,7 +351,7 @@ module uv_dma_rd
 
     logic [RoomW-1:0] take_beats;
 
-    assign take_beats = accept[k] ? RoomW'(rd_req_i[k].len) + 1'b1 : '0;
+    assign take_beats = offer_q[k] ? RoomW'(want_len_q[k]) + 1'b1 : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -376,6 +399,8 @@ module uv_dma_rd
     `UV_ASSERT_HANDSHAKE(DataHandshake, rd_data_valid_o[k], rd_data_ready_i[k], rd_data_o[k])
     `UV_ASSERT(OfferTaken, offer_q[k] |-> rd_req_valid_i[k])
     `UV_ASSERT(OfferFits, offer_q[k] |-> (room_q[k] > RoomW'(rd_req_i[k].len)))
+    `UV_ASSERT(ReqWithinRegion, rd_req_valid_i[k] |-> (RoomW'(rd_req_i[k].len) < RoomW'(Size)))
+    `UV_ASSERT(OfferLenSeen, offer_q[k] |-> (want_len_q[k] == rd_req_i[k].len))
     `UV_ASSERT(RoomInRange, room_q[k] <= RoomW'(Size))
     `UV_ASSERT(LandedInRoom, landed_q[k] <= RoomW'(Size) - room_q[k])
     `UV_ASSERT(CreditInRange, credit_q[k] <= 2'(OutDepth))
