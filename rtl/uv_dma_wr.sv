@@ -4,7 +4,8 @@
 // RAM into a registered output buffer, so W never waits on a client. Each client
 // has a small response FIFO with room reserved when its AW is issued, so BREADY
 // stays high. Data beats and requests win the round-robin a cycle ahead, so
-// every ready a client sees comes straight from a register.
+// every ready a client sees comes straight from a register, and requests are
+// registered before the staged-beat check.
 `include "uv_assert.svh"
 
 module uv_dma_wr
@@ -108,6 +109,8 @@ module uv_dma_wr
   logic     [     ClientW-1:0]                 aw_offer_idx_q;
   logic                                        aw_take;
   logic     [NumWrClients-1:0]                 accept;
+  logic     [NumWrClients-1:0]                 want_q;
+  logic     [NumWrClients-1:0][ BurstLenW-1:0] want_len_q;
   logic     [       PendW-1:0]                 pend_q;
 
   logic                                        aw_valid_q;
@@ -188,10 +191,26 @@ module uv_dma_wr
       .rd_data_o(stage_rd_data)
   );
 
+  // Registered requests. A client offered ready this cycle is taken now, so
+  // its request seen here is not a new one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= '0;
+    end else begin
+      want_q <= wr_req_valid_i & ~aw_offer_q;
+    end
+  end
+
+  for (genvar k = 0; k < NumWrClients; k++) begin : gen_want_len
+    always_ff @(posedge clk_i) begin
+      want_len_q[k] <= wr_req_i[k].len;
+    end
+  end
+
   // Requests whose beats are all staged and whose response has room
   for (genvar k = 0; k < NumWrClients; k++) begin : gen_req_ready
-    assign req_ready[k] = wr_req_valid_i[k] &&
-        (staged_q[k] > StageCntW'(wr_req_i[k].len)) &&
+    assign req_ready[k] = want_q[k] &&
+        (staged_q[k] > StageCntW'(want_len_q[k])) &&
         (resp_used_q[k] != PendW'(MaxWritesOutstanding));
   end
 
@@ -225,7 +244,7 @@ module uv_dma_wr
     end
   end
 
-  assign accept = aw_offer_q & wr_req_valid_i;
+  assign accept = aw_offer_q;
   assign aw_take = |accept;
   assign wr_req_ready_o = aw_offer_q;
 
@@ -238,7 +257,7 @@ module uv_dma_wr
     end else if (aw_take) begin
       aw_valid_q <= 1'b1;
       aw_id_q    <= aw_offer_idx_q;
-      aw_len_q   <= wr_req_i[aw_offer_idx_q].len;
+      aw_len_q   <= want_len_q[aw_offer_idx_q];
     end else if (axi_awready_i) begin
       aw_valid_q <= 1'b0;
     end
@@ -355,7 +374,7 @@ module uv_dma_wr
     logic [    PendW-1:0] resp_count;
 
     assign fetch = w_issue && (wq_head.id == ClientW'(k));
-    assign claim_beats = accept[k] ? StageCntW'(wr_req_i[k].len) + 1'b1 : '0;
+    assign claim_beats = accept[k] ? StageCntW'(want_len_q[k]) + 1'b1 : '0;
     assign b_hit[k] = b_valid_q && (b_id_q == AxiIdW'(k));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -406,6 +425,7 @@ module uv_dma_wr
                wr_req_valid_i[k] |->
         ({1'b0, wr_req_i[k].addr[11:BeatOffW]} + 9'(wr_req_i[k].len) < 9'(PageBytes / BeatBytes)))
     `UV_ASSERT(OfferTaken, aw_offer_q[k] |-> wr_req_valid_i[k])
+    `UV_ASSERT(OfferLenSeen, aw_offer_q[k] |-> (want_len_q[k] == wr_req_i[k].len))
     `UV_ASSERT(PushHasRoom, push[k] |-> (stage_room_q[k] != '0))
     `UV_ASSERT(StageInRange, stage_room_q[k] <= StageCntW'(Size))
     `UV_ASSERT(StagedInRange, staged_q[k] <= StageCntW'(Size) - stage_room_q[k])
