@@ -414,10 +414,35 @@ module uv_regs
   assign queue_resume_o = resume_q;
   assign queue_ring_reset_o = ring_reset_q;
 
+  // Counter adds as plain carry chains. Every counter has a whole cycle for
+  // its add, and the mapper's parallel-prefix adders took about twice the area.
+  function automatic logic [CountW:0] chain_add(logic [CountW-1:0] value, logic [CountW-1:0] step);
+    logic            carry;
+    logic [CountW:0] sum;
+    carry = 1'b0;
+    for (int i = 0; i < CountW; i++) begin
+      sum[i] = value[i] ^ step[i] ^ carry;
+      carry  = (value[i] & step[i]) | (carry & (value[i] ^ step[i]));
+    end
+    sum[CountW] = carry;
+    return sum;
+  endfunction
+
+  function automatic logic [CountW-1:0] chain_inc(logic [CountW-1:0] value, logic step);
+    logic              carry;
+    logic [CountW-1:0] sum;
+    carry = step;
+    for (int i = 0; i < CountW; i++) begin
+      sum[i] = value[i] ^ carry;
+      carry  = value[i] & carry;
+    end
+    return sum;
+  endfunction
+
   // Completion counts, one shared incrementer
   logic [CountW-1:0] done_count_next;
 
-  assign done_count_next = done_count_q[job_end_i.queue] + 1'b1;
+  assign done_count_next = chain_inc(done_count_q[job_end_i.queue], 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +499,7 @@ module uv_regs
       end
     end
 
-    assign lo_sum = {1'b0, wide_lo_q[i]} + (CountW + 1)'(wide_step_q[i]);
+    assign lo_sum = chain_add(wide_lo_q[i], CountW'(wide_step_q[i]));
     assign capture_request[i] = read_ok && in_perf && perf_index == PerfBusyLo + 4'(2 * i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -493,7 +518,7 @@ module uv_regs
       end else begin
         wide_lo_q[i] <= lo_sum[CountW-1:0];
         wide_carry_q[i] <= lo_sum[CountW];
-        wide_hi_q[i] <= wide_hi_q[i] + CountW'(wide_carry_q[i]);
+        wide_hi_q[i] <= chain_inc(wide_hi_q[i], wide_carry_q[i]);
         capture_load_q[i] <= capture_request[i];
         if (capture_load_q[i]) begin
           capture_q[i] <= wide_hi_q[i];
@@ -520,7 +545,7 @@ module uv_regs
       end else if (clear_q) begin
         narrow_q[i] <= '0;
       end else begin
-        narrow_q[i] <= narrow_q[i] + CountW'(narrow_step_q[i]);
+        narrow_q[i] <= chain_inc(narrow_q[i], narrow_step_q[i]);
       end
     end
   end
