@@ -345,32 +345,40 @@ DMA counts outstanding bursts against the limits of 16 reads and 8 writes. An
 error response is passed back to the client with the data or the B response, and
 every issued burst always completes.
 
-Every ready the DMA gives a client comes from a register. A client whose request
-fits wins the round-robin one cycle and sees ready the next, and the handshake
-rules keep its request valid and unchanged in between, so the offer is always
-taken. Write data works the same way, and a client that pushed in the last
-cycle stays a candidate, so a lone client still streams one beat per cycle.
+Every ready the DMA gives a client comes from a register, and no client input
+reaches the room or staging arithmetic. The DMA registers each client's request
+valid and length, a registered request that fits wins the round-robin, and the
+winner sees ready in the next cycle. The handshake rules keep the request valid
+and unchanged from the cycle it was registered until ready, so the offer is
+always taken. A lone client can therefore have a burst accepted every third
+cycle. Write data is offered without the extra register, and a client that
+pushed in the last cycle stays a candidate, so a lone client still streams one
+beat per cycle.
 
 The read landing RAM holds 256 beats of 128 bits in regions of fixed size, one
-per client. A client can keep at most its region in flight, so a region must
-cover the client's rate times the read latency. The DMA unit bench asks for
-1/8 beat per cycle on a stream client and 1/4 on the refill client at 200
-cycles of read latency.
+per client. Room is held from the offer until the beat leaves the RAM, so a
+region must cover the client's rate times the read latency and the DMA's own
+pipeline (about 210 cycles), plus one 16-beat burst, because the next burst
+waits for room for all of it. The rates below are for one advance per cycle.
 
 =============== ======= ==============================================
 Client          Beats   Reason
 =============== ======= ==============================================
-command         16      one 4-beat descriptor burst at a time
-profile         32      matrix and query strip, between passes
-stream headers  32      1/8 beat per cycle over 200 cycles
-stream A, B     32      1/8 beat per cycle over 200 cycles
-refill          64      1/4 beat per cycle over 200 cycles
-traceback read  48      result ring, sequences and scratch area
+command         16      one 4-beat descriptor burst at a time, any
+                        burst length fits
+profile         32      two 16-beat matrix bursts in flight on the
+                        strip switch path
+stream headers  32      whole records, 0.08 beat per cycle at length
+                        100 (protein): 17 + 16
+stream A, B     32      1/32 beat per cycle (protein) needs 7 + 16,
+                        the DMA unit bench asks 1/8
+refill          64      1/4 beat per cycle: 52 + 16
+traceback read  48      the rest of the second macro row
 =============== ======= ==============================================
 
 The RAM is two rows of two 128 x 64 macros, and the two tag bits of each beat
 (last and error) stay in flops. A RAM of 128 beats would save two macros, but
-the refill and stream regions alone need 160 beats.
+the clients of a database pass alone need about 180 beats.
 
 Hit filter and result writer
 ----------------------------
