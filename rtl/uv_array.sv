@@ -11,21 +11,23 @@ module uv_array
     parameter uv_build_e Build = BUILD_PROTEIN,
     // Shorter chains are only built for timing the elements
     parameter int unsigned Pes = build_pes(Build),
+    // One advance enable for every element, or one copy per group
+    parameter int unsigned AdvanceCopies = 1,
     localparam int unsigned RowBits = row_bits(Build),
     localparam int unsigned CodeW = (Build == BUILD_NUCLEOTIDE) ? NucResW : ResW
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       advance_i,
-    input  uv_slot_in_t                slot_i,
-    output uv_slot_out_t               slot_o,
-    input  logic                       row_shift_i,
-    input  logic         [RowBits-1:0] row_i,
-    input  logic         [   GapW-1:0] gap_open_i,
-    input  logic         [   GapW-1:0] gap_ext_i,
-    input  logic         [   SubW-1:0] match_i,
-    input  logic         [   SubW-1:0] mismatch_i,
-    input  logic         [   SubW-1:0] n_score_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic         [AdvanceCopies-1:0] advance_i,
+    input  uv_slot_in_t                      slot_i,
+    output uv_slot_out_t                     slot_o,
+    input  logic                             row_shift_i,
+    input  logic         [      RowBits-1:0] row_i,
+    input  logic         [         GapW-1:0] gap_open_i,
+    input  logic         [         GapW-1:0] gap_ext_i,
+    input  logic         [         SubW-1:0] match_i,
+    input  logic         [         SubW-1:0] mismatch_i,
+    input  logic         [         SubW-1:0] n_score_i
 );
 
   // Row clock
@@ -61,8 +63,8 @@ module uv_array
   // before buffering. The job's configuration changes only between jobs, long
   // before the first advance of a pass, so the two cycles of delay never show.
   // The copies carry keep so that synthesis does not merge them again.
-  localparam int unsigned GroupPes = 16;
-  localparam int unsigned NumGroups = (Pes + GroupPes - 1) / GroupPes;
+  localparam int unsigned GroupPes = ArrayGroupPes;
+  localparam int unsigned NumGroups = array_groups(Pes);
   localparam int unsigned GroupsPerBranch = 8;
   localparam int unsigned NumBranches = (NumGroups + GroupsPerBranch - 1) / GroupsPerBranch;
 
@@ -135,6 +137,17 @@ module uv_array
     assign code[0]  = slot_i.code[CodeW-1:0];
   end
 
+  // Advance copy of each group
+  logic [NumGroups-1:0] group_advance;
+
+  if (AdvanceCopies < 1 || AdvanceCopies > NumGroups) begin : g_copies_check
+    $error("uv_array: AdvanceCopies must be from 1 to the number of groups");
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group_advance
+    assign group_advance[g] = advance_i[g*AdvanceCopies/NumGroups];
+  end
+
   // Elements
   for (genvar k = 0; k < Pes; k++) begin : g_pe
     uv_array_pe #(
@@ -144,7 +157,7 @@ module uv_array
     ) u_pe (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .advance_i     (advance_i),
+        .advance_i     (group_advance[k/GroupPes]),
         .row_clk_i     (row_clk),
         .row_i         (row[k]),
         .row_o         (row[k+1]),
@@ -197,7 +210,7 @@ module uv_array
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fill_count_q <= '0;
-      end else if (advance_i && !filled) begin
+      end else if (group_advance[NumGroups-1] && !filled) begin
         fill_count_q <= fill_count_q + FillW'(1);
       end
     end
@@ -210,22 +223,26 @@ module uv_array
   end
 
   // Checks
+  logic advance;
+  assign advance = advance_i[0];
+
   `UV_ASSERT_KNOWN(AdvanceKnown, advance_i)
+  `UV_ASSERT(AdvanceCopiesAgree, advance_i == '0 || advance_i == '1)
   `UV_ASSERT_KNOWN(RowShiftKnown, row_shift_i)
-  `UV_ASSERT_MUTEX(AdvanceRowShiftMutex, advance_i, row_shift_i)
-  `UV_ASSERT(InTagsKnown, advance_i |-> !$isunknown({slot_i.valid, slot_i.first}))
+  `UV_ASSERT_MUTEX(AdvanceRowShiftMutex, advance, row_shift_i)
+  `UV_ASSERT(InTagsKnown, advance |-> !$isunknown({slot_i.valid, slot_i.first}))
   `UV_ASSERT_KNOWN(OutValidKnown, slot_o.valid)
   `UV_ASSERT(OutFirstKnown, slot_o.valid |-> !$isunknown(slot_o.first))
   if (Build == BUILD_NUCLEOTIDE) begin : g_code_checks
     // The elements take bit 2 of a code as N, which holds for codes 0 to 4 only
     uv_nuc_row_t row_in;
     assign row_in = uv_nuc_row_t'(row_i);
-    `UV_ASSERT(NucCodeRange, advance_i && slot_i.valid |-> slot_i.code <= ResW'(NucN))
+    `UV_ASSERT(NucCodeRange, advance && slot_i.valid |-> slot_i.code <= ResW'(NucN))
     `UV_ASSERT(NucRowCodeRange, row_shift_i && row_in.active |-> row_in.code <= NucN)
   end
-  `UV_COVER(OddStall, !advance_i && $past(advance_i) ##1 advance_i)
-  `UV_COVER(EvenStall, !advance_i && $past(advance_i) ##1 !advance_i ##1 advance_i)
-  `UV_COVER(FirstOut, slot_o.valid && slot_o.first && advance_i)
+  `UV_COVER(OddStall, !advance && $past(advance) ##1 advance)
+  `UV_COVER(EvenStall, !advance && $past(advance) ##1 !advance ##1 advance)
+  `UV_COVER(FirstOut, slot_o.valid && slot_o.first && advance)
 
 `ifndef SYNTHESIS
   // Every element's parity toggle follows the count of advances
@@ -234,7 +251,7 @@ module uv_array
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_q <= 1'b0;
-    end else if (advance_i) begin
+    end else if (advance) begin
       parity_q <= !parity_q;
     end
   end

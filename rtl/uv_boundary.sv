@@ -9,7 +9,8 @@
 module uv_boundary
   import uv_pkg::*;
 #(
-    parameter uv_build_e Build = BUILD_PROTEIN
+    parameter uv_build_e Build = BUILD_PROTEIN,
+    localparam int unsigned AdvanceCopies = array_groups(build_pes(Build))
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -30,10 +31,10 @@ module uv_boundary
     input  uv_res_t      [1:0] res_i,
     input  logic         [1:0] stream_end_i,
 
-    // Array edge
-    output logic         advance_o,
-    output uv_slot_in_t  slot_o,
-    input  uv_slot_out_t slot_i,
+    // Array edge, one advance copy per group of elements
+    output logic         [AdvanceCopies-1:0] advance_o,
+    output uv_slot_in_t                      slot_o,
+    input  uv_slot_out_t                     slot_i,
 
     // Refill reads
     output logic          refill_req_valid_o,
@@ -81,11 +82,14 @@ module uv_boundary
   localparam int unsigned EntryW = $bits(uv_seq_info_t);
   localparam int unsigned StripRowW = StripW + PesW;
   localparam int unsigned CarryW = ColW + ScoreW;
+  localparam int unsigned Copies = AdvanceCopies + 2;
 
   logic                                   primed_q;
   logic                                   pending_q;
   logic                                   in_pass_q;
+  logic         [ Copies-1:0]             advance_copies;
   logic                                   advance_q;
+  logic                                   advance_decide_q;
   logic                                   parity_q;
   logic         [ DrainW-1:0]             drain_q;
   logic                                   pass_done_q;
@@ -100,13 +104,23 @@ module uv_boundary
   uv_unit_err_t                           err_q;
 
   logic                                   stream_next;
+  logic         [        1:0]             stream_ready;
   logic                                   slot_ready;
+  logic                                   room_hold;
+  logic                                   room_step;
   logic                                   out_room;
   logic                                   out_busy;
   logic                                   both_ended;
+  logic                                   drain_restart;
+  logic         [ DrainW-1:0]             drain_hold;
+  logic         [ DrainW-1:0]             drain_step;
   logic         [ DrainW-1:0]             drain_d;
   logic                                   parity_d;
+  logic                                   drained_hold;
+  logic                                   drained_step;
   logic                                   drained;
+  logic                                   advance_hold;
+  logic                                   advance_step;
   logic                                   advance_d;
   logic                                   begin_now;
   logic                                   begin_late;
@@ -162,7 +176,10 @@ module uv_boundary
   logic                                   spill_idle;
   logic                                   out_busy_slots;
 
-  // Advance decision for the next cycle
+  // Advance decision for the next cycle. We work out the decision for both
+  // outcomes of the advance now in flight, hold and step, and let a copy of
+  // the advance pick one at the end. This keeps the advance off the start of
+  // the long paths through the input side into the streamer.
   assign stream_next = parity_q ^ advance_q;
   assign both_ended = &stream_end_i;
   assign parity_d = stream_next;
@@ -172,30 +189,33 @@ module uv_boundary
   // sent, so that pass start restarts the count and the pass waits for the
   // flush. The flush is not run at reset because rows may shift in before the
   // first pass, and the array must never advance during a row shift.
+  assign drain_restart = pass_start_i && !primed_q;
+
   always_comb begin
-    drain_d = drain_q;
-    if (pass_start_i && !primed_q) begin
-      drain_d = '0;
-    end else if (advance_q) begin
-      if (slot_o.valid) begin
-        drain_d = '0;
-      end else if (drain_q != DrainW'(Latency)) begin
-        drain_d = drain_q + 1'b1;
-      end
+    drain_hold = drain_restart ? '0 : drain_q;
+    drain_step = drain_q;
+    if (drain_restart || slot_o.valid) begin
+      drain_step = '0;
+    end else if (drain_q != DrainW'(Latency)) begin
+      drain_step = drain_q + 1'b1;
     end
   end
 
   // No slot of ours left in the array and the next advance would be stream A
-  assign drained = (drain_d == DrainW'(Latency)) && !parity_d;
+  assign drained_hold = (drain_hold == DrainW'(Latency)) && !parity_q;
+  assign drained_step = (drain_step == DrainW'(Latency)) && parity_q;
 
-  always_comb begin
-    advance_d = 1'b0;
-    if (job_stop_i || pending_q) begin
-      advance_d = !drained;
-    end else if (in_pass_q) begin
-      advance_d = slot_ready && out_room && !(both_ended && drained);
-    end
-  end
+  assign advance_hold = (job_stop_i || pending_q) ? !drained_hold :
+      (in_pass_q && stream_ready[parity_q] && room_hold && !(both_ended && drained_hold));
+  assign advance_step = (job_stop_i || pending_q) ? !drained_step :
+      (in_pass_q && stream_ready[!parity_q] && room_step && !(both_ended && drained_step));
+  assign advance_d = advance_decide_q ? advance_step : advance_hold;
+
+  // Outcome of the advance now in flight for the boundary's own state
+  assign drain_d = advance_q ? drain_step : drain_hold;
+  assign drained = advance_q ? drained_step : drained_hold;
+  assign slot_ready = stream_ready[stream_next];
+  assign out_room = advance_q ? room_step : room_hold;
 
   // Pass start, at once or after the reset flush, and pass end
   assign begin_now = pass_start_i && primed_q;
@@ -207,14 +227,12 @@ module uv_boundary
       primed_q    <= 1'b0;
       pending_q   <= 1'b0;
       in_pass_q   <= 1'b0;
-      advance_q   <= 1'b0;
       parity_q    <= 1'b0;
       drain_q     <= DrainW'(Latency);
       pass_done_q <= 1'b0;
       stall_in_q  <= 1'b0;
       stall_out_q <= 1'b0;
     end else begin
-      advance_q <= advance_d;
       parity_q <= parity_d;
       drain_q <= drain_d;
       pass_done_q <= pass_done_d;
@@ -236,6 +254,27 @@ module uv_boundary
       end
     end
   end
+
+  // Advance copies: the boundary's own, the one that picks the decision and
+  // drives the streamer's handshakes, and one per group of array elements.
+  // They carry keep so that synthesis does not merge them again.
+  for (genvar c = 0; c < Copies; c++) begin : g_advance
+    (* keep *) logic copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_q <= 1'b0;
+      end else begin
+        copy_q <= advance_d;
+      end
+    end
+
+    assign advance_copies[c] = copy_q;
+  end
+
+  assign advance_q = advance_copies[0];
+  assign advance_decide_q = advance_copies[1];
 
   // Active rows and role of the strip
   assign rows_left = (StripRowW + 1)'(job_cfg_i.query_len) -
@@ -279,9 +318,12 @@ module uv_boundary
       .pass_start_i  (pass_start_i),
       .in_pass_i     (in_pass_q),
       .refill_on_i   (refill_on_q),
-      .stream_i      (stream_next),
+      .turn_i        (parity_q),
+      .step_i        (advance_decide_q),
+      .advance_hold_i(advance_hold),
+      .advance_step_i(advance_step),
       .advance_i     (advance_d),
-      .slot_ready_o  (slot_ready),
+      .ready_o       (stream_ready),
       .seq_valid_i   (seq_valid_i),
       .seq_ready_o   (seq_ready_o),
       .seq_i         (seq_i),
@@ -396,7 +438,8 @@ module uv_boundary
       .result_valid_o(result_valid_o),
       .result_ready_i(result_ready_i),
       .result_o      (result_o),
-      .room_o        (out_room),
+      .room_hold_o   (room_hold),
+      .room_step_o   (room_step),
       .busy_o        (out_busy_slots),
       .seq_done_o    (perf_seq_done_o)
   );
@@ -450,7 +493,7 @@ module uv_boundary
 
   assign err_o = err_q;
 
-  assign advance_o = advance_q;
+  assign advance_o = advance_copies[Copies-1:2];
   assign pass_done_o = pass_done_q;
   assign idle_o = !in_pass_q && !pending_q && !advance_q && (drain_q == DrainW'(Latency)) &&
       !parity_q && !out_busy && refill_idle && spill_idle;
@@ -471,17 +514,18 @@ module uv_boundary
   `UV_ASSERT(PassStartEmptyArray,
              pass_start_i |-> drain_q == DrainW'(Latency) && !parity_q && !advance_q)
   `UV_ASSERT(FlushOnlyBeforeFirstPass, pending_q |-> !primed_q && !in_pass_q)
-  `UV_ASSERT(FlushIdleSlots, advance_o && !$past(in_pass_q) |-> !slot_o.valid)
+  `UV_ASSERT(FlushIdleSlots, advance_q && !$past(in_pass_q) |-> !slot_o.valid)
   `UV_ASSERT(PassStartEmptyStore, pass_start_i |-> &store_empty && !out_busy)
   `UV_ASSERT(StripInJob, pass_start_i |-> pass_strip_i < job_cfg_i.num_strips)
   `UV_ASSERT(RowsInStrip, pass_start_i |-> rows_left != '0 && !rows_left[StripRowW])
-  `UV_ASSERT(AdvanceOnlyInPassOrStop, advance_o |-> $past(in_pass_q || pending_q || job_stop_i))
-  `UV_ASSERT(AdvanceRegistered, advance_o == $past(advance_d))
+  `UV_ASSERT(AdvanceOnlyInPassOrStop, advance_q |-> $past(in_pass_q || pending_q || job_stop_i))
+  `UV_ASSERT(AdvanceRegistered, advance_q == $past(advance_d))
+  `UV_ASSERT(AdvanceCopiesAgree, advance_copies == '0 || advance_copies == '1)
   `UV_ASSERT(PassEndsEven, pass_done_o |-> !parity_q && drain_q == DrainW'(Latency))
   `UV_ASSERT(PassEndsStoreEmpty, pass_done_o |-> &store_empty)
   `UV_ASSERT(StopEndsDrained, job_stop_i && idle_o |-> &store_empty && !result_valid_o)
-  `UV_ASSERT_KNOWN(AdvanceKnown, advance_o)
-  `UV_ASSERT_KNOWN(SlotKnown, advance_o ? {slot_o.valid, slot_o.first} : 2'b00)
+  `UV_ASSERT_KNOWN(AdvanceKnown, advance_copies)
+  `UV_ASSERT_KNOWN(SlotKnown, advance_q ? {slot_o.valid, slot_o.first} : 2'b00)
   `UV_ASSERT_KNOWN(PassDoneKnown, pass_done_o)
   `UV_ASSERT_KNOWN(IdleKnown, idle_o)
 

@@ -1,9 +1,9 @@
 // Input side of the boundary manager. Sequence infos are taken from the
 // streamer ahead of their residues, go into the side store and, in a refill
-// strip, to the refill reader. For the stream whose turn is next we say whether
-// a slot can be formed, and when the advance is decided we load the residue and,
-// in a refill strip, the column's H and F from the previous strip into the slot
-// register that feeds element 0. Only inside a sequence does a missing residue
+// strip, to the refill reader. For each stream we say whether a slot can be
+// formed, and when the advance is decided we load the residue and, in a refill
+// strip, the column's H and F from the previous strip into the slot register
+// that feeds element 0. Only inside a sequence does a missing residue
 // or boundary value hold the array.
 `include "uv_assert.svh"
 
@@ -17,10 +17,14 @@ module uv_boundary_input
     input logic in_pass_i,
     input logic refill_on_i,
 
-    // Turn and decision from the advance control
-    input  logic stream_i,
-    input  logic advance_i,
-    output logic slot_ready_o,
+    // Advance control. The turn is the stream of the next advance if the
+    // array holds now, and the step copy tells whether it advances now.
+    input  logic       turn_i,
+    input  logic       step_i,
+    input  logic       advance_hold_i,
+    input  logic       advance_step_i,
+    input  logic       advance_i,
+    output logic [1:0] ready_o,
 
     // Streamer
     input  logic         [1:0] seq_valid_i,
@@ -72,6 +76,9 @@ module uv_boundary_input
   logic [ScoreW-1:0]               slot_h_q;
   logic [ScoreW-1:0]               slot_f_q;
 
+  logic                            stream;
+  logic [       1:0]               go_hold;
+  logic [       1:0]               go_step;
   logic [       1:0]               seq_take;
   logic [       1:0]               residue_ok;
   logic [       1:0]               boundary_ok;
@@ -93,8 +100,13 @@ module uv_boundary_input
   assign push_stream_o = seq_take[1];
   assign push_data_o = seq_i[seq_take[1]];
 
+  // Stream of the advance being decided
+  assign stream = step_i ? !turn_i : turn_i;
+
   // Slot availability per stream. A first residue needs its info taken, and in
   // a refill strip the column beat and, for a first residue, the carried record.
+  // The residue handshake takes the step copy last, as a select between the
+  // hold and step outcomes, to keep the streamer's paths short.
   for (genvar s = 0; s < 2; s++) begin : gen_ready
     assign word[s] = column_i[s][word_q[s]*WordW+:WordW];
     assign residue_ok[s] = res_valid_i[s] && (!res_i[s].first || (ahead_q[s] != '0));
@@ -102,7 +114,9 @@ module uv_boundary_input
         (column_valid_i[s] && (!res_i[s].first || carry_valid_i[s]));
     assign use_residue[s] = !stream_end_i[s] && residue_ok[s] && boundary_ok[s];
     assign ready[s] = !in_seq_q[s] || use_residue[s];
-    assign take[s] = advance_i && in_pass_i && !job_stop_i && (stream_i == 1'(s)) && use_residue[s];
+    assign go_hold[s] = advance_hold_i && (turn_i == 1'(s));
+    assign go_step[s] = advance_step_i && (turn_i != 1'(s));
+    assign take[s] = in_pass_i && !job_stop_i && use_residue[s] && (step_i ? go_step[s] : go_hold[s]);
     assign first_take[s] = take[s] && res_i[s].first;
     assign res_ready_o[s] = take[s];
     assign column_pop_o[s] = take[s] && refill_on_i &&
@@ -110,7 +124,7 @@ module uv_boundary_input
     assign carry_pop_o[s] = first_take[s] && refill_on_i;
   end
 
-  assign slot_ready_o   = ready[stream_i];
+  assign ready_o        = ready;
 
   // Carried record of the entering sequence, zero in strip 0
   assign carry_push_o   = |first_take;
@@ -159,9 +173,9 @@ module uv_boundary_input
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      slot_code_q <= res_i[stream_i].code;
-      slot_h_q <= refill_on_i ? word[stream_i][ScoreW-1:0] : '0;
-      slot_f_q <= refill_on_i ? word[stream_i][FOffset+:ScoreW] : '0;
+      slot_code_q <= res_i[stream].code;
+      slot_h_q <= refill_on_i ? word[stream][ScoreW-1:0] : '0;
+      slot_f_q <= refill_on_i ? word[stream][FOffset+:ScoreW] : '0;
     end
   end
 
@@ -185,17 +199,18 @@ module uv_boundary_input
     `UV_ASSERT_HANDSHAKE(SeqHandshake, seq_valid_i[s], seq_ready_o[s], seq_i[s], clk_i,
                          rst_ni && !job_stop_i && !pass_start_i)
     `UV_COVER(StarvedAtBoundary,
-              advance_i && in_pass_i && (stream_i == 1'(s)) && !in_seq_q[s] &&
+              advance_i && in_pass_i && (stream == 1'(s)) && !in_seq_q[s] &&
               !stream_end_i[s] && !residue_ok[s])
     `UV_COVER(RefillLate,
-              advance_i && in_pass_i && refill_on_i && (stream_i == 1'(s)) && residue_ok[s] &&
+              advance_i && in_pass_i && refill_on_i && (stream == 1'(s)) && residue_ok[s] &&
               !boundary_ok[s])
   end
 
+  `UV_ASSERT(StepPicksAdvance, (step_i ? advance_step_i : advance_hold_i) == advance_i)
   `UV_ASSERT(OneTakePerCycle, $onehot0(take))
   `UV_ASSERT(OneSeqPerCycle, $onehot0(seq_take))
   `UV_ASSERT(IdleOnlyAtBoundary,
-             advance_i && in_pass_i && !job_stop_i && !(|take) |-> !in_seq_q[stream_i])
+             advance_i && in_pass_i && !job_stop_i && !(|take) |-> !in_seq_q[stream])
   `UV_ASSERT_KNOWN(TakeKnown, take)
   `UV_ASSERT_KNOWN(SeqTakeKnown, seq_take)
 

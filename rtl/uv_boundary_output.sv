@@ -49,8 +49,10 @@ module uv_boundary_output
     input  logic       result_ready_i,
     output uv_result_t result_o,
 
-    // Room for the results of every advance decided so far and one more
-    output logic room_o,
+    // Room for the results of every advance decided so far and one more,
+    // if the array holds now and if it advances now
+    output logic room_hold_o,
+    output logic room_step_o,
     output logic busy_o,
     output logic seq_done_o
 );
@@ -201,7 +203,9 @@ module uv_boundary_output
 
   // Results still to land: the slot processed now, the one captured now, and
   // the advance being decided.
-  assign room_o = ((FifoCountW'(fifo_count) + FifoCountW'(cap_valid_q) + FifoCountW'(capture_i)) <
+  assign room_hold_o = ((FifoCountW'(fifo_count) + FifoCountW'(cap_valid_q)) <
+      FifoCountW'(ResultDepth)) && spill_room_i;
+  assign room_step_o = ((FifoCountW'(fifo_count) + FifoCountW'(cap_valid_q) + FifoCountW'(1)) <
       FifoCountW'(ResultDepth)) && spill_room_i;
   assign busy_o = cap_valid_q || (fifo_count != '0);
 

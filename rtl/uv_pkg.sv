@@ -19,6 +19,14 @@ package uv_pkg;
     return 2 * pes;
   endfunction
 
+  // Array groups. Every group of elements has its own copy of the job
+  // constants and of the advance enable.
+  localparam int unsigned ArrayGroupPes = 16;
+
+  function automatic int unsigned array_groups(int unsigned pes);
+    return (pes + ArrayGroupPes - 1) / ArrayGroupPes;
+  endfunction
+
   // Bus widths
   localparam int unsigned AddrW = 48;
   localparam int unsigned DataW = 128;

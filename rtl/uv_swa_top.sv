@@ -78,6 +78,7 @@ module uv_swa_top
 );
 
   localparam int unsigned RowBits = row_bits(Build);
+  localparam int unsigned ArrayGroups = array_groups(build_pes(Build));
 
   logic                               rst_n;
 
@@ -150,7 +151,7 @@ module uv_swa_top
   logic            [             1:0] stream_end;
 
   // Array edge
-  logic                               advance;
+  logic            [ ArrayGroups-1:0] advance;
   uv_slot_in_t                        slot_in;
   uv_slot_out_t                       slot_out;
   logic                               row_shift;
@@ -377,7 +378,8 @@ module uv_swa_top
   );
 
   uv_array #(
-      .Build(Build)
+      .Build        (Build),
+      .AdvanceCopies(ArrayGroups)
   ) u_array (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
