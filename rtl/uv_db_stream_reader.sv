@@ -129,7 +129,6 @@ module uv_db_stream_reader
   logic                          res_take;
   logic                          seq_last;
   logic                          beat_end;
-  logic                          unpack_free;
   logic                          load;
   logic                          new_seq;
   logic        [    SeqLenW-1:0] next_len;
@@ -351,10 +350,72 @@ module uv_db_stream_reader
   assign res_take = res_valid_o && res_ready_i;
   assign seq_last = (remain_q == SeqLenW'(1));
   assign beat_end = reverse_i ? (index_q == '0) : (index_q == '1);
-  assign unpack_free = !unpack_valid_q || (res_take && (seq_last || beat_end));
-  assign load = run_q && drain_q && unpack_free;
-  assign new_seq = !seq_busy_q || (res_take && seq_last);
+  assign new_seq  = !seq_busy_q || (res_take && seq_last);
   assign next_len = seq_busy_q ? entry_q[out_next[InfoIdxW-1:0]].seq_len : out_entry.seq_len;
+
+  // The next state is worked out both without and with a residue taken, and
+  // the boundary's ready only picks one at the end because it arrives late.
+  typedef struct packed {
+    logic                   load;
+    logic                   valid;
+    logic                   busy;
+    logic                   first;
+    logic [PtrW-1:0]        out_ptr;
+    logic [SeqLenW-1:0]     remain;
+    logic [ResPerBeatW-1:0] index;
+  } unpack_next_t;
+
+  unpack_next_t [1:0] unpack_next;
+  unpack_next_t       next;
+
+  for (genvar t = 0; t < 2; t++) begin : gen_unpack_next
+    logic take;
+    logic free;
+    logic start_seq;
+
+    assign take = unpack_valid_q && (t == 1);
+    assign free = !unpack_valid_q || (take && (seq_last || beat_end));
+    assign start_seq = !seq_busy_q || (take && seq_last);
+
+    always_comb begin
+      unpack_next[t] = '{
+          load: run_q && drain_q && free,
+          valid: unpack_valid_q,
+          busy: seq_busy_q,
+          first: first_q,
+          out_ptr: out_ptr_q,
+          remain: remain_q,
+          index: index_q
+      };
+      if (take) begin
+        unpack_next[t].first  = 1'b0;
+        unpack_next[t].remain = remain_q - 1'b1;
+        unpack_next[t].index  = reverse_i ? index_q - 1'b1 : index_q + 1'b1;
+        if (seq_last) begin
+          unpack_next[t].busy    = 1'b0;
+          unpack_next[t].out_ptr = out_next;
+        end
+        if (seq_last || beat_end) begin
+          unpack_next[t].valid = 1'b0;
+        end
+      end
+      if (unpack_next[t].load) begin
+        unpack_next[t].valid = 1'b1;
+        if (start_seq) begin
+          // A reverse walk starts at the top residue of the sequence's last beat
+          unpack_next[t].busy   = 1'b1;
+          unpack_next[t].first  = 1'b1;
+          unpack_next[t].remain = next_len;
+          unpack_next[t].index  = reverse_i ? ResPerBeatW'(next_len - 1'b1) : '0;
+        end else begin
+          unpack_next[t].index = reverse_i ? '1 : '0;
+        end
+      end
+    end
+  end
+
+  assign next = unpack_next[res_ready_i];
+  assign load = next.load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,40 +429,18 @@ module uv_db_stream_reader
       first_q <= 1'b0;
       out_ptr_q <= '0;
     end else begin
-      if (res_take) begin
-        first_q <= 1'b0;
-        if (seq_last) begin
-          seq_busy_q <= 1'b0;
-          out_ptr_q  <= out_next;
-        end
-        if (seq_last || beat_end) begin
-          unpack_valid_q <= 1'b0;
-        end
-      end
-      if (load) begin
-        unpack_valid_q <= 1'b1;
-        if (new_seq) begin
-          seq_busy_q <= 1'b1;
-          first_q <= 1'b1;
-        end
-      end
+      unpack_valid_q <= next.valid;
+      seq_busy_q <= next.busy;
+      first_q <= next.first;
+      out_ptr_q <= next.out_ptr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_take) begin
-      remain_q <= remain_q - 1'b1;
-      index_q  <= reverse_i ? index_q - 1'b1 : index_q + 1'b1;
-    end
+    remain_q <= next.remain;
+    index_q  <= next.index;
     if (load) begin
       unpack_q <= store_q[head_q];
-      if (new_seq) begin
-        // A reverse walk starts at the top residue of the sequence's last beat
-        remain_q <= next_len;
-        index_q  <= reverse_i ? ResPerBeatW'(next_len - 1'b1) : '0;
-      end else begin
-        index_q <= reverse_i ? '1 : '0;
-      end
     end
   end
 
