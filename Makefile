@@ -43,24 +43,28 @@ TEST_TIMEOUT ?= 900
 RESULTS := $(BUILD_DIR)/results
 
 # Run a simulation binary with a seed and record the outcome in the results
-# folder of the current test target. A run passes only when the binary exits
-# with status 0 and prints no error. Use inside a recipe:
+# folder of a test target. A run passes only when the binary exits with status
+# 0 and prints no error. Use inside a recipe, with the current target's folder:
 #   $(call run_sim,<run name>,<binary>,<seed>,<plusargs>)
-define run_sim
-mkdir -p $(RESULTS)/$@; \
-rm -f $(RESULTS)/$@/$(1).pass $(RESULTS)/$@/$(1).fail; \
-if timeout $(TEST_TIMEOUT) $(2) +verilator+seed+$(3) +verilator+rand+reset+2 $(4) \
-    > $(RESULTS)/$@/$(1).log 2>&1 \
-    && ! grep -q -E '^(%Error|%Fatal|\[[0-9]+\] %Error)' $(RESULTS)/$@/$(1).log; then \
-  touch $(RESULTS)/$@/$(1).pass; \
-  echo "PASS $@ $(1) (seed $(3))"; \
+# or with the folder of the test that a seed target belongs to:
+#   $(call run_sim_in,<test>,<run name>,<binary>,<seed>,<plusargs>)
+define run_sim_in
+mkdir -p $(RESULTS)/$(1); \
+rm -f $(RESULTS)/$(1)/$(2).pass $(RESULTS)/$(1)/$(2).fail; \
+if timeout $(TEST_TIMEOUT) $(3) +verilator+seed+$(4) +verilator+rand+reset+2 $(5) \
+    > $(RESULTS)/$(1)/$(2).log 2>&1 \
+    && ! grep -q -E '^(%Error|%Fatal|\[[0-9]+\] %Error)' $(RESULTS)/$(1)/$(2).log; then \
+  touch $(RESULTS)/$(1)/$(2).pass; \
+  echo "PASS $(1) $(2) (seed $(4))"; \
 else \
-  touch $(RESULTS)/$@/$(1).fail; \
-  echo "FAIL $@ $(1) (seed $(3)), log $(RESULTS)/$@/$(1).log"; \
-  tail -n 20 $(RESULTS)/$@/$(1).log; \
+  touch $(RESULTS)/$(1)/$(2).fail; \
+  echo "FAIL $(1) $(2) (seed $(4)), log $(RESULTS)/$(1)/$(2).log"; \
+  tail -n 20 $(RESULTS)/$(1)/$(2).log; \
   false; \
 fi
 endef
+
+run_sim = $(call run_sim_in,$@,$(1),$(2),$(3),$(4))
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -80,6 +84,7 @@ help:
 	@echo "  mutants-draw, mutants, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
 	@echo "  lint-<build>, elab-<build> for one build of: $(BUILDS)"
 	@echo "  tests: $(strip $(ALL_TESTS))"
+	@echo "  <test>.<seed> for one seed of a test, for example top_protein_search.first"
 
 # Source lists
 sources: $(BUILDS:%=sources-%)
@@ -121,6 +126,10 @@ $(BUILDS:%=elab-%): elab-%: sources-%
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c $(SYN)/elab.tcl \
 	  || { echo "elab $*: failed, log $(BUILD_DIR)/elab/$*.log"; exit 1; }
 
+# Tests run in reverse order of the list, which puts the long nucleotide runs
+# ahead of the short ones when make -j picks seeds.
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
 # Tests. A test target records each simulation run with run_sim in its own
 # folder under $(RESULTS), and a marker shows that the target completed. A
 # target that records no run counts as one run, passed only if it completed.
@@ -128,7 +137,7 @@ $(BUILDS:%=elab-%): elab-%: sources-%
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) -k $(ALL_TESTS:%=done-%) || true
+	@$(MAKE) -k $(call reverse,$(ALL_TESTS:%=done-%)) || true
 	@pass=0; fail=0; \
 	for t in $(ALL_TESTS); do \
 	  mkdir -p $(RESULTS)/$$t; \

@@ -19,7 +19,7 @@ TOP_SEED := 1
 $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_TEST_FLAGS) $(TOP_VL_FLAGS) -GTbBuild=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f \
-	  $(TOP_SOURCES) $(TOP_MODEL) --Mdir $(dir $@) -o Vuv_tb_top > $(dir $@)build.log 2>&1 \
+	  $(TOP_SOURCES) $(TOP_MODEL) --Mdir $(dir $@) -o Vuv_tb_top $(VL_LAST_FLAGS) > $(dir $@)build.log 2>&1 \
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
 
 # Tests that pass or fail on their merits
@@ -37,13 +37,14 @@ TOP_TESTS_protein += traceback_hits traceback_list traceback_errors
 TOP_KNOWN_FAIL_protein += traceback_abort
 TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
 
-# A failing seed does not stop the others
+# Each seed is a target of its own (top_protein_search.first), so make -j
+# spreads the seeds of a long test over the cores. The seeds run in order and
+# stop at the first failure unless make runs with -k, as make test does.
 define top_test_rule
-top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@status=0; \
-	$$(foreach s,$$(TOP_SEED_NAMES),{ $$(call run_sim,$(1)_$(2)_$$(s),$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$(s)); } || status=1;) \
-	exit $$$$status
-.PHONY: top_$(1)_$(2)
+top_$(1)_$(2): $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
+$$(TOP_SEED_NAMES:%=top_$(1)_$(2).%): top_$(1)_$(2).%: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim_in,top_$(1)_$(2),$(1)_$(2)_$$*,$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$*)
+.PHONY: top_$(1)_$(2) $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
 endef
 
 $(foreach b,protein nucleotide,$(foreach t,$(TOP_TESTS_$(b)) $(TOP_KNOWN_FAIL_$(b)),\

@@ -10,8 +10,8 @@ DMA_SRCS := $(RTL)/uv_pkg.sv $(COMMON)/uv_fifo.sv $(COMMON)/uv_arbiter.sv \
 
 $(BUILD_DIR)/dma/Vtb_dma: $(DMA_SRCS) $(COMMON)/uv_assert.svh
 	@mkdir -p $(BUILD_DIR)/dma
-	$(VERILATOR) $(VL_TEST_FLAGS) --timescale 1ns/1ps --top-module tb_dma \
-	  --Mdir $(BUILD_DIR)/dma -o Vtb_dma $(DMA_SRCS) > $(BUILD_DIR)/dma/build.log 2>&1 \
+	$(VERILATOR) $(VL_TEST_FLAGS) -j 4 --timescale 1ns/1ps --top-module tb_dma \
+	  --Mdir $(BUILD_DIR)/dma -o Vtb_dma $(DMA_SRCS) $(VL_LAST_FLAGS) > $(BUILD_DIR)/dma/build.log 2>&1 \
 	  || { tail -n 30 $(BUILD_DIR)/dma/build.log; exit 1; }
 
 test_dma: $(BUILD_DIR)/dma/Vtb_dma

@@ -9,10 +9,11 @@ MUTANT_UNITS ?=
 MUTANT_IDS ?=
 MUTANT_UNIT_NAMES := $(shell awk -F'\t' '!/^\#/ && $$1 != "unit" {print $$1}' $(MUTANTS_DIR)/units.tsv)
 
-# The runner adds these to every simulator build of a mutant. One C++ file per
-# generated file keeps a one-line change from recompiling a whole output group.
+# The runner adds these at the end of every simulator build of a mutant, so
+# they come after each testbench's own C++ flags. One C++ file per generated
+# file keeps a one-line change from recompiling a whole output group.
 MUTANT_VL_FLAGS ?=
-VL_TEST_FLAGS += $(MUTANT_VL_FLAGS)
+VL_LAST_FLAGS = $(MUTANT_VL_FLAGS)
 
 .PHONY: mutants mutants-known mutants-draw $(MUTANT_UNIT_NAMES:%=mutants-%)
 
@@ -20,9 +21,10 @@ mutants-draw:
 	@python3 -B $(MUTANTS_DIR)/draw.py --root $(ROOT) --table $(MUTANT_TABLE) \
 	  --removed $(MUTANT_REMOVED) --units $(MUTANTS_DIR)/units.tsv --seed $(MUTANT_SEED)
 
+# Rows whose test is not in make test yet wait, unless chosen with MUTANT_IDS
 mutants:
 	@python3 -B $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANT_TABLE) --work $(MUTANT_WORK) \
-	  --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' --ids '$(MUTANT_IDS)'
+	  --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' --ids '$(MUTANT_IDS)' --ci-tests '$(ALL_TESTS)'
 
 # Rows whose survival is a known issue, outside CI
 mutants-known:

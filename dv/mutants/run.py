@@ -33,7 +33,21 @@ def binary_key(test):
     match = re.match(r"top_(protein|nucleotide)_", test)
     if match:
         return f"top_{match.group(1)}"
-    return test
+    return results_folder(test)
+
+
+def results_folder(test):
+    """A seed target (top_protein_search.first) records in its test's folder."""
+    return test.split(".", 1)[0]
+
+
+# Longest builds first, so that no slot starts a slow one at the end
+BUILD_ORDER = ["test_array", "top_nucleotide", "top_protein", "traceback_nucleotide", "traceback_protein"]
+
+
+def build_rank(test):
+    key = binary_key(test)
+    return BUILD_ORDER.index(key) if key in BUILD_ORDER else len(BUILD_ORDER)
 
 
 def ccache_environment(work, use_ccache):
@@ -92,16 +106,16 @@ def apply_row(slot, pristine, row):
     return None
 
 
-def run_test(slot, test, environment, sim_limit, wall_limit, extra_flags):
-    """Build and run one test in a slot, giving its outcome and seconds."""
+def run_make(slot, targets, environment, sim_limit, wall_limit, extra_flags, make_flags=()):
+    """Build and run tests in a slot from scratch, giving make's status and seconds."""
     results = slot / "build" / "results"
     if results.exists():
         shutil.rmtree(results)
     for binary in (slot / "build").glob("*/V*"):
         if binary.is_file() and os.access(binary, os.X_OK) and binary.suffix == "":
             binary.unlink()
-    command = ["make", "ROOT=.", "BUILD_DIR=build", f"TEST_TIMEOUT={sim_limit}",
-               f"MUTANT_VL_FLAGS={extra_flags}", test]
+    command = ["make", *make_flags, "ROOT=.", "BUILD_DIR=build", f"TEST_TIMEOUT={sim_limit}",
+               f"MUTANT_VL_FLAGS={extra_flags}", *targets]
     start = time.monotonic()
     with (slot / "make.log").open("w") as log:
         process = subprocess.Popen(command, cwd=slot, env=environment, stdout=log,
@@ -112,21 +126,34 @@ def run_test(slot, test, environment, sim_limit, wall_limit, extra_flags):
             # The whole group goes, or the simulator would outlive make
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "timeout", time.monotonic() - start
-    seconds = time.monotonic() - start
+            return None, time.monotonic() - start
+    return code, time.monotonic() - start
 
-    logs = sorted((results / test).glob("*.log")) if (results / test).exists() else []
-    failed = sorted((results / test).glob("*.fail")) if (results / test).exists() else []
+
+def test_outcome(slot, test, code):
+    """Outcome of one test after run_make, from its results folder."""
+    if code is None:
+        return "timeout"
+    folder = slot / "build" / "results" / results_folder(test)
+    logs = sorted(folder.glob("*.log")) if folder.exists() else []
+    failed = sorted(folder.glob("*.fail")) if folder.exists() else []
     if not logs:
-        return "no build", seconds
+        return "no build"
     if code == 0 and not failed:
-        return "survived", seconds
+        return "survived"
 
     # A run that failed with no such line was cut by its time limit or crashed
     for marker in failed:
         if KILL_LINE.search(marker.with_suffix(".log").read_text(errors="replace")):
-            return "killed", seconds
-    return "no verdict", seconds
+            return "killed"
+    return "no verdict"
+
+
+def run_test(slot, test, environment, sim_limit, wall_limit, extra_flags):
+    """Build and run one test in a slot, giving its outcome and seconds. Without
+    -k make stops at the first failing seed, which is already a kill."""
+    code, seconds = run_make(slot, [test], environment, sim_limit, wall_limit, extra_flags)
+    return test_outcome(slot, test, code), seconds
 
 
 def prove_equivalent(slot, row, environment):
@@ -145,7 +172,7 @@ def prove_equivalent(slot, row, environment):
 
 def sim_seconds(slot, test):
     total = 0.0
-    for log in (slot / "build" / "results" / test).glob("*.log"):
+    for log in (slot / "build" / "results" / results_folder(test)).glob("*.log"):
         match = WALLTIME.search(log.read_text(errors="replace"))
         if not match:
             return None
@@ -165,6 +192,9 @@ def main():
     parser.add_argument("--vl-flags", default="--output-groups 0")
     parser.add_argument("--known", action="store_true",
                         help="run only the rows whose survival is a known issue")
+    parser.add_argument("--ci-tests", default=None,
+                        help="tests of make test; rows of other tests wait unless chosen with --ids")
+    parser.add_argument("--baseline-jobs", type=int, default=3, help="make -j of a baseline run")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -216,6 +246,15 @@ def main():
         rows = [row for row in rows if row["unit"] in args.units.split(",")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
+
+    # A unit's rows join CI with its own test, once that test is in make test
+    if args.ci_tests is not None and not args.ids:
+        ci_tests = set(args.ci_tests.split())
+        for row in rows:
+            if results_folder(row["test"]) not in ci_tests:
+                print(f"waiting    {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                      f"{row['test']} is not in make test yet")
+        rows = [row for row in rows if results_folder(row["test"]) in ci_tests]
     if not rows:
         sys.exit("error: no rows selected")
 
@@ -257,7 +296,8 @@ def main():
             for log in results.rglob("*.log"):
                 shutil.copy2(log, destination / log.name)
 
-    # Baselines: every test must pass on the unchanged copy, and its builds fill the cache
+    # Baselines: every test must pass on the unchanged copy, and its builds fill
+    # the cache. The tests of one binary run in one make, their seeds in parallel.
     tests = sorted({row["test"] for row in rows})
     groups = {}
     for test in tests:
@@ -269,10 +309,12 @@ def main():
         slot = slots.get()
         try:
             apply_row(slot, pristine, None)
+            since = time.time() - 1
+            code, seconds = run_make(slot, group, environment, 3600, args.build_limit * 2, args.vl_flags,
+                                     ["-k", f"-j{max(1, args.baseline_jobs)}"])
+            keep_logs(slot, f"baseline-{binary_key(group[0])}", since)
             for test in group:
-                since = time.time() - 1
-                status, seconds = run_test(slot, test, environment, 3600, args.build_limit * 2, args.vl_flags)
-                keep_logs(slot, f"baseline-{test}", since)
+                status = test_outcome(slot, test, code)
                 with print_lock:
                     print(f"baseline {test}: {'passed' if status == 'survived' else status} ({seconds:.0f} s)")
                 if status != "survived":
@@ -283,18 +325,15 @@ def main():
         finally:
             slots.put(slot)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(baseline, groups.values()))
-    if baseline_failures:
-        print(f"error: baseline fails for {' '.join(baseline_failures)}, no mutant was run")
-        print(f"mutants: 0 killed, 0 survived")
-        sys.exit(1)
-
-    # Mutants
+    # Mutants, each once the baseline of its binary has passed
     outcomes = {}
     proofs = {}
 
-    def mutant(row):
+    def mutant(row, ready):
+        ready.result()
+        if row["test"] not in limits:
+            outcomes[row["id"]] = ("no baseline", 0.0)
+            return
         slot = slots.get()
         try:
             problem = apply_row(slot, pristine, row)
@@ -315,10 +354,18 @@ def main():
             apply_row(slot, pristine, None)
             slots.put(slot)
 
+    # Baselines are queued first, so a waiting mutant never holds the slot it waits for
     started = time.monotonic()
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(mutant, rows))
+    ordered = sorted(groups.values(), key=lambda group: build_rank(group[0]))
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs) + len(ordered)) as pool:
+        ready = {binary_key(group[0]): pool.submit(baseline, group) for group in ordered}
+        jobs = [pool.submit(mutant, row, ready[binary_key(row["test"])])
+                for row in sorted(rows, key=lambda row: build_rank(row["test"]))]
+        for job in jobs:
+            job.result()
     elapsed = time.monotonic() - started
+    if baseline_failures:
+        print(f"error: baseline fails for {' '.join(baseline_failures)}, its rows were not run")
 
     # Summary
     counts = {}
@@ -340,18 +387,21 @@ def main():
             problems.append(f"{row['id']} survived: {row['test']} misses {row['file']}:{row['line']} {row['new']}")
         elif status == "no build":
             problems.append(f"{row['id']} does not build, move it to removed.tsv with the reason")
+        elif status == "no baseline":
+            problems.append(f"{row['id']} not run, because {row['test']} fails on the unchanged copy")
         else:
             problems.append(f"{row['id']} {status}, which is no kill (log in {logs / row['id']})")
     for line in accepted + problems:
         print(line)
-    timed = [seconds for status, seconds in outcomes.values() if status != "no build" or seconds]
+    timed = [seconds for _, seconds in outcomes.values() if seconds]
     if timed:
         print(f"mutant wall time: {sum(timed) / len(timed):.0f} s mean, {max(timed):.0f} s longest, "
               f"{elapsed:.0f} s for {len(rows)} on {args.jobs} slots")
-    others = ", ".join(f"{counts[k]} {k}" for k in ("no build", "timeout", "no verdict") if counts.get(k))
+    others = ", ".join(f"{counts[k]} {k}" for k in ("no build", "timeout", "no verdict", "no baseline")
+                       if counts.get(k))
     closing = f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
     print(closing + (f", {others}" if others else ""))
-    sys.exit(1 if problems else 0)
+    sys.exit(1 if problems or baseline_failures else 0)
 
 
 if __name__ == "__main__":

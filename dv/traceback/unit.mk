@@ -16,18 +16,21 @@ $(BUILD_DIR)/traceback_%/Vtb_traceback: $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) $(R
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_TEST_FLAGS) -j 4 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module tb_traceback \
 	  -GNucleotide=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f $(call traceback_rtl,$*) -I$(DV)/env \
-	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) -CFLAGS -O1 --Mdir $(dir $@) -o Vtb_traceback \
+	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) -CFLAGS -O1 --Mdir $(dir $@) -o Vtb_traceback $(VL_LAST_FLAGS) \
 	  > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
 
-# Every seed runs even when an earlier one fails. The checksum of the seed name
-# is reduced modulo 2^31 - 1 because Verilator refuses simulator seeds from 2^31.
-traceback_protein traceback_nucleotide: traceback_%: $(BUILD_DIR)/traceback_%/Vtb_traceback
-	@status=0; \
-	for seed in $(TRACEBACK_SEEDS); do \
-	  sim_seed=$$(( $$(printf '%s' $$seed | cksum | cut -d' ' -f1) % 2147483647 )); \
-	  { $(call run_sim,$$seed,$<,$$sim_seed,+seed=$$seed); } || status=1; \
-	done; \
-	exit $$status
+# One target per seed (traceback_protein.alder), in order, as for the top-level
+# tests. The checksum of the seed name is reduced modulo 2^31 - 1 because
+# Verilator refuses simulator seeds from 2^31.
+define traceback_test_rule
+traceback_$(1): $$(TRACEBACK_SEEDS:%=traceback_$(1).%)
+$$(TRACEBACK_SEEDS:%=traceback_$(1).%): traceback_$(1).%: $$(BUILD_DIR)/traceback_$(1)/Vtb_traceback
+	@sim_seed=$$$$(( $$$$(printf '%s' $$* | cksum | cut -d' ' -f1) % 2147483647 )); \
+	$$(call run_sim_in,traceback_$(1),$$*,$$<,$$$$sim_seed,+seed=$$*)
+.PHONY: $$(TRACEBACK_SEEDS:%=traceback_$(1).%)
+endef
+
+$(foreach b,protein nucleotide,$(eval $(call traceback_test_rule,$(b))))
 
 # Cycles of a 1000 x 1000 protein pair, near-diagonal and with long gaps
 traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
