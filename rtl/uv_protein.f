@@ -12,6 +12,7 @@ common/uv_fifo.sv
 common/uv_ram_pkg.sv
 common/uv_ram_1p.sv
 common/uv_ram_1r1w.sv
+common/uv_fifo_ram.sv
 common/uv_reset_sync.sv
 uv_regs.sv
 uv_cmd.sv

@@ -131,7 +131,7 @@ module uv_traceback_spill
     end
   end
 
-  uv_fifo #(
+  uv_fifo_ram #(
       .Width(DataW + 1),
       .Depth(StageDepth)
   ) u_stage (
