@@ -50,11 +50,18 @@ module uv_traceback_reader
     logic              down;
   } burst_t;
 
-  // Command being issued
+  // Command being cut into bursts
   logic                        cmd_active_q;
   logic        [   AddrW-1:0]  next_addr_q;
   logic        [TbBeatCountW-1:0] remaining_q;
   logic                        down_q;
+
+  // Burst on offer
+  logic                        burst_valid_q;
+  logic                        offer_q;
+  logic        [   AddrW-1:0]  burst_addr_q;
+  logic        [  BurstW-1:0]  burst_beats_q;
+  logic        [BurstLenW-1:0] burst_len_q;
 
   // Landing ring, all counters modulo twice the depth
   logic        [    CntW-1:0]  reserve_q;
@@ -69,12 +76,13 @@ module uv_traceback_reader
   logic        [  BurstW-1:0]  taken_q;
   logic                        out_valid_q;
 
-  logic        [  BurstW-1:0]  burst_beats;
-  logic        [   AddrW-1:0]  burst_addr;
+  logic        [  BurstW-1:0]  cut_beats;
+  logic        [   AddrW-1:0]  cut_addr;
   logic        [ PageBeatW:0]  page_room;
+  logic                        cut;
   logic                        room;
   logic                        limit_ok;
-  logic                        issue;
+  logic                        offer_ok;
   logic                        req_take;
 
   burst_t                      burst_in;
@@ -85,9 +93,9 @@ module uv_traceback_reader
   logic                        head_done;
   logic        [    CntW-1:0]  read_pos;
 
-  assign cmd_ready_o = !cmd_active_q && !stale_q && !flush_i;
+  assign cmd_ready_o = !cmd_active_q && !burst_valid_q && !stale_q && !flush_i;
 
-  // Burst size: the command's rest, 16 beats, and the 4 KB page
+  // Next burst: the command's rest, 16 beats, and the 4 KB page
   always_comb begin
     if (down_q) begin
       page_room = (PageBeatW + 1)'(next_addr_q[PageBeatW+BeatOffW-1:BeatOffW]);
@@ -98,30 +106,17 @@ module uv_traceback_reader
       page_room = (PageBeatW + 1)'(PageBeats) -
           (PageBeatW + 1)'(next_addr_q[PageBeatW+BeatOffW-1:BeatOffW]);
     end
-    burst_beats = BurstW'(BurstMax);
-    if (remaining_q < TbBeatCountW'(burst_beats)) begin
-      burst_beats = BurstW'(remaining_q);
+    cut_beats = BurstW'(BurstMax);
+    if (remaining_q < TbBeatCountW'(cut_beats)) begin
+      cut_beats = BurstW'(remaining_q);
     end
-    if (page_room < (PageBeatW + 1)'(burst_beats)) begin
-      burst_beats = BurstW'(page_room);
+    if (page_room < (PageBeatW + 1)'(cut_beats)) begin
+      cut_beats = BurstW'(page_room);
     end
   end
 
-  assign burst_addr = down_q ? next_addr_q - (AddrW'(burst_beats) << BeatOffW) : next_addr_q;
-  assign room = (CntW'(Depth) - used_q) >= CntW'(burst_beats);
-  assign limit_ok = down_q || !limit_en_i ||
-      ((next_addr_q + (AddrW'(burst_beats) << BeatOffW)) <= limit_i);
-  // A request on offer at the read client stays until taken, also through a
-  // flush, because a client may not withdraw a request. After the flush it is
-  // the only burst left of its command, and its beats are dropped when they
-  // land. A request that lost arbitration is withdrawn.
-  assign issue = stale_q ||
-      (cmd_active_q && (flush_i ? req_held_i : (room && limit_ok && burst_room)));
-
-  assign req_valid_o = issue;
-  assign req_o.addr = burst_addr;
-  assign req_o.len = BurstLenW'(burst_beats - 1'b1);
-  assign req_take = req_valid_o && req_ready_i;
+  assign cut_addr = down_q ? next_addr_q - (AddrW'(cut_beats) << BeatOffW) : next_addr_q;
+  assign cut = cmd_active_q && (!burst_valid_q || req_take) && !flush_i && !stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,15 +131,57 @@ module uv_traceback_reader
       next_addr_q  <= cmd_i.addr;
       remaining_q  <= cmd_i.beats;
       down_q       <= cmd_i.down;
-    end else if (req_take) begin
-      next_addr_q  <= down_q ? burst_addr : burst_addr + (AddrW'(burst_beats) << BeatOffW);
-      remaining_q  <= remaining_q - TbBeatCountW'(burst_beats);
-      cmd_active_q <= (remaining_q != TbBeatCountW'(burst_beats));
+    end else if (cut) begin
+      next_addr_q  <= down_q ? cut_addr : next_addr_q + (AddrW'(cut_beats) << BeatOffW);
+      remaining_q  <= remaining_q - TbBeatCountW'(cut_beats);
+      cmd_active_q <= (remaining_q != TbBeatCountW'(cut_beats));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut) begin
+      burst_addr_q  <= cut_addr;
+      burst_beats_q <= cut_beats;
+      burst_len_q   <= BurstLenW'(cut_beats - 1'b1);
+    end
+  end
+
+  // The request and its valid come straight from registers. The checks are
+  // made a cycle ahead, which is safe because landing room, queue room and
+  // the limit can only grow while a burst waits. An upward burst ends where
+  // the command continues, at next_addr_q.
+  assign room = (CntW'(Depth) - used_q) >= CntW'(burst_beats_q);
+  assign limit_ok = down_q || !limit_en_i || (next_addr_q <= limit_i);
+  assign offer_ok = burst_valid_q && room && limit_ok && burst_room && !flush_i;
+
+  // A request on offer at the read client stays until taken, also through a
+  // flush, because a client may not withdraw a request. After the flush it is
+  // the only burst left of its command, and its beats are dropped when they
+  // land. A request that lost arbitration is withdrawn.
+  assign req_valid_o = offer_q && (stale_q || !flush_i || req_held_i);
+  assign req_o.addr = burst_addr_q;
+  assign req_o.len = burst_len_q;
+  assign req_take = req_valid_o && req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+      offer_q       <= 1'b0;
+    end else if (flush_i || stale_q) begin
+      burst_valid_q <= req_valid_o && !req_ready_i;
+      offer_q       <= req_valid_o && !req_ready_i;
+    end else begin
+      if (cut) begin
+        burst_valid_q <= 1'b1;
+      end else if (req_take) begin
+        burst_valid_q <= 1'b0;
+      end
+      offer_q <= offer_q ? !req_take : offer_ok;
     end
   end
 
   // Issued bursts in landing order
-  assign burst_in = '{start: reserve_q, beats: burst_beats, down: down_q};
+  assign burst_in = '{start: reserve_q, beats: burst_beats_q, down: down_q};
 
   uv_fifo #(
       .Width($bits(burst_t)),
@@ -182,32 +219,32 @@ module uv_traceback_reader
       out_valid_q   <= 1'b0;
     end else begin
       if (flush_i || stale_q) begin
-        stale_q <= issue && !req_ready_i;
+        stale_q <= req_valid_o && !req_ready_i;
       end
       if (land_valid_i) begin
         landed_q <= landed_q + 1'b1;
       end
-      outstanding_q <= outstanding_q + (req_take ? CntW'(burst_beats) : '0) -
+      outstanding_q <= outstanding_q + (req_take ? CntW'(burst_beats_q) : '0) -
           CntW'(land_valid_i);
 
       if (flush_i) begin
         // Beats still to land keep their space until they land, everything
         // landed is dropped
         if (req_take) begin
-          reserve_q <= reserve_q + CntW'(burst_beats);
+          reserve_q <= reserve_q + CntW'(burst_beats_q);
         end
-        used_q      <= outstanding_q + (req_take ? CntW'(burst_beats) : '0) - CntW'(land_valid_i);
-        drop_q      <= outstanding_q + (req_take ? CntW'(burst_beats) : '0) - CntW'(land_valid_i);
+        used_q      <= outstanding_q + (req_take ? CntW'(burst_beats_q) : '0) - CntW'(land_valid_i);
+        drop_q      <= outstanding_q + (req_take ? CntW'(burst_beats_q) : '0) - CntW'(land_valid_i);
         taken_q     <= '0;
         out_valid_q <= 1'b0;
       end else begin
         if (req_take) begin
-          reserve_q <= reserve_q + CntW'(burst_beats);
+          reserve_q <= reserve_q + CntW'(burst_beats_q);
         end
-        drop_q <= drop_q + ((req_take && stale_q) ? CntW'(burst_beats) : '0) -
+        drop_q <= drop_q + ((req_take && stale_q) ? CntW'(burst_beats_q) : '0) -
             CntW'(land_drop);
         // A burst read back to front frees its space only once it is all read
-        used_q <= used_q + (req_take ? CntW'(burst_beats) : '0) -
+        used_q <= used_q + (req_take ? CntW'(burst_beats_q) : '0) -
             (head_done ? CntW'(head.beats) : '0) - CntW'(land_drop);
         if (read_beat) begin
           taken_q <= head_done ? '0 : taken_q + 1'b1;
@@ -236,7 +273,7 @@ module uv_traceback_reader
 
   assign land_drop = land_valid_i && (drop_q != '0);
   assign beat_valid_o = out_valid_q;
-  assign idle_o = !cmd_active_q && !stale_q && (outstanding_q == '0);
+  assign idle_o = !cmd_active_q && !burst_valid_q && !stale_q && (outstanding_q == '0);
 
   logic unused;
   assign unused = ^{burst_count, read_pos[PtrW]};
@@ -245,6 +282,7 @@ module uv_traceback_reader
   `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
   `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)
   `UV_ASSERT(OfferKept, flush_i && req_held_i |-> req_valid_o)
+  `UV_ASSERT(OfferHasBurst, offer_q |-> burst_valid_q)
   `UV_ASSERT(LandExpected, land_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(UsedBound, used_q <= CntW'(Depth))
   `UV_ASSERT(BurstQueueRoom, req_take |-> !$isunknown(burst_in))

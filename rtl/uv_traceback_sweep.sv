@@ -283,8 +283,8 @@ module uv_traceback_sweep
   logic                            bound_push;
   uv_tb_read_cmd_t                 bound_cmd;
   logic                            bound_cmd_ready;
-  logic                            bound_limit_en;
-  logic            [AddrW-1:0]     bound_limit;
+  logic                            bound_limit_en_q;
+  logic            [AddrW-1:0]     bound_limit_q;
   logic                            bound_beat_valid;
   logic                            bound_beat_ready;
   logic            [DataW-1:0]     bound_beat;
@@ -303,10 +303,20 @@ module uv_traceback_sweep
   end
   assign bound_push = working && (bound_strip_q < strips) && bound_cmd_ready;
 
-  // Reads of a strip follow the acknowledged writes of the strip above
-  assign bound_limit_en = (strips_done < bound_reading_q);
-  assign bound_limit = (strips_done + 1'b1 == bound_reading_q) ?
-      job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
+  // Reads of a strip follow the acknowledged writes of the strip above. The
+  // limit is registered, and lagging a cycle is safe because it only rises
+  // while a command is read and the reader checks a command's first burst
+  // two cycles after taking it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_limit_en_q <= 1'b0;
+      bound_limit_q    <= '0;
+    end else begin
+      bound_limit_en_q <= (strips_done < bound_reading_q);
+      bound_limit_q    <= (strips_done + 1'b1 == bound_reading_q) ?
+          job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
+    end
+  end
 
   uv_traceback_reader #(
       .Depth(64)
@@ -317,8 +327,8 @@ module uv_traceback_sweep
       .cmd_valid_i (bound_push),
       .cmd_ready_o (bound_cmd_ready),
       .cmd_i       (bound_cmd),
-      .limit_en_i  (bound_limit_en),
-      .limit_i     (bound_limit),
+      .limit_en_i  (bound_limit_en_q),
+      .limit_i     (bound_limit_q),
       .req_valid_o (rd_req_valid_o[BoundIdx]),
       .req_ready_i (rd_req_ready_i[BoundIdx]),
       .req_held_i  (rd_req_held_i[BoundIdx]),
