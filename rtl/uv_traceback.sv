@@ -655,6 +655,8 @@ module uv_traceback
   `UV_ASSERT(RecordsApart, !(header_q && walk_rec_valid))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
+  // The direction RAM has one port, and writes land a cycle after the sweep makes them
+  `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o && !job_stop_i, rec_ready_i || job_stop_i,
                        rec_o)

@@ -407,7 +407,9 @@ module uv_traceback_sweep
   logic            [TbStripW-1:0]  strip_q;
   uv_tb_strip_t                    geo_q;
   logic            [StepW-1:0]     step_q;
-  logic            [StepW-1:0]     cols;
+  logic            [StepW-1:0]     cols_q;
+  logic            [StepW-1:0]     end_step_q;
+  logic            [ColW-1:0]      col_q;
   logic            [TbPeIdxW:0]    load_q;
   logic                            load_pending_q;
   logic                            load_active_q;
@@ -422,10 +424,21 @@ module uv_traceback_sweep
   logic            [QueryLenW-1:0] best_row_q;
   logic                            done_q;
 
-  assign cols = StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
-  assign strip_end = advance && (step_q == cols + StepW'(Drain - 1));
+  // Strip width a cycle behind the geometry, which is long settled when the
+  // row load ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cols_q     <= '0;
+      end_step_q <= '0;
+    end else begin
+      cols_q     <= StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
+      end_step_q <= StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + StepW'(Drain);
+    end
+  end
+
+  assign strip_end = advance && (step_q == end_step_q);
   assign past_window = pass_q.dir_en &&
-      ((word_base_q + TbWordW'(cols) + TbWordW'(Drain)) >= pass_q.win_hi);
+      ((word_base_q + TbWordW'(cols_q) + TbWordW'(Drain)) >= pass_q.win_hi);
 
   // Row load: one query code per cycle into the look-up, rows past the end inactive
   assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
@@ -462,8 +475,8 @@ module uv_traceback_sweep
   logic                            spill_ready;
   logic                            spill_idle;
 
-  assign feeding = (state_q == StRun) && (step_q < cols);
-  assign col = geo_q.first_col + ColW'(step_q);
+  assign feeding = (state_q == StRun) && (step_q < cols_q);
+  assign col = col_q;
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
@@ -505,6 +518,7 @@ module uv_traceback_sweep
       strip_q        <= '0;
       geo_q          <= '0;
       step_q         <= '0;
+      col_q          <= '0;
       load_q         <= '0;
       load_pending_q <= 1'b0;
       word_base_q    <= '0;
@@ -541,14 +555,16 @@ module uv_traceback_sweep
             if (load_q == (TbPeIdxW + 1)'(TbPes) && !load_pending_q) begin
               state_q <= StRun;
               step_q  <= '0;
+              col_q   <= geo_q.first_col;
             end
           end
           StRun: begin
             if (advance) begin
               step_q <= step_q + 1'b1;
+              col_q  <= col_q + 1'b1;
             end
             if (strip_end) begin
-              word_base_q <= word_base_q + TbWordW'(cols) + TbWordW'(Drain);
+              word_base_q <= word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
               strip_q     <= strip_q + 1'b1;
               geo_q       <= tb_strip(pass_q, strip_q + 1'b1);
               load_q      <= '0;
@@ -588,13 +604,33 @@ module uv_traceback_sweep
     end
   end
 
-  // Direction bits, one word per advance, kept when inside the window
-  logic [TbWordW-1:0] word;
+  // Direction bits, one word per advance, kept when inside the window. The
+  // write is registered ahead of the RAM macros and lands a cycle late.
+  logic                      dir_we_q;
+  logic [      DirAddrW-1:0] dir_addr_q;
+  uv_tb_dir_t [TbPes-1:0]    dir_data_q;
+  logic [TbWordW-1:0]        word;
 
   assign word = word_base_q + TbWordW'(step_q);
-  assign dir_we_o = advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
-  assign dir_addr_o = word[DirAddrW-1:0];
-  assign dir_data_o = dirs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_we_q <= 1'b0;
+    end else begin
+      dir_we_q <= advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      dir_addr_q <= word[DirAddrW-1:0];
+      dir_data_q <= dirs;
+    end
+  end
+
+  assign dir_we_o = dir_we_q;
+  assign dir_addr_o = dir_addr_q;
+  assign dir_data_o = dir_data_q;
 
   // Bottom row to the scratch area
 
@@ -638,6 +674,9 @@ module uv_traceback_sweep
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
+  `UV_ASSERT(StripWidthSettled, (state_q == StRun) |->
+             (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
+  `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
   `UV_ASSERT(SpillColumnTaken, advance && spill_valid |-> spill_ready)
 
 endmodule
