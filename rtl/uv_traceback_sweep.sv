@@ -283,8 +283,8 @@ module uv_traceback_sweep
   logic                            bound_push;
   uv_tb_read_cmd_t                 bound_cmd;
   logic                            bound_cmd_ready;
-  logic                            bound_limit_en;
-  logic            [AddrW-1:0]     bound_limit;
+  logic                            bound_limit_en_q;
+  logic            [AddrW-1:0]     bound_limit_q;
   logic                            bound_beat_valid;
   logic                            bound_beat_ready;
   logic            [DataW-1:0]     bound_beat;
@@ -303,10 +303,20 @@ module uv_traceback_sweep
   end
   assign bound_push = working && (bound_strip_q < strips) && bound_cmd_ready;
 
-  // Reads of a strip follow the acknowledged writes of the strip above
-  assign bound_limit_en = (strips_done < bound_reading_q);
-  assign bound_limit = (strips_done + 1'b1 == bound_reading_q) ?
-      job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
+  // Reads of a strip follow the acknowledged writes of the strip above. The
+  // limit is registered, and lagging a cycle is safe because it only rises
+  // while a command is read and the reader checks a command's first burst
+  // two cycles after taking it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_limit_en_q <= 1'b0;
+      bound_limit_q    <= '0;
+    end else begin
+      bound_limit_en_q <= (strips_done < bound_reading_q);
+      bound_limit_q    <= (strips_done + 1'b1 == bound_reading_q) ?
+          job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
+    end
+  end
 
   uv_traceback_reader #(
       .Depth(64)
@@ -317,8 +327,8 @@ module uv_traceback_sweep
       .cmd_valid_i (bound_push),
       .cmd_ready_o (bound_cmd_ready),
       .cmd_i       (bound_cmd),
-      .limit_en_i  (bound_limit_en),
-      .limit_i     (bound_limit),
+      .limit_en_i  (bound_limit_en_q),
+      .limit_i     (bound_limit_q),
       .req_valid_o (rd_req_valid_o[BoundIdx]),
       .req_ready_i (rd_req_ready_i[BoundIdx]),
       .req_held_i  (rd_req_held_i[BoundIdx]),
@@ -397,7 +407,9 @@ module uv_traceback_sweep
   logic            [TbStripW-1:0]  strip_q;
   uv_tb_strip_t                    geo_q;
   logic            [StepW-1:0]     step_q;
-  logic            [StepW-1:0]     cols;
+  logic            [StepW-1:0]     cols_q;
+  logic            [StepW-1:0]     end_step_q;
+  logic            [ColW-1:0]      col_q;
   logic            [TbPeIdxW:0]    load_q;
   logic                            load_pending_q;
   logic                            load_active_q;
@@ -412,10 +424,21 @@ module uv_traceback_sweep
   logic            [QueryLenW-1:0] best_row_q;
   logic                            done_q;
 
-  assign cols = StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
-  assign strip_end = advance && (step_q == cols + StepW'(Drain - 1));
+  // Strip width a cycle behind the geometry, which is long settled when the
+  // row load ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cols_q     <= '0;
+      end_step_q <= '0;
+    end else begin
+      cols_q     <= StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1;
+      end_step_q <= StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + StepW'(Drain);
+    end
+  end
+
+  assign strip_end = advance && (step_q == end_step_q);
   assign past_window = pass_q.dir_en &&
-      ((word_base_q + TbWordW'(cols) + TbWordW'(Drain)) >= pass_q.win_hi);
+      ((word_base_q + TbWordW'(cols_q) + TbWordW'(Drain)) >= pass_q.win_hi);
 
   // Row load: one query code per cycle into the look-up, rows past the end inactive
   assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
@@ -452,8 +475,8 @@ module uv_traceback_sweep
   logic                            spill_ready;
   logic                            spill_idle;
 
-  assign feeding = (state_q == StRun) && (step_q < cols);
-  assign col = geo_q.first_col + ColW'(step_q);
+  assign feeding = (state_q == StRun) && (step_q < cols_q);
+  assign col = col_q;
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
@@ -495,6 +518,7 @@ module uv_traceback_sweep
       strip_q        <= '0;
       geo_q          <= '0;
       step_q         <= '0;
+      col_q          <= '0;
       load_q         <= '0;
       load_pending_q <= 1'b0;
       word_base_q    <= '0;
@@ -531,14 +555,16 @@ module uv_traceback_sweep
             if (load_q == (TbPeIdxW + 1)'(TbPes) && !load_pending_q) begin
               state_q <= StRun;
               step_q  <= '0;
+              col_q   <= geo_q.first_col;
             end
           end
           StRun: begin
             if (advance) begin
               step_q <= step_q + 1'b1;
+              col_q  <= col_q + 1'b1;
             end
             if (strip_end) begin
-              word_base_q <= word_base_q + TbWordW'(cols) + TbWordW'(Drain);
+              word_base_q <= word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
               strip_q     <= strip_q + 1'b1;
               geo_q       <= tb_strip(pass_q, strip_q + 1'b1);
               load_q      <= '0;
@@ -578,13 +604,33 @@ module uv_traceback_sweep
     end
   end
 
-  // Direction bits, one word per advance, kept when inside the window
-  logic [TbWordW-1:0] word;
+  // Direction bits, one word per advance, kept when inside the window. The
+  // write is registered ahead of the RAM macros and lands a cycle late.
+  logic                      dir_we_q;
+  logic [      DirAddrW-1:0] dir_addr_q;
+  uv_tb_dir_t [TbPes-1:0]    dir_data_q;
+  logic [TbWordW-1:0]        word;
 
   assign word = word_base_q + TbWordW'(step_q);
-  assign dir_we_o = advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
-  assign dir_addr_o = word[DirAddrW-1:0];
-  assign dir_data_o = dirs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_we_q <= 1'b0;
+    end else begin
+      dir_we_q <= advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      dir_addr_q <= word[DirAddrW-1:0];
+      dir_data_q <= dirs;
+    end
+  end
+
+  assign dir_we_o = dir_we_q;
+  assign dir_addr_o = dir_addr_q;
+  assign dir_data_o = dir_data_q;
 
   // Bottom row to the scratch area
 
@@ -628,6 +674,9 @@ module uv_traceback_sweep
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
+  `UV_ASSERT(StripWidthSettled, (state_q == StRun) |->
+             (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
+  `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
   `UV_ASSERT(SpillColumnTaken, advance && spill_valid |-> spill_ready)
 
 endmodule
