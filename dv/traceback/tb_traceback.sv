@@ -993,15 +993,20 @@ module tb_traceback
     run_trace(job, 1 + $urandom_range(1), -1, -1, 0, 0, cycles_unused);
   endtask
 
-  // Job for the error runs: a query of several engine strips, so the scratch area is used
+  // Job for the error runs: a query of several engine strips, so the scratch area is used.
+  // With weak match scores the copies can stay below the threshold, so the job is
+  // drawn again until it has a list entry to fault.
   function automatic uv_job error_job(string name);
-    uv_job job = new_job(name);
-    job.random_query(rand_range(3 * TracePes, 8 * TracePes));
-    void'(mutated_copy(job, 30, 0, job.qlen, 30, 10, 3));
-    void'(job.add_random_sequence(rand_range(50, 200)));
-    void'(mutated_copy(job, 10, job.qlen / 2, job.qlen / 2, 300, 10, 3));
-    job.threshold = 30;
-    prepare(job);
+    uv_job job;
+    do begin
+      job = new_job(name);
+      job.random_query(rand_range(3 * TracePes, 8 * TracePes));
+      void'(mutated_copy(job, 30, 0, job.qlen, 30, 10, 3));
+      void'(job.add_random_sequence(rand_range(50, 200)));
+      void'(mutated_copy(job, 10, job.qlen / 2, job.qlen / 2, 300, 10, 3));
+      job.threshold = 30;
+      prepare(job);
+    end while (uv_model_num_list(job.model) == 0);
     return job;
   endfunction
 
@@ -1175,7 +1180,9 @@ module tb_traceback
 
   // Cycle watchdog over the whole run
   initial begin
-    watchdog = 30_000_000;
+    // Five times the longest seed seen (about 2 million cycles), so a hang fails
+    // well inside the 900 s limit of make
+    watchdog = 10_000_000;
     void'($value$plusargs("max_cycles=%d", watchdog));
     wait (cycle > watchdog);
     $display("traceback: watchdog expired after %0d cycles", cycle);
