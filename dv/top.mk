@@ -37,6 +37,10 @@ TOP_TESTS_protein += traceback_hits traceback_list traceback_errors
 TOP_KNOWN_FAIL_protein += traceback_abort
 TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
 
+# Band exits and the 16-bit limit, kept out of make test until they have run in both builds
+TOP_KNOWN_FAIL_protein += traceback_band traceback_limit
+TOP_KNOWN_FAIL_nucleotide += traceback_band traceback_limit
+
 # A failing seed does not stop the others
 define top_test_rule
 top_$(1)_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top

@@ -8,7 +8,8 @@ localparam int ClientTbWrite = 9;
 longint unsigned scratch_base;
 
 function automatic bit traceback_test(string name);
-  string tests[] = '{"traceback_hits", "traceback_list", "traceback_errors", "traceback_abort"};
+  string tests[] = '{"traceback_hits", "traceback_list", "traceback_errors", "traceback_abort",
+                     "traceback_band", "traceback_limit"};
   foreach (tests[k]) if (tests[k] == name) return 1'b1;
   return 1'b0;
 endfunction
@@ -178,9 +179,9 @@ function automatic uv_job traced_job(string name, int seqs, int max_len);
   return job;
 endfunction
 
-// ACGG against ATGG and AA against A with scores of +1 and -1
-function automatic uv_job tie_job();
-  uv_job job = new_job("tie examples");
+// ACGG against ATGG, and AA against A, with scores of +1 and -1
+function automatic uv_job tie_job(bit two_rows);
+  uv_job job = new_job(two_rows ? "tie example AA against A" : "tie example ACGG against ATGG");
   byte unsigned first[] = '{0, 3, 2, 2};
   byte unsigned second[] = '{0};
   job.gap_open = 5;
@@ -193,13 +194,29 @@ function automatic uv_job tie_job();
     job.alpha = 4;
     for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
   end
-  job.query = '{0, 1, 2, 2};
-  job.qlen = 4;
-  void'(job.add_sequence(first));
-  void'(job.add_sequence(second));
+  if (two_rows) begin
+    job.query = '{0, 0};
+    void'(job.add_sequence(second));
+  end else begin
+    job.query = '{0, 1, 2, 2};
+    void'(job.add_sequence(first));
+  end
+  job.qlen = job.query.size();
   job.threshold = 1;
   return job;
 endfunction
+
+// Q_DONE of every queue some time after the last completion, so a second
+// completion of any job would show
+task automatic check_done_exact(string name);
+  logic [31:0] done;
+  repeat (2000) @(posedge clk);
+  for (int q = 0; q < NumQueues; q++) begin
+    reg_read(queue_reg(q, RegQDone), done);
+    check(done == done_expected[q], $sformatf("%s: queue %0d Q_DONE %0d 2,000 cycles on, expected %0d", name, q,
+                                              done, done_expected[q]));
+  end
+endtask
 
 task automatic test_traceback_hits();
   uv_job job;
@@ -208,7 +225,7 @@ task automatic test_traceback_hits();
   test_start();
   reg_write(RegPerfCtrl, 32'h1);
 
-  job = tie_job();
+  job = tie_job(1'b0);
   prepare_traced(job, 1);
   set_scratch(scratch_need(job));
   run_traced_job(job, 0);
@@ -216,9 +233,15 @@ task automatic test_traceback_hits();
     expected_t x = model_header(job, job.find_result(0, 0));
     check(x.score == 2 && x.start_row == 3 && x.start_col == 3 && x.end_row == 4 && x.end_col == 4,
           "tie examples: the model does not trace ACGG against ATGG from (3, 3) to (4, 4)");
-    x = model_header(job, job.find_result(1, 0));
-    check(x.score == 1 && x.start_row == 1 && x.end_row == 1 && x.end_col == 1,
-          "tie examples: the model does not end AA against A at row 1");
+  end
+  job = tie_job(1'b1);
+  prepare_traced(job, 2);
+  set_scratch(scratch_need(job));
+  run_traced_job(job, 0);
+  begin
+    expected_t x = model_header(job, job.find_result(0, 0));
+    check(x.score == 1 && x.start_row == 1 && x.start_col == 1 && x.end_row == 1 && x.end_col == 1,
+          "tie examples: the model does not trace AA against A at (1, 1)");
   end
 
   for (int round = 0; round < 2; round++) begin
@@ -237,6 +260,7 @@ task automatic test_traceback_hits();
   check(saturated > 0, "no saturated hit among the traced pairs");
   check(uv_trace_check::gapped > 0, "no gapped transcript");
   if (Nucleotide) check(uv_trace_check::reverse > 0, "no reverse-strand transcript");
+  check_done_exact("every hit traced");
 endtask
 
 task automatic test_traceback_list();
@@ -250,6 +274,7 @@ task automatic test_traceback_list();
   set_scratch(scratch_need(job));
   run_traced_job(job, 0);
   note($sformatf("traceback cover: %s", trace_cover()));
+  check_done_exact("top-64 list traced");
 endtask
 
 // Bus errors on the traceback clients and a scratch area that is too small;
@@ -279,6 +304,7 @@ task automatic test_traceback_errors();
     set_scratch(scratch_need(job));
     run_traced_job(job, 0);
   end
+  check_done_exact("traceback errors");
 endtask
 
 // Abort while the engine works, then a traced job on another queue
@@ -323,7 +349,118 @@ task automatic test_traceback_abort();
   check(done == done_expected[3], $sformatf("queue 3: Q_DONE %0d, expected %0d", done, done_expected[3]));
 endtask
 
+// One query of A (30), B (40), X (28) and C (30). Sequence A R(s) B X[s:] C
+// aligns best with a deletion of s and a later insertion of s, so its path
+// runs s diagonals off the one of its start and end. Sequence A R(s) B X C
+// ends on the diagonal of the deletion, which the band then holds.
+task automatic test_traceback_band();
+  uv_job job;
+  byte unsigned part_a[$];
+  byte unsigned part_b[$];
+  byte unsigned part_x[$];
+  byte unsigned part_c[$];
+  int bands_before;
+  int headers_before;
+  int shifts[4];
+  test_start();
+  shifts = '{16, 22, 28, rand_range(17, 27)};
+  job = new_job("band exits");
+  if (Nucleotide) begin
+    job.match = 5;
+    job.mismatch = -4;
+    job.nscore = -2;
+    job.rev = 1;
+  end else begin
+    job.alpha = 20;
+    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
+  end
+  job.gap_open = rand_range(2, 8);
+  job.gap_ext = rand_range(0, 1);
+  repeat (30) part_a.push_back(job.random_residue());
+  repeat (40) part_b.push_back(job.random_residue());
+  repeat (28) part_x.push_back(job.random_residue());
+  repeat (30) part_c.push_back(job.random_residue());
+  begin
+    byte unsigned query[$];
+    foreach (part_a[k]) query.push_back(part_a[k]);
+    foreach (part_b[k]) query.push_back(part_b[k]);
+    foreach (part_x[k]) query.push_back(part_x[k]);
+    foreach (part_c[k]) query.push_back(part_c[k]);
+    job.query = new[query.size()];
+    foreach (query[k]) job.query[k] = query[k];
+  end
+  job.qlen = job.query.size();
+
+  foreach (shifts[v]) begin
+    for (int back = 0; back < 2; back++) begin
+      byte unsigned residues[$];
+      byte unsigned sequence_residues[];
+      foreach (part_a[k]) residues.push_back(part_a[k]);
+      repeat (shifts[v]) residues.push_back(job.random_residue());
+      foreach (part_b[k]) residues.push_back(part_b[k]);
+      for (int k = back ? shifts[v] : 0; k < part_x.size(); k++) residues.push_back(part_x[k]);
+      foreach (part_c[k]) residues.push_back(part_c[k]);
+      sequence_residues = new[residues.size()];
+      foreach (residues[k]) sequence_residues[k] = residues[k];
+      void'(job.add_sequence(sequence_residues));
+    end
+  end
+  job.threshold = 100;
+  prepare_traced(job, 1);
+  set_scratch(scratch_need(job));
+  bands_before = uv_trace_check::bands;
+  headers_before = uv_trace_check::headers;
+  run_traced_job(job, 0);
+  note($sformatf("traceback cover: %s", trace_cover()));
+  check(uv_trace_check::bands > bands_before, "band exits: no pair leaves the band");
+  check(uv_trace_check::headers - uv_trace_check::bands > headers_before - bands_before,
+        "band exits: every pair leaves the band");
+  check_done_exact("band exits");
+endtask
+
+// W against W at +31 per residue: a pair of 1,100 reaches the 16-bit limit and a
+// pair of 1,056 stays just below it (32,736). The query needs several strips.
+task automatic test_traceback_limit();
+  uv_job job;
+  byte unsigned residues[];
+  int limits_before;
+  test_start();
+  job = new_job("16-bit limit");
+  job.gap_open = 11;
+  job.gap_ext = 1;
+  if (Nucleotide) begin
+    job.match = 31;
+    job.mismatch = -31;
+    job.nscore = -31;
+  end else begin
+    job.alpha = 20;
+    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 31 : -8);
+  end
+  job.query = new[1100];
+  foreach (job.query[k]) job.query[k] = Nucleotide ? 8'd3 : 8'd18;
+  job.qlen = job.query.size();
+  residues = new[1100];
+  foreach (residues[k]) residues[k] = job.query[k];
+  void'(job.add_sequence(residues));
+  residues = new[1056];
+  foreach (residues[k]) residues[k] = job.query[k];
+  void'(job.add_sequence(residues));
+  void'(job.add_random_sequence(rand_range(100, 300)));
+  job.threshold = 100;
+  prepare_traced(job, 1);
+  set_spill(spill_fit(job));
+  set_scratch(scratch_need(job));
+  limits_before = uv_trace_check::limits;
+  run_traced_job(job, 0);
+  note($sformatf("traceback cover: %s", trace_cover()));
+  check(uv_trace_check::limits == limits_before + 1, $sformatf("16-bit limit: %0d pairs at the limit, expected 1",
+                                                               uv_trace_check::limits - limits_before));
+  check_done_exact("16-bit limit");
+endtask
+
 `UV_TB_TEST(traceback_hits)
 `UV_TB_TEST(traceback_list)
 `UV_TB_TEST(traceback_errors)
 `UV_TB_TEST(traceback_abort)
+`UV_TB_TEST(traceback_band)
+`UV_TB_TEST(traceback_limit)
