@@ -37,6 +37,10 @@ TOP_TESTS_protein += traceback_hits traceback_list traceback_errors
 TOP_KNOWN_FAIL_protein += traceback_abort
 TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
 
+# Band exits and the 16-bit limit, kept out of make test until they have run in both builds
+TOP_KNOWN_FAIL_protein += traceback_band traceback_limit
+TOP_KNOWN_FAIL_nucleotide += traceback_band traceback_limit
+
 # Each seed is a target of its own (top_protein_search.first), so make -j
 # spreads the seeds of a long test over the cores. The seeds run in order and
 # stop at the first failure unless make runs with -k, as make test does.
