@@ -5,6 +5,7 @@ module uv_traceback_array
   import uv_pkg::*;
 #(
     parameter uv_build_e Build = BUILD_PROTEIN,
+    parameter int unsigned Pes = TbPes,
     localparam int unsigned RowBits = row_bits(Build)
 ) (
     input logic clk_i,
@@ -12,7 +13,7 @@ module uv_traceback_array
     input logic advance_i,
     input logic clear_i,
 
-    // Rows enter at the last element and reach element 0 after TbPes shifts
+    // Rows enter at the last element and reach element 0 after Pes shifts
     input logic               row_shift_i,
     input logic [RowBits-1:0] row_i,
 
@@ -27,16 +28,16 @@ module uv_traceback_array
 
     input  uv_tb_slot_t                   slot_i,
     output uv_tb_slot_t                   slot_o,
-    output uv_tb_dir_t  [TbPes-1:0]       dir_o
+    output uv_tb_dir_t  [Pes-1:0]         dir_o
 );
 
-  uv_tb_slot_t [TbPes:0] slot;
-  logic [TbPes:0][RowBits-1:0] row;
+  uv_tb_slot_t [Pes:0] slot;
+  logic [Pes:0][RowBits-1:0] row;
 
   assign slot[0] = slot_i;
-  assign row[TbPes] = row_i;
+  assign row[Pes] = row_i;
 
-  for (genvar e = 0; e < TbPes; e++) begin : g_pe
+  for (genvar e = 0; e < Pes; e++) begin : g_pe
     uv_tb_pe #(
         .Build(Build),
         .Index(e)
@@ -62,7 +63,7 @@ module uv_traceback_array
     );
   end
 
-  assign slot_o = slot[TbPes];
+  assign slot_o = slot[Pes];
 
   logic unused;
   assign unused = ^row[0];

@@ -1,5 +1,6 @@
-# Cell area of one alignment array element per build, from Yosys on ASAP7,
-# and the slow-corner slack of a four-element chain from OpenSTA
+# Cell area of one alignment array element and one traceback element per
+# build, from Yosys on ASAP7, and the slow-corner slack of four-element chains
+# of each from OpenSTA
 ELEMENT_AREA_SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ELEMENT_AREA_RTL ?= $(if $(RTL),$(RTL),$(ELEMENT_AREA_SYN_DIR)/../rtl)
 ELEMENT_AREA_DIR ?= $(BUILD_DIR)/element_area
@@ -44,8 +45,10 @@ element_area:
 	    || { cat $(ELEMENT_AREA_DIR)/$$build.out; echo "element_area: Yosys failed for $$build"; exit 1; }; \
 	  grep "^element_area " $(ELEMENT_AREA_DIR)/$$build.out || exit 1; \
 	done
-	@for name in protein nucleotide; do \
-	  ELEMENT_NETLIST=$(ELEMENT_AREA_DIR)/$${name}_chain.v ELEMENT_NAME=$$name \
+	@for chain in protein:uv_array nucleotide:uv_array protein_traceback:uv_traceback_array \
+	  nucleotide_traceback:uv_traceback_array; do \
+	  name=$${chain%%:*}; \
+	  ELEMENT_NETLIST=$(ELEMENT_AREA_DIR)/$${name}_chain.v ELEMENT_NAME=$$name ELEMENT_TOP=$${chain#*:} \
 	  ELEMENT_OUT=$(ELEMENT_AREA_DIR) ELEMENT_PERIOD=$(ELEMENT_AREA_PERIOD) \
 	  $(STA) -no_init -no_splash -exit $(ELEMENT_AREA_SYN_DIR)/element_timing.tcl \
 	    > $(ELEMENT_AREA_DIR)/$${name}_timing.out 2>&1 \

@@ -1,4 +1,4 @@
-# Cell area of one alignment array element on ASAP7 RVT, slow corner
+# Cell area of one alignment array element and one traceback element on ASAP7 RVT, slow corner
 yosys -import
 
 set build    $::env(ELEMENT_BUILD)
@@ -59,7 +59,7 @@ proc map_top {top parameters} {
   foreach name {clock_gate full_adder half_adder majority ripple_compare ripple_subtract} {
     lappend sources $rtl/common/uv_$name.sv
   }
-  lappend sources $rtl/uv_array_pe.sv $rtl/uv_array.sv
+  lappend sources $rtl/uv_array_pe.sv $rtl/uv_array.sv $rtl/uv_tb_pe.sv $rtl/uv_traceback_array.sv
   read_slang -D SYNTHESIS {*}$::env(ELEMENT_DEFINES) -I $rtl/common {*}$sources \
     --top $top {*}$parameters
   hierarchy -check -top $top
@@ -82,23 +82,38 @@ proc map_top {top parameters} {
   opt_clean -purge
 }
 
-map_top uv_array_pe [list -G Build=$build]
-
-# Report
-set report $out_dir/[string tolower $build].stat
-tee -q -o $report stat {*}$liberty
-set area ""
-set stat_file [open $report r]
-foreach line [split [read $stat_file] "\n"] {
-  if {[regexp {Chip area for (top )?module.*: *([0-9.]+)} $line -> top value]} {
-    set area $value
+# Cell area and flop count of the top mapped last
+proc report_top {report} {
+  global liberty
+  tee -q -o $report stat {*}$liberty
+  set area ""
+  set flops 0
+  set stat_file [open $report r]
+  foreach line [split [read $stat_file] "\n"] {
+    if {[regexp {Chip area for (top )?module.*: *([0-9.]+)} $line -> top value]} {
+      set area $value
+    }
+    if {[regexp {^\s+([0-9]+)\s+(\S+\s+)?(DFF|DHL|DLL|SDF|ASYNC_DFF)\S*_ASAP7} $line -> count]} {
+      incr flops $count
+    } elseif {[regexp {^\s+(DFF|DHL|DLL|SDF|ASYNC_DFF)\S*_ASAP7\S*\s+([0-9]+)} $line -> type count]} {
+      incr flops $count
+    }
   }
+  close $stat_file
+  if {$area eq ""} {
+    error "no chip area in $report"
+  }
+  if {$flops == 0} {
+    error "no flops in $report"
+  }
+  return [list $area $flops]
 }
-close $stat_file
-if {$area eq ""} {
-  error "no chip area in $report"
-}
+
 set name [string tolower [string map {BUILD_ ""} $build]]
+
+# Alignment array element
+map_top uv_array_pe [list -G Build=$build]
+lassign [report_top $out_dir/[string tolower $build].stat] area flops
 write_verilog -noattr -noexpr $out_dir/${name}_element.v
 puts [format "element_area %s: %.2f um^2 per element" $name $area]
 
@@ -108,3 +123,15 @@ design -reset
 map_top uv_array [list -G Build=$build -G Pes=4]
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 write_verilog -noattr -noexpr $out_dir/${name}_chain.v
+
+# Traceback element and its chain of four
+design -reset
+map_top uv_tb_pe [list -G Build=$build]
+lassign [report_top $out_dir/[string tolower $build]_traceback.stat] area flops
+write_verilog -noattr -noexpr $out_dir/${name}_traceback_element.v
+puts [format "element_area traceback %s: %.2f um^2 per element, %d flops" $name $area $flops]
+
+design -reset
+map_top uv_traceback_array [list -G Build=$build -G Pes=4]
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+write_verilog -noattr -noexpr $out_dir/${name}_traceback_chain.v

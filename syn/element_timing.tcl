@@ -3,12 +3,13 @@ set netlist $::env(ELEMENT_NETLIST)
 set period  $::env(ELEMENT_PERIOD)
 set name    $::env(ELEMENT_NAME)
 set out_dir $::env(ELEMENT_OUT)
+set top     $::env(ELEMENT_TOP)
 
 foreach lib [lsort [glob $out_dir/lib/*.lib]] {
   read_liberty $lib
 }
 read_verilog $netlist
-link_design uv_array
+link_design $top
 
 # Ideal clock and the top-level I/O budget. The reset only reaches
 # asynchronous pins.
