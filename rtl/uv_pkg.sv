@@ -303,14 +303,14 @@ package uv_pkg;
     logic       f_extend;
   } uv_tb_dir_t;
 
-  // Traceback column slot between elements. The band field counts down by
-  // one per element and is inside the band from 0 to the band width.
+  // Traceback column slot between elements. Element e is inside the band when
+  // band_first <= e < band_end, and the column number is counted where it is
+  // needed rather than carried.
   typedef struct packed {
     logic                       valid;
-    logic                       live;
     logic [ResW-1:0]            code;
-    logic [ColW-1:0]            col;
-    logic signed [TbBandW-1:0]  band;
+    logic [TbPeIdxW:0]          band_first;
+    logic [TbPeIdxW:0]          band_end;
     logic signed [TbScoreW-1:0] h;
     logic signed [TbScoreW-1:0] f;
     logic signed [TbScoreW-1:0] best;

@@ -5,7 +5,9 @@
 // takes the slot from the row above and forms F, the diagonal term and their
 // maximum, and step two closes the E and H loop of the row. Each step is one
 // register stage, so a column spends two advances in the element and step one
-// of the next column runs beside step two of this one.
+// of the next column runs beside step two of this one. Only the fields the
+// next element needs travel with the column: its H leaves from the H register
+// of step two, and the largest diagonal term is taken in step one.
 module uv_tb_pe
   import uv_pkg::*;
 #(
@@ -30,8 +32,6 @@ module uv_tb_pe
     input logic        [    SubW-1:0] match_i,
     input logic        [    SubW-1:0] mismatch_i,
     input logic        [    SubW-1:0] n_score_i,
-    input logic                       band_en_i,
-    input logic        [ TbBandW-1:0] band_width_i,
 
     input  uv_tb_slot_t slot_i,
     output uv_tb_slot_t slot_o,
@@ -40,9 +40,12 @@ module uv_tb_pe
 
   typedef logic signed [TbScoreW-1:0] score_t;
 
+  localparam logic [TbPeIdxW:0] Position = (TbPeIdxW + 1)'(Index);
+
   logic        [RowBits-1:0] row_q;
   logic                      active;
   logic signed [   SubW-1:0] sub;
+  logic        [   ResW-1:0] code;
 
   score_t                    open_cost;
   score_t                    ext_cost;
@@ -56,12 +59,16 @@ module uv_tb_pe
   score_t                    d_new;
   logic                      in_band;
   logic                      live_cell;
+  logic                      take_best;
 
   logic                      s1_valid_q;
-  uv_tb_slot_t               s1_slot_q;
+  logic        [   ResW-1:0] s1_code_q;
+  logic        [ TbPeIdxW:0] s1_band_first_q;
+  logic        [ TbPeIdxW:0] s1_band_end_q;
+  score_t                    s1_best_q;
+  logic        [TbPeIdxW-1:0] s1_best_row_q;
   logic                      s1_cell_q;
   score_t                    s1_f_q;
-  score_t                    s1_d_q;
   score_t                    s1_t_q;
   logic                      s1_f_extend_q;
   logic                      s1_take_f_q;
@@ -79,7 +86,12 @@ module uv_tb_pe
   score_t                    e_new;
   score_t                    h_new;
   logic                      out_valid_q;
-  uv_tb_slot_t               out_slot_q;
+  logic        [   ResW-1:0] out_code_q;
+  logic        [ TbPeIdxW:0] out_band_first_q;
+  logic        [ TbPeIdxW:0] out_band_end_q;
+  score_t                    out_best_q;
+  logic        [TbPeIdxW-1:0] out_best_row_q;
+  score_t                    out_f_q;
   uv_tb_dir_t                dir_q;
 
   assign open_cost = score_t'({1'b0, gap_open_i});
@@ -111,12 +123,16 @@ module uv_tb_pe
         sub = mismatch_i;
       end
     end
+
+    // The upper code bits are passed on as zero, so their registers drop out
+    assign code = ResW'(db_code);
   end else begin : g_prot
     uv_prot_row_t row;
 
     assign row = uv_prot_row_t'(row_q);
     assign active = row.active;
     assign sub = row.scores[slot_i.code];
+    assign code = slot_i.code;
 
     logic unused;
     assign unused = ^{match_i, mismatch_i, n_score_i};
@@ -138,8 +154,9 @@ module uv_tb_pe
   assign d_wide = (TbScoreW + 1)'(diag_q) + (TbScoreW + 1)'(sub);
   assign d_new = (d_wide > (TbScoreW + 1)'(TbScoreLimit)) ? TbScoreLimit : score_t'(d_wide);
 
-  assign in_band = !band_en_i || (slot_i.band >= 0 && slot_i.band <= $signed(band_width_i));
-  assign live_cell = slot_i.live && active && in_band;
+  assign in_band = (Position >= slot_i.band_first) && (Position < slot_i.band_end);
+  assign live_cell = active && in_band;
+  assign take_best = live_cell && (d_new > slot_i.best);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,13 +170,16 @@ module uv_tb_pe
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      s1_slot_q     <= slot_i;
-      s1_cell_q     <= live_cell;
-      s1_f_q        <= live_cell ? f_new : floor_i;
-      s1_d_q        <= live_cell ? d_new : floor_i;
-      s1_t_q        <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
-      s1_f_extend_q <= f_ext >= f_open;
-      s1_take_f_q   <= f_new > d_new;
+      s1_code_q       <= code;
+      s1_band_first_q <= slot_i.band_first;
+      s1_band_end_q   <= slot_i.band_end;
+      s1_best_q       <= take_best ? d_new : slot_i.best;
+      s1_best_row_q   <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
+      s1_cell_q       <= live_cell;
+      s1_f_q          <= live_cell ? f_new : floor_i;
+      s1_t_q          <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
+      s1_f_extend_q   <= f_ext >= f_open;
+      s1_take_f_q     <= f_new > d_new;
       if (slot_i.valid) begin
         diag_q <= slot_i.h;
       end
@@ -204,22 +224,22 @@ module uv_tb_pe
     end
   end
 
+  // An empty slot leaves with the H of the last column instead of its own,
+  // which the next element never uses.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       if (s1_valid_q) begin
         e_q <= e_new;
         h_q <= h_new;
       end
-      out_slot_q      <= s1_slot_q;
-      out_slot_q.h    <= h_new;
-      out_slot_q.f    <= s1_f_q;
-      out_slot_q.band <= s1_slot_q.band - 1'b1;
-      if (s1_cell_q && s1_d_q > s1_slot_q.best) begin
-        out_slot_q.best     <= s1_d_q;
-        out_slot_q.best_row <= TbPeIdxW'(Index);
-      end
-      dir_q.e_extend <= ext_ge_open;
-      dir_q.f_extend <= s1_f_extend_q;
+      out_code_q       <= s1_code_q;
+      out_band_first_q <= s1_band_first_q;
+      out_band_end_q   <= s1_band_end_q;
+      out_best_q       <= s1_best_q;
+      out_best_row_q   <= s1_best_row_q;
+      out_f_q          <= s1_f_q;
+      dir_q.e_extend   <= ext_ge_open;
+      dir_q.f_extend   <= s1_f_extend_q;
       if (h_new != s1_t_q) begin
         dir_q.h_src <= TB_SRC_E;
       end else begin
@@ -229,8 +249,14 @@ module uv_tb_pe
   end
 
   always_comb begin
-    slot_o = out_slot_q;
-    slot_o.valid = out_valid_q;
+    slot_o.valid      = out_valid_q;
+    slot_o.code       = out_code_q;
+    slot_o.band_first = out_band_first_q;
+    slot_o.band_end   = out_band_end_q;
+    slot_o.h          = h_q;
+    slot_o.f          = out_f_q;
+    slot_o.best       = out_best_q;
+    slot_o.best_row   = out_best_row_q;
   end
 
   assign dir_o = dir_q;

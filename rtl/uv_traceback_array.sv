@@ -23,8 +23,6 @@ module uv_traceback_array
     input logic        [    SubW-1:0] match_i,
     input logic        [    SubW-1:0] mismatch_i,
     input logic        [    SubW-1:0] n_score_i,
-    input logic                       band_en_i,
-    input logic        [ TbBandW-1:0] band_width_i,
 
     input  uv_tb_slot_t                   slot_i,
     output uv_tb_slot_t                   slot_o,
@@ -55,8 +53,6 @@ module uv_traceback_array
         .match_i     (match_i),
         .mismatch_i  (mismatch_i),
         .n_score_i   (n_score_i),
-        .band_en_i   (band_en_i),
-        .band_width_i(band_width_i),
         .slot_i      (slot[e]),
         .slot_o      (slot[e+1]),
         .dir_o       (dir_o[e])

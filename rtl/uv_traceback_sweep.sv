@@ -385,8 +385,6 @@ module uv_traceback_sweep
       .match_i     (job_cfg_i.match),
       .mismatch_i  (job_cfg_i.mismatch),
       .n_score_i   (job_cfg_i.n_score),
-      .band_en_i   (pass_q.band_en),
-      .band_width_i(pass_q.band_width),
       .slot_i      (slot_in),
       .slot_o      (slot_out),
       .dir_o       (dirs)
@@ -443,6 +441,9 @@ module uv_traceback_sweep
   // Column slot into element 0
   logic                            feeding;
   logic            [ColW-1:0]      col;
+  logic            [ColW-1:0]      out_col;
+  logic signed     [TbBandW+1:0]   band_first;
+  logic signed     [TbBandW+1:0]   band_last;
   logic            [1:0]           bound_lane;
   logic                            from_memory;
   logic                            res_ok;
@@ -454,6 +455,7 @@ module uv_traceback_sweep
 
   assign feeding = (state_q == StRun) && (step_q < cols);
   assign col = geo_q.first_col + ColW'(step_q);
+  assign out_col = col - ColW'(Drain);
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
@@ -466,14 +468,35 @@ module uv_traceback_sweep
   assign bound_beat_ready = advance && feeding && from_memory &&
       ((bound_lane == 2'd3) || (col == geo_q.last_col) || (col == geo_q.prev_last_col));
 
+  // Elements band_first to band_last of the chain are inside the band
+  localparam logic [TbPeIdxW:0] BandAll = (TbPeIdxW + 1)'(TbPes);
+  localparam logic signed [TbBandW+1:0] BandTop = (TbBandW + 2)'(TbPes - 1);
+
+  assign band_last = $signed((TbBandW + 2)'(col)) - $signed((TbBandW + 2)'(geo_q.base_row)) -
+      $signed((TbBandW + 2)'(1)) - $signed((TbBandW + 2)'(pass_q.band_lo));
+  assign band_first = band_last - $signed((TbBandW + 2)'(pass_q.band_width));
+
   always_comb begin
     slot_in = '0;
     slot_in.valid = feeding;
-    slot_in.live = (col != '0);
     slot_in.code = (col == '0) ? '0 : res_code;
-    slot_in.col = col;
-    slot_in.band = $signed(TbBandW'(col)) - $signed(TbBandW'(geo_q.base_row)) - TbBandW'(1) -
-        pass_q.band_lo;
+    slot_in.band_first = '0;
+    slot_in.band_end = BandAll;
+    if (pass_q.band_en) begin
+      if (band_first > BandTop) begin
+        slot_in.band_first = BandAll;
+      end else if (band_first > 0) begin
+        slot_in.band_first = band_first[TbPeIdxW:0];
+      end
+      if (band_last < 0) begin
+        slot_in.band_end = '0;
+      end else if (band_last < BandTop) begin
+        slot_in.band_end = band_last[TbPeIdxW:0] + 1'b1;
+      end
+    end
+    if (col == '0) begin
+      slot_in.band_end = '0;
+    end
     slot_in.best = TbScoreMin;
     slot_in.best_row = '0;
     if (geo_q.first) begin
@@ -562,9 +585,9 @@ module uv_traceback_sweep
 
       // Column maxima of the diagonal term, lowest column then lowest row
       if (advance && slot_out.valid && slot_out.best != TbScoreMin) begin
-        if (slot_out.best > best_q || (slot_out.best == best_q && slot_out.col < best_col_q)) begin
+        if (slot_out.best > best_q || (slot_out.best == best_q && out_col < best_col_q)) begin
           best_q     <= slot_out.best;
-          best_col_q <= slot_out.col;
+          best_col_q <= out_col;
           best_row_q <= geo_q.base_row + QueryLenW'(slot_out.best_row) + 1'b1;
         end
       end
@@ -596,8 +619,8 @@ module uv_traceback_sweep
       .scratch_base_i (job_cfg_i.scratch_base),
       .col_valid_i    (advance && spill_valid),
       .col_ready_o    (spill_ready),
-      .col_i          (slot_out.col),
-      .col_last_i     (slot_out.col == geo_q.last_col),
+      .col_i          (out_col),
+      .col_last_i     (out_col == geo_q.last_col),
       .h_i            (slot_out.h),
       .f_i            (slot_out.f),
       .strips_done_o  (strips_done),
