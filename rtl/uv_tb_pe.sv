@@ -20,8 +20,8 @@ module uv_tb_pe
     input logic advance_i,
     input logic clear_i,
 
-    // Query row chain
-    input  logic               row_shift_i,
+    // Query row chain, clocked only when rows shift
+    input  logic               row_clk_i,
     input  logic [RowBits-1:0] row_i,
     output logic [RowBits-1:0] row_o,
 
@@ -83,6 +83,7 @@ module uv_tb_pe
   logic                      open_ge_floor;
   logic                      ext_gt_t;
   logic                      open_gt_t;
+  logic                      take_e;
   score_t                    e_new;
   score_t                    h_new;
   logic                      out_valid_q;
@@ -97,11 +98,19 @@ module uv_tb_pe
   assign open_cost = score_t'({1'b0, gap_open_i});
   assign ext_cost  = score_t'({1'b0, gap_ext_i});
 
+  // Advance clock
+  logic clk_adv;
+
+  uv_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (advance_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_adv)
+  );
+
   // Query row and substitution score
-  always_ff @(posedge clk_i) begin
-    if (row_shift_i) begin
-      row_q <= row_i;
-    end
+  always_ff @(posedge row_clk_i) begin
+    row_q <= row_i;
   end
 
   assign row_o = row_q;
@@ -168,21 +177,19 @@ module uv_tb_pe
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      s1_code_q       <= code;
-      s1_band_first_q <= slot_i.band_first;
-      s1_band_end_q   <= slot_i.band_end;
-      s1_best_q       <= take_best ? d_new : slot_i.best;
-      s1_best_row_q   <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
-      s1_cell_q       <= live_cell;
-      s1_f_q          <= live_cell ? f_new : floor_i;
-      s1_t_q          <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
-      s1_f_extend_q   <= f_ext >= f_open;
-      s1_take_f_q     <= f_new > d_new;
-      if (slot_i.valid) begin
-        diag_q <= slot_i.h;
-      end
+  always_ff @(posedge clk_adv) begin
+    s1_code_q       <= code;
+    s1_band_first_q <= slot_i.band_first;
+    s1_band_end_q   <= slot_i.band_end;
+    s1_best_q       <= take_best ? d_new : slot_i.best;
+    s1_best_row_q   <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
+    s1_cell_q       <= live_cell;
+    s1_f_q          <= live_cell ? f_new : floor_i;
+    s1_t_q          <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
+    s1_f_extend_q   <= f_ext >= f_open;
+    s1_take_f_q     <= f_new > d_new;
+    if (slot_i.valid) begin
+      diag_q <= slot_i.h;
     end
   end
 
@@ -194,6 +201,8 @@ module uv_tb_pe
   assign open_ge_floor = h_open >= floor_i;
   assign ext_gt_t = e_ext > s1_t_q;
   assign open_gt_t = h_open > s1_t_q;
+  assign take_e = (ext_ge_open && ext_ge_floor && ext_gt_t) ||
+      (!ext_ge_open && open_ge_floor && open_gt_t);
 
   always_comb begin
     e_new = floor_i;
@@ -203,10 +212,8 @@ module uv_tb_pe
     end else if (!ext_ge_open && open_ge_floor) begin
       e_new = h_open;
     end
-    if (ext_ge_open && ext_ge_floor && ext_gt_t) begin
-      h_new = e_ext;
-    end else if (!ext_ge_open && open_ge_floor && open_gt_t) begin
-      h_new = h_open;
+    if (take_e) begin
+      h_new = ext_ge_open ? e_ext : h_open;
     end
     if (!s1_cell_q) begin
       e_new = floor_i;
@@ -226,25 +233,23 @@ module uv_tb_pe
 
   // An empty slot leaves with the H of the last column instead of its own,
   // which the next element never uses.
-  always_ff @(posedge clk_i) begin
-    if (advance_i) begin
-      if (s1_valid_q) begin
-        e_q <= e_new;
-        h_q <= h_new;
-      end
-      out_code_q       <= s1_code_q;
-      out_band_first_q <= s1_band_first_q;
-      out_band_end_q   <= s1_band_end_q;
-      out_best_q       <= s1_best_q;
-      out_best_row_q   <= s1_best_row_q;
-      out_f_q          <= s1_f_q;
-      dir_q.e_extend   <= ext_ge_open;
-      dir_q.f_extend   <= s1_f_extend_q;
-      if (h_new != s1_t_q) begin
-        dir_q.h_src <= TB_SRC_E;
-      end else begin
-        dir_q.h_src <= s1_take_f_q ? TB_SRC_F : TB_SRC_DIAG;
-      end
+  always_ff @(posedge clk_adv) begin
+    if (s1_valid_q) begin
+      e_q <= e_new;
+      h_q <= h_new;
+    end
+    out_code_q       <= s1_code_q;
+    out_band_first_q <= s1_band_first_q;
+    out_band_end_q   <= s1_band_end_q;
+    out_best_q       <= s1_best_q;
+    out_best_row_q   <= s1_best_row_q;
+    out_f_q          <= s1_f_q;
+    dir_q.e_extend   <= ext_ge_open;
+    dir_q.f_extend   <= s1_f_extend_q;
+    if (s1_cell_q && take_e) begin
+      dir_q.h_src <= TB_SRC_E;
+    end else begin
+      dir_q.h_src <= s1_take_f_q ? TB_SRC_F : TB_SRC_DIAG;
     end
   end
 

@@ -29,6 +29,16 @@ module uv_traceback_array
     output uv_tb_dir_t  [Pes-1:0]         dir_o
 );
 
+  // Row clock
+  logic row_clk;
+
+  uv_clock_gate u_row_gate (
+      .clk_i    (clk_i),
+      .en_i     (row_shift_i),
+      .test_en_i(1'b0),
+      .clk_o    (row_clk)
+  );
+
   uv_tb_slot_t [Pes:0] slot;
   logic [Pes:0][RowBits-1:0] row;
 
@@ -44,7 +54,7 @@ module uv_traceback_array
         .rst_ni      (rst_ni),
         .advance_i   (advance_i),
         .clear_i     (clear_i),
-        .row_shift_i (row_shift_i),
+        .row_clk_i   (row_clk),
         .row_i       (row[e+1]),
         .row_o       (row[e]),
         .floor_i     (floor_i),
