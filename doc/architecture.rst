@@ -225,6 +225,24 @@ The nucleotide element holds 111 flops (32.37 um^2), which the two-step,
 two-stream scheme needs, and 26.5 um^2 of logic. The worst path is step two of the
 last element, whose own column maximum merge follows the three-way maximum.
 
+The same target maps one traceback element (``uv_tb_pe``) of each build and
+times a chain of four of them. A column slot carries only what the next element
+reads: the residue code, the band as the first element inside it and the one
+past the last, H, F and the column's best diagonal term with its element. The
+sweep counts the column of the slot leaving element 31 as the entering column
+less 64, and an empty slot leaves with the element's H register, which the next
+element ignores. The datapath flops are clocked through an advance gate per
+element and the rows through one row gate, as in the array.
+
+=============================== ============ ============
+Traceback element               Protein      Nucleotide
+=============================== ============ ============
+Area before placement           299.66 um^2  211.19 um^2
+Flops                           374          181
+Worst setup slack, register to  613.1 ps     618.1 ps
+register
+=============================== ============ ============
+
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
 residue. A nucleotide row is just the 3-bit query code, and the score is picked
 from the job's match, mismatch and N scores held at the array edge. Rows are not
