@@ -5,6 +5,7 @@ module uv_traceback_array
   import uv_pkg::*;
 #(
     parameter uv_build_e Build = BUILD_PROTEIN,
+    parameter int unsigned Pes = TbPes,
     localparam int unsigned RowBits = row_bits(Build)
 ) (
     input logic clk_i,
@@ -12,7 +13,7 @@ module uv_traceback_array
     input logic advance_i,
     input logic clear_i,
 
-    // Rows enter at the last element and reach element 0 after TbPes shifts
+    // Rows enter at the last element and reach element 0 after Pes shifts
     input logic               row_shift_i,
     input logic [RowBits-1:0] row_i,
 
@@ -22,21 +23,29 @@ module uv_traceback_array
     input logic        [    SubW-1:0] match_i,
     input logic        [    SubW-1:0] mismatch_i,
     input logic        [    SubW-1:0] n_score_i,
-    input logic                       band_en_i,
-    input logic        [ TbBandW-1:0] band_width_i,
 
     input  uv_tb_slot_t                   slot_i,
     output uv_tb_slot_t                   slot_o,
-    output uv_tb_dir_t  [TbPes-1:0]       dir_o
+    output uv_tb_dir_t  [Pes-1:0]         dir_o
 );
 
-  uv_tb_slot_t [TbPes:0] slot;
-  logic [TbPes:0][RowBits-1:0] row;
+  // Row clock
+  logic row_clk;
+
+  uv_clock_gate u_row_gate (
+      .clk_i    (clk_i),
+      .en_i     (row_shift_i),
+      .test_en_i(1'b0),
+      .clk_o    (row_clk)
+  );
+
+  uv_tb_slot_t [Pes:0] slot;
+  logic [Pes:0][RowBits-1:0] row;
 
   assign slot[0] = slot_i;
-  assign row[TbPes] = row_i;
+  assign row[Pes] = row_i;
 
-  for (genvar e = 0; e < TbPes; e++) begin : g_pe
+  for (genvar e = 0; e < Pes; e++) begin : g_pe
     uv_tb_pe #(
         .Build(Build),
         .Index(e)
@@ -45,7 +54,7 @@ module uv_traceback_array
         .rst_ni      (rst_ni),
         .advance_i   (advance_i),
         .clear_i     (clear_i),
-        .row_shift_i (row_shift_i),
+        .row_clk_i   (row_clk),
         .row_i       (row[e+1]),
         .row_o       (row[e]),
         .floor_i     (floor_i),
@@ -54,15 +63,13 @@ module uv_traceback_array
         .match_i     (match_i),
         .mismatch_i  (mismatch_i),
         .n_score_i   (n_score_i),
-        .band_en_i   (band_en_i),
-        .band_width_i(band_width_i),
         .slot_i      (slot[e]),
         .slot_o      (slot[e+1]),
         .dir_o       (dir_o[e])
     );
   end
 
-  assign slot_o = slot[TbPes];
+  assign slot_o = slot[Pes];
 
   logic unused;
   assign unused = ^row[0];
