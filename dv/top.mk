@@ -33,8 +33,7 @@ TOP_KNOWN_FAIL_protein :=
 TOP_KNOWN_FAIL_nucleotide :=
 
 # Traceback tests. The known failures are in the test plan.
-TOP_TESTS_protein += traceback_hits traceback_list traceback_errors
-TOP_KNOWN_FAIL_protein += traceback_abort
+TOP_TESTS_protein += traceback_hits traceback_list traceback_errors traceback_abort
 TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
 
 # Band exits and the 16-bit limit, kept out of make test until they have run in both builds

@@ -17,3 +17,7 @@ lint_off -rule CMPCONST -file "*/common/uv_fifo.sv" -match "*CountW'(Depth)*"
 // The strip geometry takes a whole traceback pass and reads only its
 // rectangle and band fields
 lint_off -rule UNUSEDSIGNAL -file "*/uv_pkg.sv" -match "*function variable*'pass'*"
+
+// The reset synchronizer's simulation model starts a flag from a known value
+// so that its output has a falling edge after a random initial state
+lint_off -rule PROCASSINIT -file "*/common/uv_reset_sync.sv"
