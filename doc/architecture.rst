@@ -556,13 +556,11 @@ Measured area and timing
 ``make synth-<build>`` runs the OpenROAD flow's synthesis with every unit under
 the top kept as its own module, so each standard cell belongs to exactly one
 unit. Hierarchical optimization still removes logic behind tied-off ports across
-unit boundaries. The figures below come from that netlist, synthesized before
-the strip path, the element redesign and the traceback engine were merged, so
-they describe the single-strip design with the earlier element. ``make
-area-<build>`` sums the library cell areas per unit, with macros apart, and
-``make timing-<build>`` times the netlist with OpenSTA at the slow corner (ASAP7
-SS libraries and the macro models) against the 575 MHz clock of the constraint
-file.
+unit boundaries. ``make area-<build>`` sums the library cell areas per unit, with
+macros apart, and ``make timing-<build>`` times the netlist with OpenSTA at the
+slow corner (ASAP7 SS libraries and the macro models) against the 575 MHz clock
+of the constraint file. The figures below are for the design as it is now, with
+strips, the traceback engine and the per-group advance registers.
 
 Timing is before placement. Clocks are ideal, nets have no wire load, and the
 reset synchronizer and the asynchronous reset pins are left out because the
@@ -574,28 +572,39 @@ area-nucleotide``:
 ================== ================= ============== ==================== =================
 Unit               Protein std cells Protein macros Nucleotide std cells Nucleotide macros
 ================== ================= ============== ==================== =================
-Alignment array               18,320              0               33,941                 0
-Database streamer              1,994              0                2,621                 0
-DMA                            1,331          1,559                1,329             1,559
-Registers                        869              0                  862                 0
-Profile loader                   656            309                  187               185
-Boundary manager                 578            688                  574               688
-Hit filter                       546            336                  570               336
-Command processor                546              0                  530                 0
-Result writer                    143              0                  144                 0
+Alignment array               17,467              0               29,228                 0
+Traceback engine              10,868         16,611                8,288            16,611
+Boundary manager               2,707          2,329                2,709             2,329
+Database streamer              2,023              0                2,615                 0
+DMA                            1,630          1,559                1,630             1,559
+Registers                        819              0                  815                 0
+Profile loader                   699            309                  201               185
+Command processor                582              0                  558                 0
+Hit filter                       544            336                  546               336
+Result writer                    174              0                  174                 0
 Reset synchronizer                 1              0                    1                 0
 Top level                          5              0                    5                 0
-Total                         24,987          2,892               40,764             2,769
+Total                         37,518         21,144               46,769            21,021
 ================== ================= ============== ==================== =================
 
-===================== ========== =========== ============ =======================
-Figure                Protein    Nucleotide  Target       Make target
-===================== ========== =========== ============ =======================
-Array share           73.3%      83.3%       at least 65% ``make area-<build>``
-Outside the array     6,667 um^2 6,824 um^2               ``make area-<build>``
-Outside limit (35/65) 9,865 um^2 18,276 um^2              ``make area-<build>``
-Worst setup slack     +331.5 ps  -286.7 ps   at least 0   ``make timing-<build>``
-===================== ========== =========== ============ =======================
+===================== =========== =========== ============ =======================
+Figure                Protein     Nucleotide  Target       Make target
+===================== =========== =========== ============ =======================
+Array share           46.6%       62.5%       at least 65% ``make area-<build>``
+Outside the array     20,051 um^2 17,541 um^2              ``make area-<build>``
+Outside limit (35/65) 9,405 um^2  15,738 um^2              ``make area-<build>``
+Worst setup slack     -310.9 ps   -289.7 ps   at least 0   ``make timing-<build>``
+===================== =========== =========== ============ =======================
+
+Every failing path is inside the traceback engine: the residue reader's next
+address after a strip change, the strip geometry computed from the walk's row
+and the end column, and the work-list and boundary readers' fill counts after a
+command processor state change. Every other unit has at least +258.7 ps in the
+protein build and +264.0 ps in the nucleotide build. Before the advance enable
+was copied per group of 16 elements, the nucleotide build failed by 421.4 ps
+from that one register into the streamer and by 222.1 ps into the boundary
+manager. The traceback engine alone is about twice its budget of 5,000 um^2,
+and with it the protein array share is well short of 65%.
 
 The outside figure is everything but the array, and its limit is 35/65 of the
 array, which keeps the array at 65% of the standard-cell area. The traceback

@@ -310,7 +310,15 @@ Test                    Covers
 ``traceback_abort``     Abort once the engine has read its work list, then a traced
                         job on another queue. Both queues' ``Q_DONE`` must be exact
                         2,000 cycles after the completions
+``traceback_band``      One query against sequences with deletions of 16 to 28
+                        residues, with and without a later matching insertion, so
+                        some alignments leave the band and one lies on its edge
+``traceback_limit``     W against W at +31, a 1,100-residue query (several strips)
+                        against pairs of 1,100 (``LIMIT``) and 1,056 (32,736)
 ======================= ===========================================================
+
+Every traceback test checks each queue's ``Q_DONE`` again 2,000 cycles after its
+last completion, and AA against A runs as a job of its own.
 
 The cover points of these tests are at least one saturated traced hit, one
 gapped transcript and, in the nucleotide build, one reverse-strand transcript.
@@ -469,10 +477,10 @@ cmd               ``uv_cmd.sv``                             1       2        ``t
 dma               ``uv_dma*.sv``                            2       1        ``test_dma``
 db_stream         ``uv_db_stream*.sv``                      1       2        ``top_protein_search``
 profile           ``uv_profile.sv``                         2       1        ``top_protein_search``
-array             ``uv_array.sv``, ``uv_array_pe.sv``       1       2        ``test_array``
+array             ``uv_array.sv``, ``uv_array_pe.sv``       1       2        ``test_array.protein``
 boundary          ``uv_boundary*.sv``                       2       1        ``top_protein_search``
 hit_filter        ``uv_hit_filter.sv``                      1       2        ``top_protein_search``
-traceback         ``uv_traceback*.sv``, ``uv_tb_pe.sv``     2       1        set when it lands
+traceback         ``uv_traceback*.sv``, ``uv_tb_pe.sv``     2       1        ``traceback_protein``
 result_writer     ``uv_result_writer.sv``                   1       2        ``top_protein_search``
 ================= ========================================= ======= ======== =======================
 
@@ -574,18 +582,31 @@ minutes, because the element is most of that model and both builds are
 recompiled. The first build of each simulator fills the cache and costs as much
 as a build without it.
 
-The table's 27 rows were drawn once, for every unit but the traceback engine,
-whose own tests do not pass yet and whose three rows wait for them. The first
-run of the committed table, on the same loaded machine, took 36 minutes on three
-slots: 20 rows were killed and 7 survived. One survivor (``m06``, a reset value
-that is loaded before any use) is waived. Three were then killed by better
-tests: ``m04`` by ``top_protein_abort``, ``m19`` by
+The table's first 27 rows were drawn once, for every unit but the traceback
+engine. The first run of the committed table, on a loaded machine, took 36
+minutes on three slots: 20 rows were killed and 7 survived. One survivor
+(``m06``, a reset value that is loaded before any use) is waived. Three were then
+killed by better tests: ``m04`` by ``top_protein_abort``, ``m19`` by
 ``top_protein_strips_errors`` and ``m21`` by ``top_protein_strips`` once it
-checked the reserved bits of the spill area. The other three (``m01``, ``m09``
-and ``m11``) survived those too and are marked ``known``.
+checked the reserved bits of the spill area. ``m01`` and ``m09`` survived those
+too and are marked ``known``. ``m11`` left the table for ``removed.tsv`` when
+the stream reader's unpack release was split into two precomputed cases, and
+``m31`` was drawn in its place. The array rows ``m16`` to ``m18`` run on
+``test_array.protein``, which killed all three.
 
-``.ci/run`` runs ``make mutants`` after ``make test``
-once the table is in the repository. Before that
+The traceback engine's rows ``m28`` to ``m30`` were drawn once
+``traceback_protein`` passed. ``traceback_protein`` kills ``m28`` and ``m29``.
+``m30`` changes the reset value of the walk's row register, which is loaded
+when a walk starts, and the first start after reset always walks, so it is the
+second waived row.
+
+``.ci/run`` runs ``make lint elab``, then ``make test`` with ``make mutants``
+beside it. Each seed of a test is its own target (``top_protein_search.first``),
+so ``make -j`` spreads long seeds over the cores, and a mutant's test stops at
+its first failing seed. The runner checks each model's unchanged copy once and
+starts that model's mutants as soon as its check has passed. Rows whose test is
+not in ``make test`` wait and run only when chosen with ``MUTANT_IDS``. The
+mutant step runs once the table is in the repository. Before that
 the step is skipped, and after it a missing or empty table fails.
 
 Known failures
