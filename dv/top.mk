@@ -32,13 +32,11 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 TOP_KNOWN_FAIL_protein :=
 TOP_KNOWN_FAIL_nucleotide :=
 
-# Traceback tests. The known failures are in the test plan.
-TOP_TESTS_protein += traceback_hits traceback_list traceback_errors traceback_abort
-TOP_KNOWN_FAIL_nucleotide += traceback_hits traceback_list traceback_errors traceback_abort
-
-# Band exits and the 16-bit limit, kept out of make test until they have run in both builds
-TOP_KNOWN_FAIL_protein += traceback_band traceback_limit
-TOP_KNOWN_FAIL_nucleotide += traceback_band traceback_limit
+# Traceback tests
+TOP_TRACEBACK_TESTS := traceback_hits traceback_list traceback_errors traceback_abort \
+  traceback_band traceback_limit
+TOP_TESTS_protein += $(TOP_TRACEBACK_TESTS)
+TOP_TESTS_nucleotide += $(TOP_TRACEBACK_TESTS)
 
 # Each seed is a target of its own (top_protein_search.first), so make -j
 # spreads the seeds of a long test over the cores. The seeds run in order and
@@ -56,8 +54,7 @@ $(foreach b,protein nucleotide,$(foreach t,$(TOP_TESTS_$(b)) $(TOP_KNOWN_FAIL_$(
 TOP_TESTS += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(TOP_TESTS_$(b))))
 TOP_TESTS_KNOWN_FAIL += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(TOP_KNOWN_FAIL_$(b))))
 
-# One test from other random initial states. An array assertion fails in the
-# first cycles after reset for some of them.
+# One test from other random initial states
 TOP_INIT_SEEDS := 3 5 9
 
 define top_init_rule
@@ -69,7 +66,7 @@ top_$(1)_initial_state: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
 endef
 
 $(foreach b,protein nucleotide,$(eval $(call top_init_rule,$(b))))
-TOP_TESTS_KNOWN_FAIL += top_protein_initial_state top_nucleotide_initial_state
+TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 
 top_known_fail: $(TOP_TESTS_KNOWN_FAIL)
 .PHONY: top_known_fail

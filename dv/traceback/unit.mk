@@ -37,9 +37,8 @@ traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
 	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles)
 	@grep 'traceback cycles' $(RESULTS)/$@/cycles.log
 
-UNIT_TESTS += traceback_protein
+UNIT_TESTS += traceback_protein traceback_nucleotide
 
-# Known to fail (the cycle count misses its target, and the nucleotide bench has
-# not passed every seed on the design yet), so they run with the other known
-# failures in top_known_fail rather than in make test
-TOP_TESTS_KNOWN_FAIL += traceback_nucleotide traceback_cycles
+# The cycle count misses its target, so it runs with the known failures in
+# top_known_fail rather than in make test
+TOP_TESTS_KNOWN_FAIL += traceback_cycles
