@@ -30,14 +30,13 @@ DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the   
                                                                                  backpressure, each followed by
                                                                                  another queue's job) and
                                                                                  ``top_<build>_abort``
-DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_protein_traceback_hits`` and
-               200 hits. Requests queue on chip work list back from the result   ``top_protein_traceback_list``
-               while tracebacks wait for the    ring after the pass              (about 95 traced pairs, and a full
-               pass, the queue fills and the                                     list of 118 hits). The nucleotide
-               array stops for good                                              tests with 200 hits are known
-                                                                                 failures
-DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``: 102,947
-               hit takes about 130,000 cycles   single-stream schedule, 32 cells cycles near-diagonal and 109,060
+DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_<build>_traceback_hits`` and
+               200 hits. Requests queue on chip work list back from the result   ``top_<build>_traceback_list``
+               while tracebacks wait for the    ring after the pass              (about 95 traced pairs in the
+               pass, the queue fills and the                                     protein build, both strands in the
+               array stops for good                                              nucleotide build, and a full list)
+DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``: 112,224
+               hit takes about 130,000 cycles   single-stream schedule, 32 cells cycles near-diagonal and 119,557
                before the banded pass, over the per cycle, about 80,000 cycles   with long gaps. Open, the target
                100,000 target                   in all                           is missed (known issues)
 DR-5  major    The array reports the end column Every traced pair gets the exact ``top_model_check`` (model against
@@ -51,8 +50,8 @@ DR-6  major    The completion write of a job is Issuing the completion write is 
                before its B. The job completes  specified window before AWVALID  the completion write), every
                a second time                                                     test's exactly-once check
 DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Phase "limit" of the traceback unit
-               62,000, and 16-bit rescoring     16-bit limit and flags the pair  bench (``traceback_protein``, a known
-               wraps                                                             failure on other phases), and
+               62,000, and 16-bit rescoring     16-bit limit and flags the pair  bench (``traceback_<build>``),
+               wraps                                                             ``top_<build>_traceback_limit`` and
                                                                                  ``top_model_check`` for the model
 DR-8  major    Ring size 0, or SLVERR on the    Ring fields are checked first,   ``top_<build>_errors``
                descriptor fetch: the error      and such a job completes through
@@ -65,9 +64,12 @@ DR-10 major    The nucleotide element counted   Element squeezed and measured   
                with x1 cells is about 62 um^2   early, target kept               is in the README and misses the
                before placement, against 60                                      target (known issues)
                after
-DR-11 major    The protein array is about       Macros from about 1 kbit,        Not run: needs ``make pnr``
-               17,400 um^2, so everything else  single-stream traceback element,
-               must stay under 9,400 um^2       every unit budgeted
+DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-<build>`` before
+               17,400 um^2, so everything else  single-stream traceback element, placement: 46.6% protein and 62.5%
+               must stay under 9,400 um^2       every unit budgeted              nucleotide, missed because the
+                                                                                 traceback engine is about twice its
+                                                                                 budget (known issues). ``make pnr``
+                                                                                 not run
 DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips`` (ties from
                and strip 1 reaches 50 at column then merges by higher score,     strip 0 to strip 1 and to strip 2,
                20. A strictly-greater update    then lower column                in both directions) and
@@ -82,13 +84,11 @@ DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read
                                                                                  ``top_<build>_throughput_full_<n>``
                                                                                  (2,000 sequences), latency up to
                                                                                  200 cycles
-DR-15 minor    Step two as three compare-       Element i+1 merges H of element  One OpenSTA run at the slow corner
-               selects in series, up to 2.3 ns  i into the column maximum in its on a synthesized chain of four
-                                                step one                         elements, outside the Makefile:
-                                                                                 1475 ps protein, 1116 ps
-                                                                                 nucleotide, against 1739 ps.
-                                                                                 ``make synth`` times the whole
-                                                                                 design but was not run to the end
+DR-15 minor    Step two as three compare-       Element i+1 merges H of element  ``make element_area`` (four-element
+               selects in series, up to 2.3 ns  i into the column maximum in its chain: +438.5 ps protein, +425.2 ps
+                                                step one                         nucleotide) and ``make
+                                                                                 timing-<build>`` (array +258.7 ps
+                                                                                 protein, +264.0 ps nucleotide)
 ===== ======== ================================ ================================ ==================================
 
 Second review

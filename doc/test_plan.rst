@@ -286,8 +286,9 @@ and ``top_nucleotide_limits`` have not been run to the end yet.
 Traceback tests
 ---------------
 
-The top-level traceback tests run in both builds with queries of at most P
-residues, so they do not depend on strips. Each job sets the scratch registers
+The top-level traceback tests run in both builds. Except for
+``traceback_limit``, their queries have at most P residues, so they do not
+depend on strips. Each job sets the scratch registers
 to exactly the need of its longest traced sequence (8 bytes per residue rounded
 up to 4 KB), or one page more, and sizes its ring for the hits, the list and
 every transcript.
@@ -322,8 +323,8 @@ last completion, and AA against A runs as a job of its own.
 
 The cover points of these tests are at least one saturated traced hit, one
 gapped transcript and, in the nucleotide build, one reverse-strand transcript.
-The pairs stay far below the 16-bit limit, and the 1000 x 1000 cycle figure
-needs a query longer than P, so both are measured in the unit testbench.
+``traceback_limit`` reaches the 16-bit limit with a query longer than P. The
+1000 x 1000 cycle figure is measured in the unit testbench.
 
 Traceback unit testbench
 ------------------------
@@ -394,12 +395,12 @@ figure counts from the first AR handshake on read ID 6 outside the work list
 (the first read of the pair's traceback) to the B response of the last record
 write on write ID 2. The target is 100,000 cycles, and the run fails above it.
 
-===================== ==================== =========================
-Pair                  Cycles               Scratch write bursts
-===================== ==================== =========================
-Near-diagonal         102,947              1,084
-Two long deletions    109,060              1,191
-===================== ==================== =========================
+===================== ====================
+Pair                  Cycles
+===================== ====================
+Near-diagonal         112,224
+Two long deletions    119,557
+===================== ====================
 
 Both figures are from ``make traceback_cycles`` and miss the target. The
 transcripts of both pairs are correct.
@@ -615,43 +616,25 @@ Known failures
 Tests that fail on their merits are kept out of ``make test`` and listed in
 ``TOP_TESTS_KNOWN_FAIL``, which ``make top_known_fail`` runs.
 
+``traceback_cycles`` misses its target of 100,000 cycles (see the figure
+above), so it is in ``TOP_TESTS_KNOWN_FAIL`` too. Every other test, the
+traceback tests of both builds and ``top_<build>_initial_state`` included, is in
+``make test``.
+
 ``top_<build>_initial_state`` runs ``queues`` from the random initial states of
-simulator seeds 3, 5 and 9. With seeds 3, 5, 9, 10 and 11 (of 1 to 12 tried) an
-assertion of the alignment array (``ParityMatch``) fails about two cycles after
-reset is released, before the test has started. It stays out of ``make test``
-until the array stops depending on its initial state.
-
-The traceback tests below fail on faults of the engine that are still open.
-They are in ``TOP_TESTS_KNOWN_FAIL`` too, so ``make top_known_fail`` runs them.
-
-=================================== =================================================
-Target                              Failure
-=================================== =================================================
-``traceback_protein``,              Scratch write bursts never set the last flag on
-``traceback_nucleotide``            their final beat, and after a stop the DMA's
-                                    write side trips its request-against-last
-                                    assertion in the next run. In the nucleotide
-                                    build one band-exit pair gets a transcript that
-                                    rescores to 399 against an exact score of 814
-``traceback_cycles``                102,947 and 109,060 cycles against 100,000
-``top_protein_traceback_abort``,    The engine changes a record while ``rec_valid_o``
-``top_nucleotide_traceback_hits``,  waits for ready (its own assertion)
-``top_nucleotide_traceback_list``
-``top_nucleotide_traceback_errors`` The DMA's write side trips its request-against-
-``top_nucleotide_traceback_abort``  last assertion in the job after a scratch write
-                                    error or an abort
-=================================== =================================================
+simulator seeds 3, 5 and 9. Simulators reset an asynchronous flop only on an
+edge of its reset, and a flop whose clock is gated off during reset would keep
+its random value when the synchronized reset started low. The reset
+synchronizer's simulation model therefore holds its output high until it has
+seen the input reset low, which gives every such flop a falling edge.
 
 Not covered yet
 ---------------
 
-In the unit testbench the phases after the first failing one do not run in a
-seed, so the stop, the long pairs and the limit phases have not yet run against
-the engine in every seed. The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
+The scratch-area rule (8 bytes per residue rounded up to 4 KB) is checked only
 with queries of more than 32 residues, where the engine must keep strip
 boundaries. A scratch area of 0 with a shorter query is not tested. The
-traceback tests at the top level do not reach the 16-bit limit or the 1000 x
-1000 figure, because both need queries longer than P.
+1000 x 1000 cycle figure is measured in the unit testbench only.
 
 The performance counters other than ``CELLS`` and ``SEQS``, the 64-bit counter
 capture, and an interrupt set and cleared in the same cycle are not checked.

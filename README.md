@@ -56,8 +56,7 @@ What works today, and is exercised by `make test`:
 - Performance counters.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
-  in both builds. The protein top-level traceback tests pass. The unit bench and
-  the nucleotide traceback tests do not pass yet (see the known issues).
+  in both builds, with its unit bench and top-level tests in `make test`.
 
 ## Layout
 
@@ -81,7 +80,7 @@ make test               # every unit and top-level test, three named seeds each
 make lint elab          # Verilator -Wall and slang on both builds, Yosys checks
 make mutants            # the committed mutant table, each row against its test
 make top_known_fail     # tests that fail today (known issues), outside CI
-make element_area       # area and timing of one element per build (outside CI)
+make element_area       # area and timing of one array and one traceback element per build (outside CI)
 make synth              # OpenROAD flow synthesis of both builds (outside CI)
 make timing area        # slow-corner timing and unit areas of the synthesized netlists
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
@@ -89,8 +88,10 @@ make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
 make traceback_cycles   # 1000 x 1000 protein traceback cycle count
 ```
 
-`.ci/run` installs what it needs and runs `make lint elab`, `make test` and
-`make mutants`.
+`.ci/run` installs what it needs and runs `make lint elab`, then `make test`
+with `make mutants` beside it. Each seed of a test is its own target (for
+example `top_protein_search.first`), so `make -j` spreads long seeds over the
+cores. `make synth` needs no memory-size override.
 
 ## Measured results
 
@@ -99,17 +100,24 @@ make traceback_cycles   # 1000 x 1000 protein traceback cycle count
 | Protein element area before placement | 140.33 um^2 | 180 um^2 after placement | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | 60 um^2 after placement | `make element_area` |
 | Element register-to-register slack, four-element chain, slow corner | 438.5 ps protein, 425.2 ps nucleotide | at least 0 at 575 MHz | `make element_area` |
-| Cell updates per cycle, 2P query, lengths 100, 400, 1,000 (reduced sets) | protein 0.934 to 0.942 x P, nucleotide 0.934 to 0.939 x P | 0.92 x P | `make top_<build>_throughput_strips` |
+| Traceback element area before placement | 299.66 um^2 protein, 211.19 um^2 nucleotide (410.18 and 303.63 before this design) | | `make element_area` |
+| Traceback element register-to-register slack, four-element chain | 613.1 ps protein, 618.1 ps nucleotide | at least 0 at 575 MHz | `make element_area` |
+| Cell updates per cycle, 2P query, lengths 100, 400, 1,000 (reduced sets) | protein 0.927 to 0.946 x P, nucleotide 0.934 to 0.941 x P | 0.92 x P | `make top_<build>_throughput_strips` |
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100 | protein 0.994 x P, nucleotide 0.988 x P | 0.92 x P | `make top_<build>_throughput_full_100` |
-| Cell updates per cycle, 2P query, 2,000 sequences of length 400 | protein 0.998 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_400` |
-| Cell updates per cycle, 2P query, 2,000 sequences of length 1,000 | protein 0.999 x P, nucleotide not run to the end | 0.92 x P | `make top_<build>_throughput_full_1000` |
-| 8,192-residue query against a set with a 65,535-residue sequence, protein | passed, 4,376 checks | scores equal to a single pass | `make top_protein_limits` |
-| 1000 x 1000 protein traceback | 102,947 cycles near-diagonal, 109,060 with long gaps | 100,000 | `make traceback_cycles` |
-| Protein standard-cell area, synthesized, this design | 42,742 um^2 (array 17,468, traceback engine 16,025), and 20,897 um^2 of macros | | `make synth-protein area-protein` |
-| Array share of standard-cell area, protein, this design | 40.9% | at least 65% after placement | `make area-protein` |
-| Worst setup slack, protein, this design, slow corner, 575 MHz | -747.6 ps (traceback engine paths; array +264.0 ps, every other unit above +237 ps) | at least 0 | `make timing-protein` |
-| Array share and worst slack before the strips, element redesign and traceback engine were merged | protein 73.3% and +331.5 ps, nucleotide 83.3% and -286.7 ps | | `make area-<build> timing-<build>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 400 | protein 0.998 x P, nucleotide 0.997 x P | 0.92 x P | `make top_<build>_throughput_full_400` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 1,000 | protein 0.999 x P, nucleotide 0.999 x P | 0.92 x P | `make top_<build>_throughput_full_1000` |
+| 8,192-residue query against a set with a 65,535-residue sequence | protein passed 4,376 checks, nucleotide passed 1,233 checks | scores equal to a single pass | `make top_<build>_limits` |
+| 1000 x 1000 protein traceback | 112,224 cycles near-diagonal, 119,557 with long gaps | 100,000 | `make traceback_cycles` |
+| Standard-cell area, synthesized | protein 37,518 um^2 (array 17,467, traceback engine 10,868), nucleotide 46,769 um^2 (array 29,228, traceback engine 8,288) | | `make synth-<build> area-<build>` |
+| Macro area, synthesized | protein 21,144 um^2, nucleotide 21,021 um^2 | | `make area-<build>` |
+| Array share of standard-cell area | protein 46.6%, nucleotide 62.5% | at least 65% after placement | `make area-<build>` |
+| Worst setup slack, slow corner, 575 MHz | protein -310.9 ps, nucleotide -289.7 ps, all in the traceback engine (every other unit at least +258.7 ps protein, +264.0 ps nucleotide) | at least 0 | `make timing-<build>` |
 
+The full-size throughput and limits runs were measured on earlier versions of
+the design, before the DMA registered its client requests and the boundary
+manager got one advance register per group of elements, and have not been rerun
+on this one. The reduced throughput runs, which `make test` repeats, were
+measured on this design.
 The throughput runs use read latency random up to 200 cycles and count
 `CELLS / BUSY`. The element figures come from Yosys with the ASAP7 slow-corner
 Liberty and the mapping settings of `syn/config.mk`, before placement. Timing of
@@ -120,26 +128,38 @@ and the reset arcs left out. Placement and routing (`make pnr`) were not run.
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- The traceback unit bench passes its three seeds in the protein build
-  (`make traceback_protein`) and two of three in the nucleotide build
-  (`make traceback_nucleotide`, where seed birch ran past the target's
-  900-second limit on a loaded machine, in its bus error phase). Both targets stay in the
-  known-fail list (`make top_known_fail`) with `top_protein_traceback_abort` and
-  the four `top_nucleotide_traceback_*` tests, which have not been rerun on the
-  last engine fixes. In the first job after a scratch write error or a stop, the
-  DMA's write side was seen to trip its request-against-last assertion.
-- The 1000 x 1000 protein traceback takes 102,947 cycles near-diagonal and
-  109,060 with long gaps (`make traceback_cycles`) against 100,000. Two designs
-  were tried (132,855 and 179,245 cycles for the first). Strip switches cost
-  about 80 cycles more than planned, and an alignment whose band needs more
-  than the 2,048-word direction RAM reruns the banded pass from its start for
-  each window instead of restarting from a checkpoint, so its cost grows with
+- The 1000 x 1000 protein traceback takes 112,224 cycles near-diagonal and 119,557
+  with long gaps (`make traceback_cycles`) against 100,000. Two designs were tried (132,855 and
+  179,245 cycles for the first). An earlier state of the second design, before
+  the fixes that made every unit bench seed pass, took 102,947 and 109,060. Strip switches cost about 80 cycles more than
+  planned, and an alignment whose band needs more than the 2,048-word direction
+  RAM reruns the banded pass from its start for each window, because the
+  checkpoint store of the band state is not built. Its cost therefore grows with
   the square of the window count.
-- The traceback spill's staging FIFO is 4,128 bits of flops, over the flow's
-  4,096-bit limit for memories outside a macro, so `make synth` stops on it. The
-  synthesized figures above were measured with `SYNTH_MEMORY_MAX_BITS=8192` on the command
-  line (protein only). The FIFO must move behind the RAM wrapper (three
-  `fakeregfile_32x46`).
+- The traceback engine is 10,868 um^2 of standard cells in the protein build
+  and 8,288 um^2 in the nucleotide build against a budget of about 5,000 um^2,
+  so the array share is 46.6% (protein) and 62.5% (nucleotide) against 65%
+  (`make area-<build>`). Two rounds were tried: the element redesign with
+  registered job constants per group, then a slimmer traceback element (no
+  carried column, a 6-bit band, clock gates instead of enables) and the spill
+  staging FIFO in macros, which took the engine from 16,025 um^2. Most of what
+  is left is the 193-bit protein row of each of the 32 elements with its
+  32-to-1 select, and the engine's readers and their landing buffers.
+- Timing misses 575 MHz by 310.9 ps (protein) and 289.7 ps (nucleotide) before
+  placement (`make timing-<build>`), on paths inside the traceback engine only:
+  the residue reader's 48-bit next address after a strip change, the strip
+  geometry computed from the walk's row and the end column, and the work-list
+  and boundary readers' fill counts after a command processor state change. Two
+  rounds of fixes (registered DMA client ready outputs and split adders, then
+  registered traceback read requests, a registered direction RAM write and strip
+  width, registered DMA requests and per-group advance registers) took the
+  design from -747.6 ps and -656.3 ps. The walk's direction RAM read address is
+  still formed in the cycle of the read.
+- The DMA's read landing RAM stays at 256 beats. The clients of a database pass
+  need about 180 beats at 200 cycles of read latency, which is more than one row
+  of 128 x 64 macros, so halving it is not possible with the macro shapes here.
+  A lone client now gets a burst accepted every third cycle (not measured as a
+  limit, and the throughput runs stay above target).
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
@@ -150,46 +170,22 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   was not run. The 111 flops (32.37 um^2) are what the two-step, two-stream
   scheme needs, and two redesigns (74.75 to 59.46, then 58.86 um^2) did not
   reach the aim.
-- The protein build with the traceback engine misses the array share by far:
-  40.9% against 65% (`make area-protein`). The engine alone is 16,025 um^2 of
-  standard cells and 16,364 um^2 of macros against a budget of about 5,000
-  um^2, and everything outside the array is 25,274 um^2 against 9,406 um^2.
-  Its timing fails too: -747.6 ps from the engine's boundary reader into the
-  DMA's landing-room count, and -689.8 ps into its direction RAM address
-  (`make timing-protein`). The engine needs an area and timing pass.
-- A protein run of the merged design before the array's job constants were
-  registered per group of 16 elements failed setup by 3,967.5 ps on those
-  unbuffered constants (a fan-out of 256 per bit). With the group copies the
-  array has +264.0 ps. The nucleotide build of this design has not been
-  synthesized.
-- The nucleotide build missed 575 MHz before placement by 286.7 ps
-  (`make timing-nucleotide`, before the merge, the last nucleotide run). The boundary manager's advance
-  register drives every element's clock gate enable and the stream readers, and
-  that net alone takes about 700 ps before buffering. A separate copy of the
-  register for the array was tried and withdrawn, because it made the path
-  worse. The protein area outside the array plus the traceback budget of about
-  5,000 um^2 was 1,802 um^2 over 35/65 of the array (`make area-protein`).
-- `top_<build>_initial_state` fails: with some random initial states
-  (simulator seeds 3, 5, 9, 10 and 11 of 1 to 12) the array's simulation-only
-  parity check (`ParityMatch`) fires two cycles after reset. The likely cause is
-  the behavioural clock-gate latch keeping a random initial value in Verilator
-  until its enable changes. Not yet fixed, and kept out of `make test`.
-- Three of the 27 mutants in `dv/mutants/mutants.tsv` survive every test tried
-  and are marked `known` there (m01, m09, m11, each with its reason), so
-  `make mutants` lists them without running them and `make mutants-known` runs
-  them. One more (m06, a reset value loaded before any use) is waived. The traceback engine's three rows are not
-  drawn yet, because its own tests do not pass.
-- `make top_nucleotide_limits` (8,192-residue query against a 65,535-residue
-  sequence) was not run to the end. The protein run passed its 4,376 checks in
-  25 minutes (`make top_protein_limits`).
-- `make format-check` fails on the testbench files, which are not
-  Verible-formatted. CI takes about 51 minutes on 8 cores, well over its
-  ten-minute aim, because every random test runs three seeds and the mutants
-  rebuild the simulators.
+- Two of the 30 mutants in `dv/mutants/mutants.tsv` (m01, m09) survive every
+  test tried, and a third (m31, drawn in place of m11, whose line is gone)
+  survived `top_protein_search`. They are marked `known` there with their
+  reasons, so `make mutants` lists them without running them and `make
+  mutants-known` runs them. Two (m06 and m30, reset values loaded before any
+  use) are waived. No eqy proof was written.
+- `make format-check` fails on the testbench files and on some RTL files, which
+  are not Verible-formatted. TBD_CI
 - The stream readers need about 3 cycles per sequence to set up, so sequences
   shorter than about 3 residues run below one residue per cycle.
 - When both streams are starved at a pass start, the array clocks idle slots,
   which adds to `ADV` without work.
 - The APB read data and `PSLVERR` are combinational from the APB inputs.
+- Simulators reset an asynchronous flop only on an edge of its reset, so the
+  reset synchronizer's simulation model holds its output high until it has seen
+  the input reset low. The traceback unit bench drives `uv_traceback` without
+  the synchronizer and starts with its reset low.
 - The coverage and formal targets of the sign-off plan are not built, and
   `make pnr` was not run.
