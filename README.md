@@ -177,7 +177,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   mutants-known` runs them. Two (m06 and m30, reset values loaded before any
   use) are waived. No eqy proof was written.
 - `make format-check` fails on the testbench files and on some RTL files, which
-  are not Verible-formatted. TBD_CI
+  are not Verible-formatted.
+- A clean-clone `.ci/run` with an empty HOME takes about 35 minutes on 8 cores
+  (lint and elab 1.5 minutes, then `make test` with `make mutants` beside it),
+  over the half-hour aim of the sign-off plan. The nucleotide top-level tests,
+  the traceback tests above all, are the long pole.
 - The stream readers need about 3 cycles per sequence to set up, so sequences
   shorter than about 3 residues run below one residue per cycle.
 - When both streams are starved at a pass start, the array clocks idle slots,
