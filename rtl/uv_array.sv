@@ -27,7 +27,12 @@ module uv_array
     input  logic         [         GapW-1:0] gap_ext_i,
     input  logic         [         SubW-1:0] match_i,
     input  logic         [         SubW-1:0] mismatch_i,
-    input  logic         [         SubW-1:0] n_score_i
+    input  logic         [         SubW-1:0] n_score_i,
+
+    // Traceback score look-ups in elements 0 to 31 (protein)
+    input  logic                       tb_sel_i,
+    input  logic [TbPes-1:0][ResW-1:0] tb_sel_code_i,
+    output logic [TbPes-1:0][SubW-1:0] tb_sub_o
 );
 
   // Row clock
@@ -148,12 +153,27 @@ module uv_array
     assign group_advance[g] = advance_i[g*AdvanceCopies/NumGroups];
   end
 
+  // Traceback select of each element, tied off past element 31
+  localparam int unsigned TbSelectPes = (Build == BUILD_PROTEIN) ? TbPes : 0;
+
+  logic [ResW-1:0] pe_tb_sel_code[Pes];
+  logic [SubW-1:0] pe_tb_sub     [Pes];
+
+  for (genvar k = 0; k < Pes; k++) begin : g_pe_tb_code
+    if (k < TbSelectPes) begin : g_select
+      assign pe_tb_sel_code[k] = tb_sel_code_i[k];
+    end else begin : g_tie
+      assign pe_tb_sel_code[k] = '0;
+    end
+  end
+
   // Elements
   for (genvar k = 0; k < Pes; k++) begin : g_pe
     uv_array_pe #(
         .Build      (Build),
         .Last       (k == Pes - 1),
-        .RowInverted(k % 2 == 1)
+        .RowInverted(k % 2 == 1),
+        .TbSelect   (k < TbSelectPes)
     ) u_pe (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -183,8 +203,20 @@ module uv_array
         .h_open_o      (h_open[k+1]),
         .h_open_inv_o  (h_open_inv[k+1]),
         .f_o           (f[k+1]),
-        .col_max_o     (col_max[k+1])
+        .col_max_o     (col_max[k+1]),
+        .tb_sel_i      (tb_sel_i),
+        .tb_sel_code_i (pe_tb_sel_code[k]),
+        .tb_sub_o      (pe_tb_sub[k])
     );
+  end
+
+  // Traceback scores, plain signed, and zero from an inactive row
+  for (genvar e = 0; e < TbPes; e++) begin : g_tb_sub
+    if (e < TbSelectPes && e < Pes) begin : g_entry
+      assign tb_sub_o[e] = active[e+1] ? (pe_tb_sub[e] ^ OddBits[SubW-1:0]) : '0;
+    end else begin : g_zero
+      assign tb_sub_o[e] = '0;
+    end
   end
 
   // Element P-1 out
@@ -195,6 +227,14 @@ module uv_array
 
   logic unused_tail;
   assign unused_tail = ^{row[Pes], active[Pes], code[Pes], h_open[Pes], h_open_inv[Pes], slot_i.code};
+
+  if (TbSelectPes == 0) begin : g_no_tb
+    logic unused_tb;
+    assign unused_tb = ^{tb_sel_i, tb_sel_code_i, pe_tb_sub[0]};
+  end else if (TbSelectPes > Pes) begin : g_short_tb
+    logic unused_tb;
+    assign unused_tb = ^tb_sel_code_i;
+  end
 
   if (Build == BUILD_NUCLEOTIDE) begin : g_nucleotide_out
     // A slot leaves exactly 2P advances after it entered, so once 2P advances
@@ -239,6 +279,11 @@ module uv_array
     assign row_in = uv_nuc_row_t'(row_i);
     `UV_ASSERT(NucCodeRange, advance && slot_i.valid |-> slot_i.code <= ResW'(NucN))
     `UV_ASSERT(NucRowCodeRange, row_shift_i && row_in.active |-> row_in.code <= NucN)
+  end
+  `UV_ASSERT_KNOWN(TbSelKnown, tb_sel_i)
+  `UV_ASSERT(TbSelIdle, tb_sel_i |-> !advance)
+  if (TbSelectPes == 0) begin : g_tb_sel_check
+    `UV_ASSERT(TbSelUnused, !tb_sel_i)
   end
   `UV_COVER(OddStall, !advance && $past(advance) ##1 advance)
   `UV_COVER(EvenStall, !advance && $past(advance) ##1 !advance ##1 advance)

@@ -12,6 +12,8 @@ module uv_array_pe
     parameter uv_build_e Build = BUILD_PROTEIN,
     parameter bit Last = 1'b0,
     parameter bit RowInverted = 1'b0,
+    // Protein elements 0 to 31 also serve the traceback's score look-ups
+    parameter bit TbSelect = 1'b0,
     localparam int unsigned RowBits = (Build == BUILD_NUCLEOTIDE) ? NucResW : row_bits(Build),
     localparam int unsigned CodeW = (Build == BUILD_NUCLEOTIDE) ? NucResW : ResW
 ) (
@@ -54,7 +56,12 @@ module uv_array_pe
     output logic [  ScoreW:0] h_open_o,
     output logic [ScoreW-1:0] h_open_inv_o,
     output logic [ScoreW-1:0] f_o,
-    output logic [ScoreW-1:0] col_max_o
+    output logic [ScoreW-1:0] col_max_o,
+
+    // Traceback score look-up, odd bits inverted like the row
+    input  logic            tb_sel_i,
+    input  logic [ResW-1:0] tb_sel_code_i,
+    output logic [SubW-1:0] tb_sub_o
 );
 
   // The adder and majority cells invert their outputs, so every score that
@@ -100,14 +107,34 @@ module uv_array_pe
     assign score = ({SubW{either_n}} & n_score_i)
                  | ({SubW{!either_n && same}} & match_i)
                  | ({SubW{!either_n && !same}} & mismatch_i);
+
+    logic unused_tb;
+
+    assign tb_sub_o  = '0;
+    assign unused_tb = ^{tb_sel_i, tb_sel_code_i};
   end else begin : g_protein
     uv_prot_row_t row;
     logic unused_scores;
 
     assign row = uv_prot_row_t'(row_value);
     assign active_o = row.active;
-    assign score = row.scores[code_i];
     assign unused_scores = ^{match_i, mismatch_i, n_score_i};
+
+    // While the traceback owns the selects the array is idle, so the one
+    // row select serves both
+    if (TbSelect) begin : g_tb_select
+      logic [ResW-1:0] select_code;
+
+      assign select_code = tb_sel_i ? tb_sel_code_i : code_i;
+      assign score = row.scores[select_code];
+      assign tb_sub_o = score;
+    end else begin : g_no_tb_select
+      logic unused_tb;
+
+      assign score = row.scores[code_i];
+      assign tb_sub_o = '0;
+      assign unused_tb = ^{tb_sel_i, tb_sel_code_i};
+    end
   end
 
   // Registers
@@ -367,6 +394,10 @@ module uv_array_pe
   if (Build == BUILD_PROTEIN) begin : g_valid_checks
     `UV_ASSERT_KNOWN(ValidKnown, valid_o)
     `UV_ASSERT(FirstKnown, valid_o |-> !$isunknown(first_o))
+  end
+
+  if (TbSelect && Build != BUILD_PROTEIN) begin : g_tb_build_check
+    $error("uv_array_pe: only protein elements take the traceback selects");
   end
 
 endmodule

@@ -78,103 +78,102 @@ module uv_boundary
   localparam int unsigned DrainW = $clog2(Latency + 1);
   localparam int unsigned CellsW = $clog2(PesNucleotide) + 1;
   localparam int unsigned StoreDepth = 32;
-  localparam int unsigned ResultDepth = 4;
-  localparam int unsigned EntryW = $bits(uv_seq_info_t);
+  // Four entries cover the three results in flight and one more. The FIFO
+  // sits on a 32-row macro, and we use every row to absorb hit filter stalls.
+  localparam int unsigned ResultDepth = 32;
+  localparam int unsigned EntryW = $bits(uv_bnd_entry_t);
   localparam int unsigned StripRowW = StripW + PesW;
   localparam int unsigned CarryW = ColW + ScoreW;
   localparam int unsigned Copies = AdvanceCopies + 2;
 
-  logic                                   primed_q;
-  logic                                   pending_q;
-  logic                                   in_pass_q;
-  logic         [ Copies-1:0]             advance_copies;
-  logic                                   advance_q;
-  logic                                   advance_decide_q;
-  logic                                   parity_q;
-  logic         [ DrainW-1:0]             drain_q;
-  logic                                   pass_done_q;
-  logic                                   stall_in_q;
-  logic                                   stall_out_q;
-  logic         [ CellsW-1:0]             rows_q;
-  logic                                   refill_on_q;
-  logic                                   spill_on_q;
-  logic                                   result_on_q;
-  logic                                   refill_open_q;
-  logic                                   reported_q;
-  uv_unit_err_t                           err_q;
+  logic                                     primed_q;
+  logic                                     pending_q;
+  logic                                     in_pass_q;
+  logic          [   Copies-1:0]            advance_copies;
+  logic                                     advance_q;
+  logic                                     advance_decide_q;
+  logic                                     parity_q;
+  logic          [   DrainW-1:0]            drain_q;
+  logic                                     pass_done_q;
+  logic                                     stall_in_q;
+  logic                                     stall_out_q;
+  logic          [   CellsW-1:0]            rows_q;
+  logic                                     refill_on_q;
+  logic                                     spill_on_q;
+  logic                                     result_on_q;
+  logic                                     refill_open_q;
+  logic                                     reported_q;
+  uv_unit_err_t                             err_q;
 
-  logic                                   stream_next;
-  logic         [        1:0]             stream_ready;
-  logic                                   slot_ready;
-  logic                                   room_hold;
-  logic                                   room_step;
-  logic                                   out_room;
-  logic                                   out_busy;
-  logic                                   both_ended;
-  logic                                   drain_restart;
-  logic         [ DrainW-1:0]             drain_hold;
-  logic         [ DrainW-1:0]             drain_step;
-  logic         [ DrainW-1:0]             drain_d;
-  logic                                   parity_d;
-  logic                                   drained_hold;
-  logic                                   drained_step;
-  logic                                   drained;
-  logic                                   advance_hold;
-  logic                                   advance_step;
-  logic                                   advance_d;
-  logic                                   begin_now;
-  logic                                   begin_late;
-  logic                                   pass_done_d;
+  logic                                     stream_next;
+  logic          [          1:0]            stream_ready;
+  logic                                     slot_ready;
+  logic                                     room_hold;
+  logic                                     room_step;
+  logic                                     out_room;
+  logic                                     out_busy;
+  logic                                     both_ended;
+  logic                                     drain_restart;
+  logic          [   DrainW-1:0]            drain_hold;
+  logic          [   DrainW-1:0]            drain_step;
+  logic          [   DrainW-1:0]            drain_d;
+  logic                                     parity_d;
+  logic                                     drained_hold;
+  logic                                     drained_step;
+  logic                                     drained;
+  logic                                     advance_hold;
+  logic                                     advance_step;
+  logic                                     advance_d;
+  logic                                     begin_now;
+  logic                                     begin_late;
+  logic                                     pass_done_d;
 
-  logic                                   push;
-  logic                                   push_stream;
-  uv_seq_info_t                           push_data;
-  logic         [        1:0]             pop;
-  logic         [        1:0]             head_valid;
-  logic         [        1:0][EntryW-1:0] head;
-  logic         [        1:0]             store_full;
-  logic         [        1:0]             store_empty;
+  logic                                     push;
+  logic                                     push_stream;
+  uv_bnd_entry_t                            push_data;
+  logic          [          1:0]            pop;
+  uv_bnd_entry_t                            head;
+  logic          [          1:0]            store_full;
+  logic          [          1:0]            store_empty;
 
-  logic         [StripRowW:0]             rows_left;
-  logic                                   last_strip;
+  logic          [  StripRowW:0]            rows_left;
+  logic                                     last_strip;
 
   // Carried records, stored per sequence beside the side store
-  logic                                   carry_push;
-  logic                                   carry_stream;
-  logic         [ CarryW-1:0]             carry_data;
-  logic         [        1:0]             carry_head_valid;
-  logic         [        1:0][CarryW-1:0] carry_head;
-  logic         [        1:0]             carry_full;
-  logic         [        1:0]             carry_empty;
+  logic                                     carry_push;
+  logic                                     carry_stream;
+  logic          [   CarryW-1:0]            carry_data;
+  logic          [   CarryW-1:0]            carry_head;
+  logic          [          1:0]            carry_full;
+  logic          [          1:0]            carry_empty;
 
   // Refill reader
-  logic         [        1:0]             lookup_full;
-  logic         [        1:0]             lookup_push;
-  logic         [        1:0]             column_valid;
-  logic         [        1:0][ DataW-1:0] column;
-  logic         [        1:0]             column_pop;
-  logic         [        1:0]             refill_carry_valid;
-  logic         [        1:0][CarryW-1:0] refill_carry;
-  logic         [        1:0]             refill_carry_pop;
-  logic                                   refill_err;
-  logic                                   refill_idle;
+  logic          [          1:0]            lookup_full;
+  logic          [          1:0]            lookup_push;
+  logic          [          1:0]            column_valid;
+  logic          [          1:0][DataW-1:0] column;
+  logic          [          1:0]            column_pop;
+  logic          [          1:0]            refill_carry_valid;
+  logic          [          1:0]            refill_carry_pop;
+  logic                                     refill_err;
+  logic                                     refill_idle;
 
   // Spill writer
-  logic                                   spill_valid;
-  logic                                   spill_stream;
-  logic                                   spill_first;
-  logic                                   spill_last;
-  logic         [        1:0]             spill_word;
-  logic         [ ScoreW-1:0]             spill_h;
-  logic         [ ScoreW-1:0]             spill_f;
-  logic         [  AddrW-1:0]             spill_region;
-  logic         [ ScoreW-1:0]             spill_score;
-  logic         [   ColW-1:0]             spill_col;
-  logic                                   spill_room;
-  logic                                   spill_busy;
-  logic                                   spill_err;
-  logic                                   spill_idle;
-  logic                                   out_busy_slots;
+  logic                                     spill_valid;
+  logic                                     spill_stream;
+  logic                                     spill_first;
+  logic                                     spill_last;
+  logic          [          1:0]            spill_word;
+  logic          [   ScoreW-1:0]            spill_h;
+  logic          [   ScoreW-1:0]            spill_f;
+  logic          [SpillOffW-1:0]            spill_region;
+  logic          [   ScoreW-1:0]            spill_score;
+  logic          [     ColW-1:0]            spill_col;
+  logic                                     spill_room;
+  logic                                     spill_busy;
+  logic                                     spill_err;
+  logic                                     spill_idle;
+  logic                                     out_busy_slots;
 
   // Advance decision for the next cycle. We work out the decision for both
   // outcomes of the advance now in flight, hold and step, and let a copy of
@@ -318,6 +317,7 @@ module uv_boundary
       .pass_start_i  (pass_start_i),
       .in_pass_i     (in_pass_q),
       .refill_on_i   (refill_on_q),
+      .spill_base_i  (job_cfg_i.spill_base[31:BeatOffW]),
       .turn_i        (parity_q),
       .step_i        (advance_decide_q),
       .advance_hold_i(advance_hold),
@@ -341,11 +341,7 @@ module uv_boundary
       .column_i      (column),
       .column_pop_o  (column_pop),
       .carry_valid_i (refill_carry_valid),
-      .carry_i       (refill_carry),
       .carry_pop_o   (refill_carry_pop),
-      .carry_push_o  (carry_push),
-      .carry_stream_o(carry_stream),
-      .carry_data_o  (carry_data),
       .slot_o        (slot_o)
   );
 
@@ -354,9 +350,10 @@ module uv_boundary
       .rst_ni        (rst_ni),
       .job_stop_i    (job_stop_i),
       .issue_en_i    (refill_open_q),
+      .spill_base_i  (job_cfg_i.spill_base),
       .lookup_push_i (lookup_push),
-      .lookup_addr_i ({seq_i[1].spill_addr, seq_i[0].spill_addr}),
-      .lookup_len_i  ({seq_i[1].seq_len, seq_i[0].seq_len}),
+      .lookup_off_i  (push_data.spill_off),
+      .lookup_len_i  (push_data.seq_len),
       .lookup_full_o (lookup_full),
       .req_valid_o   (refill_req_valid_o),
       .req_ready_i   (refill_req_ready_i),
@@ -368,8 +365,10 @@ module uv_boundary
       .column_o      (column),
       .column_pop_i  (column_pop),
       .carry_valid_o (refill_carry_valid),
-      .carry_o       (refill_carry),
       .carry_pop_i   (refill_carry_pop),
+      .carry_push_o  (carry_push),
+      .carry_stream_o(carry_stream),
+      .carry_data_o  (carry_data),
       .bus_err_o     (refill_err),
       .idle_o        (refill_idle)
   );
@@ -384,8 +383,9 @@ module uv_boundary
       .push_i       (push),
       .push_stream_i(push_stream),
       .push_data_i  (push_data),
+      .read_i       (advance_q),
+      .read_stream_i(parity_q),
       .pop_i        (pop),
-      .head_valid_o (head_valid),
       .head_o       (head),
       .full_o       (store_full),
       .empty_o      (store_empty)
@@ -401,8 +401,9 @@ module uv_boundary
       .push_i       (carry_push),
       .push_stream_i(carry_stream),
       .push_data_i  (carry_data),
-      .pop_i        (pop),
-      .head_valid_o (carry_head_valid),
+      .read_i       (advance_q),
+      .read_stream_i(parity_q),
+      .pop_i        (pop & {2{refill_on_q}}),
       .head_o       (carry_head),
       .full_o       (carry_full),
       .empty_o      (carry_empty)
@@ -415,12 +416,13 @@ module uv_boundary
       .rst_ni        (rst_ni),
       .job_stop_i    (job_stop_i),
       .in_pass_i     (in_pass_q),
+      .refill_on_i   (refill_on_q),
       .spill_on_i    (spill_on_q),
       .result_on_i   (result_on_q),
       .capture_i     (advance_q),
       .stream_i      (parity_q),
       .slot_i        (slot_i),
-      .head_valid_i  (head_valid),
+      .stored_i      (~store_empty),
       .head_i        (head),
       .pop_o         (pop),
       .carry_i       (carry_head),
@@ -448,6 +450,7 @@ module uv_boundary
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .job_stop_i  (job_stop_i),
+      .spill_base_i(job_cfg_i.spill_base),
       .col_valid_i (spill_valid),
       .col_stream_i(spill_stream),
       .col_first_i (spill_first),
@@ -507,7 +510,7 @@ module uv_boundary
 
   // Lint: the boundary reads only the query length and strip count of the job
   logic unused;
-  assign unused = ^{job_cfg_i, carry_full, carry_empty, carry_head_valid};
+  assign unused = ^{job_cfg_i, carry_full};
 
   // Pass control and array edge
   `UV_ASSERT(PassStartWhenIdle, pass_start_i |-> !in_pass_q && !pending_q && !job_stop_i)
@@ -551,8 +554,9 @@ module uv_boundary
   `UV_ASSERT(PassStartSpillQuiet, pass_start_i && pass_strip_i == '0 |-> spill_idle && refill_idle)
   `UV_ASSERT(PassStartRefillQuiet, pass_start_i |-> refill_idle)
   `UV_ASSERT(CarryWithSequence, carry_push |-> !carry_full[carry_stream])
-  `UV_ASSERT(CarryAtPop, pop[0] |-> carry_head_valid[0])
-  `UV_ASSERT(CarryAtPopB, pop[1] |-> carry_head_valid[1])
+  `UV_ASSERT(CarryAtPop, pop[0] && refill_on_q |-> !carry_empty[0])
+  `UV_ASSERT(CarryAtPopB, pop[1] && refill_on_q |-> !carry_empty[1])
+  `UV_ASSERT(NoCarryOutsideRefill, !refill_on_q |-> &carry_empty)
   `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
   // Every sequence taken in a pass finishes exactly once, every column that

@@ -16,6 +16,7 @@ module uv_boundary_input
     input logic pass_start_i,
     input logic in_pass_i,
     input logic refill_on_i,
+    input logic [SpillOffW-1:0] spill_base_i,
 
     // Advance control. The turn is the stream of the next advance if the
     // array holds now, and the step copy tells whether it advances now.
@@ -36,25 +37,19 @@ module uv_boundary_input
     input  logic         [1:0] stream_end_i,
 
     // Side store, written when a sequence info is taken
-    input  logic         [1:0] store_full_i,
-    output logic               push_o,
-    output logic               push_stream_o,
-    output uv_seq_info_t       push_data_o,
+    input  logic          [1:0] store_full_i,
+    output logic                push_o,
+    output logic                push_stream_o,
+    output uv_bnd_entry_t       push_data_o,
 
     // Refill reader: regions to fetch, then column beats and carried records
-    input  logic [1:0]                  lookup_full_i,
-    output logic [1:0]                  lookup_push_o,
-    input  logic [1:0]                  column_valid_i,
-    input  logic [1:0][      DataW-1:0] column_i,
-    output logic [1:0]                  column_pop_o,
-    input  logic [1:0]                  carry_valid_i,
-    input  logic [1:0][ColW+ScoreW-1:0] carry_i,
-    output logic [1:0]                  carry_pop_o,
-
-    // Carried record of a sequence entering the array
-    output logic                   carry_push_o,
-    output logic                   carry_stream_o,
-    output logic [ColW+ScoreW-1:0] carry_data_o,
+    input  logic [1:0]            lookup_full_i,
+    output logic [1:0]            lookup_push_o,
+    input  logic [1:0]            column_valid_i,
+    input  logic [1:0][DataW-1:0] column_i,
+    output logic [1:0]            column_pop_o,
+    input  logic [1:0]            carry_valid_i,
+    output logic [1:0]            carry_pop_o,
 
     // Element 0
     output uv_slot_in_t slot_o
@@ -66,27 +61,28 @@ module uv_boundary_input
   localparam int unsigned AheadW = 6;
   localparam int unsigned FOffset = 16;
 
-  logic [       1:0]               in_seq_q;
-  logic [       1:0][  AheadW-1:0] ahead_q;
-  logic [       1:0][WordIdxW-1:0] word_q;
-  logic                            seq_turn_q;
-  logic                            slot_valid_q;
-  logic                            slot_first_q;
-  logic [  ResW-1:0]               slot_code_q;
-  logic [ScoreW-1:0]               slot_h_q;
-  logic [ScoreW-1:0]               slot_f_q;
+  logic         [       1:0]               in_seq_q;
+  logic         [       1:0][  AheadW-1:0] ahead_q;
+  logic         [       1:0][WordIdxW-1:0] word_q;
+  logic                                    seq_turn_q;
+  logic                                    slot_valid_q;
+  logic                                    slot_first_q;
+  logic         [  ResW-1:0]               slot_code_q;
+  logic         [ScoreW-1:0]               slot_h_q;
+  logic         [ScoreW-1:0]               slot_f_q;
 
-  logic                            stream;
-  logic [       1:0]               go_hold;
-  logic [       1:0]               go_step;
-  logic [       1:0]               seq_take;
-  logic [       1:0]               residue_ok;
-  logic [       1:0]               boundary_ok;
-  logic [       1:0]               use_residue;
-  logic [       1:0]               ready;
-  logic [       1:0]               take;
-  logic [       1:0]               first_take;
-  logic [       1:0][   WordW-1:0] word;
+  logic                                    stream;
+  logic         [       1:0]               go_hold;
+  logic         [       1:0]               go_step;
+  logic         [       1:0]               seq_take;
+  logic         [       1:0]               residue_ok;
+  logic         [       1:0]               boundary_ok;
+  logic         [       1:0]               use_residue;
+  logic         [       1:0]               ready;
+  logic         [       1:0]               take;
+  logic         [       1:0]               first_take;
+  logic         [       1:0][   WordW-1:0] word;
+  uv_seq_info_t                            info;
 
   // Sequence infos, one stream per cycle in turn because the side store has one write port
   for (genvar s = 0; s < 2; s++) begin : gen_seq
@@ -98,7 +94,17 @@ module uv_boundary_input
 
   assign push_o = |seq_take;
   assign push_stream_o = seq_take[1];
-  assign push_data_o = seq_i[seq_take[1]];
+  assign info = seq_i[seq_take[1]];
+
+  // Regions lie within 4 GB of the spill base, so the low 32 address bits
+  // give the offset
+  assign push_data_o = '{
+          db_index: info.db_index,
+          strand: info.strand,
+          seq_len: info.seq_len,
+          seq_addr: info.seq_addr,
+          spill_off: info.spill_addr[31:BeatOffW] - spill_base_i
+      };
 
   // Stream of the advance being decided
   assign stream = step_i ? !turn_i : turn_i;
@@ -124,12 +130,7 @@ module uv_boundary_input
     assign carry_pop_o[s] = first_take[s] && refill_on_i;
   end
 
-  assign ready_o        = ready;
-
-  // Carried record of the entering sequence, zero in strip 0
-  assign carry_push_o   = |first_take;
-  assign carry_stream_o = first_take[1];
-  assign carry_data_o   = refill_on_i ? carry_i[first_take[1]] : '0;
+  assign ready_o = ready;
 
   // Sequence tracking
   for (genvar s = 0; s < 2; s++) begin : gen_track

@@ -17,6 +17,7 @@ module uv_boundary_output
     input logic rst_ni,
     input logic job_stop_i,
     input logic in_pass_i,
+    input logic refill_on_i,
     input logic spill_on_i,
     input logic result_on_i,
 
@@ -25,24 +26,24 @@ module uv_boundary_output
     input logic         stream_i,
     input uv_slot_out_t slot_i,
 
-    // Side store
-    input  logic         [1:0]                  head_valid_i,
-    input  uv_seq_info_t [1:0]                  head_i,
-    output logic         [1:0]                  pop_o,
-    input  logic         [1:0][ColW+ScoreW-1:0] carry_i,
+    // Side store, heads of the captured slot's stream
+    input  logic          [            1:0] stored_i,
+    input  uv_bnd_entry_t                   head_i,
+    output logic          [            1:0] pop_o,
+    input  logic          [ColW+ScoreW-1:0] carry_i,
 
     // Spill writer
-    output logic              spill_valid_o,
-    output logic              spill_stream_o,
-    output logic              spill_first_o,
-    output logic              spill_last_o,
-    output logic [       1:0] spill_word_o,
-    output logic [ScoreW-1:0] spill_h_o,
-    output logic [ScoreW-1:0] spill_f_o,
-    output logic [ AddrW-1:0] spill_region_o,
-    output logic [ScoreW-1:0] spill_score_o,
-    output logic [  ColW-1:0] spill_col_o,
-    input  logic              spill_room_i,
+    output logic                 spill_valid_o,
+    output logic                 spill_stream_o,
+    output logic                 spill_first_o,
+    output logic                 spill_last_o,
+    output logic [          1:0] spill_word_o,
+    output logic [   ScoreW-1:0] spill_h_o,
+    output logic [   ScoreW-1:0] spill_f_o,
+    output logic [SpillOffW-1:0] spill_region_o,
+    output logic [   ScoreW-1:0] spill_score_o,
+    output logic [     ColW-1:0] spill_col_o,
+    input  logic                 spill_room_i,
 
     // Hit filter
     output logic       result_valid_o,
@@ -59,40 +60,40 @@ module uv_boundary_output
 
   localparam int unsigned FifoCountW = $clog2(ResultDepth + 1);
 
-  logic                                      cap_valid_q;
-  logic                                      cap_stream_q;
-  logic                                      cap_tag_valid_q;
-  logic                                      cap_tag_first_q;
-  logic         [    ScoreW-1:0]             cap_col_max_q;
-  logic         [    ScoreW-1:0]             cap_h_q;
-  logic         [    ScoreW-1:0]             cap_f_q;
+  logic                                       cap_valid_q;
+  logic                                       cap_stream_q;
+  logic                                       cap_tag_valid_q;
+  logic                                       cap_tag_first_q;
+  logic          [    ScoreW-1:0]             cap_col_max_q;
+  logic          [    ScoreW-1:0]             cap_h_q;
+  logic          [    ScoreW-1:0]             cap_f_q;
 
-  logic         [           1:0][  ColW-1:0] col_q;
-  logic         [           1:0][ScoreW-1:0] best_q;
-  logic         [           1:0][  ColW-1:0] best_col_q;
-  logic                                      seq_done_q;
+  logic          [           1:0][  ColW-1:0] col_q;
+  logic          [           1:0][ScoreW-1:0] best_q;
+  logic          [           1:0][  ColW-1:0] best_col_q;
+  logic                                       seq_done_q;
 
-  uv_seq_info_t                              info;
-  logic                                      head_valid;
-  logic                                      open;
-  logic                                      active;
-  logic                                      is_col;
-  logic         [      ColW-1:0]             col;
-  logic                                      is_last;
-  logic                                      better;
-  logic         [    ScoreW-1:0]             best_new;
-  logic         [      ColW-1:0]             best_col_new;
-  logic         [    ScoreW-1:0]             carry_score;
-  logic         [      ColW-1:0]             carry_col;
-  logic                                      keep_carry;
-  logic         [    ScoreW-1:0]             final_score;
-  logic         [      ColW-1:0]             final_col;
+  uv_bnd_entry_t                              info;
+  logic                                       stored;
+  logic                                       open;
+  logic                                       active;
+  logic                                       is_col;
+  logic          [      ColW-1:0]             col;
+  logic                                       is_last;
+  logic                                       better;
+  logic          [    ScoreW-1:0]             best_new;
+  logic          [      ColW-1:0]             best_col_new;
+  logic          [    ScoreW-1:0]             carry_score;
+  logic          [      ColW-1:0]             carry_col;
+  logic                                       keep_carry;
+  logic          [    ScoreW-1:0]             final_score;
+  logic          [      ColW-1:0]             final_col;
 
-  uv_result_t                                result;
-  logic                                      push;
-  logic                                      push_ready;
-  logic                                      fifo_valid;
-  logic         [FifoCountW-1:0]             fifo_count;
+  uv_result_t                                 result;
+  logic                                       push;
+  logic                                       push_ready;
+  logic                                       fifo_valid;
+  logic          [FifoCountW-1:0]             fifo_count;
 
   // Capture. Slots leaving outside a pass are the reset flush's or a job
   // stop's and are dropped here.
@@ -117,8 +118,8 @@ module uv_boundary_output
   end
 
   // Column of the stream's open sequence, which is always its store head
-  assign head_valid = head_valid_i[cap_stream_q];
-  assign info = head_i[cap_stream_q];
+  assign stored = stored_i[cap_stream_q];
+  assign info = head_i;
   assign open = (col_q[cap_stream_q] != '0);
   assign active = cap_valid_q && !job_stop_i;
   assign is_col = active && cap_tag_valid_q;
@@ -154,8 +155,9 @@ module uv_boundary_output
   end
 
   // Merge with the carried record: higher score, then lower column, so a tie
-  // across strips keeps the earlier column as a single pass would
-  assign {carry_col, carry_score} = carry_i[cap_stream_q];
+  // across strips keeps the earlier column as a single pass would. Strip 0
+  // carries nothing, and its store is empty.
+  assign {carry_col, carry_score} = refill_on_i ? carry_i : '0;
   assign keep_carry = (carry_score > best_new) ||
       ((carry_score == best_new) && (carry_col < best_col_new));
   assign final_score = keep_carry ? carry_score : best_new;
@@ -169,7 +171,7 @@ module uv_boundary_output
   assign spill_word_o = 2'(col - 1'b1);
   assign spill_h_o = cap_h_q;
   assign spill_f_o = cap_f_q;
-  assign spill_region_o = info.spill_addr;
+  assign spill_region_o = info.spill_off;
   assign spill_score_o = final_score;
   assign spill_col_o = final_col;
 
@@ -183,7 +185,7 @@ module uv_boundary_output
   assign result.seq_len = info.seq_len;
   assign result.seq_addr = info.seq_addr;
 
-  uv_fifo #(
+  uv_fifo_ram #(
       .Width($bits(uv_result_t)),
       .Depth(ResultDepth)
   ) u_result_fifo (
@@ -222,8 +224,8 @@ module uv_boundary_output
   // Tags against the store. A sequence opens on a valid first tag, takes valid
   // slots only until its column seq_len, and an idle slot comes only between
   // sequences.
-  `UV_ASSERT(FirstOpensStored, is_col && cap_tag_first_q |-> head_valid && !open)
-  `UV_ASSERT(ColumnOfOpenSequence, is_col && !cap_tag_first_q |-> head_valid && open)
+  `UV_ASSERT(FirstOpensStored, is_col && cap_tag_first_q |-> stored && !open)
+  `UV_ASSERT(ColumnOfOpenSequence, is_col && !cap_tag_first_q |-> stored && open)
   `UV_ASSERT(IdleBetweenSequences, active && !cap_tag_valid_q |-> !open)
   `UV_ASSERT(NoColumnPastEnd, is_col |-> col <= info.seq_len)
   `UV_ASSERT(ResultRoom, push |-> push_ready)

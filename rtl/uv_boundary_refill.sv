@@ -12,12 +12,13 @@ module uv_boundary_refill
     input logic rst_ni,
     input logic job_stop_i,
     input logic issue_en_i,
+    input logic [AddrW-1:0] spill_base_i,
 
     // Regions to fetch, in sequence order per stream
-    input  logic [1:0]              lookup_push_i,
-    input  logic [1:0][  AddrW-1:0] lookup_addr_i,
-    input  logic [1:0][SeqLenW-1:0] lookup_len_i,
-    output logic [1:0]              lookup_full_o,
+    input  logic [          1:0] lookup_push_i,
+    input  logic [SpillOffW-1:0] lookup_off_i,
+    input  logic [  SeqLenW-1:0] lookup_len_i,
+    output logic [          1:0] lookup_full_o,
 
     // DMA read client
     output logic          req_valid_o,
@@ -28,19 +29,22 @@ module uv_boundary_refill
     input  uv_dma_rdata_t data_i,
 
     // Input side
-    output logic [1:0]                  column_valid_o,
-    output logic [1:0][      DataW-1:0] column_o,
-    input  logic [1:0]                  column_pop_i,
-    output logic [1:0]                  carry_valid_o,
-    output logic [1:0][ColW+ScoreW-1:0] carry_o,
-    input  logic [1:0]                  carry_pop_i,
+    output logic [1:0]            column_valid_o,
+    output logic [1:0][DataW-1:0] column_o,
+    input  logic [1:0]            column_pop_i,
+    output logic [1:0]            carry_valid_o,
+    input  logic [1:0]            carry_pop_i,
+
+    // Records into the carry store as they land
+    output logic                   carry_push_o,
+    output logic                   carry_stream_o,
+    output logic [ColW+ScoreW-1:0] carry_data_o,
 
     output logic bus_err_o,
     output logic idle_o
 );
 
-  localparam int unsigned BeatAddrW = AddrW - BeatOffW;
-  localparam int unsigned HalfW = BeatAddrW / 2;
+  localparam int unsigned HalfW = SpillOffW / 2;
   localparam int unsigned PageBeatW = $clog2(PageBytes / BeatBytes);
   localparam int unsigned RegionW = SeqLenW - 1;
   localparam int unsigned SizeW = BurstLenW + 1;
@@ -52,7 +56,6 @@ module uv_boundary_refill
   localparam int unsigned CarryDepth = 4;
   localparam int unsigned CarryCountW = $clog2(CarryDepth + 1);
   localparam int unsigned TagCountW = $clog2(MaxReadsOutstanding + 1);
-  localparam int unsigned CarryW = ColW + ScoreW;
   localparam int unsigned ColOffset = 16;
 
   typedef enum logic [1:0] {
@@ -63,7 +66,7 @@ module uv_boundary_refill
   } fetch_state_e;
 
   typedef struct packed {
-    logic [BeatAddrW-1:0] addr;
+    logic [SpillOffW-1:0] addr;
     logic [SeqLenW-1:0]   len;
   } lookup_t;
 
@@ -74,7 +77,8 @@ module uv_boundary_refill
 
   // Request register shared by both streams
   logic                                           req_valid_q;
-  uv_dma_req_t                                    req_q;
+  logic         [SpillOffW-1:0]                   req_off_q;
+  logic         [BurstLenW-1:0]                   req_len_q;
   logic                                           last_grant_q;
   logic         [          1:0]                   want;
   logic         [          1:0]                   grant;
@@ -90,13 +94,13 @@ module uv_boundary_refill
   logic         [          1:0]                   land_column;
 
   logic         [          1:0][       SizeW-1:0] size;
-  logic         [          1:0][   BeatAddrW-1:0] burst_addr;
+  logic         [          1:0][   SpillOffW-1:0] burst_addr;
 
   // Per-stream fetch walk
   fetch_state_e [          1:0]                   state_q;
-  logic         [          1:0][   BeatAddrW-1:0] cur_q;
+  logic         [          1:0][   SpillOffW-1:0] cur_q;
   logic         [          1:0][     RegionW-1:0] left_q;
-  logic         [          1:0][   BeatAddrW-1:0] carry_addr_q;
+  logic         [          1:0][   SpillOffW-1:0] carry_addr_q;
   logic         [          1:0][  LandCountW-1:0] land_resv_q;
   logic         [          1:0][ CarryCountW-1:0] carry_resv_q;
 
@@ -168,13 +172,14 @@ module uv_boundary_refill
 
   always_ff @(posedge clk_i) begin
     if (|grant) begin
-      req_q.addr <= {burst_addr[grant[1]], BeatOffW'(0)};
-      req_q.len  <= (state_q[grant[1]] == FETCH_CARRY) ? '0 : BurstLenW'(size[grant[1]] - 1'b1);
+      req_off_q <= burst_addr[grant[1]];
+      req_len_q <= (state_q[grant[1]] == FETCH_CARRY) ? '0 : BurstLenW'(size[grant[1]] - 1'b1);
     end
   end
 
   assign req_valid_o = req_valid_q;
-  assign req_o = req_q;
+  assign req_o.addr  = spill_base_i + AddrW'({req_off_q, BeatOffW'(0)});
+  assign req_o.len   = req_len_q;
 
   // Region list and fetch walk per stream
   for (genvar s = 0; s < 2; s++) begin : gen_fetch
@@ -187,7 +192,7 @@ module uv_boundary_refill
         .flush_i    (job_stop_i),
         .in_valid_i (lookup_push_i[s]),
         .in_ready_o (lookup_ready[s]),
-        .in_data_i  (lookup_t'{addr: lookup_addr_i[s][AddrW-1:BeatOffW], len: lookup_len_i[s]}),
+        .in_data_i  (lookup_t'{addr: lookup_off_i, len: lookup_len_i}),
         .out_valid_o(lookup_valid[s]),
         .out_ready_i(lookup_pop[s]),
         .out_data_o (lookup_head[s]),
@@ -232,14 +237,14 @@ module uv_boundary_refill
         cur_q[s]  <= lookup_head[s].addr;
         left_q[s] <= RegionW'(((SeqLenW + 1)'(lookup_head[s].len) + (SeqLenW + 1)'(3)) >> 2);
       end else if (grant[s] && (state_q[s] == FETCH_COLUMNS)) begin
-        cur_q[s]  <= cur_q[s] + BeatAddrW'(size[s]);
+        cur_q[s]  <= cur_q[s] + SpillOffW'(size[s]);
         left_q[s] <= left_q[s] - RegionW'(size[s]);
       end
       if (state_q[s] == FETCH_SETUP) begin
         logic [HalfW:0] low;
-        logic [BeatAddrW-HalfW-1:0] high;
+        logic [SpillOffW-HalfW-1:0] high;
         low  = {1'b0, cur_q[s][HalfW-1:0]} + (HalfW + 1)'(left_q[s]);
-        high = cur_q[s][BeatAddrW-1:HalfW];
+        high = cur_q[s][SpillOffW-1:HalfW];
         if (low[HalfW]) begin
           high = high + 1'b1;
         end
@@ -273,23 +278,26 @@ module uv_boundary_refill
   assign land_column[1] = data_valid_i && !job_stop_i && !tag_head.carry && tag_head.stream;
   assign bus_err_o = data_valid_i && data_i.err;
 
-  // Landing per stream: records in a small FIFO, column beats in a RAM with a
-  // two-beat prefetch in front of the input side
+  // Records go straight to the carry store, which holds them in sequence order
+  // beside the side store. Best score in bits 9:0, its end column in bits 31:16.
+  assign carry_push_o = land_carry;
+  assign carry_stream_o = tag_head.stream;
+  assign carry_data_o = {data_i.data[ColOffset+:ColW], data_i.data[ScoreW-1:0]};
+
+  // Landing per stream: records counted until their sequence enters, column beats in a RAM whose
+  // read register holds the beat in use. The next beat is read the cycle after
+  // a pop, to keep the advance decision off the RAM's read enable. The stream
+  // takes its next column two cycles after a pop at the earliest, so the new
+  // beat is there in time.
   for (genvar s = 0; s < 2; s++) begin : gen_land
     logic [   LandPtrW-1:0] wr_ptr_q;
     logic [   LandPtrW-1:0] rd_ptr_q;
     logic [ LandCountW-1:0] landed_q;
-    logic                   loading_q;
+    logic                   held_q;
     logic                   rd_en;
-    logic [      DataW-1:0] rd_data;
-    logic [      DataW-1:0] pre_q       [2];
-    logic                   pre_head_q;
-    logic [            1:0] pre_count_q;
-    logic                   carry_push;
-    logic                   carry_ready;
-    logic [CarryCountW-1:0] carry_count;
+    logic [CarryCountW-1:0] carry_count_q;
 
-    assign rd_en = (landed_q != '0) && ((2'(pre_count_q) + 2'(loading_q)) < 2'd2) && !job_stop_i;
+    assign rd_en = (landed_q != '0) && !held_q && !job_stop_i;
 
     uv_ram_1r1w #(
         .Width(DataW),
@@ -301,7 +309,7 @@ module uv_boundary_refill
         .wr_data_i(data_i.data),
         .rd_en_i  (rd_en),
         .rd_addr_i(rd_ptr_q),
-        .rd_data_o(rd_data)
+        .rd_data_o(column_o[s])
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,18 +317,16 @@ module uv_boundary_refill
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
         landed_q <= '0;
-        loading_q <= 1'b0;
-        pre_head_q <= 1'b0;
-        pre_count_q <= '0;
+        held_q <= 1'b0;
+        carry_count_q <= '0;
         land_resv_q[s] <= '0;
         carry_resv_q[s] <= '0;
       end else if (job_stop_i) begin
         wr_ptr_q <= '0;
         rd_ptr_q <= '0;
         landed_q <= '0;
-        loading_q <= 1'b0;
-        pre_head_q <= 1'b0;
-        pre_count_q <= '0;
+        held_q <= 1'b0;
+        carry_count_q <= '0;
         land_resv_q[s] <= '0;
         carry_resv_q[s] <= '0;
       end else begin
@@ -330,12 +336,14 @@ module uv_boundary_refill
         if (rd_en) begin
           rd_ptr_q <= rd_ptr_q + 1'b1;
         end
-        landed_q  <= landed_q + LandCountW'(land_column[s]) - LandCountW'(rd_en);
-        loading_q <= rd_en;
-        if (column_pop_i[s]) begin
-          pre_head_q <= !pre_head_q;
+        landed_q <= landed_q + LandCountW'(land_column[s]) - LandCountW'(rd_en);
+        if (rd_en) begin
+          held_q <= 1'b1;
+        end else if (column_pop_i[s]) begin
+          held_q <= 1'b0;
         end
-        pre_count_q <= pre_count_q + 2'(loading_q) - 2'(column_pop_i[s]);
+        carry_count_q <= carry_count_q +
+            CarryCountW'(land_carry && (tag_head.stream == 1'(s))) - CarryCountW'(carry_pop_i[s]);
         land_resv_q[s] <= land_resv_q[s] -
             LandCountW'(column_pop_i[s]) +
             ((grant[s] && state_q[s] == FETCH_COLUMNS) ? LandCountW'(size[s]) : '0);
@@ -344,40 +352,12 @@ module uv_boundary_refill
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (loading_q) begin
-        pre_q[pre_head_q^(pre_count_q==2'd1)] <= rd_data;
-      end
-    end
+    assign column_valid_o[s] = held_q;
+    assign carry_valid_o[s]  = (carry_count_q != '0);
 
-    assign column_valid_o[s] = (pre_count_q != '0);
-    assign column_o[s] = pre_q[pre_head_q];
-
-    // Record: best score in bits 9:0, its end column in bits 31:16
-    assign carry_push = land_carry && (tag_head.stream == 1'(s));
-
-    uv_fifo #(
-        .Width(CarryW),
-        .Depth(CarryDepth)
-    ) u_carry (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (job_stop_i),
-        .in_valid_i (carry_push),
-        .in_ready_o (carry_ready),
-        .in_data_i  ({data_i.data[ColOffset+:ColW], data_i.data[ScoreW-1:0]}),
-        .out_valid_o(carry_valid_o[s]),
-        .out_ready_i(carry_pop_i[s]),
-        .out_data_o (carry_o[s]),
-        .count_o    (carry_count)
-    );
-
-    `UV_ASSERT(LandedInReserve,
-               landed_q + LandCountW'(pre_count_q) + LandCountW'(loading_q) <= land_resv_q[s])
+    `UV_ASSERT(LandedInReserve, landed_q + LandCountW'(held_q) <= land_resv_q[s])
     `UV_ASSERT(ReserveInRange, land_resv_q[s] <= LandCountW'(LandDepth))
-    `UV_ASSERT(CarryInReserve, carry_count <= carry_resv_q[s])
-    `UV_ASSERT(CarryRoom, carry_push |-> carry_ready)
-    `UV_ASSERT(PrefetchInRange, pre_count_q + 2'(loading_q) <= 2'd2)
+    `UV_ASSERT(CarryInReserve, carry_count_q <= carry_resv_q[s])
     `UV_ASSERT(PopNeedsColumn, column_pop_i[s] |-> column_valid_o[s])
     `UV_ASSERT(PopNeedsCarry, carry_pop_i[s] |-> carry_valid_o[s])
     `UV_ASSERT(LookupRoom, lookup_push_i[s] |-> lookup_ready[s])
@@ -385,7 +365,7 @@ module uv_boundary_refill
 
   // Idle once every issued burst has returned
   assign idle_o = !req_valid_q && !tag_valid && (state_q == {FETCH_IDLE, FETCH_IDLE}) &&
-      !lookup_valid[0] && !lookup_valid[1];
+      (lookup_count == '0);
 
   logic unused;
   assign unused = ^{tag_count, data_i.data[DataW-1:ColOffset+ColW],

@@ -11,18 +11,19 @@ module uv_boundary_spill
     input logic clk_i,
     input logic rst_ni,
     input logic job_stop_i,
+    input logic [AddrW-1:0] spill_base_i,
 
     // Columns of a spill strip from the output side
-    input logic              col_valid_i,
-    input logic              col_stream_i,
-    input logic              col_first_i,
-    input logic              col_last_i,
-    input logic [       1:0] col_word_i,
-    input logic [ScoreW-1:0] col_h_i,
-    input logic [ScoreW-1:0] col_f_i,
-    input logic [ AddrW-1:0] col_region_i,
-    input logic [ScoreW-1:0] best_score_i,
-    input logic [  ColW-1:0] best_col_i,
+    input logic                 col_valid_i,
+    input logic                 col_stream_i,
+    input logic                 col_first_i,
+    input logic                 col_last_i,
+    input logic [          1:0] col_word_i,
+    input logic [   ScoreW-1:0] col_h_i,
+    input logic [   ScoreW-1:0] col_f_i,
+    input logic [SpillOffW-1:0] col_region_i,
+    input logic [   ScoreW-1:0] best_score_i,
+    input logic [     ColW-1:0] best_col_i,
 
     // DMA write client
     output logic          req_valid_o,
@@ -41,79 +42,80 @@ module uv_boundary_spill
     output logic idle_o
 );
 
-  localparam int unsigned BeatAddrW = AddrW - BeatOffW;
   localparam int unsigned PageBeatW = $clog2(PageBytes / BeatBytes);
   localparam int unsigned WordW = 32;
   localparam int unsigned BufDepth = 32;
   localparam int unsigned BufPtrW = $clog2(BufDepth);
   localparam int unsigned BufCountW = $clog2(BufDepth + 1);
-  localparam int unsigned BurstDepth = 8;
+  // A burst has at least one beat in the buffer until it starts, so a list as
+  // deep as the buffer never runs full. At 1 kbit per stream it sits on a macro.
+  localparam int unsigned BurstDepth = BufDepth;
   localparam int unsigned BurstCountW = $clog2(BurstDepth + 1);
   localparam int unsigned ReqDepth = 4;
-  localparam int unsigned OutDepth = 3;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned PendW = $clog2(MaxWritesOutstanding + 1);
   localparam int unsigned SizeW = BurstLenW + 1;
   localparam int unsigned ColOffset = 16;
 
+  // Stored beats keep only the used bits: the first word in 26 bits, wide
+  // enough for the record's end column, and the other three in 20 bits each
+  localparam int unsigned PairW = 2 * ScoreW;
+  localparam int unsigned FirstW = ColW + ScoreW;
+  localparam int unsigned StoredW = FirstW + 3 * PairW;
+
   // Beats that may still arrive for a stream after room_o is sampled: two
   // slots in flight and the one being decided, each a column beat and a record
   localparam int unsigned BufMargin = 8;
-  localparam int unsigned BurstMargin = 6;
 
   typedef struct packed {
-    logic [BeatAddrW-1:0] addr;
+    logic [SpillOffW-1:0] addr;
     logic [BurstLenW-1:0] len;
   } burst_t;
 
   // Mover state
-  logic                                    move_q;
-  logic                                    move_stream_q;
-  logic   [    SizeW-1:0]                  move_left_q;
-  logic                                    move_pick_q;
-  logic                                    fetch_q;
-  logic                                    fetch_stream_q;
-  logic                                    fetch_last_q;
-  logic   [          1:0]                  burst_valid;
-  burst_t [          1:0]                  burst_head;
-  logic   [          1:0]                  burst_pop;
-  logic   [          1:0][BurstCountW-1:0] burst_count;
-  logic   [          1:0][  BufCountW-1:0] buf_count_q;
-  logic   [          1:0][    BufPtrW-1:0] buf_rd_ptr_q;
-  logic   [          1:0][      DataW-1:0] buf_rd_data;
-  logic   [          1:0]                  best_pending_q;
-  logic   [          1:0][    BurstLenW:0] open_len_q;
-  logic                                    start;
-  logic                                    start_stream;
-  logic                                    fetch;
-  logic                                    req_ready;
-  logic                                    req_fifo_valid;
-  burst_t                                  req_head;
-  logic                                    out_ready;
-  logic                                    out_valid;
-  logic   [OutCountW-1:0]                  out_count;
-  logic   [    PendW-1:0]                  pending_q;
-  logic                                    req_take;
-  logic   [          2:0]                  req_count;
+  logic                                  move_q;
+  logic                                  move_stream_q;
+  logic   [  SizeW-1:0]                  move_left_q;
+  logic                                  move_pick_q;
+  logic                                  out_valid_q;
+  logic                                  out_stream_q;
+  logic                                  out_last_q;
+  logic   [        1:0]                  burst_valid;
+  burst_t [        1:0]                  burst_head;
+  logic   [        1:0]                  burst_pop;
+  logic   [        1:0][BurstCountW-1:0] burst_count;
+  logic   [        1:0][  BufCountW-1:0] buf_count_q;
+  logic   [        1:0][    BufPtrW-1:0] buf_rd_ptr_q;
+  logic   [        1:0][    StoredW-1:0] buf_rd_data;
+  logic   [        1:0]                  best_pending_q;
+  logic   [        1:0][    BurstLenW:0] open_len_q;
+  logic                                  start;
+  logic                                  start_stream;
+  logic                                  fetch;
+  logic                                  req_ready;
+  logic                                  req_fifo_valid;
+  burst_t                                req_head;
+  logic   [StoredW-1:0]                  out_stored;
+  logic   [  PendW-1:0]                  pending_q;
+  logic                                  req_take;
+  logic   [        2:0]                  req_count;
 
   // Assembly, buffer and burst cutting per stream
   for (genvar s = 0; s < 2; s++) begin : gen_stream
-    logic                 column;
-    logic                 beat_column;
-    logic                 write;
-    logic [    DataW-1:0] packed_beat;
-    logic [    DataW-1:0] beat;
-    logic [    DataW-1:0] pack_q;
-    logic [    DataW-1:0] best_q;
-    logic [BeatAddrW-1:0] next_addr_q;
-    logic [BeatAddrW-1:0] beat_addr;
-    logic [BeatAddrW-1:0] open_addr_q;
-    logic [BeatAddrW-1:0] burst_addr;
-    logic [  BurstLenW:0] burst_len;
-    logic                 cut;
-    logic [  BufPtrW-1:0] wr_ptr_q;
-    logic                 burst_ready;
-    logic                 read;
+    logic                            column;
+    logic                            beat_column;
+    logic                            write;
+    logic [          3:0][PairW-1:0] words;
+    logic [  StoredW-1:0]            beat;
+    logic [          2:0][PairW-1:0] pack_q;
+    logic [SpillOffW-1:0]            next_addr_q;
+    logic [SpillOffW-1:0]            beat_addr;
+    logic [SpillOffW-1:0]            open_addr_q;
+    logic [SpillOffW-1:0]            burst_addr;
+    logic [  BurstLenW:0]            burst_len;
+    logic                            cut;
+    logic [  BufPtrW-1:0]            wr_ptr_q;
+    logic                            burst_ready;
+    logic                            read;
 
     assign read = fetch && (move_stream_q == 1'(s));
 
@@ -121,25 +123,23 @@ module uv_boundary_spill
     assign beat_column = column && (col_last_i || (col_word_i == 2'd3));
     assign write = beat_column || (best_pending_q[s] && !job_stop_i);
 
-    // H in bits 9:0 and F in bits 25:16 of each column word. Unused words of
-    // the last beat are written as zero.
+    // Column words, F above H. Unused words of the last beat stay zero.
     always_comb begin
-      logic [WordW-1:0] word;
-      word = '0;
-      word[ScoreW-1:0] = col_h_i;
-      word[ColOffset+:ScoreW] = col_f_i;
-      packed_beat = (col_word_i == 2'd0) ? DataW'(word) : pack_q;
-      packed_beat[col_word_i*WordW+:WordW] = word;
+      words = '0;
+      if (col_word_i != 2'd0) begin
+        words[2:0] = pack_q;
+      end
+      words[col_word_i] = {col_f_i, col_h_i};
     end
 
-    assign beat = beat_column ? packed_beat : best_q;
+    // The record waits a cycle in the packing register, which the stream's
+    // next sequence only reads from its second column on
+    assign beat = beat_column ? {words[3:1], (FirstW - PairW)'(0), words[0]} :
+        StoredW'(FirstW'(pack_q));
 
     always_ff @(posedge clk_i) begin
       if (column) begin
-        pack_q <= packed_beat;
-      end
-      if (column && col_last_i) begin
-        best_q <= DataW'({best_col_i, (ColOffset - ScoreW)'(0), best_score_i});
+        pack_q <= col_last_i ? (3 * PairW)'({best_col_i, best_score_i}) : words[2:0];
       end
     end
 
@@ -152,7 +152,7 @@ module uv_boundary_spill
     end
 
     // Beat addresses run on from the region start
-    assign beat_addr = (column && col_first_i) ? col_region_i[AddrW-1:BeatOffW] : next_addr_q;
+    assign beat_addr = (column && col_first_i) ? col_region_i : next_addr_q;
 
     always_ff @(posedge clk_i) begin
       if (write) begin
@@ -184,7 +184,7 @@ module uv_boundary_spill
       end
     end
 
-    uv_fifo #(
+    uv_fifo_ram #(
         .Width($bits(burst_t)),
         .Depth(BurstDepth)
     ) u_bursts (
@@ -202,7 +202,7 @@ module uv_boundary_spill
 
     // Beat buffer. A job stop drops what the mover has not started.
     uv_ram_1r1w #(
-        .Width(DataW),
+        .Width(StoredW),
         .Depth(BufDepth)
     ) u_buf (
         .clk_i    (clk_i),
@@ -235,6 +235,7 @@ module uv_boundary_spill
     end
 
     `UV_ASSERT(BurstRoom, cut |-> burst_ready)
+    `UV_ASSERT(BurstsInBuffer, BufCountW'(burst_count[s]) <= buf_count_q[s])
     `UV_ASSERT(BufferRoom, write |-> buf_count_q[s] != BufCountW'(BufDepth))
     `UV_ASSERT(RecordAfterColumn, best_pending_q[s] |-> !column)
     `UV_ASSERT(FirstAtWordZero, column && col_first_i |-> col_word_i == 2'd0)
@@ -244,20 +245,26 @@ module uv_boundary_spill
   // Mover: one burst at a time, a stream with a waiting burst in turn. Its
   // request is queued when the burst starts, and the DMA takes the request once
   // every beat is staged. A started burst is always finished, even after a
-  // job stop, because the DMA's staging is not flushed.
+  // job stop, because the DMA's staging is not flushed. The buffer's read
+  // register is the output stage, so a beat is read only when the last one
+  // is taken.
   assign start_stream = burst_valid[1] && (!burst_valid[0] || !move_pick_q);
   assign start = !move_q && (|burst_valid) && req_ready && !job_stop_i;
   assign burst_pop[0] = start && !start_stream;
   assign burst_pop[1] = start && start_stream;
-  assign fetch = move_q && (OutCountW'(out_count) + OutCountW'(fetch_q) < OutCountW'(OutDepth));
+  assign fetch = move_q && (!out_valid_q || data_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       move_q <= 1'b0;
       move_pick_q <= 1'b0;
-      fetch_q <= 1'b0;
+      out_valid_q <= 1'b0;
     end else begin
-      fetch_q <= fetch;
+      if (fetch) begin
+        out_valid_q <= 1'b1;
+      end else if (data_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
       if (start) begin
         move_q <= 1'b1;
         move_pick_q <= !start_stream;
@@ -274,27 +281,27 @@ module uv_boundary_spill
     end else if (fetch) begin
       move_left_q <= move_left_q - 1'b1;
     end
-    fetch_stream_q <= move_stream_q;
-    fetch_last_q   <= (move_left_q == SizeW'(1));
+    if (fetch) begin
+      out_stream_q <= move_stream_q;
+      out_last_q   <= (move_left_q == SizeW'(1));
+    end
   end
 
-  uv_fifo #(
-      .Width($bits(uv_dma_wdata_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fetch_q),
-      .in_ready_o (out_ready),
-      .in_data_i  (uv_dma_wdata_t'{data: buf_rd_data[fetch_stream_q], last: fetch_last_q}),
-      .out_valid_o(out_valid),
-      .out_ready_i(data_ready_i),
-      .out_data_o (data_o),
-      .count_o    (out_count)
-  );
+  // Write data, zeros in the unused bits of each word
+  assign out_stored = buf_rd_data[out_stream_q];
 
-  assign data_valid_o = out_valid;
+  always_comb begin
+    data_o = '0;
+    data_o.data[ScoreW-1:0] = out_stored[ScoreW-1:0];
+    data_o.data[ColOffset+:ColW] = out_stored[ScoreW+:ColW];
+    for (int k = 1; k < 4; k++) begin
+      data_o.data[k*WordW+:ScoreW] = out_stored[FirstW+(k-1)*PairW+:ScoreW];
+      data_o.data[k*WordW+ColOffset+:ScoreW] = out_stored[FirstW+(k-1)*PairW+ScoreW+:ScoreW];
+    end
+    data_o.last = out_last_q;
+  end
+
+  assign data_valid_o = out_valid_q;
 
   uv_fifo #(
       .Width($bits(burst_t)),
@@ -313,7 +320,7 @@ module uv_boundary_spill
   );
 
   assign req_valid_o = req_fifo_valid;
-  assign req_o.addr = {req_head.addr, BeatOffW'(0)};
+  assign req_o.addr = spill_base_i + AddrW'({req_head.addr, BeatOffW'(0)});
   assign req_o.len = req_head.len;
   assign req_take = req_valid_o && req_ready_i;
 
@@ -331,18 +338,11 @@ module uv_boundary_spill
 
   // Room for everything the array may still deliver
   assign room_o = (buf_count_q[0] <= BufCountW'(BufDepth - BufMargin)) &&
-      (buf_count_q[1] <= BufCountW'(BufDepth - BufMargin)) &&
-      (burst_count[0] <= BurstCountW'(BurstDepth - BurstMargin)) &&
-      (burst_count[1] <= BurstCountW'(BurstDepth - BurstMargin));
+      (buf_count_q[1] <= BufCountW'(BufDepth - BufMargin));
   assign busy_o = |best_pending_q;
-  assign idle_o = !move_q && !fetch_q && !out_valid && !req_fifo_valid && (pending_q == '0) &&
-      !(|burst_valid) && !(|best_pending_q) && (open_len_q == '0) && (buf_count_q == '0);
+  assign idle_o = !move_q && !out_valid_q && !req_fifo_valid && (pending_q == '0) &&
+      (burst_count == '0) && !(|best_pending_q) && (open_len_q == '0) && (buf_count_q == '0);
 
-  // Region addresses are whole beats
-  logic unused;
-  assign unused = ^col_region_i[BeatOffW-1:0];
-
-  `UV_ASSERT(OutRoom, fetch_q |-> out_ready)
   `UV_ASSERT(ReqInLimit, req_count <= 3'(ReqDepth))
   `UV_ASSERT(ResponseExpected, resp_valid_i |-> pending_q != '0)
   `UV_ASSERT(PendingInLimit, pending_q <= PendW'(MaxWritesOutstanding))

@@ -64,6 +64,8 @@ module uv_cmd
   localparam int unsigned AddrHighW = AddrW - DescOffW - AddrLowW;
   localparam int unsigned RingTopW = AddrW - RecOffW - RingSizeW;
   localparam int unsigned BeatW = $clog2(DescBeats);
+  localparam int unsigned PageOffW = 12;
+  localparam int unsigned AreaHiW = AddrW - 32;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -84,48 +86,87 @@ module uv_cmd
     ST_END
   } state_e;
 
-  state_e                                     state_q;
+  state_e                                    state_q;
 
   // Queue state
-  logic        [NumQueues-1:0][QueueIdxW-1:0] head_q;
-  logic        [NumQueues-1:0]                pending_q;
-  logic        [NumQueues-1:0]                halted_q;
-  uv_err_e     [NumQueues-1:0]                halt_code_q;
-  logic        [NumQueues-1:0][QueueIdxW-1:0] halt_index_q;
-  logic        [NumQueues-1:0]                abort_pending_q;
-  logic        [NumQueues-1:0][QueueIdxW-1:0] abort_index_q;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] head;
+  logic       [NumQueues-1:0]                pending_q;
+  logic       [NumQueues-1:0]                halted_q;
+  uv_err_e    [NumQueues-1:0]                halt_code;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] halt_index;
+  logic       [NumQueues-1:0]                abort_pending_q;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] abort_index;
 
   // Running job
-  logic        [   QueueW-1:0]                active_q;
-  logic        [QueueIdxW-1:0]                index_q;
-  logic        [QueueIdxW-1:0]                next_head_q;
-  uv_err_e                                    code_q;
-  uv_client_e                                 client_q;
-  logic                                       reg_only_q;
-  logic                                       stopped_q;
-  logic                                       stop_settled_q;
-  logic        [   StripW-1:0]                strip_q;
-  logic        [    BeatW-1:0]                beat_q;
-  logic                                       read_err_q;
-  logic                                       prof_start_q;
-  logic                                       pass_start_q;
-  logic                                       list_start_q;
-  logic                                       tb_start_q;
+  logic       [   QueueW-1:0]                active_q;
+  uv_err_e                                   code_q;
+  uv_client_e                                client_q;
+  logic                                      reg_only_q;
+  logic                                      stopped_q;
+  logic                                      stop_settled_q;
+  logic       [   StripW-1:0]                strip_q;
+  logic       [    BeatW-1:0]                beat_q;
+  logic                                      read_err_q;
+  logic                                      prof_start_q;
+  logic                                      pass_start_q;
+  logic                                      list_start_q;
+  logic                                      tb_start_q;
 
-  // Fetch address and descriptor checks, written before use
-  logic        [   AddrLowW:0]                addr_low_q;
-  logic        [AddrHighW-1:0]                addr_high_q;
-  logic        [    AddrW-1:0]                req_addr_q;
-  uv_job_cfg_t                                job_cfg_q;
-  logic                                       bad_desc_q;
-  logic                                       bad_len_q;
-  logic                                       ring_unusable_q;
-  logic                                       ring_top_q;
-  logic        [  RingSizeW:0]                ring_sum_q;
+  // Fetch address, job configuration and descriptor checks, written before use
+  typedef struct packed {
+    logic [QueueW-1:0]    queue;
+    logic [QueueIdxW-1:0] desc_index;
+  } fetch_t;
+
+  typedef struct packed {
+    uv_tb_sel_e            tb_sel;
+    logic                  strand_fwd;
+    logic                  strand_rev;
+    logic [AlphaSizeW-1:0] alpha_size;
+    logic [QueryLenW-1:0]  query_len;
+    logic [GapW-1:0]       gap_open;
+    logic [GapW-1:0]       gap_ext;
+    logic [ScoreW-1:0]     threshold;
+    logic [SubW-1:0]       match;
+    logic [SubW-1:0]       mismatch;
+    logic [SubW-1:0]       n_score;
+    logic [TagW-1:0]       tag;
+  } scoring_t;
+
+  typedef struct packed {
+    logic [AddrW-1:0]     query_addr;
+    logic [AddrW-1:0]     seg_addr;
+    logic [SegCountW-1:0] seg_count;
+  } database_t;
+
+  typedef struct packed {
+    logic [AddrW-1:0] matrix_addr;
+    logic [AddrW-1:0] ring_base;
+  } tables_t;
+
+  typedef struct packed {
+    logic [AddrW-1:0] spill_base;
+    logic [AddrW-1:0] spill_size;
+    logic [AddrW-1:0] scratch_base;
+    logic [AddrW-1:0] scratch_size;
+  } areas_t;
+
+  logic        [   AddrLowW:0] addr_low_q;
+  fetch_t                      fetch_q;
+  scoring_t                    scoring_q;
+  database_t                   database_q;
+  tables_t                     tables_q;
+  logic        [RingSizeW-1:0] ring_size_q;
+  logic        [   StripW-1:0] num_strips_q;
+  areas_t                      areas_q;
+  uv_job_cfg_t                 job_cfg;
+  logic                        bad_desc_q;
+  logic                        bad_len_q;
+  logic                        bad_ring_q;
 
   // Queue selection, lowest index first
-  logic        [NumQueues-1:0]                ready_queues;
-  logic        [   QueueW-1:0]                pick;
+  logic        [NumQueues-1:0] ready_queues;
+  logic        [   QueueW-1:0] pick;
 
   assign ready_queues = pending_q & ~halted_q & {NumQueues{enable_i}};
 
@@ -138,14 +179,17 @@ module uv_cmd
     end
   end
 
-  // Fields of the active queue
+  // Fields of the active queue. The registers refuse ring writes while the
+  // queue has jobs, so these hold still for the whole job.
   uv_queue_cfg_t                 active_cfg;
   logic          [QueueIdxW-1:0] active_head;
   logic          [QueueIdxW-1:0] head_inc;
+  logic          [QueueIdxW-1:0] next_head;
 
   assign active_cfg = queue_cfg_i[active_q];
-  assign active_head = head_q[active_q];
+  assign active_head = head[active_q];
   assign head_inc = active_head + 1'b1;
+  assign next_head = (head_inc == active_cfg.size) ? '0 : head_inc;
 
   // Descriptor beat k lands in bits 128k+127:128k, so each field is taken
   // from its place in a copy of the beat spread over the whole descriptor.
@@ -165,30 +209,33 @@ module uv_cmd
   logic              bad_len;
 
   assign strand_bad = (Build == BUILD_PROTEIN) ?
-      !(job_cfg_q.strand_fwd && !job_cfg_q.strand_rev) :
-      !(job_cfg_q.strand_fwd || job_cfg_q.strand_rev);
+      !(job_cfg.strand_fwd && !job_cfg.strand_rev) :
+      !(job_cfg.strand_fwd || job_cfg.strand_rev);
   assign alpha_bad = (Build == BUILD_PROTEIN)
-                  && (job_cfg_q.alpha_size == '0 || job_cfg_q.alpha_size > AlphaSizeW'(AlphaMax));
-  assign addr_misaligned = |{job_cfg_q.query_addr[BeatOffW-1:0],
-                             job_cfg_q.seg_addr[BeatOffW-1:0],
-                             job_cfg_q.matrix_addr[BeatOffW-1:0]};
-  assign bad_desc = (job_cfg_q.tb_sel == TB_INVALID) || strand_bad || alpha_bad
-                 || (job_cfg_q.gap_ext > job_cfg_q.gap_open) || addr_misaligned
-                 || (job_cfg_q.seg_count == '0);
+                  && (job_cfg.alpha_size == '0 || job_cfg.alpha_size > AlphaSizeW'(AlphaMax));
+  assign addr_misaligned = |{job_cfg.query_addr[BeatOffW-1:0],
+                             job_cfg.seg_addr[BeatOffW-1:0],
+                             job_cfg.matrix_addr[BeatOffW-1:0]};
+  assign bad_desc = (job_cfg.tb_sel == TB_INVALID) || strand_bad || alpha_bad
+                 || (job_cfg.gap_ext > job_cfg.gap_open) || addr_misaligned
+                 || (job_cfg.seg_count == '0);
 
-  assign num_strips = StripW'((job_cfg_q.query_len >> StripShift)
-                             + QueryLenW'(job_cfg_q.query_len[StripShift-1:0] != '0));
+  assign num_strips = StripW'((job_cfg.query_len >> StripShift)
+                             + QueryLenW'(job_cfg.query_len[StripShift-1:0] != '0));
 
-  assign bad_len = (job_cfg_q.query_len == '0) || (job_cfg_q.query_len > QueryLenW'(QueryLenMax));
+  assign bad_len = (job_cfg.query_len == '0) || (job_cfg.query_len > QueryLenW'(QueryLenMax));
 
   // Result ring checks: empty, misaligned, or ending past the address space.
   // The end in slots is the top address bits plus the 25-bit sum of the low
   // ones and the size, so it passes 2^43 slots only when the top bits are all
   // ones and the sum carries with a nonzero remainder.
-  logic ring_bad;
+  logic [RingSizeW:0] ring_sum;
+  logic               ring_bad;
 
-  assign ring_bad = ring_unusable_q
-                 || (ring_top_q && ring_sum_q[RingSizeW] && (ring_sum_q[RingSizeW-1:0] != '0));
+  assign ring_sum = {1'b0, job_cfg.ring_base[RecOffW+:RingSizeW]} + {1'b0, job_cfg.ring_size};
+  assign ring_bad = (job_cfg.ring_size == '0) || (job_cfg.ring_base[RecOffW-1:0] != '0)
+                 || (&job_cfg.ring_base[AddrW-1-:RingTopW] && ring_sum[RingSizeW]
+                     && (ring_sum[RingSizeW-1:0] != '0));
 
   // First unit error, lowest unit first
   logic       err_any;
@@ -223,7 +270,6 @@ module uv_cmd
     if (!rst_ni) begin
       state_q <= ST_IDLE;
       active_q <= '0;
-      index_q <= '0;
       code_q <= ERR_NONE;
       client_q <= CLIENT_CMD;
       reg_only_q <= 1'b0;
@@ -257,10 +303,7 @@ module uv_cmd
             end
           end
 
-          ST_ADDR: begin
-            index_q <= active_head;
-            state_q <= ST_ADDR_HIGH;
-          end
+          ST_ADDR: state_q <= ST_ADDR_HIGH;
 
           ST_ADDR_HIGH: state_q <= ST_REQ;
 
@@ -292,7 +335,7 @@ module uv_cmd
               code_q <= ERR_BUS;
               reg_only_q <= 1'b1;
               state_q <= ST_END;
-            end else if (ring_bad) begin
+            end else if (bad_ring_q) begin
               code_q <= ERR_BAD_DESCRIPTOR;
               reg_only_q <= 1'b1;
               state_q <= ST_END;
@@ -329,7 +372,7 @@ module uv_cmd
 
           ST_PASS: begin
             if (pass_done_i) begin
-              if (strip_q == job_cfg_q.num_strips - 1'b1) begin
+              if (strip_q == job_cfg.num_strips - 1'b1) begin
                 list_start_q <= 1'b1;
                 state_q <= ST_LIST;
               end else begin
@@ -342,7 +385,7 @@ module uv_cmd
 
           ST_LIST: begin
             if (list_done_i) begin
-              if (job_cfg_q.tb_sel == TB_NONE) begin
+              if (job_cfg.tb_sel == TB_NONE) begin
                 state_q <= ST_CMPL;
               end else begin
                 tb_start_q <= 1'b1;
@@ -390,23 +433,14 @@ module uv_cmd
     end
   end
 
-  // Fetch address: base plus 64 times the head, the carry out of the low
-  // 16 bits goes into the top bits a cycle later
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_ADDR) begin
-      addr_low_q  <= {1'b0, active_cfg.base[DescOffW+:AddrLowW]} + {1'b0, active_head};
-      addr_high_q <= active_cfg.base[AddrW-1-:AddrHighW];
-      next_head_q <= (head_inc == active_cfg.size) ? '0 : head_inc;
-    end
-    if (state_q == ST_ADDR_HIGH) begin
-      req_addr_q <= {
-        addr_high_q + AddrHighW'(addr_low_q[AddrLowW]), addr_low_q[AddrLowW-1:0], {DescOffW{1'b0}}
-      };
-    end
-  end
+  // Fetch address: base plus 64 times the head. The low 16 bits are added a
+  // cycle ahead, and their carry goes into the top bits of the held base.
+  logic [AddrHighW-1:0] addr_high;
+
+  assign addr_high = active_cfg.base[AddrW-1-:AddrHighW] + AddrHighW'(addr_low_q[AddrLowW]);
 
   assign rd_req_valid_o = (state_q == ST_REQ);
-  assign rd_req_o.addr = req_addr_q;
+  assign rd_req_o.addr = {addr_high, addr_low_q[AddrLowW-1:0], {DescOffW{1'b0}}};
   assign rd_req_o.len = BurstLenW'(DescBeats - 1);
   assign rd_data_ready_o = 1'b1;
 
@@ -414,63 +448,118 @@ module uv_cmd
   logic unused_fetch;
   assign unused_fetch = rd_data_i.last ^ (^active_cfg.tail);
 
-  // Job configuration. The descriptor fields are loaded while the descriptor
-  // arrives, which is only between jobs; the rest is loaded with the job start.
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_ADDR_HIGH) begin
-      job_cfg_q.queue <= active_q;
-      job_cfg_q.desc_index <= index_q;
-    end
+  // Job configuration. Each group of fields loads through its own clock gate
+  // rather than an enable on every flop. The descriptor fields are loaded
+  // while the descriptor arrives, which is only between jobs, and the rest
+  // with the job start.
+  localparam int unsigned LoadFetch = DescBeats;
+  localparam int unsigned LoadCheck = DescBeats + 1;
+  localparam int unsigned LoadStart = DescBeats + 2;
+  localparam int unsigned NumLoads = DescBeats + 3;
 
-    if (state_q == ST_DATA && rd_data_valid_i) begin
-      unique case (beat_q)
-        BeatW'(0): begin
-          job_cfg_q.tb_sel <= beat_desc.tb_sel;
-          job_cfg_q.strand_fwd <= beat_desc.strand_fwd;
-          job_cfg_q.strand_rev <= beat_desc.strand_rev;
-          job_cfg_q.alpha_size <= beat_desc.alpha_size;
-          job_cfg_q.query_len <= beat_desc.query_len;
-          job_cfg_q.gap_open <= beat_desc.gap_open;
-          job_cfg_q.gap_ext <= beat_desc.gap_ext;
-          job_cfg_q.threshold <= beat_desc.threshold;
-          job_cfg_q.match <= beat_desc.match;
-          job_cfg_q.mismatch <= beat_desc.mismatch;
-          job_cfg_q.n_score <= beat_desc.n_score;
-          job_cfg_q.tag <= beat_desc.tag;
-        end
-        BeatW'(1): begin
-          job_cfg_q.query_addr <= beat_desc.query_addr;
-          job_cfg_q.seg_addr   <= beat_desc.seg_addr;
-          job_cfg_q.seg_count  <= beat_desc.seg_count;
-        end
-        BeatW'(2): begin
-          job_cfg_q.matrix_addr <= beat_desc.matrix_addr;
-          job_cfg_q.ring_base   <= beat_desc.ring_base;
-        end
-        default: begin
-          job_cfg_q.ring_size <= beat_desc.ring_size;
-        end
-      endcase
-    end
+  logic [NumLoads-1:0] load;
+  logic [NumLoads-1:0] load_clk;
 
-    if (state_q == ST_CHECK) begin
-      job_cfg_q.num_strips <= num_strips;
-      bad_desc_q <= bad_desc;
-      bad_len_q <= bad_len;
-      ring_unusable_q <= (job_cfg_q.ring_size == '0) || (job_cfg_q.ring_base[RecOffW-1:0] != '0);
-      ring_top_q <= &job_cfg_q.ring_base[AddrW-1-:RingTopW];
-      ring_sum_q <= {1'b0, job_cfg_q.ring_base[RecOffW+:RingSizeW]} + {1'b0, job_cfg_q.ring_size};
-    end
-
-    if (state_q == ST_DECIDE) begin
-      job_cfg_q.spill_base   <= spill_base_i;
-      job_cfg_q.spill_size   <= spill_size_i;
-      job_cfg_q.scratch_base <= scratch_base_i;
-      job_cfg_q.scratch_size <= scratch_size_i;
-    end
+  for (genvar b = 0; b < DescBeats; b++) begin : g_beat_load
+    assign load[b] = (state_q == ST_DATA) && rd_data_valid_i && (beat_q == BeatW'(b));
   end
 
-  assign job_cfg_o = job_cfg_q;
+  assign load[LoadFetch] = (state_q == ST_ADDR);
+  assign load[LoadCheck] = (state_q == ST_CHECK);
+  assign load[LoadStart] = (state_q == ST_DECIDE);
+
+  for (genvar g = 0; g < NumLoads; g++) begin : g_load_gate
+    uv_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (load[g]),
+        .test_en_i(1'b0),
+        .clk_o    (load_clk[g])
+    );
+  end
+
+  // Fetch address and queue slot
+  always_ff @(posedge load_clk[LoadFetch]) begin
+    addr_low_q <= {1'b0, active_cfg.base[DescOffW+:AddrLowW]} + {1'b0, active_head};
+    fetch_q.queue <= active_q;
+    fetch_q.desc_index <= active_head;
+  end
+
+  // Descriptor beats
+  always_ff @(posedge load_clk[0]) begin
+    scoring_q.tb_sel <= beat_desc.tb_sel;
+    scoring_q.strand_fwd <= beat_desc.strand_fwd;
+    scoring_q.strand_rev <= beat_desc.strand_rev;
+    scoring_q.alpha_size <= beat_desc.alpha_size;
+    scoring_q.query_len <= beat_desc.query_len;
+    scoring_q.gap_open <= beat_desc.gap_open;
+    scoring_q.gap_ext <= beat_desc.gap_ext;
+    scoring_q.threshold <= beat_desc.threshold;
+    scoring_q.match <= beat_desc.match;
+    scoring_q.mismatch <= beat_desc.mismatch;
+    scoring_q.n_score <= beat_desc.n_score;
+    scoring_q.tag <= beat_desc.tag;
+  end
+
+  always_ff @(posedge load_clk[1]) begin
+    database_q.query_addr <= beat_desc.query_addr;
+    database_q.seg_addr   <= beat_desc.seg_addr;
+    database_q.seg_count  <= beat_desc.seg_count;
+  end
+
+  always_ff @(posedge load_clk[2]) begin
+    tables_q.matrix_addr <= beat_desc.matrix_addr;
+    tables_q.ring_base   <= beat_desc.ring_base;
+  end
+
+  always_ff @(posedge load_clk[3]) begin
+    ring_size_q <= beat_desc.ring_size;
+  end
+
+  // Checks
+  always_ff @(posedge load_clk[LoadCheck]) begin
+    num_strips_q <= num_strips;
+    bad_desc_q <= bad_desc;
+    bad_len_q <= bad_len;
+    bad_ring_q <= ring_bad;
+  end
+
+  // Spill and scratch areas as the job starts
+  always_ff @(posedge load_clk[LoadStart]) begin
+    areas_q.spill_base   <= {spill_base_i[AddrW-1:PageOffW], PageOffW'(0)};
+    areas_q.spill_size   <= {AreaHiW'(0), spill_size_i[31:PageOffW], PageOffW'(0)};
+    areas_q.scratch_base <= {scratch_base_i[AddrW-1:PageOffW], PageOffW'(0)};
+    areas_q.scratch_size <= {AreaHiW'(0), scratch_size_i[31:PageOffW], PageOffW'(0)};
+  end
+
+  always_comb begin
+    job_cfg.queue        = fetch_q.queue;
+    job_cfg.desc_index   = fetch_q.desc_index;
+    job_cfg.tb_sel       = scoring_q.tb_sel;
+    job_cfg.strand_fwd   = scoring_q.strand_fwd;
+    job_cfg.strand_rev   = scoring_q.strand_rev;
+    job_cfg.alpha_size   = scoring_q.alpha_size;
+    job_cfg.query_len    = scoring_q.query_len;
+    job_cfg.num_strips   = num_strips_q;
+    job_cfg.gap_open     = scoring_q.gap_open;
+    job_cfg.gap_ext      = scoring_q.gap_ext;
+    job_cfg.threshold    = scoring_q.threshold;
+    job_cfg.match        = scoring_q.match;
+    job_cfg.mismatch     = scoring_q.mismatch;
+    job_cfg.n_score      = scoring_q.n_score;
+    job_cfg.tag          = scoring_q.tag;
+    job_cfg.query_addr   = database_q.query_addr;
+    job_cfg.seg_addr     = database_q.seg_addr;
+    job_cfg.seg_count    = database_q.seg_count;
+    job_cfg.matrix_addr  = tables_q.matrix_addr;
+    job_cfg.ring_base    = tables_q.ring_base;
+    job_cfg.ring_size    = ring_size_q;
+    job_cfg.spill_base   = areas_q.spill_base;
+    job_cfg.spill_size   = areas_q.spill_size;
+    job_cfg.scratch_base = areas_q.scratch_base;
+    job_cfg.scratch_size = areas_q.scratch_size;
+  end
+
+  assign job_cfg_o = job_cfg;
 
   // Queue heads, halts and abort ranges
   logic [NumQueues-1:0]                end_here;
@@ -478,29 +567,21 @@ module uv_cmd
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_head
     assign end_here[q] = (state_q == ST_END) && (active_q == QueueW'(q));
-    assign head_d[q]   = queue_ring_reset_i[q] ? '0 : end_here[q] ? next_head_q : head_q[q];
+    assign head_d[q]   = queue_ring_reset_i[q] ? '0 : end_here[q] ? next_head : head[q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
       pending_q <= '0;
       halted_q <= '0;
-      halt_code_q <= {NumQueues{ERR_NONE}};
-      halt_index_q <= '0;
       abort_pending_q <= '0;
-      abort_index_q <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
-        head_q[q] <= head_d[q];
-
         // The ring reset clears the tail in this same cycle, so the stale tail is ignored
         pending_q[q] <= !queue_ring_reset_i[q] && (head_d[q] != queue_cfg_i[q].tail);
 
         if (end_here[q] && reg_only_q) begin
           halted_q[q] <= 1'b1;
-          halt_code_q[q] <= code_q;
-          halt_index_q[q] <= index_q;
         end else if (queue_resume_i[q]) begin
           halted_q[q] <= 1'b0;
         end
@@ -510,19 +591,81 @@ module uv_cmd
           abort_pending_q[q] <= 1'b0;
         end else if (queue_abort_i[q]) begin
           abort_pending_q[q] <= (head_d[q] != queue_cfg_i[q].tail);
-          abort_index_q[q]   <= queue_cfg_i[q].tail;
-        end else if (end_here[q] && next_head_q == abort_index_q[q]) begin
+        end else if (end_here[q] && next_head == abort_index[q]) begin
           abort_pending_q[q] <= 1'b0;
         end
       end
     end
   end
 
+  // Head, halt record and abort index of each queue, each behind a clock gate
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_regs
+    logic                    head_clk;
+    logic                    halt_clk;
+    logic                    abort_clk;
+    logic    [QueueIdxW-1:0] head_q;
+    uv_err_e                 halt_code_q;
+    logic    [QueueIdxW-1:0] halt_index_q;
+    logic    [QueueIdxW-1:0] abort_index_q;
+
+    uv_clock_gate u_head_gate (
+        .clk_i    (clk_i),
+        .en_i     (queue_ring_reset_i[q] || end_here[q]),
+        .test_en_i(1'b0),
+        .clk_o    (head_clk)
+    );
+
+    uv_clock_gate u_halt_gate (
+        .clk_i    (clk_i),
+        .en_i     (end_here[q] && reg_only_q),
+        .test_en_i(1'b0),
+        .clk_o    (halt_clk)
+    );
+
+    uv_clock_gate u_abort_gate (
+        .clk_i    (clk_i),
+        .en_i     (queue_abort_i[q] && !queue_ring_reset_i[q]),
+        .test_en_i(1'b0),
+        .clk_o    (abort_clk)
+    );
+
+    always_ff @(posedge head_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q <= '0;
+      end else begin
+        head_q <= head_d[q];
+      end
+    end
+
+    always_ff @(posedge halt_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        halt_code_q  <= ERR_NONE;
+        halt_index_q <= '0;
+      end else begin
+        halt_code_q  <= code_q;
+        halt_index_q <= job_cfg.desc_index;
+      end
+    end
+
+    always_ff @(posedge abort_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        abort_index_q <= '0;
+      end else begin
+        abort_index_q <= queue_cfg_i[q].tail;
+      end
+    end
+
+    assign head[q] = head_q;
+    assign halt_code[q] = halt_code_q;
+    assign halt_index[q] = halt_index_q;
+    assign abort_index[q] = abort_index_q;
+  end
+
   for (genvar q = 0; q < NumQueues; q++) begin : g_state
-    assign queue_state_o[q].head = head_q[q];
+    assign queue_state_o[q].head = head[q];
     assign queue_state_o[q].halted = halted_q[q];
-    assign queue_state_o[q].halt_code = halt_code_q[q];
-    assign queue_state_o[q].halt_index = halt_index_q[q];
+    assign queue_state_o[q].halt_code = halt_code[q];
+    assign queue_state_o[q].halt_index = halt_index[q];
     assign queue_busy_o[q] = busy_o && (active_q == QueueW'(q));
   end
 
@@ -533,7 +676,7 @@ module uv_cmd
   assign job_end_o.queue = active_q;
   assign job_end_o.code = code_q;
   assign job_end_o.client = client_q;
-  assign job_end_o.desc_index = index_q;
+  assign job_end_o.desc_index = job_cfg.desc_index;
   assign job_end_o.reg_only = reg_only_q;
   assign job_start_o = (state_q == ST_START);
   assign job_stop_o = (state_q == ST_STOP);
@@ -581,6 +724,22 @@ module uv_cmd
   `UV_ASSERT(HeadNotPastTail, job_end_valid_o |-> active_head != active_cfg.tail)
 `endif
 
+  // The spill and scratch registers hold whole pages and sizes below 4 GB
+  logic [4*PageOffW+2*AreaHiW-1:0] area_zero_bits;
+  logic                            unused_area_bits;
+
+  assign area_zero_bits = {
+    spill_base_i[PageOffW-1:0],
+    spill_size_i[AddrW-1:32],
+    spill_size_i[PageOffW-1:0],
+    scratch_base_i[PageOffW-1:0],
+    scratch_size_i[AddrW-1:32],
+    scratch_size_i[PageOffW-1:0]
+  };
+  assign unused_area_bits = ^area_zero_bits;
+
+  `UV_ASSERT(AreasInPages, area_zero_bits == '0)
+
   // Handshakes and pulses
   `UV_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `UV_ASSERT(CmplHeld, cmpl_valid_o && !cmpl_ready_i |=> cmpl_valid_o || job_stop_o)
@@ -605,7 +764,7 @@ module uv_cmd
   `UV_ASSERT(ListStartOneCycle, list_start_o |=> !list_start_o)
   `UV_ASSERT(TbStartOneCycle, tb_start_o |=> !tb_start_o)
   `UV_ASSERT_MUTEX(StartNotStop, job_start_o, job_stop_o)
-  `UV_ASSERT(StripInRange, prof_start_o || pass_start_o |-> strip_q < job_cfg_q.num_strips)
+  `UV_ASSERT(StripInRange, prof_start_o || pass_start_o |-> strip_q < job_cfg.num_strips)
   `UV_ASSERT(QueueBusyOneHot, $onehot0(queue_busy_o))
   `UV_ASSERT_KNOWN(StateKnown, state_q)
   `UV_ASSERT_KNOWN(OutputsKnown, {rd_req_valid_o, job_start_o, job_stop_o, prof_start_o,

@@ -78,7 +78,8 @@ module uv_db_stream
   uv_unit_err_t                 err_q;
   uv_unit_err_t                 err_next;
 
-  // Fields of the job used elsewhere, and sub-beat address bits
+  // Fields of the job used elsewhere, sub-beat address bits, and spill size
+  // bits above the 4 GB that the register holds
   logic                         unused_cfg;
   assign unused_cfg = ^{job_cfg_i.queue, job_cfg_i.desc_index, job_cfg_i.tag, job_cfg_i.tb_sel,
                         job_cfg_i.query_len, job_cfg_i.gap_open, job_cfg_i.gap_ext,
@@ -86,7 +87,8 @@ module uv_db_stream
                         job_cfg_i.n_score, job_cfg_i.query_addr, job_cfg_i.matrix_addr,
                         job_cfg_i.ring_base, job_cfg_i.ring_size, job_cfg_i.scratch_base,
                         job_cfg_i.scratch_size, job_cfg_i.seg_addr[BeatOffW-1:0],
-                        job_cfg_i.spill_base[BeatOffW-1:0], job_cfg_i.spill_size[BeatOffW-1:0]};
+                        job_cfg_i.spill_base[BeatOffW-1:0], job_cfg_i.spill_size[BeatOffW-1:0],
+                        job_cfg_i.spill_size[AddrW-1:32]};
 
   // A stop wins over a start in the same cycle
   assign start = pass_start_i && !job_stop_i;
@@ -131,7 +133,7 @@ module uv_db_stream
       .strand_rev_i (job_cfg_i.strand_rev),
       .num_strips_i (job_cfg_i.num_strips),
       .spill_base_i (job_cfg_i.spill_base[AddrW-1:BeatOffW]),
-      .spill_beats_i(job_cfg_i.spill_size[AddrW-1:BeatOffW]),
+      .spill_beats_i(job_cfg_i.spill_size[31:BeatOffW]),
       .start_i      (start),
       .stop_i       (job_stop_i),
       .rec_valid_i  (rec_valid),

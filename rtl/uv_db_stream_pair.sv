@@ -2,24 +2,26 @@
 // Each record from the walker gets its database index and its spill region, and
 // goes to stream A or B, whichever has the smaller total of assigned residues
 // (A on a tie). With both nucleotide strands, stream A takes the forward strand
-// and stream B the reverse complement of every sequence.
+// and stream B the reverse complement of every sequence. The record stays in
+// the walker's register until both of its infos have been handed out.
 `include "uv_assert.svh"
 
 module uv_db_stream_pair
   import uv_pkg::*;
 #(
     parameter uv_build_e Build = BUILD_PROTEIN,
-    localparam int unsigned BeatAddrW = AddrW - BeatOffW
+    localparam int unsigned BeatAddrW = AddrW - BeatOffW,
+    localparam int unsigned SpillBeatW = 32 - BeatOffW
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 strand_fwd_i,
-    input logic                 strand_rev_i,
-    input logic [   StripW-1:0] num_strips_i,
-    input logic [BeatAddrW-1:0] spill_base_i,
-    input logic [BeatAddrW-1:0] spill_beats_i,
-    input logic                 start_i,
-    input logic                 stop_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  strand_fwd_i,
+    input logic                  strand_rev_i,
+    input logic [    StripW-1:0] num_strips_i,
+    input logic [ BeatAddrW-1:0] spill_base_i,
+    input logic [SpillBeatW-1:0] spill_beats_i,
+    input logic                  start_i,
+    input logic                  stop_i,
 
     // Records from the walker
     input  logic                 rec_valid_i,
@@ -76,47 +78,37 @@ module uv_db_stream_pair
     return {high, low[HalfW-1:0]};
   endfunction
 
-  function automatic logic [BeatAddrW-1:0] sub_region(logic [BeatAddrW-1:0] a,
-                                                      logic [RegionW-1:0] size);
-    logic [HalfW:0] low;
-    logic [BeatAddrW-HalfW-1:0] high;
-    low  = {1'b0, a[HalfW-1:0]} - (HalfW + 1)'(size);
-    high = a[BeatAddrW-1:HalfW];
-    if (low[HalfW]) begin
-      high = high - 1'b1;
-    end
-    return {high, low[HalfW-1:0]};
-  endfunction
-
   // A region that does not fit in the beats left
-  function automatic logic no_room(logic [BeatAddrW-1:0] room, logic [RegionW-1:0] size);
-    return (room[BeatAddrW-1:RegionW] == '0) && (room[RegionW-1:0] < size);
+  function automatic logic no_room(logic [SpillBeatW-1:0] room, logic [RegionW-1:0] size);
+    return (room[SpillBeatW-1:RegionW] == '0) && (room[RegionW-1:0] < size);
   endfunction
 
-  pair_state_e                 state_q;
-  logic                        both;
-  logic                        rev_only;
-  logic                        spill_check;
+  pair_state_e                  state_q;
+  logic                         both;
+  logic                         rev_only;
+  logic                         spill_check;
 
-  logic        [BeatAddrW-1:0] spill_base;
-  logic        [BeatAddrW-1:0] spill_beats;
-  logic        [BeatAddrW-1:0] spill_half;
+  logic        [ BeatAddrW-1:0] spill_base;
+  logic        [SpillBeatW-1:0] spill_beats;
+  logic        [SpillBeatW-1:0] spill_half;
 
-  logic        [ DbIndexW-1:0] db_index_q;
-  logic        [ BalanceW-1:0] balance_q;
-  logic                        to_b_q;
-  logic        [          1:0] pending_q;
-  logic        [  SeqLenW-1:0] len_q;
-  logic        [BeatAddrW-1:0] seq_beat_q;
-  logic        [  RegionW-1:0] region_q;
+  logic        [  DbIndexW-1:0] db_index_q;
+  logic        [  BalanceW-1:0] balance_q;
+  logic                         to_b_q;
+  logic        [           1:0] pending_q;
+  logic        [   RegionW-1:0] region_q;
+  logic                         region_clk;
 
   // Region pointers and beats left. Index 0 serves the forward or only strand,
-  // index 1 the reverse strand when both are scored.
-  logic        [BeatAddrW-1:0] ptr_q       [2];
-  logic        [BeatAddrW-1:0] room_q      [2];
-  logic                        overflow;
-  logic                        pushed;
-  logic                        take;
+  // index 1 the reverse strand when both are scored. The spill size is under
+  // 4 GB, so the beats left need no more than 28 bits.
+  logic        [ BeatAddrW-1:0] ptr_q       [2];
+  logic        [SpillBeatW-1:0] room_q      [2];
+  logic                         region_load;
+  logic                         pointer_clk;
+  logic                         overflow;
+  logic                         pushed;
+  logic                         take;
 
   assign both = Nucleotide && strand_fwd_i && strand_rev_i;
   assign rev_only = Nucleotide && strand_rev_i && !strand_fwd_i;
@@ -124,10 +116,11 @@ module uv_db_stream_pair
 
   assign spill_base = spill_base_i;
   assign spill_beats = spill_beats_i;
-  assign spill_half = {1'b0, spill_beats_i[BeatAddrW-1:1]};
+  assign spill_half = {1'b0, spill_beats_i[SpillBeatW-1:1]};
 
+  // The record is looked at in the wait state and taken once it is handed out
   assign take = (state_q == PAIR_WAIT) && rec_valid_i;
-  assign rec_ready_o = (state_q == PAIR_WAIT);
+  assign rec_ready_o = pushed;
 
   assign overflow = spill_check && (no_room(
       room_q[0], region_q
@@ -202,32 +195,47 @@ module uv_db_stream_pair
   // Spill region pointers move on once the sequence has been handed out
   assign pushed = (state_q == PAIR_PUSH) && ((pending_q & ~info_ready_i) == '0);
 
-  always_ff @(posedge clk_i) begin
+  assign region_load = (state_q == PAIR_INIT) || pushed;
+
+  uv_clock_gate u_pointer_gate (
+      .clk_i    (clk_i),
+      .en_i     (region_load),
+      .test_en_i(1'b0),
+      .clk_o    (pointer_clk)
+  );
+
+  always_ff @(posedge pointer_clk) begin
     if (state_q == PAIR_INIT) begin
       ptr_q[0]  <= spill_base;
-      ptr_q[1]  <= add_beats(spill_base, spill_half);
+      ptr_q[1]  <= add_beats(spill_base, BeatAddrW'(spill_half));
       room_q[0] <= both ? spill_half : spill_beats;
-      room_q[1] <= add_beats(spill_half, BeatAddrW'(spill_beats[0]));
-    end else if (pushed) begin
+      room_q[1] <= spill_half + SpillBeatW'(spill_beats[0]);
+    end else begin
       for (int s = 0; s < 2; s++) begin
         ptr_q[s]  <= add_region(ptr_q[s], region_q);
-        room_q[s] <= sub_region(room_q[s], region_q);
+        room_q[s] <= room_q[s] - SpillBeatW'(region_q);
       end
     end
-    if (take) begin
-      len_q <= rec_len_i;
-      seq_beat_q <= rec_beat_i;
-      // Column words of four per beat, plus the best-score beat
-      region_q <= RegionW'(((SeqLenW + 1)'(rec_len_i) + (SeqLenW + 1)'(7)) >> 2);
-    end
+  end
+
+  uv_clock_gate u_region_gate (
+      .clk_i    (clk_i),
+      .en_i     (take),
+      .test_en_i(1'b0),
+      .clk_o    (region_clk)
+  );
+
+  // Column words of four per beat, plus the best-score beat
+  always_ff @(posedge region_clk) begin
+    region_q <= RegionW'(((SeqLenW + 1)'(rec_len_i) + (SeqLenW + 1)'(7)) >> 2);
   end
 
   // Stream infos
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       info_o[s].db_index = db_index_q;
-      info_o[s].seq_len = len_q;
-      info_o[s].seq_addr = {seq_beat_q, BeatOffW'(0)};
+      info_o[s].seq_len = rec_len_i;
+      info_o[s].seq_addr = {rec_beat_i, BeatOffW'(0)};
       info_o[s].strand = rev_only ? STRAND_REV : STRAND_FWD;
       info_o[s].spill_addr = {ptr_q[0], BeatOffW'(0)};
     end
@@ -242,6 +250,7 @@ module uv_db_stream_pair
   assign err_valid_o  = (state_q == PAIR_CHECK) && overflow;
 
   `UV_ASSERT(WaitForRecord, walk_done_i && (state_q == PAIR_WAIT) |-> !rec_valid_i)
+  `UV_ASSERT(RecordHeld, (state_q inside {PAIR_CHECK, PAIR_PUSH}) |-> rec_valid_i)
   `UV_ASSERT(PendingOnlyInPush, (state_q != PAIR_PUSH) |-> !(|info_valid_o))
   `UV_ASSERT(BalanceInRange, ($signed(balance_q) <= $signed(BalanceW'(1 << SeqLenW))) && ($signed
              (balance_q) >= -$signed(BalanceW'(1 << SeqLenW))))

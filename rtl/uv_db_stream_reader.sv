@@ -1,10 +1,11 @@
 // Residue reader of one database stream.
-// Sequence infos wait in a small queue that the request side walks ahead of the
-// output side, so several bursts (possibly of several sequences) are in flight.
-// Beats are unpacked one residue per cycle. A reverse-strand reader asks for each
-// sequence from its last beat down in short bursts, holds each burst in a small
-// store and hands its beats out last first, unpacking every beat from its top
-// residue down and complementing the codes.
+// Sequence lengths wait in a small queue that the request side walks ahead of
+// the output side, so several bursts (possibly of several sequences) are in
+// flight. The rest of the newest sequence info waits beside the queue until the
+// boundary has taken it and the request side has started on it. Beats are
+// unpacked one residue per cycle. A reverse-strand reader asks for each
+// sequence from its last beat down, one beat per burst, and unpacks every beat
+// from its top residue down, complementing the codes.
 `include "uv_assert.svh"
 
 module uv_db_stream_reader
@@ -54,18 +55,18 @@ module uv_db_stream_reader
   localparam int unsigned PageW = BeatAddrW - PageBeatW;
   localparam int unsigned HalfW = BeatAddrW / 2;
   localparam int unsigned ResPerBeatW = Nucleotide ? 5 : 4;
+  localparam int unsigned ResPerBeat = 1 << ResPerBeatW;
   localparam int unsigned ResBits = DataW >> ResPerBeatW;
+  localparam int unsigned CodeW = Nucleotide ? NucResW : ResW + 1;
   localparam int unsigned SeqBeatW = SeqLenW - ResPerBeatW + 1;
   localparam int unsigned SizeW = BurstLenW + 1;
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned InfoIdxW = $clog2(InfoDepth);
   localparam int unsigned PtrW = InfoIdxW + 1;
-  localparam int unsigned MaxBursts = 4;
+  localparam int unsigned MaxBursts = 6;
   localparam int unsigned MaxBeats = 32;
   localparam int unsigned BurstCntW = $clog2(MaxBursts + 1);
   localparam int unsigned BeatCntW = $clog2(MaxBeats + 1);
-  localparam int unsigned StoreDepth = Nucleotide ? 4 : 1;
-  localparam int unsigned StoreIdxW = (StoreDepth > 1) ? $clog2(StoreDepth) : 1;
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -73,67 +74,75 @@ module uv_db_stream_reader
     REQ_ISSUE
   } req_state_e;
 
-  // Queued sequence info, without the strand, which is the reader's own
-  typedef struct packed {
-    logic [DbIndexW-1:0]  db_index;
-    logic [SeqLenW-1:0]   seq_len;
-    logic [BeatAddrW-1:0] seq_beat;
-    logic [BeatAddrW-1:0] spill_beat;
-  } entry_t;
-
-  logic                          run_q;
+  logic                                   run_q;
 
   // Info queue with a request pointer between the output and write pointers
-  entry_t                        entry_q        [ InfoDepth];
-  logic        [       PtrW-1:0] wr_ptr_q;
-  logic        [       PtrW-1:0] req_ptr_q;
-  logic        [       PtrW-1:0] out_ptr_q;
-  logic        [       PtrW-1:0] seq_ptr_q;
-  logic        [       PtrW-1:0] out_next;
-  logic                          push;
-  logic                          seq_take;
-  entry_t                        req_entry;
-  entry_t                        out_entry;
-  entry_t                        seq_entry;
+  logic       [   SeqLenW-1:0]            len_q         [InfoDepth];
+  logic       [      PtrW-1:0]            wr_ptr_q;
+  logic       [      PtrW-1:0]            req_ptr_q;
+  logic       [      PtrW-1:0]            out_ptr_q;
+  logic       [      PtrW-1:0]            out_next;
+  logic       [      PtrW-1:0]            newest;
+  logic                                   push;
+  logic                                   seq_take;
+  logic       [   SeqLenW-1:0]            req_len;
+  logic       [   SeqLenW-1:0]            out_len;
+  logic       [   SeqLenW-1:0]            seq_len;
+  logic                                   beat_free;
+
+  // Rest of the newest info, until the boundary takes it
+  logic                                   seq_pending_q;
+  logic                                   info_clk;
+  logic       [  DbIndexW-1:0]            seq_index_q;
+  logic       [ BeatAddrW-1:0]            seq_beat_q;
+  logic       [ BeatAddrW-1:0]            seq_spill_q;
 
   // Request side
-  req_state_e                    req_state_q;
-  logic        [   SeqBeatW-1:0] seq_beats_q;
-  logic        [  BeatAddrW-1:0] cur_q;
-  logic        [   SeqBeatW-1:0] left_q;
-  logic                          req_valid_q;
-  uv_dma_req_t                   req_q;
-  logic        [  BurstCntW-1:0] bursts_q;
-  logic        [   BeatCntW-1:0] beats_q;
-  logic        [      SizeW-1:0] size;
-  logic        [  BeatAddrW-1:0] burst_addr;
-  logic        [  BeatAddrW-1:0] cur_next;
-  logic                          issue;
-  logic                          data_take;
+  req_state_e                             req_state_q;
+  logic       [  SeqBeatW-1:0]            seq_beats;
+  logic       [ BeatAddrW-1:0]            cur_q;
+  logic       [  SeqBeatW-1:0]            left_q;
+  logic                                   req_valid_q;
+  logic       [ BurstCntW-1:0]            bursts_q;
+  logic       [  BeatCntW-1:0]            beats_q;
+  logic       [     SizeW-1:0]            size;
+  logic       [ BeatAddrW-1:0]            cur_next;
+  logic                                   issue;
+  logic                                   walk_load;
+  logic                                   walk_clk;
+  logic                                   accept;
+  logic                                   data_take;
 
-  // Burst store
-  logic        [      DataW-1:0] store_q        [StoreDepth];
-  logic        [    StoreIdxW:0] fill_q;
-  logic                          drain_q;
-  logic        [  StoreIdxW-1:0] head_q;
-  logic                          store_take;
+  // Residue store
+  logic       [ResPerBeat-1:0][CodeW-1:0] beat_codes;
+  logic       [ResPerBeat-1:0][CodeW-1:0] store_q;
+  logic                                   store_clk;
+  logic                                   store_take;
 
   // Unpacker
-  logic        [      DataW-1:0] unpack_q;
-  logic                          unpack_valid_q;
-  logic        [ResPerBeatW-1:0] index_q;
-  logic        [    SeqLenW-1:0] remain_q;
-  logic                          first_q;
-  logic                          seq_busy_q;
-  logic                          end_q;
-  logic                          res_take;
-  logic                          seq_last;
-  logic                          beat_end;
-  logic                          load;
-  logic                          new_seq;
-  logic        [    SeqLenW-1:0] next_len;
-  logic        [    ResBits-1:0] raw;
-  logic                          invalid;
+  typedef struct packed {
+    logic                   drain;
+    logic                   busy;
+    logic                   first;
+    logic [PtrW-1:0]        out_ptr;
+    logic [SeqLenW-1:0]     remain;
+    logic [ResPerBeatW-1:0] index;
+  } unpack_next_t;
+
+  unpack_next_t [            1:0] unpack_next;
+  unpack_next_t                   next;
+  logic                           drain_q;
+  logic         [ResPerBeatW-1:0] index_q;
+  logic         [    SeqLenW-1:0] remain_q;
+  logic                           first_q;
+  logic                           seq_busy_q;
+  logic                           end_q;
+  logic                           res_take;
+  logic                           seq_last;
+  logic                           beat_end;
+  logic         [    SeqLenW-1:0] next_len;
+  logic         [      CodeW-1:0] raw;
+  logic                           invalid;
 
   // Pass state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,23 +155,53 @@ module uv_db_stream_reader
     end
   end
 
-  // Info queue
-  assign info_ready_o = run_q && ((wr_ptr_q - out_ptr_q) != PtrW'(InfoDepth));
+  // Info queue. A new info waits until the boundary has taken the last one and
+  // the request side has copied its address, so only the newest sequence needs
+  // its index and addresses held. The request side starts a sequence within a
+  // few cycles of ending the last one, so this costs no lookahead.
+  assign beat_free = (req_ptr_q == wr_ptr_q) || ((req_ptr_q == newest) && (req_state_q == REQ_ISSUE));
+  assign info_ready_o = run_q && !seq_pending_q && beat_free &&
+      ((wr_ptr_q - out_ptr_q) != PtrW'(InfoDepth));
   assign push = info_valid_i && info_ready_o;
   assign out_next = out_ptr_q + 1'b1;
-  assign req_entry = entry_q[req_ptr_q[InfoIdxW-1:0]];
-  assign out_entry = entry_q[out_ptr_q[InfoIdxW-1:0]];
-  assign seq_entry = entry_q[seq_ptr_q[InfoIdxW-1:0]];
+  assign newest = wr_ptr_q - 1'b1;
+  assign req_len = len_q[req_ptr_q[InfoIdxW-1:0]];
+  assign out_len = len_q[out_ptr_q[InfoIdxW-1:0]];
+  assign seq_len = len_q[newest[InfoIdxW-1:0]];
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      entry_q[wr_ptr_q[InfoIdxW-1:0]] <= '{
-          db_index: info_i.db_index,
-          seq_len: info_i.seq_len,
-          seq_beat: info_i.seq_addr[AddrW-1:BeatOffW],
-          spill_beat: info_i.spill_addr[AddrW-1:BeatOffW]
-      };
+  // Queue entries and the newest info load through clock gates
+  for (genvar k = 0; k < InfoDepth; k++) begin : gen_len
+    logic               load;
+    logic               len_clk;
+    logic [SeqLenW-1:0] entry_q;
+
+    assign load = push && (wr_ptr_q[InfoIdxW-1:0] == InfoIdxW'(k));
+
+    uv_clock_gate u_len_gate (
+        .clk_i    (clk_i),
+        .en_i     (load),
+        .test_en_i(1'b0),
+        .clk_o    (len_clk)
+    );
+
+    always_ff @(posedge len_clk) begin
+      entry_q <= info_i.seq_len;
     end
+
+    assign len_q[k] = entry_q;
+  end
+
+  uv_clock_gate u_info_gate (
+      .clk_i    (clk_i),
+      .en_i     (push),
+      .test_en_i(1'b0),
+      .clk_o    (info_clk)
+  );
+
+  always_ff @(posedge info_clk) begin
+    seq_index_q <= info_i.db_index;
+    seq_beat_q  <= info_i.seq_addr[AddrW-1:BeatOffW];
+    seq_spill_q <= info_i.spill_addr[AddrW-1:BeatOffW];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,27 +221,30 @@ module uv_db_stream_reader
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_ptr_q <= '0;
+      seq_pending_q <= 1'b0;
     end else if (stop_i || start_i) begin
-      seq_ptr_q <= '0;
+      seq_pending_q <= 1'b0;
+    end else if (push) begin
+      seq_pending_q <= 1'b1;
     end else if (seq_take) begin
-      seq_ptr_q <= seq_ptr_q + 1'b1;
+      seq_pending_q <= 1'b0;
     end
   end
 
-  // Burst sizes and addresses
+  // Burst sizes and addresses. A reverse burst is one beat, so its beats need
+  // no reordering and the walk steps down one beat at a time.
   always_comb begin
     logic [PageBeatW:0] room;
-    logic [  SizeW-1:0] cap;
-    cap = reverse_i ? SizeW'(StoreDepth) : SizeW'(BurstMax);
-    room = reverse_i ? ({1'b0, cur_q[PageBeatW-1:0]} + 1'b1) :
-        ((PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]});
-    size = cap;
+    room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
+    size = SizeW'(BurstMax);
     if (left_q < SeqBeatW'(size)) begin
       size = left_q[SizeW-1:0];
     end
     if (room < (PageBeatW + 1)'(size)) begin
       size = room[SizeW-1:0];
+    end
+    if (reverse_i) begin
+      size = SizeW'(1);
     end
   end
 
@@ -211,14 +253,12 @@ module uv_db_stream_reader
     logic [  PageW-1:0] page;
     page = cur_q[BeatAddrW-1:PageBeatW];
     if (reverse_i) begin
-      burst_addr = {page, cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1)};
-      page_beat  = {1'b0, cur_q[PageBeatW-1:0]} - (PageBeatW + 1)'(size);
+      page_beat = {1'b0, cur_q[PageBeatW-1:0]} - 1'b1;
       if (page_beat[PageBeatW]) begin
         page = page - 1'b1;
       end
     end else begin
-      burst_addr = cur_q;
-      page_beat  = {1'b0, cur_q[PageBeatW-1:0]} + (PageBeatW + 1)'(size);
+      page_beat = {1'b0, cur_q[PageBeatW-1:0]} + (PageBeatW + 1)'(size);
       if (page_beat[PageBeatW]) begin
         page = page + 1'b1;
       end
@@ -226,9 +266,12 @@ module uv_db_stream_reader
     cur_next = {page, page_beat[PageBeatW-1:0]};
   end
 
-  assign issue = (req_state_q == REQ_ISSUE) && run_q && !halt_i && !stop_i &&
-      (!req_valid_q || req_ready_i) && (bursts_q != BurstCntW'(MaxBursts)) &&
+  // The request is offered from the walk position itself, which moves on only
+  // when the DMA takes it, so no separate request register is needed.
+  assign issue = (req_state_q == REQ_ISSUE) && run_q && !halt_i && !stop_i && !req_valid_q &&
+      (bursts_q != BurstCntW'(MaxBursts)) &&
       ((BeatCntW + 1)'(beats_q) + (BeatCntW + 1)'(size) <= (BeatCntW + 1)'(MaxBeats));
+  assign accept = req_valid_q && req_ready_i;
 
   // Request walk, one sequence at a time but ahead of the output
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,7 +290,7 @@ module uv_db_stream_reader
         end
         REQ_ADDR: req_state_q <= REQ_ISSUE;
         REQ_ISSUE: begin
-          if (issue && (left_q == SeqBeatW'(size))) begin
+          if (accept && (left_q == SeqBeatW'(size))) begin
             req_state_q <= REQ_IDLE;
             req_ptr_q   <= req_ptr_q + 1'b1;
           end
@@ -258,29 +301,37 @@ module uv_db_stream_reader
   end
 
   // A forward walk starts at the first residue beat, a reverse one at the last
-  always_ff @(posedge clk_i) begin
-    if (req_state_q == REQ_IDLE) begin
-      seq_beats_q <= SeqBeatW'(((SeqLenW + 1)'(req_entry.seq_len) +
-          (SeqLenW + 1)'((1 << ResPerBeatW) - 1)) >> ResPerBeatW);
-    end
+  assign seq_beats = SeqBeatW'(((SeqLenW + 1)'(req_len) +
+      (SeqLenW + 1)'((1 << ResPerBeatW) - 1)) >> ResPerBeatW);
+
+  assign walk_load = (req_state_q == REQ_ADDR) || accept;
+
+  uv_clock_gate u_walk_gate (
+      .clk_i    (clk_i),
+      .en_i     (walk_load),
+      .test_en_i(1'b0),
+      .clk_o    (walk_clk)
+  );
+
+  always_ff @(posedge walk_clk) begin
     if (req_state_q == REQ_ADDR) begin
       logic [HalfW:0] low;
       logic [BeatAddrW-HalfW-1:0] high;
-      low = {1'b0, req_entry.seq_beat[HalfW-1:0]} +
-          (HalfW + 1)'(reverse_i ? seq_beats_q : SeqBeatW'(1));
-      high = req_entry.seq_beat[BeatAddrW-1:HalfW];
+      low  = {1'b0, seq_beat_q[HalfW-1:0]} + (HalfW + 1)'(reverse_i ? seq_beats : SeqBeatW'(1));
+      high = seq_beat_q[BeatAddrW-1:HalfW];
       if (low[HalfW]) begin
         high = high + 1'b1;
       end
       cur_q  <= {high, low[HalfW-1:0]};
-      left_q <= seq_beats_q;
-    end else if (issue) begin
+      left_q <= seq_beats;
+    end else begin
       cur_q  <= cur_next;
       left_q <= left_q - SeqBeatW'(size);
     end
   end
 
-  // Request register and outstanding counts
+  // Request valid and outstanding counts. A request offered before a stop is
+  // still taken and counted, because the DMA has seen it.
   assign data_take = data_valid_i && data_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,93 +345,62 @@ module uv_db_stream_reader
       end else if (req_ready_i) begin
         req_valid_q <= 1'b0;
       end
-      bursts_q <= bursts_q + BurstCntW'(issue) - BurstCntW'(data_take && data_i.last);
-      beats_q  <= beats_q + (issue ? BeatCntW'(size) : '0) - BeatCntW'(data_take);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      req_q.addr <= {burst_addr, BeatOffW'(0)};
-      req_q.len  <= BurstLenW'(size - 1'b1);
+      bursts_q <= bursts_q + BurstCntW'(accept) - BurstCntW'(data_take && data_i.last);
+      beats_q  <= beats_q + (accept ? BeatCntW'(size) : '0) - BeatCntW'(data_take);
     end
   end
 
   assign req_valid_o = req_valid_q;
-  assign req_o = req_q;
+  assign req_o = '{addr: {cur_q, BeatOffW'(0)}, len: BurstLenW'(size - 1'b1)};
 
-  // Burst store. A forward beat passes alone, a reverse burst is held whole.
-  // After a stop every beat is taken and dropped.
+  // Residue store. Each residue is kept as its code and one flag for a value
+  // past the alphabet, which is all the output stage looks at, so the store is
+  // narrower than a beat. A beat loads only once the last one is used up, so the
+  // ready stays a register. The stream is taken at most every other cycle,
+  // which hides the cycle this costs at a beat change.
+  for (genvar r = 0; r < ResPerBeat; r++) begin : gen_compact
+    logic [ResBits-1:0] value;
+    assign value = data_i.data[r*ResBits+:ResBits];
+    if (Nucleotide) begin : gen_nuc
+      assign beat_codes[r] = value[ResBits-1] ? '1 : value[CodeW-1:0];
+    end else begin : gen_prot
+      assign beat_codes[r] = {|value[ResBits-1:ResW], value[ResW-1:0]};
+    end
+  end
+
   assign data_ready_o = !run_q || !drain_q;
-  assign store_take = run_q && data_valid_i && !drain_q;
+  assign store_take   = run_q && data_valid_i && !drain_q;
 
-  always_ff @(posedge clk_i) begin
-    if (store_take) begin
-      store_q[fill_q[StoreIdxW-1:0]] <= data_i.data;
-    end
+  uv_clock_gate u_store_gate (
+      .clk_i    (clk_i),
+      .en_i     (store_take),
+      .test_en_i(1'b0),
+      .clk_o    (store_clk)
+  );
+
+  always_ff @(posedge store_clk) begin
+    store_q <= beat_codes;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q  <= '0;
-      drain_q <= 1'b0;
-      head_q  <= '0;
-    end else if (stop_i || start_i) begin
-      fill_q  <= '0;
-      drain_q <= 1'b0;
-      head_q  <= '0;
-    end else if (store_take) begin
-      if (!reverse_i || data_i.last) begin
-        drain_q <= 1'b1;
-        head_q  <= reverse_i ? fill_q[StoreIdxW-1:0] : '0;
-      end else begin
-        fill_q <= fill_q + 1'b1;
-      end
-    end else if (load) begin
-      if (head_q == '0) begin
-        drain_q <= 1'b0;
-        fill_q  <= '0;
-      end else begin
-        head_q <= head_q - 1'b1;
-      end
-    end
-  end
-
-  // Unpacker
+  // Unpacker, with both outcomes of the late residue ready worked out
   assign res_take = res_valid_o && res_ready_i;
   assign seq_last = (remain_q == SeqLenW'(1));
   assign beat_end = reverse_i ? (index_q == '0) : (index_q == '1);
-  assign new_seq  = !seq_busy_q || (res_take && seq_last);
-  assign next_len = seq_busy_q ? entry_q[out_next[InfoIdxW-1:0]].seq_len : out_entry.seq_len;
+  assign next_len = len_q[out_next[InfoIdxW-1:0]];
 
-  // The next state is worked out both without and with a residue taken, and
-  // the boundary's ready only picks one at the end because it arrives late.
-  typedef struct packed {
-    logic                   load;
-    logic                   valid;
-    logic                   busy;
-    logic                   first;
-    logic [PtrW-1:0]        out_ptr;
-    logic [SeqLenW-1:0]     remain;
-    logic [ResPerBeatW-1:0] index;
-  } unpack_next_t;
-
-  unpack_next_t [1:0] unpack_next;
-  unpack_next_t       next;
+  // A reverse walk starts at the top residue of the sequence's last beat
+  function automatic logic [ResPerBeatW-1:0] first_index(logic [SeqLenW-1:0] len, logic backward);
+    return backward ? ResPerBeatW'(len - 1'b1) : '0;
+  endfunction
 
   for (genvar t = 0; t < 2; t++) begin : gen_unpack_next
     logic take;
-    logic free;
-    logic start_seq;
 
-    assign take = unpack_valid_q && (t == 1);
-    assign free = !unpack_valid_q || (take && (seq_last || beat_end));
-    assign start_seq = !seq_busy_q || (take && seq_last);
+    assign take = res_valid_o && (t == 1);
 
     always_comb begin
       unpack_next[t] = '{
-          load: run_q && drain_q && free,
-          valid: unpack_valid_q,
+          drain: drain_q || store_take,
           busy: seq_busy_q,
           first: first_q,
           out_ptr: out_ptr_q,
@@ -391,61 +411,59 @@ module uv_db_stream_reader
         unpack_next[t].first  = 1'b0;
         unpack_next[t].remain = remain_q - 1'b1;
         unpack_next[t].index  = reverse_i ? index_q - 1'b1 : index_q + 1'b1;
-        if (seq_last) begin
-          unpack_next[t].busy    = 1'b0;
-          unpack_next[t].out_ptr = out_next;
-        end
         if (seq_last || beat_end) begin
-          unpack_next[t].valid = 1'b0;
+          unpack_next[t].drain = 1'b0;
         end
-      end
-      if (unpack_next[t].load) begin
-        unpack_next[t].valid = 1'b1;
-        if (start_seq) begin
-          // A reverse walk starts at the top residue of the sequence's last beat
-          unpack_next[t].busy   = 1'b1;
-          unpack_next[t].first  = 1'b1;
-          unpack_next[t].remain = next_len;
-          unpack_next[t].index  = reverse_i ? ResPerBeatW'(next_len - 1'b1) : '0;
-        end else begin
-          unpack_next[t].index = reverse_i ? '1 : '0;
+        if (seq_last) begin
+          // The next queued sequence opens at once, its first beat is still to come
+          unpack_next[t].out_ptr = out_next;
+          unpack_next[t].busy    = (out_next != wr_ptr_q);
+          unpack_next[t].first   = 1'b1;
+          unpack_next[t].remain  = next_len;
+          unpack_next[t].index   = first_index(next_len, reverse_i);
         end
+      end else if (!seq_busy_q && run_q && (out_ptr_q != wr_ptr_q)) begin
+        unpack_next[t].busy   = 1'b1;
+        unpack_next[t].first  = 1'b1;
+        unpack_next[t].remain = out_len;
+        unpack_next[t].index  = first_index(out_len, reverse_i);
       end
     end
   end
 
   assign next = unpack_next[res_ready_i];
-  assign load = next.load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unpack_valid_q <= 1'b0;
+      drain_q <= 1'b0;
       seq_busy_q <= 1'b0;
       first_q <= 1'b0;
       out_ptr_q <= '0;
     end else if (stop_i || start_i) begin
-      unpack_valid_q <= 1'b0;
+      drain_q <= 1'b0;
       seq_busy_q <= 1'b0;
       first_q <= 1'b0;
       out_ptr_q <= '0;
     end else begin
-      unpack_valid_q <= next.valid;
+      drain_q <= next.drain;
       seq_busy_q <= next.busy;
       first_q <= next.first;
       out_ptr_q <= next.out_ptr;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    remain_q <= next.remain;
-    index_q  <= next.index;
-    if (load) begin
-      unpack_q <= store_q[head_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remain_q <= '0;
+      index_q  <= '0;
+    end else begin
+      remain_q <= next.remain;
+      index_q  <= next.index;
     end
   end
 
-  // Residue select, check and complement
-  assign raw = unpack_q[index_q*ResBits+:ResBits];
+  assign res_valid_o = seq_busy_q && drain_q;
+  assign raw = store_q[index_q];
 
   if (Nucleotide) begin : gen_nuc_code
     logic [NucResW-1:0]    nuc_code;
@@ -464,29 +482,28 @@ module uv_db_stream_reader
       end
     end
 
-    assign invalid = (raw > ResBits'(NucN));
+    assign invalid = (raw > NucN);
     assign res_o.code = ResW'(nuc_code);
 
     `UV_ASSERT(CodeValid, res_valid_o |-> (res_o.code <= ResW'(NucN)))
   end else begin : gen_prot_code
     // An invalid value goes out as code 0, the job stops on the error
-    assign invalid = (raw >= ResBits'(alpha_size_i));
+    assign invalid = raw[ResW] || (AlphaSizeW'(raw[ResW-1:0]) >= alpha_size_i);
     assign res_o.code = invalid ? '0 : raw[ResW-1:0];
 
     `UV_ASSERT(CodeValid, res_valid_o |-> ({1'b0, res_o.code} < alpha_size_i))
   end
 
-  assign res_valid_o = unpack_valid_q;
   assign res_o.first = first_q;
   assign res_o.last = seq_last;
 
-  assign seq_valid_o = run_q && (seq_ptr_q != wr_ptr_q);
+  assign seq_valid_o = run_q && seq_pending_q;
   assign seq_o = '{
-          db_index: seq_entry.db_index,
+          db_index: seq_index_q,
           strand: reverse_i ? STRAND_REV : STRAND_FWD,
-          seq_len: seq_entry.seq_len,
-          seq_addr: {seq_entry.seq_beat, BeatOffW'(0)},
-          spill_addr: {seq_entry.spill_beat, BeatOffW'(0)}
+          seq_len: seq_len,
+          seq_addr: {seq_beat_q, BeatOffW'(0)},
+          spill_addr: {seq_spill_q, BeatOffW'(0)}
       };
 
   // Stream end once the list is done and every queued sequence has left
@@ -505,12 +522,10 @@ module uv_db_stream_reader
   // The strand follows from the reader, and addresses are whole beats
   logic unused_info;
   assign unused_info = ^{info_i.strand, info_i.seq_addr[BeatOffW-1:0],
-                         info_i.spill_addr[BeatOffW-1:0], req_entry.db_index,
-                         req_entry.spill_beat, out_entry.db_index, out_entry.seq_beat,
-                         out_entry.spill_beat};
+                         info_i.spill_addr[BeatOffW-1:0]};
   assign bus_err_o = store_take && data_i.err;
   assign res_err_o = res_valid_o && invalid;
-  assign idle_o = (bursts_q == '0);
+  assign idle_o = (bursts_q == '0) && !req_valid_q;
 
 `ifndef SYNTHESIS
   // Residues taken of the current sequence, and whether one is open
@@ -530,7 +545,7 @@ module uv_db_stream_reader
   end
 
   `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
-  `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_entry.seq_len)))
+  `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_len)))
   `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)
 `endif
 
@@ -539,9 +554,9 @@ module uv_db_stream_reader
   `UV_ASSERT(ResStable, res_valid_o && !res_ready_i && !stop_i |=> $stable(res_o) || stop_i)
   `UV_ASSERT(SeqHold, seq_valid_o && !seq_ready_i && !stop_i |=> seq_valid_o || stop_i)
   `UV_ASSERT(SeqStable, seq_valid_o && !seq_ready_i && !stop_i |=> $stable(seq_o) || stop_i)
-  `UV_ASSERT(FirstAfterSeq, res_take && res_o.first |-> (seq_ptr_q != out_ptr_q))
+  `UV_ASSERT(FirstAfterSeq, res_take && res_o.first |-> !(seq_pending_q && (out_ptr_q == newest)))
   `UV_ASSERT(ResHasSeq, res_valid_o |-> (out_ptr_q != wr_ptr_q))
-  `UV_ASSERT(SeqInQueue, (seq_ptr_q - out_ptr_q) <= (wr_ptr_q - out_ptr_q))
+  `UV_ASSERT(SeqInQueue, seq_pending_q |-> (out_ptr_q != wr_ptr_q))
 
   // DMA client
   `UV_ASSERT_HANDSHAKE(ReqHandshake, req_valid_o, req_ready_i, req_o)
@@ -551,16 +566,12 @@ module uv_db_stream_reader
   `UV_ASSERT(DataExpected, data_valid_i |-> (bursts_q != '0) && (beats_q != '0))
   `UV_ASSERT(BeatsInRange, beats_q <= BeatCntW'(MaxBeats))
   `UV_ASSERT(BurstsInRange, bursts_q <= BurstCntW'(MaxBursts))
-  `UV_ASSERT(StartDrained, start_i |-> (bursts_q == '0))
+  `UV_ASSERT(StartDrained, start_i |-> (bursts_q == '0) && !req_valid_q)
 
   // Queue and store
   `UV_ASSERT(QueueInRange, (wr_ptr_q - out_ptr_q) <= PtrW'(InfoDepth))
   `UV_ASSERT(RequestInQueue, (req_ptr_q - out_ptr_q) <= (wr_ptr_q - out_ptr_q))
-  `UV_ASSERT(StoreRoom, store_take |-> (fill_q < (StoreIdxW + 1)'(StoreDepth)))
-  `UV_ASSERT(NextSeqQueued, load && new_seq && seq_busy_q |-> (out_next != wr_ptr_q))
-  if (!Nucleotide) begin : gen_forward_only
-    `UV_ASSERT(ForwardOnly, !reverse_i)
-  end
+  `UV_ASSERT(RequestNewest, (req_state_q == REQ_ADDR) |-> (req_ptr_q == newest))
   `UV_ASSERT_KNOWN(DataReadyKnown, data_ready_o)
   `UV_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
 

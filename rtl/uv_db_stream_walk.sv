@@ -59,11 +59,12 @@ module uv_db_stream_walk
     TAG_DATA = 1'b1
   } tag_kind_e;
 
-  // One issued burst, in request order
+  // One issued burst, in request order. A data burst either continues from the
+  // last data beat of its segment or, after a jump, starts at the next record.
   typedef struct packed {
-    tag_kind_e           kind;
-    logic [SerialW-1:0]  serial;
-    logic [SegBeatW-1:0] offset;
+    tag_kind_e          kind;
+    logic [SerialW-1:0] serial;
+    logic               jump;
   } tag_t;
 
   typedef struct packed {
@@ -139,6 +140,7 @@ module uv_db_stream_walk
   logic        [ SegBeatW-1:0] req_offset_q;
   logic        [ SegBeatW-1:0] req_left_q;
   logic        [  SerialW-1:0] req_serial_q;
+  logic                        jumped_q;
 
   // Request register
   logic                        hd_req_valid_q;
@@ -151,6 +153,9 @@ module uv_db_stream_walk
   logic                        seg_take;
   logic        [    SizeW-1:0] list_size;
   logic        [    SizeW-1:0] data_size;
+  logic                        req_clk;
+  logic                        position_load;
+  logic                        position_clk;
 
   // Parser
   logic        [  SerialW-1:0] parse_serial_q;
@@ -159,20 +164,25 @@ module uv_db_stream_walk
   logic        [ SegBeatW-1:0] parse_left_q;
   logic                        beat_first_q;
   logic        [ SegBeatW-1:0] beat_offset_q;
+  logic                        offset_load;
+  logic                        offset_clk;
   logic                        hdr_busy_q;
   logic        [  SeqLenW-1:0] hdr_len_q;
   logic        [ RecBeatW-1:0] hdr_beats_q;
   logic                        hdr_bad;
 
   logic                        rec_valid_q;
-  logic        [  SeqLenW-1:0] rec_len_q;
   logic        [BeatAddrW-1:0] rec_beat_q;
+  logic                        header_take;
+  logic                        base_load;
+  logic                        next_load;
+  logic                        header_clk;
+  logic                        base_clk;
+  logic                        next_clk;
+  logic                        record_clk;
 
   // FIFOs
-  logic                        beat_valid;
-  logic        [          1:0] beat_count;
   logic                        beat_take;
-  beat_t                       beat_in;
   beat_t                       beat;
   tag_t                        tag_in;
   tag_t                        tag;
@@ -202,29 +212,15 @@ module uv_db_stream_walk
 
   assign seg_flush = start_i || stop_i;
 
-  // Input beats, so that the data ready comes from a register
-  assign beat_in = '{
+  // Beats are used straight from the DMA's output register. Its ready depends
+  // on walker registers only, never on the beat itself.
+  assign beat = '{
           err: hd_data_i.err,
           last: hd_data_i.last,
           bytes: hd_data_i.data[95:64],
           addr: hd_data_i.data[AddrW-1:0]
       };
-
-  uv_fifo #(
-      .Width($bits(beat_t)),
-      .Depth(2)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (hd_data_valid_i),
-      .in_ready_o (hd_data_ready_o),
-      .in_data_i  (beat_in),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_take),
-      .out_data_o (beat),
-      .count_o    (beat_count)
-  );
+  assign hd_data_ready_o = beat_take;
 
   // Issued bursts, popped on their last beat. Never flushed, so a stop
   // still drains every beat that was asked for.
@@ -247,13 +243,12 @@ module uv_db_stream_walk
   // Parsed segment entries waiting for the request side. Both segment FIFOs
   // drain themselves when the walk stops rather than being flushed, so their
   // valid never drops without a pop.
-  uv_fifo #(
+  uv_db_stream_fifo #(
       .Width($bits(seg_t)),
       .Depth(SegDepth)
   ) u_seg_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (seg_push),
       .in_ready_o (seg_ready),
       .in_data_i  (seg_in),
@@ -264,13 +259,12 @@ module uv_db_stream_walk
   );
 
   // Segments being requested, waiting for the parser to reach them
-  uv_fifo #(
+  uv_db_stream_fifo #(
       .Width($bits(seg_t)),
       .Depth(2)
   ) u_parse_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (seg_take),
       .in_ready_o (parse_ready),
       .in_data_i  (seg_head),
@@ -294,16 +288,12 @@ module uv_db_stream_walk
     data_size = burst_size(req_addr_q[PageBeatW-1:0], req_left_q, SizeW'(BurstMax));
   end
 
-  assign list_go = can_issue && !jump && (list_left_q != '0) && (list_credit != '0);
-  assign data_go = can_issue && !jump && !list_go && seg_active_q;
+  assign list_go  = can_issue && !jump && (list_left_q != '0) && (list_credit != '0);
+  assign data_go  = can_issue && !jump && !list_go && seg_active_q;
   assign seg_take = live_q && !halt_i && !stop_i && !seg_active_q && seg_valid && parse_ready;
 
   assign tag_push = list_go || data_go;
-  assign tag_in = '{
-          kind: list_go ? TAG_LIST : TAG_DATA,
-          serial: req_serial_q,
-          offset: req_offset_q
-      };
+  assign tag_in   = '{kind: list_go ? TAG_LIST : TAG_DATA, serial: req_serial_q, jump: jumped_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,11 +305,19 @@ module uv_db_stream_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Wide registers below load through clock gates
+  uv_clock_gate u_req_gate (
+      .clk_i    (clk_i),
+      .en_i     (tag_push),
+      .test_en_i(1'b0),
+      .clk_o    (req_clk)
+  );
+
+  always_ff @(posedge req_clk) begin
     if (list_go) begin
       hd_req_q.addr <= {list_addr_q, BeatOffW'(0)};
       hd_req_q.len  <= BurstLenW'(list_size - 1'b1);
-    end else if (data_go) begin
+    end else begin
       hd_req_q.addr <= {req_addr_q, BeatOffW'(0)};
       hd_req_q.len  <= BurstLenW'(data_size - 1'b1);
     end
@@ -356,20 +354,34 @@ module uv_db_stream_walk
     if (!rst_ni) begin
       seg_active_q <= 1'b0;
       req_serial_q <= '0;
+      jumped_q <= 1'b0;
     end else if (seg_flush) begin
       seg_active_q <= 1'b0;
       req_serial_q <= '0;
+      jumped_q <= 1'b0;
     end else if (seg_take) begin
       seg_active_q <= 1'b1;
       req_serial_q <= req_serial_q + 1'b1;
+      jumped_q <= 1'b0;
     end else if (jump) begin
       seg_active_q <= (parse_left_q != '0);
+      jumped_q <= 1'b1;
     end else if (data_go) begin
       seg_active_q <= (req_left_q != SegBeatW'(data_size));
+      jumped_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  assign position_load = seg_take || jump || data_go;
+
+  uv_clock_gate u_position_gate (
+      .clk_i    (clk_i),
+      .en_i     (position_load),
+      .test_en_i(1'b0),
+      .clk_o    (position_clk)
+  );
+
+  always_ff @(posedge position_clk) begin
     if (seg_take) begin
       req_addr_q   <= seg_head.base;
       req_offset_q <= '0;
@@ -378,23 +390,31 @@ module uv_db_stream_walk
       req_addr_q   <= add_offset(parse_base_q, parse_next_q);
       req_offset_q <= parse_next_q;
       req_left_q   <= parse_left_q;
-    end else if (data_go) begin
+    end else begin
       req_addr_q   <= step_beat(req_addr_q, data_size);
       req_offset_q <= req_offset_q + SegBeatW'(data_size);
       req_left_q   <= req_left_q - SegBeatW'(data_size);
     end
   end
 
-  // Beat decode
-  assign beat_offset = beat_first_q ? tag.offset : beat_offset_q + 1'b1;
+  // Beat decode. The header at the jump target is not requested before the
+  // jump, so the parser's next record is still there when the burst arrives.
   assign is_list = (tag.kind == TAG_LIST);
   assign switch_seg = !is_list && (tag.serial != parse_serial_q);
+  always_comb begin
+    beat_offset = beat_offset_q + 1'b1;
+    if (beat_first_q && switch_seg) begin
+      beat_offset = '0;
+    end else if (beat_first_q && tag.jump) begin
+      beat_offset = parse_next_q;
+    end
+  end
   assign is_header = live_q && !is_list &&
       (switch_seg || ((parse_left_q != '0) && (beat_offset == parse_next_q)));
 
   // A header waits for the record register. The beat after a header waits a
   // cycle, so that it meets the updated position of the next record.
-  assign beat_take = beat_valid && !hdr_busy_q && !(is_header && rec_valid_q);
+  assign beat_take = hd_data_valid_i && !hdr_busy_q && !(is_header && rec_valid_q);
   assign tag_pop = beat_take && beat.last;
 
   assign list_bad = (beat.addr[BeatOffW-1:0] != '0) || (beat.bytes[BeatOffW-1:0] != '0);
@@ -411,10 +431,17 @@ module uv_db_stream_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      beat_offset_q <= beat_offset;
-    end
+  assign offset_load = beat_take && !is_list;
+
+  uv_clock_gate u_offset_gate (
+      .clk_i    (clk_i),
+      .en_i     (offset_load),
+      .test_en_i(1'b0),
+      .clk_o    (offset_clk)
+  );
+
+  always_ff @(posedge offset_clk) begin
+    beat_offset_q <= beat_offset;
   end
 
   // Header length check and record
@@ -451,25 +478,66 @@ module uv_db_stream_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Header fields, the segment base and the next record's offset. A header is
+  // taken only while the record register is empty, so the record's length is
+  // read straight from the header register.
+  assign header_take = beat_take && is_header;
+  assign base_load   = header_take && switch_seg;
+  assign next_load   = hdr_busy_q || base_load;
+
+  uv_clock_gate u_header_gate (
+      .clk_i    (clk_i),
+      .en_i     (header_take),
+      .test_en_i(1'b0),
+      .clk_o    (header_clk)
+  );
+
+  uv_clock_gate u_base_gate (
+      .clk_i    (clk_i),
+      .en_i     (base_load),
+      .test_en_i(1'b0),
+      .clk_o    (base_clk)
+  );
+
+  uv_clock_gate u_next_gate (
+      .clk_i    (clk_i),
+      .en_i     (next_load),
+      .test_en_i(1'b0),
+      .clk_o    (next_clk)
+  );
+
+  uv_clock_gate u_record_gate (
+      .clk_i    (clk_i),
+      .en_i     (hdr_busy_q),
+      .test_en_i(1'b0),
+      .clk_o    (record_clk)
+  );
+
+  // Header beat plus the rounded-up residue beats
+  always_ff @(posedge header_clk) begin
+    hdr_len_q <= beat.addr[SeqLenW-1:0];
+    hdr_beats_q <= RecBeatW'(((SeqLenW + 1)'(beat.addr[SeqLenW-1:0]) +
+        (SeqLenW + 1)'((2 << ResPerBeatW) - 1)) >> ResPerBeatW);
+  end
+
+  always_ff @(posedge base_clk) begin
+    parse_base_q <= parse_head.base;
+  end
+
+  always_ff @(posedge next_clk) begin
     if (hdr_busy_q) begin
       parse_next_q <= parse_next_q + SegBeatW'(hdr_beats_q);
-      rec_len_q <= hdr_len_q;
-      rec_beat_q <= add_offset(parse_base_q, parse_next_q);
-    end else if (beat_take && is_header) begin
-      // Header beat plus the rounded-up residue beats
-      hdr_len_q <= beat.addr[SeqLenW-1:0];
-      hdr_beats_q <= RecBeatW'(((SeqLenW + 1)'(beat.addr[SeqLenW-1:0]) +
-          (SeqLenW + 1)'((2 << ResPerBeatW) - 1)) >> ResPerBeatW);
-      if (switch_seg) begin
-        parse_base_q <= parse_head.base;
-        parse_next_q <= '0;
-      end
+    end else begin
+      parse_next_q <= '0;
     end
   end
 
+  always_ff @(posedge record_clk) begin
+    rec_beat_q <= add_offset(parse_base_q, parse_next_q);
+  end
+
   assign rec_valid_o = rec_valid_q;
-  assign rec_len_o   = rec_len_q;
+  assign rec_len_o   = hdr_len_q;
   assign rec_beat_o  = rec_beat_q;
 
   // Errors stop the walk at once
@@ -515,7 +583,7 @@ module uv_db_stream_walk
   `UV_ASSERT_HANDSHAKE(HdReqHandshake, hd_req_valid_o, hd_req_ready_i, hd_req_o)
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, {rec_len_o, rec_beat_o}, clk_i,
                        rst_ni && !seg_flush)
-  `UV_ASSERT(BeatHasTag, (beat_count != '0) |-> tag_valid)
+  `UV_ASSERT(BeatHasTag, hd_data_valid_i |-> tag_valid)
   `UV_ASSERT(DataHasTag, hd_data_valid_i |-> (tag_count != '0))
   `UV_ASSERT(
       ReqNoPageCross,

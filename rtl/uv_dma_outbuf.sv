@@ -2,7 +2,7 @@
 // that drives the output, and the others wait in a small FIFO. The caller keeps
 // a credit count, so a read is issued only when its data will find room. A
 // buffer of Depth entries then sustains Depth entries per trip of the credit
-// around the loop, three cycles on the write side and four on the read side.
+// around the loop, which takes four cycles.
 `include "uv_assert.svh"
 
 module uv_dma_outbuf #(
@@ -74,10 +74,18 @@ module uv_dma_outbuf #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_load) begin
-      head_q <= head_d;
-    end
+  // The data register loads through a clock gate rather than an enable per bit
+  logic head_clk;
+
+  uv_clock_gate u_head_gate (
+      .clk_i    (clk_i),
+      .en_i     (head_load),
+      .test_en_i(1'b0),
+      .clk_o    (head_clk)
+  );
+
+  always_ff @(posedge head_clk) begin
+    head_q <= head_d;
   end
 
   assign out_valid_o = head_valid_q;

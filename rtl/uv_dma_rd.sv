@@ -1,10 +1,11 @@
 // Read side of the DMA. A client request is taken only when the client has
 // landing room for the whole burst, so R is always accepted: each beat lands in
-// the client's region of a shared RAM, and the regions drain one beat per cycle
-// into a small output buffer per client. Room comes back when a beat is
-// granted its RAM read. Client valids and lengths are registered before the
-// room check and the round-robin, and the winner sees a registered ready a
-// cycle later, so no client input reaches the room arithmetic.
+// the client's region of a shared RAM straight from the bus, and the regions
+// drain one beat per cycle into a small output buffer per client. Room comes
+// back when a beat is granted its RAM read. Client valids and lengths are
+// registered before the room check and the round-robin, and the winner sees a
+// registered ready a cycle later, so no client input reaches the room
+// arithmetic.
 `include "uv_assert.svh"
 
 module uv_dma_rd
@@ -46,8 +47,6 @@ module uv_dma_rd
 );
 
   localparam int unsigned ClientW = $clog2(NumRdClients);
-  localparam int unsigned RoomMax = 64;
-  localparam int unsigned RoomW = $clog2(RoomMax + 1);
   localparam int unsigned PendW = $clog2(MaxReadsOutstanding + 1);
   localparam int unsigned LandTagW = 2;
 
@@ -68,12 +67,18 @@ module uv_dma_rd
     endcase
   endfunction
 
+  // Every region starts at a multiple of its size rounded up to a power of
+  // two, so a pointer is an offset and the region's base is only wiring
   function automatic int unsigned land_base(int unsigned client);
-    int unsigned base = 0;
-    for (int unsigned k = 0; k < client; k++) begin
-      base += land_depth(k);
-    end
-    return base;
+    case (client)
+      RdRefill: return 0;
+      RdProfile: return 64;
+      RdStreamHd: return 96;
+      RdStreamA: return 128;
+      RdStreamB: return 160;
+      RdTraceback: return 192;
+      default: return 240;
+    endcase
   endfunction
 
   // The refill client needs more than a quarter of a beat per cycle
@@ -81,7 +86,14 @@ module uv_dma_rd
     return (client == RdRefill) ? 2 : 1;
   endfunction
 
-  localparam int unsigned LandDepth = land_base(NumRdClients);
+  // The command processor and the traceback engine take every beat in the
+  // cycle it is offered, so they read the RAM output directly and have no
+  // output buffer. An assertion holds them to it. The profile loader keeps
+  // its buffer, because it holds a query beat while it builds rows from it.
+  localparam logic [NumRdClients-1:0] AlwaysReady =
+      (NumRdClients'(1) << RdCmd) | (NumRdClients'(1) << RdTraceback);
+
+  localparam int unsigned LandDepth = 256;
   localparam int unsigned LandAddrW = $clog2(LandDepth);
 
   // Request side
@@ -105,18 +117,13 @@ module uv_dma_rd
 
   // Landing side
   logic                                            rready_q;
-  logic                                            r_valid_q;
-  logic          [      AxiIdW-1:0]                r_id_q;
-  logic          [       DataW-1:0]                r_data_q;
-  logic                                            r_err_q;
-  logic                                            r_last_q;
+  logic                                            r_take;
+  logic                                            r_err;
   logic          [NumRdClients-1:0]                r_hit;
 
-  logic          [NumRdClients-1:0][    RoomW-1:0] room_q;
-  logic          [NumRdClients-1:0][    RoomW-1:0] landed_q;
-  logic          [NumRdClients-1:0][LandAddrW-1:0] wr_ptr_q;
-  logic          [NumRdClients-1:0][LandAddrW-1:0] rd_ptr_q;
-  logic          [NumRdClients-1:0][          1:0] credit_q;
+  logic          [NumRdClients-1:0][LandAddrW-1:0] wr_addr;
+  logic          [NumRdClients-1:0][LandAddrW-1:0] rd_addr;
+  logic          [NumRdClients-1:0]                region_free;
 
   logic                                            land_wr_en;
   logic          [   LandAddrW-1:0]                land_wr_addr;
@@ -137,30 +144,28 @@ module uv_dma_rd
   logic                                            fetch_valid_q;
   logic          [     ClientW-1:0]                fetch_client_q;
   logic          [   LandAddrW-1:0]                fetch_addr_q;
-  logic          [NumRdClients-1:0]                out_pop;
   logic          [NumRdClients-1:0]                out_empty;
   uv_dma_rdata_t                                   fetch_data;
 
-  // Registered requests. A client offered ready this cycle is taken now, so
-  // its request seen here is not a new one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      want_q <= '0;
-    end else begin
-      want_q <= rd_req_valid_i & ~offer_q;
-    end
+  // Registered requests
+  logic          [NumRdClients-1:0][BurstLenW-1:0] req_len;
+
+  for (genvar k = 0; k < NumRdClients; k++) begin : gen_req_len
+    assign req_len[k] = rd_req_i[k].len;
   end
 
-  for (genvar k = 0; k < NumRdClients; k++) begin : gen_want_len
-    always_ff @(posedge clk_i) begin
-      want_len_q[k] <= rd_req_i[k].len;
-    end
-  end
-
-  // Requests that fit their landing room
-  for (genvar k = 0; k < NumRdClients; k++) begin : gen_fit
-    assign req_fits[k] = want_q[k] && (room_q[k] > RoomW'(want_len_q[k]));
-  end
+  uv_request_reg #(
+      .N   (NumRdClients),
+      .LenW(BurstLenW)
+  ) u_want (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (rd_req_valid_i),
+      .len_i     (req_len),
+      .offer_i   (offer_q),
+      .want_o    (want_q),
+      .want_len_o(want_len_q)
+  );
 
   // Offer ready for the next cycle only when the AR register will be free
   // then and no request is taken now. A registered request is still on offer
@@ -210,10 +215,17 @@ module uv_dma_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ar_take) begin
-      ar_addr_q <= rd_req_i[offer_idx_q].addr;
-    end
+  logic ar_addr_clk;
+
+  uv_clock_gate u_ar_addr_gate (
+      .clk_i    (clk_i),
+      .en_i     (ar_take),
+      .test_en_i(1'b0),
+      .clk_o    (ar_addr_clk)
+  );
+
+  always_ff @(posedge ar_addr_clk) begin
+    ar_addr_q <= rd_req_i[offer_idx_q].addr;
   end
 
   assign axi_arid_o    = AxiIdW'(ar_id_q);
@@ -232,38 +244,29 @@ module uv_dma_rd
     if (!rst_ni) begin
       pend_q <= '0;
     end else begin
-      pend_q <= pend_q + PendW'(ar_take) - PendW'(r_valid_q && r_last_q);
+      pend_q <= pend_q + PendW'(ar_take) - PendW'(r_take && axi_rlast_i);
     end
   end
 
-  // R is registered before it lands
+  // R lands in the cycle it is taken. RREADY is low in reset only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q  <= 1'b0;
-      r_valid_q <= 1'b0;
+      rready_q <= 1'b0;
     end else begin
-      rready_q  <= 1'b1;
-      r_valid_q <= axi_rvalid_i && rready_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (axi_rvalid_i && rready_q) begin
-      r_id_q   <= axi_rid_i;
-      r_data_q <= axi_rdata_i;
-      r_err_q  <= (axi_rresp_i != 2'b00);
-      r_last_q <= axi_rlast_i;
+      rready_q <= 1'b1;
     end
   end
 
   assign axi_rready_o = rready_q;
+  assign r_take = axi_rvalid_i && rready_q;
+  assign r_err = (axi_rresp_i != 2'b00);
 
   always_comb begin
     land_wr_addr = '0;
     for (int unsigned k = 0; k < NumRdClients; k++) begin
-      r_hit[k] = r_valid_q && (r_id_q == AxiIdW'(k));
+      r_hit[k] = r_take && (axi_rid_i == AxiIdW'(k));
       if (r_hit[k]) begin
-        land_wr_addr = wr_ptr_q[k];
+        land_wr_addr = wr_addr[k];
       end
     end
   end
@@ -278,7 +281,7 @@ module uv_dma_rd
       .clk_i    (clk_i),
       .wr_en_i  (land_wr_en),
       .wr_addr_i(land_wr_addr),
-      .wr_data_i(r_data_q),
+      .wr_data_i(axi_rdata_i),
       .rd_en_i  (land_rd_en),
       .rd_addr_i(land_rd_addr),
       .rd_data_o(land_rd_data)
@@ -289,17 +292,13 @@ module uv_dma_rd
   // a register.
   always_ff @(posedge clk_i) begin
     if (land_wr_en) begin
-      land_tag_q[land_wr_addr] <= {r_last_q, r_err_q};
+      land_tag_q[land_wr_addr] <= {axi_rlast_i, r_err};
     end
   end
 
   assign land_rd_tag = land_tag_q[fetch_addr_q];
 
   // Drain: one landed beat per cycle to a client whose output buffer has room
-  for (genvar k = 0; k < NumRdClients; k++) begin : gen_drain_req
-    assign drain_req[k] = (landed_q[k] != '0) && (credit_q[k] != '0);
-  end
-
   uv_arbiter #(
       .N(NumRdClients)
   ) u_drain_arb (
@@ -331,7 +330,7 @@ module uv_dma_rd
 
   always_ff @(posedge clk_i) begin
     if (drain_valid) begin
-      read_addr_q <= rd_ptr_q[drain_idx];
+      read_addr_q <= rd_addr[drain_idx];
     end
     if (read_valid_q) begin
       fetch_addr_q <= read_addr_q;
@@ -347,49 +346,86 @@ module uv_dma_rd
   for (genvar k = 0; k < NumRdClients; k++) begin : gen_client
     localparam int unsigned Base = land_base(k);
     localparam int unsigned Size = land_depth(k);
+    localparam int unsigned OffW = $clog2(Size);
+    localparam int unsigned RoomW = $clog2(Size + 1);
     localparam int unsigned OutDepth = out_depth(k);
 
+    logic [RoomW-1:0] room_q;
+    logic [RoomW-1:0] landed_q;
+    logic [ OffW-1:0] wr_off_q;
+    logic [ OffW-1:0] rd_off_q;
     logic [RoomW-1:0] take_beats;
+    logic             has_credit;
 
     assign take_beats = offer_q[k] ? RoomW'(want_len_q[k]) + 1'b1 : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        room_q[k]   <= RoomW'(Size);
-        landed_q[k] <= '0;
-        wr_ptr_q[k] <= LandAddrW'(Base);
-        rd_ptr_q[k] <= LandAddrW'(Base);
-        credit_q[k] <= 2'(OutDepth);
+        room_q   <= RoomW'(Size);
+        landed_q <= '0;
+        wr_off_q <= '0;
+        rd_off_q <= '0;
       end else begin
-        room_q[k]   <= room_q[k] - take_beats + RoomW'(drain_gnt[k]);
-        landed_q[k] <= landed_q[k] + RoomW'(r_hit[k]) - RoomW'(drain_gnt[k]);
-        credit_q[k] <= credit_q[k] + 2'(out_pop[k]) - 2'(drain_gnt[k]);
+        room_q   <= room_q - take_beats + RoomW'(drain_gnt[k]);
+        landed_q <= landed_q + RoomW'(r_hit[k]) - RoomW'(drain_gnt[k]);
         if (r_hit[k]) begin
-          wr_ptr_q[k] <= (wr_ptr_q[k] == LandAddrW'(Base + Size - 1)) ?
-              LandAddrW'(Base) : wr_ptr_q[k] + 1'b1;
+          wr_off_q <= (wr_off_q == OffW'(Size - 1)) ? '0 : wr_off_q + 1'b1;
         end
         if (drain_gnt[k]) begin
-          rd_ptr_q[k] <= (rd_ptr_q[k] == LandAddrW'(Base + Size - 1)) ?
-              LandAddrW'(Base) : rd_ptr_q[k] + 1'b1;
+          rd_off_q <= (rd_off_q == OffW'(Size - 1)) ? '0 : rd_off_q + 1'b1;
         end
       end
     end
 
-    uv_dma_outbuf #(
-        .Width($bits(uv_dma_rdata_t)),
-        .Depth(OutDepth)
-    ) u_out (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (fetch_valid_q && (fetch_client_q == ClientW'(k))),
-        .in_data_i  (fetch_data),
-        .out_valid_o(rd_data_valid_o[k]),
-        .out_ready_i(rd_data_ready_i[k]),
-        .out_data_o (rd_data_o[k]),
-        .empty_o    (out_empty[k])
-    );
+    assign wr_addr[k] = LandAddrW'(Base) | LandAddrW'(wr_off_q);
+    assign rd_addr[k] = LandAddrW'(Base) | LandAddrW'(rd_off_q);
+    assign req_fits[k] = want_q[k] && (room_q > RoomW'(want_len_q[k]));
+    assign drain_req[k] = (landed_q != '0) && has_credit;
+    assign region_free[k] = (room_q == RoomW'(Size));
 
-    assign out_pop[k] = rd_data_valid_o[k] && rd_data_ready_i[k];
+    if ((Base % (1 << OffW)) != 0 || Base + Size > LandDepth) begin : gen_misplaced
+      $error("landing region of client %0d is misplaced", k);
+    end
+
+    if (AlwaysReady[k]) begin : gen_direct
+      assign has_credit = 1'b1;
+      assign rd_data_valid_o[k] = fetch_valid_q && (fetch_client_q == ClientW'(k));
+      assign rd_data_o[k] = fetch_data;
+      assign out_empty[k] = 1'b1;
+
+      `UV_ASSERT(TakesEveryBeat, rd_data_valid_o[k] |-> rd_data_ready_i[k])
+    end else begin : gen_buffered
+      logic [1:0] credit_q;
+      logic       out_pop;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          credit_q <= 2'(OutDepth);
+        end else begin
+          credit_q <= credit_q + 2'(out_pop) - 2'(drain_gnt[k]);
+        end
+      end
+
+      assign has_credit = (credit_q != '0);
+
+      uv_dma_outbuf #(
+          .Width($bits(uv_dma_rdata_t)),
+          .Depth(OutDepth)
+      ) u_out (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (fetch_valid_q && (fetch_client_q == ClientW'(k))),
+          .in_data_i  (fetch_data),
+          .out_valid_o(rd_data_valid_o[k]),
+          .out_ready_i(rd_data_ready_i[k]),
+          .out_data_o (rd_data_o[k]),
+          .empty_o    (out_empty[k])
+      );
+
+      assign out_pop = rd_data_valid_o[k] && rd_data_ready_i[k];
+
+      `UV_ASSERT(CreditInRange, credit_q <= 2'(OutDepth))
+    end
 
     `UV_ASSERT_HANDSHAKE(ReqHandshake, rd_req_valid_i[k], rd_req_ready_o[k], rd_req_i[k])
     `UV_ASSERT(ReqAligned, rd_req_valid_i[k] |-> (rd_req_i[k].addr[BeatOffW-1:0] == '0))
@@ -398,12 +434,11 @@ module uv_dma_rd
         ({1'b0, rd_req_i[k].addr[11:BeatOffW]} + 9'(rd_req_i[k].len) < 9'(PageBytes / BeatBytes)))
     `UV_ASSERT_HANDSHAKE(DataHandshake, rd_data_valid_o[k], rd_data_ready_i[k], rd_data_o[k])
     `UV_ASSERT(OfferTaken, offer_q[k] |-> rd_req_valid_i[k])
-    `UV_ASSERT(OfferFits, offer_q[k] |-> (room_q[k] > RoomW'(rd_req_i[k].len)))
-    `UV_ASSERT(ReqWithinRegion, rd_req_valid_i[k] |-> (RoomW'(rd_req_i[k].len) < RoomW'(Size)))
+    `UV_ASSERT(OfferFits, offer_q[k] |-> (room_q > RoomW'(rd_req_i[k].len)))
+    `UV_ASSERT(ReqWithinRegion, rd_req_valid_i[k] |-> (32'(rd_req_i[k].len) < Size))
     `UV_ASSERT(OfferLenSeen, offer_q[k] |-> (want_len_q[k] == rd_req_i[k].len))
-    `UV_ASSERT(RoomInRange, room_q[k] <= RoomW'(Size))
-    `UV_ASSERT(LandedInRoom, landed_q[k] <= RoomW'(Size) - room_q[k])
-    `UV_ASSERT(CreditInRange, credit_q[k] <= 2'(OutDepth))
+    `UV_ASSERT(RoomInRange, room_q <= RoomW'(Size))
+    `UV_ASSERT(LandedInRoom, landed_q <= RoomW'(Size) - room_q)
     `UV_ASSERT_KNOWN(ReqValidKnown, rd_req_valid_i[k])
     `UV_ASSERT_KNOWN(DataReadyKnown, rd_data_ready_i[k])
   end
@@ -411,25 +446,20 @@ module uv_dma_rd
   // Idle once every landing region has its full room back and no beat is on
   // its way to a client. Room is held from the grant until the beat leaves the
   // RAM, so this also covers the AR register and every burst in flight.
-  always_comb begin
-    idle_o = !read_valid_q && !fetch_valid_q && (&out_empty) && (offer_q == '0);
-    for (int unsigned k = 0; k < NumRdClients; k++) begin
-      idle_o &= (room_q[k] == RoomW'(land_depth(k)));
-    end
-  end
+  assign idle_o = !read_valid_q && !fetch_valid_q && (&out_empty) && (offer_q == '0) &&
+      (&region_free);
 
 `ifndef SYNTHESIS
   // Beats the memory still owes each client, from the AR handshake
-  logic [NumRdClients-1:0][RoomW-1:0] owed_q;
+  logic [NumRdClients-1:0][7:0] owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumRdClients; k++) begin
-        owed_q[k] <= owed_q[k] - RoomW'(r_hit[k]) +
-            ((axi_arvalid_o && axi_arready_i && (ar_id_q == ClientW'(k))) ?
-            RoomW'(ar_len_q) + 1'b1 : '0);
+        owed_q[k] <= owed_q[k] - 8'(r_hit[k]) +
+            ((axi_arvalid_o && axi_arready_i && (ar_id_q == ClientW'(k))) ? 8'(ar_len_q) + 1'b1 : '0);
       end
     end
   end
@@ -442,12 +472,12 @@ module uv_dma_rd
       axi_arvalid_o |-> ({1'b0, axi_araddr_o[11:BeatOffW]} + 9'(axi_arlen_o) < 9'(PageBytes / BeatBytes)))
   `UV_ASSERT(ReadsInLimit, pend_q <= PendW'(MaxReadsOutstanding))
   `UV_ASSERT(RReadyHigh, 1'b1 |=> axi_rready_o)
-  `UV_ASSERT(RForKnownId, r_valid_q |-> (r_id_q < AxiIdW'(NumRdClients)))
-  `UV_ASSERT(ROwed, r_valid_q && (r_id_q < AxiIdW'(NumRdClients)) |-> (owed_q[r_id_q] != '0))
+  `UV_ASSERT(RForKnownId, r_take |-> (axi_rid_i < AxiIdW'(NumRdClients)))
+  `UV_ASSERT(ROwed, r_take && (axi_rid_i < AxiIdW'(NumRdClients)) |-> (owed_q[axi_rid_i] != '0))
   `UV_ASSERT(OneGrant, $onehot0(offer_q))
   `UV_ASSERT(ArFreeForTake, ar_take |-> !ar_valid_q)
   `UV_ASSERT(NoWriteOverRead, land_wr_en && read_valid_q |-> (land_wr_addr != read_addr_q))
-  `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0) && !r_valid_q)
+  `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0))
   `UV_ASSERT_KNOWN(ArValidKnown, axi_arvalid_o)
   `UV_ASSERT_KNOWN(RValidKnown, axi_rvalid_i)
 

@@ -1,7 +1,7 @@
 // Write side of the DMA. Clients push beats into their own region of a shared
 // staging RAM, and a request is taken only once its whole burst is staged.
-// Bursts queue for W in AW order, and the W engine reads their beats from the
-// RAM into a registered output buffer, so W never waits on a client. Each client
+// Bursts queue for W in AW order, and the RAM's read register drives W, so W
+// never waits on a client. Each client
 // has a small response FIFO with room reserved when its AW is issued, so BREADY
 // stays high. Data beats and requests win the round-robin a cycle ahead, so
 // every ready a client sees comes straight from a register, and requests are
@@ -55,26 +55,23 @@ module uv_dma_wr
 );
 
   localparam int unsigned ClientW = $clog2(NumWrClients);
-  localparam int unsigned StageMax = 32;
-  localparam int unsigned StageCntW = $clog2(StageMax + 1);
   localparam int unsigned PendW = $clog2(MaxWritesOutstanding + 1);
-  localparam int unsigned WOutDepth = 3;
-  localparam int unsigned WCreditW = $clog2(WOutDepth + 1);
 
-  // Staging region of each client, in beats
+  // Staging region of each client, in beats. Each region starts at a multiple
+  // of its size, so a pointer is an offset and the base is only wiring.
   function automatic int unsigned stage_depth(int unsigned client);
     return (client == WrSpill) ? 32 : 16;
   endfunction
 
   function automatic int unsigned stage_base(int unsigned client);
-    int unsigned base = 0;
-    for (int unsigned k = 0; k < client; k++) begin
-      base += stage_depth(k);
-    end
-    return base;
+    case (client)
+      WrSpill:   return 0;
+      WrScratch: return 32;
+      default:   return 48;
+    endcase
   endfunction
 
-  localparam int unsigned StageDepth = stage_base(NumWrClients);
+  localparam int unsigned StageDepth = 64;
   localparam int unsigned StageAddrW = $clog2(StageDepth);
 
   typedef struct packed {
@@ -92,11 +89,12 @@ module uv_dma_wr
   logic     [NumWrClients-1:0]                 push;
   logic                                        push_any;
 
-  logic     [NumWrClients-1:0][ StageCntW-1:0] stage_room_q;
-  logic     [NumWrClients-1:0][ StageCntW-1:0] staged_q;
-  logic     [NumWrClients-1:0][StageAddrW-1:0] wr_ptr_q;
-  logic     [NumWrClients-1:0][StageAddrW-1:0] rd_ptr_q;
-  logic     [NumWrClients-1:0][     PendW-1:0] resp_used_q;
+  logic     [NumWrClients-1:0][StageAddrW-1:0] wr_addr;
+  logic     [NumWrClients-1:0][StageAddrW-1:0] rd_addr;
+  logic     [NumWrClients-1:0]                 staged_whole;
+  logic     [NumWrClients-1:0]                 resp_room;
+  logic     [NumWrClients-1:0]                 region_free;
+  logic     [NumWrClients-1:0]                 resp_none;
 
   // AW
   logic     [NumWrClients-1:0]                 req_ready;
@@ -127,12 +125,8 @@ module uv_dma_wr
   logic     [   BurstLenW-1:0]                 w_beat_q;
   logic                                        w_issue;
   logic                                        w_last;
-  logic     [    WCreditW-1:0]                 w_credit_q;
-  logic                                        w_fetch_q;
-  logic                                        w_fetch_last_q;
-  logic     [       DataW-1:0]                 stage_rd_data;
-  logic                                        w_pop;
-  logic                                        w_out_empty;
+  logic                                        w_valid_q;
+  logic                                        w_last_q;
 
   // B
   logic                                        bready_q;
@@ -149,10 +143,6 @@ module uv_dma_wr
   // one beat per cycle, and an offer it does not use costs one cycle.
   assign push = push_offer_q & wr_data_valid_i;
   assign push_any = |push;
-
-  for (genvar k = 0; k < NumWrClients; k++) begin : gen_push_req
-    assign push_req[k] = wr_data_valid_i[k] && (stage_room_q[k] > StageCntW'(push[k]));
-  end
 
   uv_arbiter #(
       .N(NumWrClients)
@@ -184,35 +174,35 @@ module uv_dma_wr
   ) u_stage (
       .clk_i    (clk_i),
       .wr_en_i  (push_any),
-      .wr_addr_i(wr_ptr_q[push_idx_q]),
+      .wr_addr_i(wr_addr[push_idx_q]),
       .wr_data_i(wr_data_i[push_idx_q].data),
       .rd_en_i  (w_issue),
-      .rd_addr_i(rd_ptr_q[wq_head.id]),
-      .rd_data_o(stage_rd_data)
+      .rd_addr_i(rd_addr[wq_head.id]),
+      .rd_data_o(axi_wdata_o)
   );
 
-  // Registered requests. A client offered ready this cycle is taken now, so
-  // its request seen here is not a new one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      want_q <= '0;
-    end else begin
-      want_q <= wr_req_valid_i & ~aw_offer_q;
-    end
+  // Registered requests
+  logic [NumWrClients-1:0][BurstLenW-1:0] req_len;
+
+  for (genvar k = 0; k < NumWrClients; k++) begin : gen_req_len
+    assign req_len[k] = wr_req_i[k].len;
   end
 
-  for (genvar k = 0; k < NumWrClients; k++) begin : gen_want_len
-    always_ff @(posedge clk_i) begin
-      want_len_q[k] <= wr_req_i[k].len;
-    end
-  end
+  uv_request_reg #(
+      .N   (NumWrClients),
+      .LenW(BurstLenW)
+  ) u_want (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (wr_req_valid_i),
+      .len_i     (req_len),
+      .offer_i   (aw_offer_q),
+      .want_o    (want_q),
+      .want_len_o(want_len_q)
+  );
 
   // Requests whose beats are all staged and whose response has room
-  for (genvar k = 0; k < NumWrClients; k++) begin : gen_req_ready
-    assign req_ready[k] = want_q[k] &&
-        (staged_q[k] > StageCntW'(want_len_q[k])) &&
-        (resp_used_q[k] != PendW'(MaxWritesOutstanding));
-  end
+  assign req_ready = want_q & staged_whole & resp_room;
 
   // Offer ready for the next cycle only when the AW register will be free
   // then and no request is taken now. Staged beats and response room cannot
@@ -263,10 +253,17 @@ module uv_dma_wr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      aw_addr_q <= wr_req_i[aw_offer_idx_q].addr;
-    end
+  logic aw_addr_clk;
+
+  uv_clock_gate u_aw_addr_gate (
+      .clk_i    (clk_i),
+      .en_i     (aw_take),
+      .test_en_i(1'b0),
+      .clk_o    (aw_addr_clk)
+  );
+
+  always_ff @(posedge aw_addr_clk) begin
+    aw_addr_q <= wr_req_i[aw_offer_idx_q].addr;
   end
 
   assign axi_awid_o    = AxiIdW'(aw_id_q);
@@ -307,42 +304,34 @@ module uv_dma_wr
       .count_o    (wq_count)
   );
 
-  // W engine: one staged beat per cycle while the output buffer has credit
-  assign w_issue = wq_valid && (w_credit_q != '0);
+  // W engine: the RAM's read register is the W output stage and holds its
+  // beat until the next read. A beat is read whenever W is empty or being
+  // taken, so WREADY reaches the RAM read enable in the same cycle and W
+  // streams one beat per cycle.
+  assign w_issue = wq_valid && (!w_valid_q || axi_wready_i);
   assign w_last  = (w_beat_q == wq_head.len);
-  assign w_pop   = axi_wvalid_o && axi_wready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q       <= '0;
-      w_credit_q     <= WCreditW'(WOutDepth);
-      w_fetch_q      <= 1'b0;
-      w_fetch_last_q <= 1'b0;
+      w_beat_q  <= '0;
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
     end else begin
       if (w_issue) begin
         w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
+        w_last_q <= w_last;
       end
-      w_credit_q     <= w_credit_q + WCreditW'(w_pop) - WCreditW'(w_issue);
-      w_fetch_q      <= w_issue;
-      w_fetch_last_q <= w_last;
+      if (w_issue) begin
+        w_valid_q <= 1'b1;
+      end else if (axi_wready_i) begin
+        w_valid_q <= 1'b0;
+      end
     end
   end
 
-  uv_dma_outbuf #(
-      .Width(DataW + 1),
-      .Depth(WOutDepth)
-  ) u_w_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_fetch_q),
-      .in_data_i  ({stage_rd_data, w_fetch_last_q}),
-      .out_valid_o(axi_wvalid_o),
-      .out_ready_i(axi_wready_i),
-      .out_data_o ({axi_wdata_o, axi_wlast_o}),
-      .empty_o    (w_out_empty)
-  );
-
-  assign axi_wstrb_o = '1;
+  assign axi_wvalid_o = w_valid_q;
+  assign axi_wlast_o  = w_last_q;
+  assign axi_wstrb_o  = '1;
 
   // B is registered, then goes to the client's response FIFO
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -368,35 +357,52 @@ module uv_dma_wr
   for (genvar k = 0; k < NumWrClients; k++) begin : gen_client
     localparam int unsigned Base = stage_base(k);
     localparam int unsigned Size = stage_depth(k);
+    localparam int unsigned OffW = $clog2(Size);
+    localparam int unsigned CountW = $clog2(Size + 1);
 
-    logic                 fetch;
-    logic [StageCntW-1:0] claim_beats;
-    logic [    PendW-1:0] resp_count;
+    logic              fetch;
+    logic [CountW-1:0] claim_beats;
+    logic [ PendW-1:0] resp_count;
+    logic [CountW-1:0] stage_room_q;
+    logic [CountW-1:0] staged_q;
+    logic [  OffW-1:0] wr_off_q;
+    logic [  OffW-1:0] rd_off_q;
+    logic [ PendW-1:0] resp_used_q;
 
     assign fetch = w_issue && (wq_head.id == ClientW'(k));
-    assign claim_beats = accept[k] ? StageCntW'(want_len_q[k]) + 1'b1 : '0;
+    assign claim_beats = accept[k] ? CountW'(want_len_q[k]) + 1'b1 : '0;
     assign b_hit[k] = b_valid_q && (b_id_q == AxiIdW'(k));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stage_room_q[k] <= StageCntW'(Size);
-        staged_q[k]     <= '0;
-        wr_ptr_q[k]     <= StageAddrW'(Base);
-        rd_ptr_q[k]     <= StageAddrW'(Base);
-        resp_used_q[k]  <= '0;
+        stage_room_q <= CountW'(Size);
+        staged_q     <= '0;
+        wr_off_q     <= '0;
+        rd_off_q     <= '0;
+        resp_used_q  <= '0;
       end else begin
-        stage_room_q[k] <= stage_room_q[k] - StageCntW'(push[k]) + StageCntW'(fetch);
-        staged_q[k]     <= staged_q[k] + StageCntW'(push[k]) - claim_beats;
-        resp_used_q[k]  <= resp_used_q[k] + PendW'(accept[k]) - PendW'(resp_pop[k]);
+        stage_room_q <= stage_room_q - CountW'(push[k]) + CountW'(fetch);
+        staged_q     <= staged_q + CountW'(push[k]) - claim_beats;
+        resp_used_q  <= resp_used_q + PendW'(accept[k]) - PendW'(resp_pop[k]);
         if (push[k]) begin
-          wr_ptr_q[k] <= (wr_ptr_q[k] == StageAddrW'(Base + Size - 1)) ?
-              StageAddrW'(Base) : wr_ptr_q[k] + 1'b1;
+          wr_off_q <= (wr_off_q == OffW'(Size - 1)) ? '0 : wr_off_q + 1'b1;
         end
         if (fetch) begin
-          rd_ptr_q[k] <= (rd_ptr_q[k] == StageAddrW'(Base + Size - 1)) ?
-              StageAddrW'(Base) : rd_ptr_q[k] + 1'b1;
+          rd_off_q <= (rd_off_q == OffW'(Size - 1)) ? '0 : rd_off_q + 1'b1;
         end
       end
+    end
+
+    assign wr_addr[k] = StageAddrW'(Base) | StageAddrW'(wr_off_q);
+    assign rd_addr[k] = StageAddrW'(Base) | StageAddrW'(rd_off_q);
+    assign push_req[k] = wr_data_valid_i[k] && (stage_room_q > CountW'(push[k]));
+    assign staged_whole[k] = (staged_q > CountW'(want_len_q[k]));
+    assign resp_room[k] = (resp_used_q != PendW'(MaxWritesOutstanding));
+    assign region_free[k] = (stage_room_q == CountW'(Size));
+    assign resp_none[k] = (resp_used_q == '0);
+
+    if ((Base % (1 << OffW)) != 0 || Base + Size > StageDepth) begin : gen_misplaced
+      $error("staging region of client %0d is misplaced", k);
     end
 
     uv_fifo #(
@@ -426,12 +432,12 @@ module uv_dma_wr
         ({1'b0, wr_req_i[k].addr[11:BeatOffW]} + 9'(wr_req_i[k].len) < 9'(PageBytes / BeatBytes)))
     `UV_ASSERT(OfferTaken, aw_offer_q[k] |-> wr_req_valid_i[k])
     `UV_ASSERT(OfferLenSeen, aw_offer_q[k] |-> (want_len_q[k] == wr_req_i[k].len))
-    `UV_ASSERT(PushHasRoom, push[k] |-> (stage_room_q[k] != '0))
-    `UV_ASSERT(StageInRange, stage_room_q[k] <= StageCntW'(Size))
-    `UV_ASSERT(StagedInRange, staged_q[k] <= StageCntW'(Size) - stage_room_q[k])
+    `UV_ASSERT(PushHasRoom, push[k] |-> (stage_room_q != '0))
+    `UV_ASSERT(StageInRange, stage_room_q <= CountW'(Size))
+    `UV_ASSERT(StagedInRange, staged_q <= CountW'(Size) - stage_room_q)
     `UV_ASSERT(RespNoOverflow, b_hit[k] |-> resp_push_ready[k])
-    `UV_ASSERT(RespInLimit, resp_used_q[k] <= PendW'(MaxWritesOutstanding))
-    `UV_ASSERT(RespWithinUsed, resp_count <= resp_used_q[k])
+    `UV_ASSERT(RespInLimit, resp_used_q <= PendW'(MaxWritesOutstanding))
+    `UV_ASSERT(RespWithinUsed, resp_count <= resp_used_q)
     `UV_ASSERT_KNOWN(ReqValidKnown, wr_req_valid_i[k])
     `UV_ASSERT_KNOWN(DataValidKnown, wr_data_valid_i[k])
     `UV_ASSERT_KNOWN(RespReadyKnown, wr_resp_ready_i[k])
@@ -440,12 +446,7 @@ module uv_dma_wr
   // Idle once nothing is staged and every client has taken every response.
   // A granted burst holds its response room until the client takes the
   // response, which covers AW, W and B of every burst in flight.
-  always_comb begin
-    idle_o = 1'b1;
-    for (int unsigned k = 0; k < NumWrClients; k++) begin
-      idle_o &= (stage_room_q[k] == StageCntW'(stage_depth(k))) && (resp_used_q[k] == '0);
-    end
-  end
+  assign idle_o = (&region_free) && (&resp_none);
 
 `ifndef SYNTHESIS
   // Responses the memory still owes each client, from the AW handshake
@@ -510,9 +511,8 @@ module uv_dma_wr
   `UV_ASSERT(OneGrant, $onehot0(aw_offer_q))
   `UV_ASSERT(OnePush, $onehot0(push_offer_q))
   `UV_ASSERT(AwFreeForTake, aw_take |-> !aw_valid_q)
-  `UV_ASSERT(
-      IdleQuiet,
-      idle_o |-> !aw_valid_q && (pend_q == '0) && !wq_valid && !w_fetch_q && w_out_empty && !b_valid_q)
+  `UV_ASSERT(IdleQuiet,
+             idle_o |-> !aw_valid_q && (pend_q == '0) && !wq_valid && !w_valid_q && !b_valid_q)
   `UV_ASSERT_KNOWN(AwValidKnown, axi_awvalid_o)
   `UV_ASSERT_KNOWN(WValidKnown, axi_wvalid_o)
   `UV_ASSERT_KNOWN(BValidKnown, axi_bvalid_i)

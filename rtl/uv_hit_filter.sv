@@ -1,6 +1,7 @@
-// Hit filter and top-64 list. Results at or above the threshold (and above 0)
-// are queued, each one is sent on as a hit record and offered to a binary
-// min-heap of the 64 best hits, worst at the root, kept in a single-port RAM.
+// Hit filter and top-64 list. A result at or above the threshold (and above 0)
+// is taken whenever the heap is idle, sent on as a hit record and offered to a
+// binary min-heap of the 64 best hits, worst at the root, kept in a single-port
+// RAM. Results wait in the boundary manager's result FIFO meanwhile.
 // A hit walks up from the bottom while the heap is filling and replaces the
 // root and walks down once it is full. At the end of the job the heap is popped
 // worst first, so each list record's rank is the number of entries left.
@@ -8,9 +9,7 @@
 
 module uv_hit_filter
   import uv_pkg::*;
-#(
-    parameter int unsigned InputDepth = 4
-) (
+(
     input  logic        clk_i,
     input  logic        rst_ni,
     input  uv_job_cfg_t job_cfg_i,
@@ -32,7 +31,6 @@ module uv_hit_filter
   localparam int unsigned IdxW = $clog2(TopK);
   localparam int unsigned SizeW = $clog2(TopK + 1);
   localparam int unsigned ChildW = IdxW + 1;
-  localparam int unsigned FifoCountW = $clog2(InputDepth + 1);
   localparam int unsigned KeyW = ScoreW + DbIndexW + ColW + 1;
 
   typedef enum logic [3:0] {
@@ -52,74 +50,54 @@ module uv_hit_filter
     HeapPopHold
   } heap_e;
 
-  heap_e                       state_q;
-  heap_e                       state_d;
-  logic       [     SizeW-1:0] size_q;
-  logic       [      IdxW-1:0] hole_q;
-  logic       [      IdxW-1:0] child_idx_q;
-  logic                        move_q;
-  logic                        list_pending_q;
-  logic                        drain_q;
-  logic                        rec_pending_q;
-  logic                        rec_list_q;
-  logic       [     RankW-1:0] rank_q;
-  logic                        list_done_q;
-  logic                        perf_hit_q;
-  uv_result_t                  x_q;
-  uv_result_t                  child_q;
+  heap_e                   state_q;
+  heap_e                   state_d;
+  logic       [ SizeW-1:0] size_q;
+  logic       [  IdxW-1:0] hole_q;
+  logic       [  IdxW-1:0] child_idx_q;
+  logic                    move_q;
+  logic                    list_pending_q;
+  logic                    drain_q;
+  logic                    rec_pending_q;
+  logic                    rec_list_q;
+  logic       [ RankW-1:0] rank_q;
+  logic                    list_done_q;
+  logic                    perf_hit_q;
+  uv_result_t              x_q;
+  uv_result_t              child_q;
 
-  logic                        is_hit;
-  logic                        fifo_push;
-  logic                        fifo_ready;
-  logic                        fifo_valid;
-  logic                        fifo_pop;
-  uv_result_t                  fifo_head;
-  logic       [FifoCountW-1:0] fifo_count;
+  logic                    is_hit;
+  logic                    hit_waiting;
 
-  logic                        ram_req;
-  logic                        ram_we;
-  logic       [      IdxW-1:0] ram_addr;
-  uv_result_t                  ram_wdata;
-  uv_result_t                  ram_rdata;
-  logic       [    EntryW-1:0] ram_rdata_raw;
+  logic                    ram_req;
+  logic                    ram_we;
+  logic       [  IdxW-1:0] ram_addr;
+  uv_result_t              ram_wdata;
+  uv_result_t              ram_rdata;
+  logic       [EntryW-1:0] ram_rdata_raw;
 
-  logic       [      IdxW-1:0] parent;
-  logic       [    ChildW-1:0] left;
-  logic       [    ChildW-1:0] right;
-  logic                        has_left;
-  logic                        has_right;
-  logic                        take_hit;
-  logic                        start_drain;
-  logic                        hole_done;
+  logic       [  IdxW-1:0] parent;
+  logic       [ChildW-1:0] left;
+  logic       [ChildW-1:0] right;
+  logic                    has_left;
+  logic                    has_right;
+  logic                    take_hit;
+  logic                    start_drain;
+  logic                    hole_done;
 
   // Sort keys, a smaller key ranks lower. Database index and strand make
   // every key of a job distinct, so there are no ties.
-  logic       [      KeyW-1:0] x_key;
-  logic       [      KeyW-1:0] child_key;
-  logic       [      KeyW-1:0] rdata_key;
-  logic                        rdata_below_x;
-  logic                        rdata_below_child;
+  logic       [  KeyW-1:0] x_key;
+  logic       [  KeyW-1:0] child_key;
+  logic       [  KeyW-1:0] rdata_key;
+  logic                    rdata_below_x;
+  logic                    rdata_below_child;
 
-  // Input queue, hits only
+  // Results below the threshold are dropped at once, and a hit waits until
+  // the heap is idle and its previous record has been taken
   assign is_hit = (result_i.score >= job_cfg_i.threshold) && (result_i.score != '0);
-  assign fifo_push = result_valid_i && is_hit && !job_stop_i;
-  assign result_ready_o = fifo_ready || job_stop_i;
-
-  uv_fifo #(
-      .Width(EntryW),
-      .Depth(InputDepth)
-  ) u_input_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fifo_push),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (result_i),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_head),
-      .count_o    (fifo_count)
-  );
+  assign hit_waiting = result_valid_i && is_hit;
+  assign result_ready_o = !is_hit || take_hit || job_stop_i;
 
   function automatic logic [KeyW-1:0] rank_key(logic [ScoreW-1:0] score,
                                                logic [DbIndexW-1:0] db_index,
@@ -142,13 +120,9 @@ module uv_hit_filter
   assign has_left = (SizeW'(left) < size_q);
   assign has_right = (SizeW'(right) < size_q);
 
-  // The next hit waits until the previous hit record has been taken
-  assign take_hit = (state_q == HeapIdle) && fifo_valid && !rec_pending_q && !job_stop_i;
-  assign start_drain = (state_q == HeapIdle) && list_pending_q && !fifo_valid &&
+  assign take_hit = (state_q == HeapIdle) && hit_waiting && !rec_pending_q && !job_stop_i;
+  assign start_drain = (state_q == HeapIdle) && list_pending_q && !hit_waiting &&
       !rec_pending_q && !job_stop_i;
-  // Under job stop the queue is emptied by popping rather than by a flush,
-  // so its output handshake stays legal
-  assign fifo_pop = take_hit || (job_stop_i && fifo_valid);
 
   // Walk control and RAM port
   always_comb begin
@@ -300,7 +274,7 @@ module uv_hit_filter
       perf_hit_q     <= 1'b0;
     end else begin
       list_done_q <= 1'b0;
-      perf_hit_q  <= fifo_push && fifo_ready;
+      perf_hit_q  <= take_hit;
 
       if (job_start_i || job_stop_i) begin
         // The record select stays put, so a burst the writer has begun
@@ -382,25 +356,37 @@ module uv_hit_filter
     end
   end
 
-  // Moving entry and the child being compared
-  always_ff @(posedge clk_i) begin
-    if (take_hit) begin
-      x_q <= fifo_head;
-    end else if (state_q == HeapPopLoad) begin
-      x_q <= ram_rdata;
-    end
+  // Moving entry and the child being compared, each loaded through a clock
+  // gate rather than an enable per bit
+  logic x_load;
+  logic child_load;
+  logic x_clk;
+  logic child_clk;
 
-    unique case (state_q)
-      HeapUpCompare, HeapDownRight, HeapPopLast: begin
-        child_q <= ram_rdata;
-      end
-      HeapDownPick: begin
-        if (rdata_below_child) begin
-          child_q <= ram_rdata;
-        end
-      end
-      default: ;
-    endcase
+  assign x_load = take_hit || (state_q == HeapPopLoad);
+  assign child_load = (state_q inside {HeapUpCompare, HeapDownRight, HeapPopLast}) ||
+      ((state_q == HeapDownPick) && rdata_below_child);
+
+  uv_clock_gate u_x_gate (
+      .clk_i    (clk_i),
+      .en_i     (x_load),
+      .test_en_i(1'b0),
+      .clk_o    (x_clk)
+  );
+
+  uv_clock_gate u_child_gate (
+      .clk_i    (clk_i),
+      .en_i     (child_load),
+      .test_en_i(1'b0),
+      .clk_o    (child_clk)
+  );
+
+  always_ff @(posedge x_clk) begin
+    x_q <= take_hit ? result_i : ram_rdata;
+  end
+
+  always_ff @(posedge child_clk) begin
+    child_q <= ram_rdata;
   end
 
   // Hit and list records
@@ -427,7 +413,7 @@ module uv_hit_filter
   assign rec_o = uv_rec_t'(rec_fields);
   assign list_done_o = list_done_q;
   assign perf_hit_o = perf_hit_q;
-  assign idle_o = (state_q == HeapIdle) && !fifo_valid && !rec_pending_q && !list_pending_q;
+  assign idle_o = (state_q == HeapIdle) && !rec_pending_q && !list_pending_q;
 
   logic unused;
   assign unused = ^{job_cfg_i};
@@ -448,8 +434,7 @@ module uv_hit_filter
   `UV_ASSERT(UpWalkMoves, (state_q == HeapUpMove) && move_q |-> (hole_q != '0))
   `UV_ASSERT(ChildBelowHole, (state_q == HeapDownMove) && move_q |-> (child_idx_q > hole_q))
   `UV_ASSERT(ListStartOnce, list_start_i |-> !list_pending_q && !drain_q)
-  `UV_ASSERT(DrainAfterInput, drain_q |-> !fifo_valid)
-  `UV_ASSERT(FifoCountBound, fifo_count <= FifoCountW'(InputDepth))
+  `UV_ASSERT(DrainAfterInput, drain_q && !job_stop_i |-> !hit_waiting)
 
   `UV_ASSERT_KNOWN(ControlKnown, {result_ready_o, rec_valid_o, list_done_o, perf_hit_o, idle_o})
 

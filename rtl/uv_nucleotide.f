@@ -14,6 +14,7 @@ common/uv_ram_1p.sv
 common/uv_ram_1r1w.sv
 common/uv_fifo_ram.sv
 common/uv_reset_sync.sv
+common/uv_request_reg.sv
 uv_regs.sv
 uv_cmd.sv
 uv_dma_rd.sv
@@ -21,6 +22,7 @@ uv_dma_wr.sv
 uv_dma_outbuf.sv
 uv_dma.sv
 uv_profile.sv
+uv_db_stream_fifo.sv
 uv_db_stream_walk.sv
 uv_db_stream_reader.sv
 uv_db_stream_pair.sv
@@ -40,6 +42,7 @@ uv_traceback_array.sv
 uv_traceback_reader.sv
 uv_traceback_unpack.sv
 uv_traceback_spill.sv
+uv_traceback_row_buffer.sv
 uv_traceback_sweep.sv
 uv_traceback_walk.sv
 uv_traceback.sv

@@ -7,8 +7,15 @@ package uv_pkg;
     BUILD_NUCLEOTIDE = 1'b1
   } uv_build_e;
 
+  // Element counts. The layout flow routes reduced builds, which set UV_PES
+  // to a multiple of 32 for both kinds.
+`ifdef UV_PES
+  localparam int unsigned PesProtein = `UV_PES;
+  localparam int unsigned PesNucleotide = `UV_PES;
+`else
   localparam int unsigned PesProtein = 128;
   localparam int unsigned PesNucleotide = 512;
+`endif
 
   function automatic int unsigned build_pes(uv_build_e build);
     return (build == BUILD_NUCLEOTIDE) ? PesNucleotide : PesProtein;
@@ -87,7 +94,10 @@ package uv_pkg;
   localparam int unsigned TbBandW = 20;
   localparam int unsigned TbDirW = 4;
   localparam int unsigned TbDirDepth = 2048;
-  localparam int unsigned TbRunDepth = 2048;
+  localparam int unsigned TbRunDepth = 512;
+  localparam int unsigned TbRowBeats = 128;
+  localparam int unsigned TbRowBeatW = ColW - 2;
+  localparam int unsigned TbFeedStages = 2;
   localparam logic [TbRunW-1:0] TbRunMax = '1;
   localparam logic signed [TbScoreW-1:0] TbScoreLimit = 16'sh7fff;
   localparam logic signed [TbScoreW-1:0] TbScoreMin = 16'sh8000;
@@ -385,13 +395,13 @@ package uv_pkg;
                                                logic band_en, logic signed [TbBandW-1:0] band_lo,
                                                logic [TbBandW-1:0] band_width,
                                                logic [TbStripW-1:0] strip);
-    uv_tb_strip_t                geometry;
-    logic signed [TbBandW+1:0]   base;
-    logic signed [TbBandW+1:0]   low;
-    logic signed [TbBandW+1:0]   high;
-    logic signed [TbBandW+1:0]   prev_high;
-    logic signed [TbBandW+1:0]   last;
-    logic        [QueryLenW-1:0] left;
+    uv_tb_strip_t                 geometry;
+    logic signed  [  TbBandW+1:0] base;
+    logic signed  [  TbBandW+1:0] low;
+    logic signed  [  TbBandW+1:0] high;
+    logic signed  [  TbBandW+1:0] prev_high;
+    logic signed  [  TbBandW+1:0] last;
+    logic         [QueryLenW-1:0] left;
 
     geometry.base_row = QueryLenW'(strip) << TbPeIdxW;
     left = rows - geometry.base_row;
@@ -570,5 +580,17 @@ package uv_pkg;
     logic                           hit;
     logic                           tb_busy;
   } uv_perf_t;
+
+  // Boundary manager. Spill regions are kept as beat offsets from the spill
+  // base, which is 4 KB aligned with a size below 4 GB.
+  localparam int unsigned SpillOffW = 32 - BeatOffW;
+
+  typedef struct packed {
+    logic [DbIndexW-1:0]  db_index;
+    uv_strand_e           strand;
+    logic [SeqLenW-1:0]   seq_len;
+    logic [AddrW-1:0]     seq_addr;
+    logic [SpillOffW-1:0] spill_off;
+  } uv_bnd_entry_t;
 
 endpackage

@@ -135,11 +135,11 @@ module uv_regs
   logic       [  31:PageOffW]                scratch_lo_q;
   logic       [  AreaHiW-1:0]                scratch_hi_q;
   logic       [  31:PageOffW]                scratch_size_q;
-  logic       [NumQueues-1:0][  31:RingOffW] base_lo_q;
-  logic       [NumQueues-1:0][  AreaHiW-1:0] base_hi_q;
-  logic       [NumQueues-1:0][QueueIdxW-1:0] size_q;
+  logic       [NumQueues-1:0][  31:RingOffW] ring_base_lo;
+  logic       [NumQueues-1:0][  AreaHiW-1:0] ring_base_hi;
+  logic       [NumQueues-1:0][QueueIdxW-1:0] ring_size;
   logic       [NumQueues-1:0][QueueIdxW-1:0] tail_q;
-  logic       [NumQueues-1:0][   CountW-1:0] done_count_q;
+  logic       [NumQueues-1:0][   CountW-1:0] done_count;
   logic       [NumQueues-1:0]                abort_q;
   logic       [NumQueues-1:0]                resume_q;
   logic       [NumQueues-1:0]                ring_reset_q;
@@ -148,7 +148,7 @@ module uv_regs
   logic       [  NumWide-1:0][   CountW-1:0] wide_lo_q;
   logic       [  NumWide-1:0][   CountW-1:0] wide_hi_q;
   logic       [  NumWide-1:0]                wide_carry_q;
-  logic       [  NumWide-1:0][   CountW-1:0] capture_q;
+  logic       [  NumWide-1:0][   CountW-1:0] captured;
   logic       [  NumWide-1:0]                capture_load_q;
   logic       [NumNarrow-1:0][   CountW-1:0] narrow_q;
   logic       [  NumWide-1:0][   CellsW-1:0] wide_step_q;
@@ -202,9 +202,9 @@ module uv_regs
       endcase
     end else if (in_queue) begin
       unique case (q_reg)
-        QBaseLo: rdata[31:RingOffW] = base_lo_q[q_sel];
-        QBaseHi: rdata[AreaHiW-1:0] = base_hi_q[q_sel];
-        QSize:   rdata[QueueIdxW-1:0] = size_q[q_sel];
+        QBaseLo: rdata[31:RingOffW] = ring_base_lo[q_sel];
+        QBaseHi: rdata[AreaHiW-1:0] = ring_base_hi[q_sel];
+        QSize:   rdata[QueueIdxW-1:0] = ring_size[q_sel];
         QTail:   rdata[QueueIdxW-1:0] = tail_q[q_sel];
         QHead:   rdata[QueueIdxW-1:0] = queue_state_i[q_sel].head;
         QStatus: begin
@@ -212,12 +212,12 @@ module uv_regs
           rdata[8] = queue_state_i[q_sel].halted;
           rdata[31:16] = queue_state_i[q_sel].halt_index;
         end
-        QDone:   rdata = done_count_q[q_sel];
+        QDone:   rdata = done_count[q_sel];
         default: rdata = '0;
       endcase
     end else if (in_perf) begin
       if (perf_index < PerfStallIn) begin
-        rdata = perf_index[0] ? capture_q[perf_index[2:1]] : wide_lo_q[perf_index[2:1]];
+        rdata = perf_index[0] ? captured[perf_index[2:1]] : wide_lo_q[perf_index[2:1]];
       end else if (perf_index < PerfCtrl) begin
         rdata = narrow_q[perf_index-PerfStallIn];
       end
@@ -255,7 +255,7 @@ module uv_regs
   for (genvar q = 0; q < NumQueues; q++) begin : g_tail_merge
     assign tail_merged_all[q] = (tail_q[q] & ~strobe_mask[QueueIdxW-1:0])
                               | wdata_strobed[QueueIdxW-1:0];
-    assign tail_fits[q] = (tail_merged_all[q] < size_q[q]);
+    assign tail_fits[q] = (tail_merged_all[q] < ring_size[q]);
   end
 
   assign tail_merged = tail_merged_all[q_sel];
@@ -317,27 +317,77 @@ module uv_regs
 
   assign irq_o = irq_q;
 
-  // Global settings
+  // Global settings. The wide registers load through clock gates, one per
+  // register, in place of an enable on every flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
+    end else if (glb_write && glb_index == GlbCtrl) begin
+      enable_q <= wdata_merged[0];
+    end
+  end
+
+  localparam int unsigned NumAreaRegs = 6;
+  localparam logic [NumAreaRegs-1:0][3:0] AreaIndex = {
+    GlbScrSize, GlbScrHi, GlbScrLo, GlbSpillSize, GlbSpillHi, GlbSpillLo
+  };
+
+  logic [NumAreaRegs-1:0] area_clk;
+
+  for (genvar r = 0; r < NumAreaRegs; r++) begin : g_area_gate
+    uv_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (glb_write && glb_index == AreaIndex[r]),
+        .test_en_i(1'b0),
+        .clk_o    (area_clk[r])
+    );
+  end
+
+  always_ff @(posedge area_clk[0] or negedge rst_ni) begin
+    if (!rst_ni) begin
       spill_lo_q <= '0;
+    end else begin
+      spill_lo_q <= wdata_merged[31:PageOffW];
+    end
+  end
+
+  always_ff @(posedge area_clk[1] or negedge rst_ni) begin
+    if (!rst_ni) begin
       spill_hi_q <= '0;
+    end else begin
+      spill_hi_q <= wdata_merged[AreaHiW-1:0];
+    end
+  end
+
+  always_ff @(posedge area_clk[2] or negedge rst_ni) begin
+    if (!rst_ni) begin
       spill_size_q <= '0;
+    end else begin
+      spill_size_q <= wdata_merged[31:PageOffW];
+    end
+  end
+
+  always_ff @(posedge area_clk[3] or negedge rst_ni) begin
+    if (!rst_ni) begin
       scratch_lo_q <= '0;
+    end else begin
+      scratch_lo_q <= wdata_merged[31:PageOffW];
+    end
+  end
+
+  always_ff @(posedge area_clk[4] or negedge rst_ni) begin
+    if (!rst_ni) begin
       scratch_hi_q <= '0;
+    end else begin
+      scratch_hi_q <= wdata_merged[AreaHiW-1:0];
+    end
+  end
+
+  always_ff @(posedge area_clk[5] or negedge rst_ni) begin
+    if (!rst_ni) begin
       scratch_size_q <= '0;
-    end else if (glb_write) begin
-      unique case (glb_index)
-        GlbCtrl: enable_q <= wdata_merged[0];
-        GlbSpillLo: spill_lo_q <= wdata_merged[31:PageOffW];
-        GlbSpillHi: spill_hi_q <= wdata_merged[AreaHiW-1:0];
-        GlbSpillSize: spill_size_q <= wdata_merged[31:PageOffW];
-        GlbScrLo: scratch_lo_q <= wdata_merged[31:PageOffW];
-        GlbScrHi: scratch_hi_q <= wdata_merged[AreaHiW-1:0];
-        GlbScrSize: scratch_size_q <= wdata_merged[31:PageOffW];
-        default: ;
-      endcase
+    end else begin
+      scratch_size_q <= wdata_merged[31:PageOffW];
     end
   end
 
@@ -348,13 +398,22 @@ module uv_regs
   assign scratch_size_o = {{AreaHiW{1'b0}}, scratch_size_q, {PageOffW{1'b0}}};
 
   // Error capture, the client is kept for bus errors only
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic err_clk;
+
+  uv_clock_gate u_err_gate (
+      .clk_i    (clk_i),
+      .en_i     (job_end_valid_i && job_end_i.code != ERR_NONE),
+      .test_en_i(1'b0),
+      .clk_o    (err_clk)
+  );
+
+  always_ff @(posedge err_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       err_code_q   <= ERR_NONE;
       err_queue_q  <= '0;
       err_client_q <= CLIENT_CMD;
       err_index_q  <= '0;
-    end else if (job_end_valid_i && job_end_i.code != ERR_NONE) begin
+    end else begin
       err_code_q   <= job_end_i.code;
       err_queue_q  <= job_end_i.queue;
       err_client_q <= (job_end_i.code == ERR_BUS) ? job_end_i.client : CLIENT_CMD;
@@ -365,9 +424,6 @@ module uv_regs
   // Ring configuration and doorbells
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_lo_q <= '0;
-      base_hi_q <= '0;
-      size_q <= '0;
       tail_q <= '0;
       abort_q <= '0;
       resume_q <= '0;
@@ -385,11 +441,6 @@ module uv_regs
       end
 
       if (ring_accept) begin
-        unique case (q_reg)
-          QBaseLo: base_lo_q[q_sel] <= wdata_merged[31:RingOffW];
-          QBaseHi: base_hi_q[q_sel] <= wdata_merged[AreaHiW-1:0];
-          default: size_q[q_sel] <= wdata_merged[QueueIdxW-1:0];
-        endcase
         ring_reset_q[q_sel] <= 1'b1;
       end
 
@@ -404,9 +455,71 @@ module uv_regs
     end
   end
 
+  // Ring base and size, each register behind its own clock gate
+  for (genvar q = 0; q < NumQueues; q++) begin : g_ring_regs
+    logic                 base_lo_clk;
+    logic                 base_hi_clk;
+    logic                 size_clk;
+    logic                 this_queue;
+    logic [  31:RingOffW] base_lo_q;
+    logic [  AreaHiW-1:0] base_hi_q;
+    logic [QueueIdxW-1:0] size_q;
+
+    assign this_queue = ring_accept && (q_sel == QueueW'(q));
+
+    uv_clock_gate u_base_lo_gate (
+        .clk_i    (clk_i),
+        .en_i     (this_queue && q_reg == QBaseLo),
+        .test_en_i(1'b0),
+        .clk_o    (base_lo_clk)
+    );
+
+    uv_clock_gate u_base_hi_gate (
+        .clk_i    (clk_i),
+        .en_i     (this_queue && q_reg == QBaseHi),
+        .test_en_i(1'b0),
+        .clk_o    (base_hi_clk)
+    );
+
+    uv_clock_gate u_size_gate (
+        .clk_i    (clk_i),
+        .en_i     (this_queue && q_reg == QSize),
+        .test_en_i(1'b0),
+        .clk_o    (size_clk)
+    );
+
+    always_ff @(posedge base_lo_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        base_lo_q <= '0;
+      end else begin
+        base_lo_q <= wdata_merged[31:RingOffW];
+      end
+    end
+
+    always_ff @(posedge base_hi_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        base_hi_q <= '0;
+      end else begin
+        base_hi_q <= wdata_merged[AreaHiW-1:0];
+      end
+    end
+
+    always_ff @(posedge size_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        size_q <= '0;
+      end else begin
+        size_q <= wdata_merged[QueueIdxW-1:0];
+      end
+    end
+
+    assign ring_base_lo[q] = base_lo_q;
+    assign ring_base_hi[q] = base_hi_q;
+    assign ring_size[q] = size_q;
+  end
+
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue_cfg
-    assign queue_cfg_o[q].base = {base_hi_q[q], base_lo_q[q], {RingOffW{1'b0}}};
-    assign queue_cfg_o[q].size = size_q[q];
+    assign queue_cfg_o[q].base = {ring_base_hi[q], ring_base_lo[q], {RingOffW{1'b0}}};
+    assign queue_cfg_o[q].size = ring_size[q];
     assign queue_cfg_o[q].tail = tail_q[q];
   end
 
@@ -439,17 +552,31 @@ module uv_regs
     return sum;
   endfunction
 
-  // Completion counts, one shared incrementer
+  // Completion counts, one shared incrementer and a clock gate per queue
   logic [CountW-1:0] done_count_next;
 
-  assign done_count_next = chain_inc(done_count_q[job_end_i.queue], 1'b1);
+  assign done_count_next = chain_inc(done_count[job_end_i.queue], 1'b1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_count_q <= '0;
-    end else if (job_end_valid_i) begin
-      done_count_q[job_end_i.queue] <= done_count_next;
+  for (genvar q = 0; q < NumQueues; q++) begin : g_done
+    logic              done_clk;
+    logic [CountW-1:0] count_q;
+
+    uv_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (job_end_valid_i && job_end_i.queue == QueueW'(q)),
+        .test_en_i(1'b0),
+        .clk_o    (done_clk)
+    );
+
+    always_ff @(posedge done_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        count_q <= done_count_next;
+      end
     end
+
+    assign done_count[q] = count_q;
   end
 
   // Counter events, registered once before the adders
@@ -507,24 +634,40 @@ module uv_regs
         wide_lo_q[i] <= '0;
         wide_hi_q[i] <= '0;
         wide_carry_q[i] <= 1'b0;
-        capture_q[i] <= '0;
         capture_load_q[i] <= 1'b0;
       end else if (clear_q) begin
         wide_lo_q[i] <= '0;
         wide_hi_q[i] <= '0;
         wide_carry_q[i] <= 1'b0;
-        capture_q[i] <= '0;
         capture_load_q[i] <= 1'b0;
       end else begin
         wide_lo_q[i] <= lo_sum[CountW-1:0];
         wide_carry_q[i] <= lo_sum[CountW];
         wide_hi_q[i] <= chain_inc(wide_hi_q[i], wide_carry_q[i]);
         capture_load_q[i] <= capture_request[i];
-        if (capture_load_q[i]) begin
-          capture_q[i] <= wide_hi_q[i];
-        end
       end
     end
+
+    // High half captured for the read of the high word
+    logic              capture_clk;
+    logic [CountW-1:0] capture_q;
+
+    uv_clock_gate u_capture_gate (
+        .clk_i    (clk_i),
+        .en_i     (clear_q || capture_load_q[i]),
+        .test_en_i(1'b0),
+        .clk_o    (capture_clk)
+    );
+
+    always_ff @(posedge capture_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        capture_q <= '0;
+      end else begin
+        capture_q <= clear_q ? '0 : wide_hi_q[i];
+      end
+    end
+
+    assign captured[i] = capture_q;
   end
 
   for (genvar i = 0; i < NumNarrow; i++) begin : g_narrow
@@ -571,7 +714,8 @@ module uv_regs
   `UV_ASSERT_KNOWN(JobEndValidKnown, job_end_valid_i)
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_tail_check
-    `UV_ASSERT(TailBelowSize, !queue_ring_reset_o[q] |-> tail_q[q] < size_q[q] || tail_q[q] == '0)
+    `UV_ASSERT(TailBelowSize,
+               !queue_ring_reset_o[q] |-> tail_q[q] < ring_size[q] || tail_q[q] == '0)
   end
 
 endmodule

@@ -9,42 +9,41 @@
 module uv_result_writer
   import uv_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  uv_job_cfg_t   job_cfg_i,
-    input  logic          job_start_i,
-    input  logic          job_stop_i,
-    input  logic          rec_valid_i,
-    output logic          rec_ready_o,
-    input  uv_rec_t       rec_i,
-    input  logic          tb_rec_valid_i,
-    output logic          tb_rec_ready_o,
-    input  uv_rec_t       tb_rec_i,
-    output logic [RingSizeW-1:0] rec_count_o,
-    output logic          rec_idle_o,
-    input  logic          cmpl_valid_i,
-    output logic          cmpl_ready_o,
-    input  uv_cmpl_req_t  cmpl_i,
-    output logic          cmpl_done_o,
-    output logic          cmpl_err_o,
-    output logic          wr_req_valid_o,
-    input  logic          wr_req_ready_i,
-    output uv_dma_req_t   wr_req_o,
-    output logic          wr_data_valid_o,
-    input  logic          wr_data_ready_i,
-    output uv_dma_wdata_t wr_data_o,
-    input  logic          wr_resp_valid_i,
-    output logic          wr_resp_ready_o,
-    input  uv_dma_wresp_t wr_resp_i,
-    output uv_unit_err_t  err_o,
-    output logic          idle_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  uv_job_cfg_t                   job_cfg_i,
+    input  logic                          job_start_i,
+    input  logic                          job_stop_i,
+    input  logic                          rec_valid_i,
+    output logic                          rec_ready_o,
+    input  uv_rec_t                       rec_i,
+    input  logic                          tb_rec_valid_i,
+    output logic                          tb_rec_ready_o,
+    input  uv_rec_t                       tb_rec_i,
+    output logic          [RingSizeW-1:0] rec_count_o,
+    output logic                          rec_idle_o,
+    input  logic                          cmpl_valid_i,
+    output logic                          cmpl_ready_o,
+    input  uv_cmpl_req_t                  cmpl_i,
+    output logic                          cmpl_done_o,
+    output logic                          cmpl_err_o,
+    output logic                          wr_req_valid_o,
+    input  logic                          wr_req_ready_i,
+    output uv_dma_req_t                   wr_req_o,
+    output logic                          wr_data_valid_o,
+    input  logic                          wr_data_ready_i,
+    output uv_dma_wdata_t                 wr_data_o,
+    input  logic                          wr_resp_valid_i,
+    output logic                          wr_resp_ready_o,
+    input  uv_dma_wresp_t                 wr_resp_i,
+    output uv_unit_err_t                  err_o,
+    output logic                          idle_o
 );
 
   localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1);
   localparam int unsigned RecOffW = $clog2(RecBytes);
   localparam int unsigned SlotAddrW = AddrW - RecOffW;
-  localparam int unsigned SlotLowW = 16;
-  localparam int unsigned SlotHighW = SlotAddrW - SlotLowW;
+  localparam int unsigned SlotHighW = SlotAddrW - RingSizeW;
 
   typedef enum logic [1:0] {
     BurstIdle,
@@ -64,8 +63,6 @@ module uv_result_writer
   cmpl_e                           cmpl_q;
   cmpl_e                           cmpl_d;
   uv_err_e                         cmpl_code_q;
-  logic                            base_load_q;
-  logic         [   SlotAddrW-1:0] slot_addr_q;
   logic         [   RingSizeW-1:0] slot_q;
   logic         [   RingSizeW-1:0] hit_count_q;
   logic         [OutstandingW-1:0] outstanding_q;
@@ -91,9 +88,9 @@ module uv_result_writer
 
   // Records of the hit filter and of the traceback engine. The engine starts
   // only after the list is written, so the two never offer a record together.
-  logic    any_rec_valid;
-  uv_rec_t any_rec;
-  logic    any_rec_ready;
+  logic                            any_rec_valid;
+  uv_rec_t                         any_rec;
+  logic                            any_rec_ready;
 
   assign any_rec_valid = rec_valid_i || tb_rec_valid_i;
   assign any_rec = tb_rec_valid_i ? tb_rec_i : rec_i;
@@ -106,11 +103,11 @@ module uv_result_writer
   assign ring_full = (slot_q >= job_cfg_i.ring_size);
 
   // A record starts its burst unless the job is stopping or the ring is full.
-  // The slot address is loaded the cycle after job_start, so records wait for it.
+  // The slot count restarts with job_start, so records wait for it.
   assign rec_start = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
-      !base_load_q && !job_stop_i && !ring_full;
+      !job_start_i && !job_stop_i && !ring_full;
   assign rec_drop = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
-      !base_load_q && !job_stop_i && ring_full;
+      !job_start_i && !job_stop_i && ring_full;
 
   assign data_take = wr_data_valid_o && wr_data_ready_i;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
@@ -179,8 +176,23 @@ module uv_result_writer
   assign wr_data_o.data = (burst_q == BurstHigh) ? burst_data[RecW-1:DataW] : burst_data[DataW-1:0];
   assign wr_data_o.last = (burst_q == BurstHigh);
 
+  // Address of the record's slot: the ring base plus the records written
+  // before it, with the carry of the low bits into the high ones. The request
+  // goes out after the last beat, when the slot count has already moved on.
+  // The ring base holds still for the whole job.
+  logic [RingSizeW-1:0] written;
+  logic [  RingSizeW:0] slot_low_sum;
+  logic [SlotAddrW-1:0] slot_addr;
+
+  assign written = slot_q - 1'b1;
+  assign slot_low_sum = {1'b0, job_cfg_i.ring_base[RecOffW+:RingSizeW]} + {1'b0, written};
+  assign slot_addr = {
+    job_cfg_i.ring_base[AddrW-1-:SlotHighW] + SlotHighW'(slot_low_sum[RingSizeW]),
+    slot_low_sum[RingSizeW-1:0]
+  };
+
   assign wr_req_valid_o = (burst_q == BurstRequest);
-  assign wr_req_o.addr = (cmpl_q != CmplNone) ? job_cfg_i.ring_base : {slot_addr_q, RecOffW'(0)};
+  assign wr_req_o.addr = (cmpl_q != CmplNone) ? job_cfg_i.ring_base : {slot_addr, RecOffW'(0)};
   assign wr_req_o.len = BurstLenW'(RecBeats - 1);
 
   assign wr_resp_ready_o = 1'b1;
@@ -198,7 +210,7 @@ module uv_result_writer
     cmpl_rec.tag = job_cfg_i.tag;
     cmpl_rec.desc_index = job_cfg_i.desc_index;
     if (cmpl_code_q == ERR_NONE) begin
-      cmpl_rec.rec_count = 32'(slot_q - 1'b1);
+      cmpl_rec.rec_count = 32'(written);
       cmpl_rec.hit_count = 32'(hit_count_q);
     end
   end
@@ -216,7 +228,6 @@ module uv_result_writer
       burst_q       <= BurstIdle;
       cmpl_q        <= CmplNone;
       cmpl_code_q   <= ERR_NONE;
-      base_load_q   <= 1'b0;
       slot_q        <= RingSizeW'(1);
       hit_count_q   <= '0;
       outstanding_q <= '0;
@@ -225,9 +236,8 @@ module uv_result_writer
       cmpl_done_q   <= 1'b0;
       cmpl_err_q    <= 1'b0;
     end else begin
-      burst_q     <= burst_d;
-      cmpl_q      <= cmpl_d;
-      base_load_q <= job_start_i;
+      burst_q <= burst_d;
+      cmpl_q  <= cmpl_d;
 
       if (cmpl_take) begin
         cmpl_code_q <= cmpl_i.code;
@@ -265,29 +275,11 @@ module uv_result_writer
     end
   end
 
-  // Address of the slot being written, one past the last record's slot. The
-  // high part takes an increment registered a cycle ahead when the low part
-  // wraps, so no carry runs through all 44 bits. Records are at least three
-  // cycles apart, and the first one two cycles after the base load.
-  logic [SlotHighW-1:0] slot_high_inc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (base_load_q) begin
-      slot_addr_q <= job_cfg_i.ring_base[AddrW-1:RecOffW];
-    end else if (rec_written) begin
-      slot_addr_q[SlotLowW-1:0] <= slot_addr_q[SlotLowW-1:0] + 1'b1;
-      if (&slot_addr_q[SlotLowW-1:0]) begin
-        slot_addr_q[SlotAddrW-1:SlotLowW] <= slot_high_inc_q;
-      end
-    end
-    slot_high_inc_q <= slot_addr_q[SlotAddrW-1:SlotLowW] + 1'b1;
-  end
-
   assign cmpl_done_o = cmpl_done_q;
   assign cmpl_err_o = cmpl_err_q;
   assign err_o = err_q;
   assign idle_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && (outstanding_q == '0);
-  assign rec_count_o = slot_q - 1'b1;
+  assign rec_count_o = written;
   assign rec_idle_o = (burst_q == BurstIdle) && (outstanding_q == '0);
 
   logic unused;
@@ -310,9 +302,6 @@ module uv_result_writer
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(CmplRespAlone, wr_resp_valid_i && (cmpl_q == CmplWait) |-> (outstanding_q == 1))
   `UV_ASSERT(SlotNonZero, slot_q != '0)
-  `UV_ASSERT(
-      SlotHighIncReady,
-      rec_written && (&slot_addr_q[SlotLowW-1:0]) |-> (slot_high_inc_q == slot_addr_q[SlotAddrW-1:SlotLowW] + 1'b1))
   `UV_ASSERT(SlotInRing, rec_written |-> (slot_q < job_cfg_i.ring_size))
   `UV_ASSERT(StartWhenIdle, job_start_i |-> idle_o)
   `UV_ASSERT(NoRecordDuringCompletion, (cmpl_q != CmplNone) |-> !rec_written)

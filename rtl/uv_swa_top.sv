@@ -80,100 +80,105 @@ module uv_swa_top
   localparam int unsigned RowBits = row_bits(Build);
   localparam int unsigned ArrayGroups = array_groups(build_pes(Build));
 
-  logic                               rst_n;
+  logic                                         rst_n;
 
   // Registers to command processor
-  uv_queue_cfg_t   [   NumQueues-1:0] queue_cfg;
-  uv_queue_state_t [   NumQueues-1:0] queue_state;
-  logic            [   NumQueues-1:0] queue_busy;
-  logic            [   NumQueues-1:0] queue_abort;
-  logic            [   NumQueues-1:0] queue_resume;
-  logic            [   NumQueues-1:0] queue_ring_reset;
-  logic                               enable;
-  logic            [       AddrW-1:0] spill_base;
-  logic            [       AddrW-1:0] spill_size;
-  logic            [       AddrW-1:0] scratch_base;
-  logic            [       AddrW-1:0] scratch_size;
-  logic                               job_end_valid;
-  uv_job_end_t                        job_end;
-  logic                               busy;
-  logic            [      QueueW-1:0] active_queue;
-  uv_perf_t                           perf;
+  uv_queue_cfg_t   [   NumQueues-1:0]           queue_cfg;
+  uv_queue_state_t [   NumQueues-1:0]           queue_state;
+  logic            [   NumQueues-1:0]           queue_busy;
+  logic            [   NumQueues-1:0]           queue_abort;
+  logic            [   NumQueues-1:0]           queue_resume;
+  logic            [   NumQueues-1:0]           queue_ring_reset;
+  logic                                         enable;
+  logic            [       AddrW-1:0]           spill_base;
+  logic            [       AddrW-1:0]           spill_size;
+  logic            [       AddrW-1:0]           scratch_base;
+  logic            [       AddrW-1:0]           scratch_size;
+  logic                                         job_end_valid;
+  uv_job_end_t                                  job_end;
+  logic                                         busy;
+  logic            [      QueueW-1:0]           active_queue;
+  uv_perf_t                                     perf;
 
   // Job control
-  uv_job_cfg_t                        job_cfg;
-  logic                               job_start;
-  logic                               job_stop;
-  logic                               prof_start;
-  logic            [      StripW-1:0] prof_strip;
-  logic                               prof_done;
-  logic                               pass_start;
-  logic            [      StripW-1:0] pass_strip;
-  logic                               pass_done;
-  logic                               list_start;
-  logic                               list_done;
-  logic                               tb_start;
-  logic                               tb_done;
-  logic                               cmpl_valid;
-  logic                               cmpl_ready;
-  uv_cmpl_req_t                       cmpl;
-  logic                               cmpl_done;
-  logic                               cmpl_err;
-  uv_unit_err_t    [    NumUnits-1:0] unit_err;
-  logic            [    NumUnits-1:0] unit_idle;
+  uv_job_cfg_t                                  job_cfg;
+  logic                                         job_start;
+  logic                                         job_stop;
+  logic                                         prof_start;
+  logic            [      StripW-1:0]           prof_strip;
+  logic                                         prof_done;
+  logic                                         pass_start;
+  logic            [      StripW-1:0]           pass_strip;
+  logic                                         pass_done;
+  logic                                         list_start;
+  logic                                         list_done;
+  logic                                         tb_start;
+  logic                                         tb_done;
+  logic                                         cmpl_valid;
+  logic                                         cmpl_ready;
+  uv_cmpl_req_t                                 cmpl;
+  logic                                         cmpl_done;
+  logic                                         cmpl_err;
+  uv_unit_err_t    [    NumUnits-1:0]           unit_err;
+  logic            [    NumUnits-1:0]           unit_idle;
 
   // DMA read clients
-  logic            [NumRdClients-1:0] rd_req_valid;
-  logic            [NumRdClients-1:0] rd_req_ready;
-  uv_dma_req_t     [NumRdClients-1:0] rd_req;
-  logic            [NumRdClients-1:0] rd_data_valid;
-  logic            [NumRdClients-1:0] rd_data_ready;
-  uv_dma_rdata_t   [NumRdClients-1:0] rd_data;
+  logic            [NumRdClients-1:0]           rd_req_valid;
+  logic            [NumRdClients-1:0]           rd_req_ready;
+  uv_dma_req_t     [NumRdClients-1:0]           rd_req;
+  logic            [NumRdClients-1:0]           rd_data_valid;
+  logic            [NumRdClients-1:0]           rd_data_ready;
+  uv_dma_rdata_t   [NumRdClients-1:0]           rd_data;
 
   // DMA write clients
-  logic            [NumWrClients-1:0] wr_req_valid;
-  logic            [NumWrClients-1:0] wr_req_ready;
-  uv_dma_req_t     [NumWrClients-1:0] wr_req;
-  logic            [NumWrClients-1:0] wr_data_valid;
-  logic            [NumWrClients-1:0] wr_data_ready;
-  uv_dma_wdata_t   [NumWrClients-1:0] wr_data;
-  logic            [NumWrClients-1:0] wr_resp_valid;
-  logic            [NumWrClients-1:0] wr_resp_ready;
-  uv_dma_wresp_t   [NumWrClients-1:0] wr_resp;
+  logic            [NumWrClients-1:0]           wr_req_valid;
+  logic            [NumWrClients-1:0]           wr_req_ready;
+  uv_dma_req_t     [NumWrClients-1:0]           wr_req;
+  logic            [NumWrClients-1:0]           wr_data_valid;
+  logic            [NumWrClients-1:0]           wr_data_ready;
+  uv_dma_wdata_t   [NumWrClients-1:0]           wr_data;
+  logic            [NumWrClients-1:0]           wr_resp_valid;
+  logic            [NumWrClients-1:0]           wr_resp_ready;
+  uv_dma_wresp_t   [NumWrClients-1:0]           wr_resp;
 
   // Streamer to boundary, index 0 is stream A
-  logic            [             1:0] seq_valid;
-  logic            [             1:0] seq_ready;
-  uv_seq_info_t    [             1:0] seq;
-  logic            [             1:0] res_valid;
-  logic            [             1:0] res_ready;
-  uv_res_t         [             1:0] res;
-  logic            [             1:0] stream_end;
+  logic            [             1:0]           seq_valid;
+  logic            [             1:0]           seq_ready;
+  uv_seq_info_t    [             1:0]           seq;
+  logic            [             1:0]           res_valid;
+  logic            [             1:0]           res_ready;
+  uv_res_t         [             1:0]           res;
+  logic            [             1:0]           stream_end;
 
   // Array edge
-  logic            [ ArrayGroups-1:0] advance;
-  uv_slot_in_t                        slot_in;
-  uv_slot_out_t                       slot_out;
-  logic                               row_shift;
-  logic            [     RowBits-1:0] row;
+  logic            [ ArrayGroups-1:0]           advance;
+  uv_slot_in_t                                  slot_in;
+  uv_slot_out_t                                 slot_out;
+  logic                                         row_shift;
+  logic            [     RowBits-1:0]           row;
 
   // Boundary to hit filter to result writer
-  logic                               result_valid;
-  logic                               result_ready;
-  uv_result_t                         result;
-  logic                               rec_valid;
-  logic                               rec_ready;
-  uv_rec_t                            rec;
+  logic                                         result_valid;
+  logic                                         result_ready;
+  uv_result_t                                   result;
+  logic                                         rec_valid;
+  logic                                         rec_ready;
+  uv_rec_t                                      rec;
 
   // Traceback engine
-  logic                               tb_rec_valid;
-  logic                               tb_rec_ready;
-  uv_rec_t                            tb_rec;
-  logic            [   RingSizeW-1:0] rec_count;
-  logic                               rec_idle;
-  logic                               lut_valid;
-  logic            [        ResW-1:0] lut_query_code;
-  logic            [AlphaMax*SubW-1:0] lut_row;
+  logic                                         tb_rec_valid;
+  logic                                         tb_rec_ready;
+  uv_rec_t                                      tb_rec;
+  logic            [   RingSizeW-1:0]           rec_count;
+  logic                                         rec_idle;
+  logic                                         tb_row_valid;
+  logic            [        ResW-1:0]           tb_row_code;
+  logic                                         tb_row_active;
+  logic                                         tb_row_ready;
+  logic                                         tb_row_shifted;
+  logic                                         tb_sel;
+  logic            [       TbPes-1:0][ResW-1:0] tb_sel_code;
+  logic            [       TbPes-1:0][SubW-1:0] tb_sub;
 
   uv_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -339,9 +344,11 @@ module uv_swa_top
       .rd_data_i       (rd_data[RdProfile]),
       .row_shift_o     (row_shift),
       .row_o           (row),
-      .lut_valid_i     (lut_valid),
-      .lut_query_code_i(lut_query_code),
-      .lut_row_o       (lut_row),
+      .tb_row_valid_i  (tb_row_valid),
+      .tb_row_code_i   (tb_row_code),
+      .tb_row_active_i (tb_row_active),
+      .tb_row_ready_o  (tb_row_ready),
+      .tb_row_shifted_o(tb_row_shifted),
       .err_o           (unit_err[UnitProfile]),
       .idle_o          (unit_idle[UnitProfile])
   );
@@ -381,18 +388,21 @@ module uv_swa_top
       .Build        (Build),
       .AdvanceCopies(ArrayGroups)
   ) u_array (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .advance_i  (advance),
-      .slot_i     (slot_in),
-      .slot_o     (slot_out),
-      .row_shift_i(row_shift),
-      .row_i      (row),
-      .gap_open_i (job_cfg.gap_open),
-      .gap_ext_i  (job_cfg.gap_ext),
-      .match_i    (job_cfg.match),
-      .mismatch_i (job_cfg.mismatch),
-      .n_score_i  (job_cfg.n_score)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .advance_i    (advance),
+      .slot_i       (slot_in),
+      .slot_o       (slot_out),
+      .row_shift_i  (row_shift),
+      .row_i        (row),
+      .gap_open_i   (job_cfg.gap_open),
+      .gap_ext_i    (job_cfg.gap_ext),
+      .match_i      (job_cfg.match),
+      .mismatch_i   (job_cfg.mismatch),
+      .n_score_i    (job_cfg.n_score),
+      .tb_sel_i     (tb_sel),
+      .tb_sel_code_i(tb_sel_code),
+      .tb_sub_o     (tb_sub)
   );
 
   uv_boundary #(
@@ -526,14 +536,37 @@ module uv_swa_top
       .rec_valid_o     (tb_rec_valid),
       .rec_ready_i     (tb_rec_ready),
       .rec_o           (tb_rec),
-      .lut_valid_o     (lut_valid),
-      .lut_query_code_o(lut_query_code),
-      .lut_row_i       (lut_row),
+      .tb_row_valid_o  (tb_row_valid),
+      .tb_row_ready_i  (tb_row_ready),
+      .tb_row_code_o   (tb_row_code),
+      .tb_row_active_o (tb_row_active),
+      .tb_row_shifted_i(tb_row_shifted),
+      .tb_sel_o        (tb_sel),
+      .tb_sel_code_o   (tb_sel_code),
+      .tb_sub_i        (tb_sub),
       .err_o           (unit_err[UnitTraceback]),
       .idle_o          (unit_idle[UnitTraceback]),
       .busy_o          (perf.tb_busy)
   );
 
   assign perf.busy = busy;
+
+
+  // AXI manager handshakes at the ports
+  `UV_ASSERT_KNOWN(AxiValidKnown, {axi_arvalid_o, axi_awvalid_o, axi_wvalid_o, axi_rready_o,
+                                   axi_bready_o}, clk_i, rst_n)
+  `UV_ASSERT_HANDSHAKE(AxiArHandshake, axi_arvalid_o, axi_arready_i, {
+                       axi_arid_o, axi_araddr_o, axi_arlen_o, axi_arsize_o, axi_arburst_o,
+                       axi_arlock_o, axi_arcache_o, axi_arprot_o, axi_arqos_o}, clk_i, rst_n)
+  `UV_ASSERT_HANDSHAKE(AxiAwHandshake, axi_awvalid_o, axi_awready_i, {
+                       axi_awid_o, axi_awaddr_o, axi_awlen_o, axi_awsize_o, axi_awburst_o,
+                       axi_awlock_o, axi_awcache_o, axi_awprot_o, axi_awqos_o}, clk_i, rst_n)
+  `UV_ASSERT_HANDSHAKE(AxiWHandshake, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wstrb_o,
+                                                                   axi_wlast_o}, clk_i, rst_n)
+
+  // APB completer response
+  `UV_ASSERT_KNOWN(ApbReadyKnown, apb_pready_o, clk_i, rst_n)
+  `UV_ASSERT(ApbErrorKnown, apb_psel_i && apb_penable_i && apb_pready_o |-> !$isunknown
+                            (apb_pslverr_o), clk_i, rst_n)
 
 endmodule

@@ -5,14 +5,14 @@
 // takes the slot from the row above and forms F, the diagonal term and their
 // maximum, and step two closes the E and H loop of the row. Each step is one
 // register stage, so a column spends two advances in the element and step one
-// of the next column runs beside step two of this one. Only the fields the
-// next element needs travel with the column: its H leaves from the H register
-// of step two, and the largest diagonal term is taken in step one.
+// of the next column runs beside step two of this one. In the protein build
+// the row lives in the array element of the same index, which selects the
+// score by the code of the next column, and we register it here.
 module uv_tb_pe
   import uv_pkg::*;
 #(
-    parameter uv_build_e Build = BUILD_PROTEIN,
-    parameter int unsigned Index = 0,
+    parameter  uv_build_e   Build   = BUILD_PROTEIN,
+    parameter  int unsigned Index   = 0,
     localparam int unsigned RowBits = row_bits(Build)
 ) (
     input logic clk_i,
@@ -20,18 +20,24 @@ module uv_tb_pe
     input logic advance_i,
     input logic clear_i,
 
-    // Query row chain, clocked only when rows shift
+    // Nucleotide query row chain, clocked only when rows shift
     input  logic               row_clk_i,
     input  logic [RowBits-1:0] row_i,
     output logic [RowBits-1:0] row_o,
 
+    // Protein score of the next column from the array, and the strip's rows
+    input  logic signed [  SubW-1:0] sub_i,
+    input  logic        [TbPeIdxW:0] rows_i,
+    output logic        [  ResW-1:0] sel_code_o,
+
     // Pass constants
-    input logic signed [TbScoreW-1:0] floor_i,
-    input logic        [    GapW-1:0] gap_open_i,
-    input logic        [    GapW-1:0] gap_ext_i,
-    input logic        [    SubW-1:0] match_i,
-    input logic        [    SubW-1:0] mismatch_i,
-    input logic        [    SubW-1:0] n_score_i,
+    // Anchored passes floor unreachable cells at TbFloor, the forward pass at zero
+    input logic            anchored_i,
+    input logic [GapW-1:0] gap_open_i,
+    input logic [GapW-1:0] gap_ext_i,
+    input logic [SubW-1:0] match_i,
+    input logic [SubW-1:0] mismatch_i,
+    input logic [SubW-1:0] n_score_i,
 
     input  uv_tb_slot_t slot_i,
     output uv_tb_slot_t slot_o,
@@ -42,61 +48,64 @@ module uv_tb_pe
 
   localparam logic [TbPeIdxW:0] Position = (TbPeIdxW + 1)'(Index);
 
-  logic        [RowBits-1:0] row_q;
-  logic                      active;
-  logic signed [   SubW-1:0] sub;
-  logic        [   ResW-1:0] code;
+  logic        [ RowBits-1:0] row_q;
+  logic                       active;
+  logic signed [    SubW-1:0] sub;
+  logic        [    ResW-1:0] code;
 
-  score_t                    open_cost;
-  score_t                    ext_cost;
-  score_t                    diag_q;
+  score_t                     floor_value;
+  score_t                     open_cost;
+  score_t                     ext_cost;
+  score_t                     diag_q;
 
   // Step one
-  score_t                    f_ext;
-  score_t                    f_open;
-  score_t                    f_new;
-  logic signed [ TbScoreW:0] d_wide;
-  score_t                    d_new;
-  logic                      in_band;
-  logic                      live_cell;
-  logic                      take_best;
+  score_t                     f_ext;
+  score_t                     f_open;
+  score_t                     f_new;
+  logic signed [  TbScoreW:0] d_wide;
+  score_t                     d_new;
+  logic                       in_band;
+  logic                       live_cell;
+  logic                       take_best;
 
-  logic                      s1_valid_q;
-  logic        [   ResW-1:0] s1_code_q;
-  logic        [ TbPeIdxW:0] s1_band_first_q;
-  logic        [ TbPeIdxW:0] s1_band_end_q;
-  score_t                    s1_best_q;
+  logic                       s1_valid_q;
+  logic        [    ResW-1:0] s1_code_q;
+  logic        [  TbPeIdxW:0] s1_band_first_q;
+  logic        [  TbPeIdxW:0] s1_band_end_q;
+  score_t                     s1_best_q;
   logic        [TbPeIdxW-1:0] s1_best_row_q;
-  logic                      s1_cell_q;
-  score_t                    s1_f_q;
-  score_t                    s1_t_q;
-  logic                      s1_f_extend_q;
-  logic                      s1_take_f_q;
+  logic                       s1_cell_q;
+  score_t                     s1_f_q;
+  score_t                     s1_t_q;
+  logic                       s1_f_extend_q;
+  logic                       s1_take_f_q;
 
   // Step two
-  score_t                    e_q;
-  score_t                    h_q;
-  score_t                    e_ext;
-  score_t                    h_open;
-  logic                      ext_ge_open;
-  logic                      ext_ge_floor;
-  logic                      open_ge_floor;
-  logic                      ext_gt_t;
-  logic                      open_gt_t;
-  logic                      take_e;
-  score_t                    e_new;
-  score_t                    h_new;
-  logic                      out_valid_q;
-  logic        [   ResW-1:0] out_code_q;
-  logic        [ TbPeIdxW:0] out_band_first_q;
-  logic        [ TbPeIdxW:0] out_band_end_q;
-  score_t                    out_best_q;
+  score_t                     e_q;
+  score_t                     h_q;
+  score_t                     e_ext;
+  score_t                     h_open;
+  logic                       ext_ge_open;
+  logic                       ext_ge_floor;
+  logic                       open_ge_floor;
+  logic                       ext_gt_t;
+  logic                       open_gt_t;
+  logic                       take_e;
+  score_t                     e_new;
+  score_t                     h_new;
+  logic                       out_valid_q;
+  logic        [    ResW-1:0] out_code_q;
+  logic        [  TbPeIdxW:0] out_band_first_q;
+  logic        [  TbPeIdxW:0] out_band_end_q;
+  score_t                     out_best_q;
   logic        [TbPeIdxW-1:0] out_best_row_q;
-  score_t                    out_f_q;
-  uv_tb_dir_t                dir_q;
+  score_t                     out_f_q;
+  uv_tb_dir_t                 dir_q;
 
+  // A floor of two constants lets every compare with it shrink to a few gates
+  assign floor_value = anchored_i ? TbFloor : '0;
   assign open_cost = score_t'({1'b0, gap_open_i});
-  assign ext_cost  = score_t'({1'b0, gap_ext_i});
+  assign ext_cost = score_t'({1'b0, gap_ext_i});
 
   // Advance clock
   logic clk_adv;
@@ -109,15 +118,15 @@ module uv_tb_pe
   );
 
   // Query row and substitution score
-  always_ff @(posedge row_clk_i) begin
-    row_q <= row_i;
-  end
-
-  assign row_o = row_q;
-
   if (Build == BUILD_NUCLEOTIDE) begin : g_nuc
-    uv_nuc_row_t        row;
-    logic [NucResW-1:0] db_code;
+    uv_nuc_row_t               row;
+    logic        [NucResW-1:0] db_code;
+
+    always_ff @(posedge row_clk_i) begin
+      row_q <= row_i;
+    end
+
+    assign row_o = row_q;
 
     assign row = uv_nuc_row_t'(row_q);
     assign db_code = slot_i.code[NucResW-1:0];
@@ -135,27 +144,36 @@ module uv_tb_pe
 
     // The upper code bits are passed on as zero, so their registers drop out
     assign code = ResW'(db_code);
-  end else begin : g_prot
-    uv_prot_row_t row;
 
-    assign row = uv_prot_row_t'(row_q);
-    assign active = row.active;
-    assign sub = row.scores[slot_i.code];
+    logic unused;
+    assign unused = ^{sub_i, rows_i};
+  end else begin : g_prot
+    logic signed [SubW-1:0] sub_q;
+
+    // Loaded as the column moves into the slot ahead of this element
+    always_ff @(posedge clk_adv) begin
+      sub_q <= sub_i;
+    end
+
+    assign row_q = '0;
+    assign row_o = '0;
+    assign active = (Position < rows_i);
+    assign sub = sub_q;
     assign code = slot_i.code;
 
     logic unused;
-    assign unused = ^{match_i, mismatch_i, n_score_i};
+    assign unused = ^{match_i, mismatch_i, n_score_i, row_i, row_clk_i, row_q};
   end
 
   // Step one: F, the diagonal term and their maximum
-  assign f_ext = slot_i.f - ext_cost;
+  assign f_ext  = slot_i.f - ext_cost;
   assign f_open = slot_i.h - open_cost;
 
   always_comb begin
-    f_new = floor_i;
-    if (f_ext >= f_open && f_ext > floor_i) begin
+    f_new = floor_value;
+    if (f_ext >= f_open && f_ext > floor_value) begin
       f_new = f_ext;
-    end else if (f_open > f_ext && f_open > floor_i) begin
+    end else if (f_open > f_ext && f_open > floor_value) begin
       f_new = f_open;
     end
   end
@@ -184,8 +202,8 @@ module uv_tb_pe
     s1_best_q       <= take_best ? d_new : slot_i.best;
     s1_best_row_q   <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
     s1_cell_q       <= live_cell;
-    s1_f_q          <= live_cell ? f_new : floor_i;
-    s1_t_q          <= !live_cell ? floor_i : (f_new > d_new) ? f_new : d_new;
+    s1_f_q          <= live_cell ? f_new : floor_value;
+    s1_t_q          <= !live_cell ? floor_value : (f_new > d_new) ? f_new : d_new;
     s1_f_extend_q   <= f_ext >= f_open;
     s1_take_f_q     <= f_new > d_new;
     if (slot_i.valid) begin
@@ -197,15 +215,15 @@ module uv_tb_pe
   assign e_ext = e_q - ext_cost;
   assign h_open = h_q - open_cost;
   assign ext_ge_open = e_ext >= h_open;
-  assign ext_ge_floor = e_ext >= floor_i;
-  assign open_ge_floor = h_open >= floor_i;
+  assign ext_ge_floor = e_ext >= floor_value;
+  assign open_ge_floor = h_open >= floor_value;
   assign ext_gt_t = e_ext > s1_t_q;
   assign open_gt_t = h_open > s1_t_q;
   assign take_e = (ext_ge_open && ext_ge_floor && ext_gt_t) ||
       (!ext_ge_open && open_ge_floor && open_gt_t);
 
   always_comb begin
-    e_new = floor_i;
+    e_new = floor_value;
     h_new = s1_t_q;
     if (ext_ge_open && ext_ge_floor) begin
       e_new = e_ext;
@@ -216,8 +234,8 @@ module uv_tb_pe
       h_new = ext_ge_open ? e_ext : h_open;
     end
     if (!s1_cell_q) begin
-      e_new = floor_i;
-      h_new = floor_i;
+      e_new = floor_value;
+      h_new = floor_value;
     end
   end
 
@@ -265,8 +283,9 @@ module uv_tb_pe
   end
 
   assign dir_o = dir_q;
+  assign sel_code_o = s1_code_q;
 
   `UV_ASSERT_KNOWN(ValidKnown, {s1_valid_q, out_valid_q})
-  `UV_ASSERT(FloorHeld, (s1_valid_q && s1_cell_q) |-> (s1_t_q >= floor_i))
+  `UV_ASSERT(FloorHeld, (s1_valid_q && s1_cell_q) |-> (s1_t_q >= floor_value))
 
 endmodule

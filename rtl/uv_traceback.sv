@@ -13,14 +13,14 @@ module uv_traceback
 #(
     parameter uv_build_e Build = BUILD_PROTEIN
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  uv_job_cfg_t          job_cfg_i,
-    input  logic                 job_stop_i,
-    input  logic                 start_i,
-    output logic                 done_o,
-    input  logic [RingSizeW-1:0] rec_count_i,
-    input  logic                 rec_idle_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  uv_job_cfg_t                 job_cfg_i,
+    input  logic                        job_stop_i,
+    input  logic                        start_i,
+    output logic                        done_o,
+    input  logic        [RingSizeW-1:0] rec_count_i,
+    input  logic                        rec_idle_i,
 
     output logic          rd_req_valid_o,
     input  logic          rd_req_ready_i,
@@ -43,9 +43,15 @@ module uv_traceback
     input  logic    rec_ready_i,
     output uv_rec_t rec_o,
 
-    output logic                     lut_valid_o,
-    output logic [         ResW-1:0] lut_query_code_o,
-    input  logic [AlphaMax*SubW-1:0] lut_row_i,
+    // Protein rows borrowed from the array, through the profile loader
+    output logic                              tb_row_valid_o,
+    input  logic                              tb_row_ready_i,
+    output logic        [ ResW-1:0]           tb_row_code_o,
+    output logic                              tb_row_active_o,
+    input  logic                              tb_row_shifted_i,
+    output logic                              tb_sel_o,
+    output logic        [TbPes-1:0][ResW-1:0] tb_sel_code_o,
+    input  logic signed [TbPes-1:0][SubW-1:0] tb_sub_i,
 
     output uv_unit_err_t err_o,
     output logic         idle_o,
@@ -79,29 +85,42 @@ module uv_traceback
     StStop
   } state_e;
 
+  // We take the job stop through a register of our own, so its fan-out into
+  // the stream counters starts at a flop, and the engine runs one cycle into
+  // the stop. A read issued then is served by the DMA and counted as
+  // outstanding, and a record offered then is dropped by the result writer.
+  // Idle stays low until the stop is seen, which is early enough because the
+  // command processor samples idle from the second cycle of the stop on. A
+  // done made in the first cycle is masked by the stop itself.
   logic flush;
 
-  assign flush = job_stop_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush <= 1'b0;
+    end else begin
+      flush <= job_stop_i;
+    end
+  end
 
   // Read client: four streams, bursts told apart by issue order
 
-  logic          [Streams-1:0] stream_req_valid;
-  logic          [Streams-1:0] stream_req_ready;
-  logic          [Streams-1:0] stream_req_held;
-  uv_dma_req_t   [Streams-1:0] stream_req;
-  logic          [Streams-1:0] stream_land;
-  logic          [Streams-1:0] grant;
-  logic          [StreamW-1:0] grant_idx;
-  logic                        grant_valid;
-  logic                        tag_ready;
-  logic                        tag_valid;
-  logic          [StreamW-1:0] tag;
-  logic                        rd_take;
-  logic                        beat_take;
-  logic [$clog2(MaxReadsOutstanding+1)-1:0] tag_count;
-  logic                        lock_q;
-  logic          [StreamW-1:0] lock_idx_q;
-  logic          [StreamW-1:0] pick;
+  logic        [                      Streams-1:0] stream_req_valid;
+  logic        [                      Streams-1:0] stream_req_ready;
+  logic        [                      Streams-1:0] stream_req_held;
+  uv_dma_req_t [                      Streams-1:0] stream_req;
+  logic        [                      Streams-1:0] stream_land;
+  logic        [                      Streams-1:0] grant;
+  logic        [                      StreamW-1:0] grant_idx;
+  logic                                            grant_valid;
+  logic                                            tag_ready;
+  logic                                            tag_valid;
+  logic        [                      StreamW-1:0] tag;
+  logic                                            rd_take;
+  logic                                            beat_take;
+  logic        [$clog2(MaxReadsOutstanding+1)-1:0] tag_count;
+  logic                                            lock_q;
+  logic        [                      StreamW-1:0] lock_idx_q;
+  logic        [                      StreamW-1:0] pick;
 
   uv_arbiter #(
       .N(Streams)
@@ -156,23 +175,23 @@ module uv_traceback
 
   // Work list
 
-  logic                        list_push;
-  uv_tb_read_cmd_t             list_cmd;
-  logic                        list_cmd_ready;
-  logic                        list_beat_valid;
-  logic                        list_beat_ready;
-  logic          [DataW-1:0]   list_beat;
-  logic                        list_idle;
-  logic          [RingSizeW-1:0] list_left_q;
-  logic          [AddrW-1:0]   list_addr_q;
-  logic          [RingSizeW-1:0] records_q;
-  logic          [RingSizeW-1:0] seen_q;
-  logic                        half_q;
-  logic          [DataW-1:0]   low_q;
-  logic                        rec_in_valid;
-  uv_hit_rec_t                 rec_in;
-  logic                        rec_in_take;
-  logic          [RingSizeW-1:0] list_records;
+  logic                            list_push;
+  uv_tb_read_cmd_t                 list_cmd;
+  logic                            list_cmd_ready;
+  logic                            list_beat_valid;
+  logic                            list_beat_ready;
+  logic            [    DataW-1:0] list_beat;
+  logic                            list_idle;
+  logic            [RingSizeW-1:0] list_left_q;
+  logic            [    AddrW-1:0] list_addr_q;
+  logic            [RingSizeW-1:0] records_q;
+  logic            [RingSizeW-1:0] seen_q;
+  logic                            half_q;
+  logic            [    DataW-1:0] low_q;
+  logic                            rec_in_valid;
+  uv_hit_rec_t                     rec_in;
+  logic                            rec_in_take;
+  logic            [RingSizeW-1:0] list_records;
 
   assign list_records = (list_left_q > RingSizeW'(ListChunk)) ? RingSizeW'(ListChunk) : list_left_q;
   assign list_cmd = '{addr: list_addr_q, beats: TbBeatCountW'(list_records) << 1, down: 1'b0};
@@ -212,59 +231,59 @@ module uv_traceback
 
   // Pair being traced
 
-  state_e                      state_q;
-  uv_hit_rec_t                 pair_q;
-  uv_tb_pass_t                 pass;
-  uv_tb_pass_t                 band_pass_q;
-  logic                        sweep_start;
-  logic                        sweep_done;
-  logic signed [TbScoreW-1:0]  best;
-  logic        [ColW-1:0]      best_col;
-  logic        [QueryLenW-1:0] best_row;
-  logic        [TbWordW-1:0]   words;
-  logic                        sweep_wr_err;
-  logic                        sweep_idle;
+  state_e                               state_q;
+  uv_hit_rec_t                          pair_q;
+  uv_tb_pass_t                          pass;
+  uv_tb_pass_t                          band_pass_q;
+  logic                                 sweep_start;
+  logic                                 sweep_done;
+  logic signed [          TbScoreW-1:0] best;
+  logic        [              ColW-1:0] best_col;
+  logic        [         QueryLenW-1:0] best_row;
+  logic        [           TbWordW-1:0] words;
+  logic                                 sweep_wr_err;
+  logic                                 sweep_idle;
 
-  logic signed [TbScoreW-1:0]  score_q;
-  logic        [QueryLenW-1:0] end_row_q;
-  logic        [ColW-1:0]      end_col_q;
-  logic        [QueryLenW-1:0] start_row_q;
-  logic        [ColW-1:0]      start_col_q;
-  logic                        limit_q;
-  logic                        band_q;
-  logic        [TbWordW-1:0]   words_q;
-  logic        [31:0]          runs_q;
+  logic signed [          TbScoreW-1:0] score_q;
+  logic        [         QueryLenW-1:0] end_row_q;
+  logic        [              ColW-1:0] end_col_q;
+  logic        [         QueryLenW-1:0] start_row_q;
+  logic        [              ColW-1:0] start_col_q;
+  logic                                 limit_q;
+  logic                                 band_q;
+  logic        [           TbWordW-1:0] words_q;
+  logic        [                  31:0] runs_q;
 
-  logic                        walk_start;
-  logic                        walk_done;
-  logic        [31:0]          walk_runs;
-  logic                        rerun;
-  logic        [TbWordW-1:0]   rerun_lo;
-  logic        [TbWordW-1:0]   rerun_hi;
-  logic                        rerun_busy_q;
-  logic                        rerun_done_q;
-  logic                        walk_idle;
-  logic                        walk_rec_valid;
-  uv_rec_t                     walk_rec;
+  logic                                 walk_start;
+  logic                                 walk_done;
+  logic        [                  31:0] walk_runs;
+  logic                                 rerun;
+  logic        [           TbWordW-1:0] rerun_lo;
+  logic        [           TbWordW-1:0] rerun_hi;
+  logic                                 rerun_busy_q;
+  logic                                 rerun_done_q;
+  logic                                 walk_idle;
+  logic                                 walk_rec_valid;
+  uv_rec_t                              walk_rec;
 
-  logic                        header_q;
-  uv_tx_rec_t                  header;
-  logic                        scratch_short;
-  logic        [AddrW-1:0]     scratch_need;
-  logic                        reverse;
-  logic                        selected;
-  logic signed [TbBandW-1:0]   diag_start;
-  logic signed [TbBandW-1:0]   diag_end;
-  logic signed [TbBandW-1:0]   band_low;
-  logic signed [TbBandW-1:0]   band_high;
+  logic                                 header_q;
+  uv_tx_rec_t                           header;
+  logic                                 scratch_short;
+  logic        [             AddrW-1:0] scratch_need;
+  logic                                 reverse;
+  logic                                 selected;
+  logic signed [           TbBandW-1:0] diag_start;
+  logic signed [           TbBandW-1:0] diag_end;
+  logic signed [           TbBandW-1:0] band_low;
+  logic signed [           TbBandW-1:0] band_high;
 
-  uv_tb_pass_t                   rerun_pass;
-  logic                          dir_we;
-  logic [$clog2(TbDirDepth)-1:0] dir_wr_addr;
-  uv_tb_dir_t [TbPes-1:0]        dir_wr_data;
-  logic                          dir_re;
-  logic [$clog2(TbDirDepth)-1:0] dir_rd_addr;
-  uv_tb_dir_t [TbPes-1:0]        dir_rd_data;
+  uv_tb_pass_t                          rerun_pass;
+  logic                                 dir_we;
+  logic        [$clog2(TbDirDepth)-1:0] dir_wr_addr;
+  uv_tb_dir_t  [             TbPes-1:0] dir_wr_data;
+  logic                                 dir_re;
+  logic        [$clog2(TbDirDepth)-1:0] dir_rd_addr;
+  uv_tb_dir_t  [             TbPes-1:0] dir_rd_data;
 
   assign reverse = (Build == BUILD_NUCLEOTIDE) && (pair_q.strand == STRAND_REV);
   assign selected = (job_cfg_i.tb_sel == TB_HITS && pair_q.rec_type == REC_HIT) ||
@@ -316,8 +335,52 @@ module uv_traceback
     endcase
   end
 
-  assign sweep_start = !flush && ((state_q == StForward) || (state_q == StReverse) ||
+  // Scoring constants fan out to every element, so the sweep takes them from
+  // registers of our own. The job configuration holds for the whole job.
+  uv_job_cfg_t sweep_cfg;
+  logic [GapW-1:0] gap_open_q;
+  logic [GapW-1:0] gap_ext_q;
+  logic [SubW-1:0] match_q;
+  logic [SubW-1:0] mismatch_q;
+  logic [SubW-1:0] n_score_q;
+
+  always_ff @(posedge clk_i) begin
+    gap_open_q <= job_cfg_i.gap_open;
+    gap_ext_q  <= job_cfg_i.gap_ext;
+    match_q    <= job_cfg_i.match;
+    mismatch_q <= job_cfg_i.mismatch;
+    n_score_q  <= job_cfg_i.n_score;
+  end
+
+  always_comb begin
+    sweep_cfg          = job_cfg_i;
+    sweep_cfg.gap_open = gap_open_q;
+    sweep_cfg.gap_ext  = gap_ext_q;
+    sweep_cfg.match    = match_q;
+    sweep_cfg.mismatch = mismatch_q;
+    sweep_cfg.n_score  = n_score_q;
+  end
+
+  // The pass goes to the sweep from a register, a cycle after its state
+  logic        sweep_start_q;
+  uv_tb_pass_t sweep_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_start_q <= 1'b0;
+    end else begin
+      sweep_start_q <= !flush && ((state_q == StForward) || (state_q == StReverse) ||
                                   (state_q == StBand) || rerun);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == StForward) || (state_q == StReverse) || (state_q == StBand) || rerun) begin
+      sweep_pass_q <= rerun ? rerun_pass : pass;
+    end
+  end
+
+  assign sweep_start = sweep_start_q && !flush;
 
   uv_traceback_sweep #(
       .Build(Build)
@@ -325,9 +388,9 @@ module uv_traceback
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
-      .job_cfg_i       (job_cfg_i),
+      .job_cfg_i       (sweep_cfg),
       .start_i         (sweep_start),
-      .pass_i          (rerun ? rerun_pass : pass),
+      .pass_i          (sweep_pass_q),
       .done_o          (sweep_done),
       .best_o          (best),
       .best_col_o      (best_col),
@@ -339,9 +402,14 @@ module uv_traceback
       .rd_req_o        (stream_req[2:0]),
       .land_valid_i    (stream_land[2:0]),
       .land_data_i     (rd_data_i.data),
-      .lut_valid_o     (lut_valid_o),
-      .lut_query_code_o(lut_query_code_o),
-      .lut_row_i       (lut_row_i),
+      .tb_row_valid_o  (tb_row_valid_o),
+      .tb_row_ready_i  (tb_row_ready_i),
+      .tb_row_code_o   (tb_row_code_o),
+      .tb_row_active_o (tb_row_active_o),
+      .tb_row_shifted_i(tb_row_shifted_i),
+      .tb_sel_o        (tb_sel_o),
+      .tb_sel_code_o   (tb_sel_code_o),
+      .tb_sub_i        (tb_sub_i),
       .wr_req_valid_o  (wr_req_valid_o),
       .wr_req_ready_i  (wr_req_ready_i),
       .wr_req_o        (wr_req_o),
@@ -381,11 +449,11 @@ module uv_traceback
   );
 
   uv_traceback_walk u_walk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .start_i     (walk_start),
-      .emit_i      (state_q == StEmit),
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush),
+      .start_i(walk_start),
+      .emit_i (state_q == StEmit),
 
       .fresh_i     (state_q == StCount),
       .pass_i      (band_pass_q),
@@ -436,10 +504,10 @@ module uv_traceback
       !flush && (list_left_q != '0) && list_cmd_ready;
 
   // Errors, the first of a job
-  logic                        err_sent_q;
-  uv_unit_err_t                err_q;
-  logic                        read_err;
-  logic                        done_q;
+  logic         err_sent_q;
+  uv_unit_err_t err_q;
+  logic         read_err;
+  logic         done_q;
 
   assign read_err = beat_take && rd_data_i.err;
 
@@ -505,17 +573,21 @@ module uv_traceback
         unique case (state_q)
           StIdle: begin
             if (start_i) begin
-              state_q    <= StWaitRing;
-              records_q  <= rec_count_i;
-              seen_q     <= '0;
-              half_q     <= 1'b0;
-              err_sent_q <= 1'b0;
+              state_q     <= StWaitRing;
+              records_q   <= rec_count_i;
+              seen_q      <= '0;
+              half_q      <= 1'b0;
+              err_sent_q  <= 1'b0;
+              list_addr_q <= job_cfg_i.ring_base;
             end
           end
+
+          // The list starts at slot 1. The base was taken at the start, so the
+          // ring base port reaches no adder.
           StWaitRing: begin
             if (rec_idle_i) begin
               list_left_q <= records_q;
-              list_addr_q <= job_cfg_i.ring_base + AddrW'(RecBytes);
+              list_addr_q <= list_addr_q + AddrW'(RecBytes);
               state_q     <= StNext;
             end
           end
@@ -620,7 +692,7 @@ module uv_traceback
           // Waits for the job stop that the error brings
           StError: ;
 
-          StStop: ;
+          StStop:  ;
           default: state_q <= StIdle;
         endcase
 
@@ -633,8 +705,7 @@ module uv_traceback
         end
       end
 
-      if (state_q == StStop && sweep_idle && walk_idle && list_idle &&
-          (tag_count == '0)) begin
+      if (state_q == StStop && sweep_idle && walk_idle && list_idle && (tag_count == '0)) begin
         state_q <= StIdle;
       end
       if (flush) begin
@@ -643,7 +714,8 @@ module uv_traceback
     end
   end
 
-  assign done_o = done_q;
+  // A done made in the first cycle of a stop is held back
+  assign done_o = done_q && !job_stop_i;
   assign err_o = err_q;
   assign busy_o = (state_q != StIdle);
   assign idle_o = (state_q == StIdle) && sweep_idle && walk_idle && list_idle &&
@@ -658,8 +730,7 @@ module uv_traceback
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)
-  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o && !job_stop_i, rec_ready_i || job_stop_i,
-                       rec_o)
+  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o && !job_stop_i, rec_ready_i || job_stop_i, rec_o)
   `UV_ASSERT_HANDSHAKE(ReadHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
 
 endmodule

@@ -51,47 +51,47 @@ module uv_traceback_reader
   } burst_t;
 
   // Command being cut into bursts
-  logic                        cmd_active_q;
-  logic        [   AddrW-1:0]  next_addr_q;
-  logic        [TbBeatCountW-1:0] remaining_q;
-  logic                        down_q;
+  logic                                       cmd_active_q;
+  logic   [                        AddrW-1:0] next_addr_q;
+  logic   [                 TbBeatCountW-1:0] remaining_q;
+  logic                                       down_q;
 
   // Burst on offer
-  logic                        burst_valid_q;
-  logic                        offer_q;
-  logic        [   AddrW-1:0]  burst_addr_q;
-  logic        [  BurstW-1:0]  burst_beats_q;
-  logic        [BurstLenW-1:0] burst_len_q;
+  logic                                       burst_valid_q;
+  logic                                       offer_q;
+  logic   [                        AddrW-1:0] burst_addr_q;
+  logic   [                       BurstW-1:0] burst_beats_q;
+  logic   [                    BurstLenW-1:0] burst_len_q;
 
   // Landing ring, all counters modulo twice the depth
-  logic        [    CntW-1:0]  reserve_q;
-  logic        [    CntW-1:0]  landed_q;
-  logic        [    CntW-1:0]  used_q;
-  logic        [    CntW-1:0]  outstanding_q;
-  logic        [    CntW-1:0]  drop_q;
-  logic                        burst_room;
-  logic                        land_drop;
-  logic                        stale_q;
-  logic [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
-  logic        [  BurstW-1:0]  taken_q;
-  logic                        out_valid_q;
+  logic   [                         CntW-1:0] reserve_q;
+  logic   [                         CntW-1:0] landed_q;
+  logic   [                         CntW-1:0] used_q;
+  logic   [                         CntW-1:0] outstanding_q;
+  logic   [                         CntW-1:0] drop_q;
+  logic                                       burst_room;
+  logic                                       land_drop;
+  logic                                       stale_q;
+  logic   [$clog2(MaxReadsOutstanding+1)-1:0] burst_count;
+  logic   [                       BurstW-1:0] taken_q;
+  logic                                       out_valid_q;
 
-  logic        [  BurstW-1:0]  cut_beats;
-  logic        [   AddrW-1:0]  cut_addr;
-  logic        [ PageBeatW:0]  page_room;
-  logic                        cut;
-  logic                        room;
-  logic                        limit_ok;
-  logic                        offer_ok;
-  logic                        req_take;
+  logic   [                       BurstW-1:0] cut_beats;
+  logic   [                        AddrW-1:0] cut_addr;
+  logic   [                      PageBeatW:0] page_room;
+  logic                                       cut;
+  logic                                       room;
+  logic                                       limit_ok;
+  logic                                       offer_ok;
+  logic                                       req_take;
 
-  burst_t                      burst_in;
-  burst_t                      head;
-  logic                        head_valid;
-  logic                        head_landed;
-  logic                        read_beat;
-  logic                        head_done;
-  logic        [    CntW-1:0]  read_pos;
+  burst_t                                     burst_in;
+  burst_t                                     head;
+  logic                                       head_valid;
+  logic                                       head_landed;
+  logic                                       read_beat;
+  logic                                       head_done;
+  logic   [                         CntW-1:0] read_pos;
 
   assign cmd_ready_o = !cmd_active_q && !burst_valid_q && !stale_q && !flush_i;
 
@@ -224,8 +224,7 @@ module uv_traceback_reader
       if (land_valid_i) begin
         landed_q <= landed_q + 1'b1;
       end
-      outstanding_q <= outstanding_q + (req_take ? CntW'(burst_beats_q) : '0) -
-          CntW'(land_valid_i);
+      outstanding_q <= outstanding_q + (req_take ? CntW'(burst_beats_q) : '0) - CntW'(land_valid_i);
 
       if (flush_i) begin
         // Beats still to land keep their space until they land, everything
@@ -241,8 +240,7 @@ module uv_traceback_reader
         if (req_take) begin
           reserve_q <= reserve_q + CntW'(burst_beats_q);
         end
-        drop_q <= drop_q + ((req_take && stale_q) ? CntW'(burst_beats_q) : '0) -
-            CntW'(land_drop);
+        drop_q <= drop_q + ((req_take && stale_q) ? CntW'(burst_beats_q) : '0) - CntW'(land_drop);
         // A burst read back to front frees its space only once it is all read
         used_q <= used_q + (req_take ? CntW'(burst_beats_q) : '0) -
             (head_done ? CntW'(head.beats) : '0) - CntW'(land_drop);

@@ -5,8 +5,10 @@
 // the scratch area at 4 bytes per column, and writes it in bursts that end on
 // 256-byte lines. The B responses come back in order, so the acknowledged end
 // of the current strip tells the boundary reader how far the next strip may
-// read. Beats leave only once their burst is closed, because the DMA pairs
-// staged beats with requests in order and a flush must not leave half a burst.
+// read. The DMA takes a request only once all its beats are staged and pairs
+// beats with requests in order, so only the burst at the head of the request
+// queue sends beats. A flush then keeps that burst, which is on offer, and
+// drops the bursts behind it with their beats.
 module uv_traceback_spill
   import uv_pkg::*;
 (
@@ -20,14 +22,14 @@ module uv_traceback_spill
     // One column per cycle while ready
     input  logic                       col_valid_i,
     output logic                       col_ready_o,
-    input  logic [ColW-1:0]            col_i,
+    input  logic        [    ColW-1:0] col_i,
     input  logic                       col_last_i,
     input  logic signed [TbScoreW-1:0] h_i,
     input  logic signed [TbScoreW-1:0] f_i,
 
     // Strips whose writes all have their B response, and how far the next one is acknowledged
     output logic [TbStripW-1:0] strips_done_o,
-    output logic [ColW-3:0]     acked_end_o,
+    output logic [    ColW-3:0] acked_end_o,
 
     output logic          wr_req_valid_o,
     input  logic          wr_req_ready_i,
@@ -55,50 +57,53 @@ module uv_traceback_spill
   } burst_t;
 
   // Beat being packed
-  logic [DataW-1:0]    pack_q;
-  logic                open_q;
-  logic [BeatIdxW-1:0] open_first_q;
-  logic [BurstLenW:0]  open_beats_q;
+  logic   [                         DataW-1:0] pack_q;
+  logic                                        open_q;
+  logic   [                      BeatIdxW-1:0] open_first_q;
+  logic   [                       BurstLenW:0] open_beats_q;
 
-  logic [BeatIdxW-1:0] beat_idx;
-  logic [1:0]          lane;
-  logic                beat_close;
-  logic                burst_close;
-  logic [DataW-1:0]    beat_data;
-  logic                col_take;
+  logic   [                      BeatIdxW-1:0] beat_idx;
+  logic   [                               1:0] lane;
+  logic                                        beat_close;
+  logic                                        burst_close;
+  logic   [                         DataW-1:0] beat_data;
+  logic                                        col_take;
 
-  logic                stage_ready;
-  logic                stage_valid;
-  logic [DataW-1:0]    stage_data;
-  logic                stage_last;
-  logic [$clog2(StageDepth+1)-1:0] stage_count;
+  logic                                        stage_ready;
+  logic                                        stage_valid;
+  logic   [                         DataW-1:0] stage_data;
+  logic                                        stage_last;
+  logic   [          $clog2(StageDepth+1)-1:0] stage_count;
 
-  logic                burst_ready;
-  logic                req_pending;
-  burst_t              req_burst;
-  burst_t              burst_in;
-  logic                req_take;
-  logic                data_take;
-  logic                resp_take;
-  logic [ClosedW-1:0]  closed_q;
+  logic                                        burst_ready;
+  logic                                        req_pending;
+  burst_t                                      req_burst;
+  burst_t                                      burst_in;
+  logic                                        req_take;
+  logic                                        data_take;
+  logic                                        resp_take;
+  logic   [                       ClosedW-1:0] closed_q;
+  logic                                        offered_q;
+  logic                                        drop;
+  logic   [                       BurstLenW:0] head_sent_q;
 
-  logic                resp_valid;
-  logic                resp_room;
-  logic [2:0]          req_count;
-  logic [$clog2(MaxWritesOutstanding+1)-1:0] resp_count;
-  burst_t              resp_burst;
-  logic [TbStripW-1:0] strips_done_q;
-  logic [BeatIdxW-1:0] acked_end_q;
-  logic                err_q;
+  logic                                        resp_valid;
+  logic                                        resp_room;
+  logic   [                               2:0] req_count;
+  logic   [$clog2(MaxWritesOutstanding+1)-1:0] resp_count;
+  burst_t                                      resp_burst;
+  logic   [                      TbStripW-1:0] strips_done_q;
+  logic   [                      BeatIdxW-1:0] acked_end_q;
+  logic                                        err_q;
 
   assign beat_idx = col_i[ColW-1:2];
   assign lane = col_i[1:0];
   assign beat_close = (lane == 2'd3) || col_last_i;
-  assign burst_close = beat_close &&
-      ((beat_idx[$clog2(LineBeats)-1:0] == '1) || col_last_i);
+  assign burst_close = beat_close && ((beat_idx[$clog2(LineBeats)-1:0] == '1) || col_last_i);
 
-  assign col_ready_o = !flush_i && (stage_count < ($clog2(StageDepth + 1))'(StageDepth - 1)) &&
-      burst_ready;
+  assign col_ready_o = !flush_i && (stage_count < ($clog2(
+      StageDepth + 1
+  ))'(StageDepth - 1)) && burst_ready;
   assign col_take = col_valid_i && col_ready_o;
 
   always_comb begin
@@ -137,7 +142,7 @@ module uv_traceback_spill
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush_i && (closed_q == '0)),
+      .flush_i    (drop),
       .in_valid_i (col_take && beat_close),
       .in_ready_o (stage_ready),
       .in_data_i  ({beat_data, burst_close}),
@@ -149,8 +154,8 @@ module uv_traceback_spill
 
   always_comb begin
     burst_in.first = open_q ? open_first_q : beat_idx;
-    burst_in.len = open_q ? BurstLenW'(open_beats_q) : '0;
-    burst_in.last = col_last_i;
+    burst_in.len   = open_q ? BurstLenW'(open_beats_q) : '0;
+    burst_in.last  = col_last_i;
   end
 
   uv_fifo #(
@@ -159,7 +164,7 @@ module uv_traceback_spill
   ) u_requests (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (drop),
       .in_valid_i (col_take && burst_close),
       .in_ready_o (burst_ready),
       .in_data_i  (burst_in),
@@ -169,23 +174,61 @@ module uv_traceback_spill
       .count_o    (req_count)
   );
 
-  assign wr_req_valid_o = req_pending;
-  assign wr_req_o.addr = scratch_base_i + (AddrW'(req_burst.first) << BeatOffW);
+  // Write address. The scratch base is page aligned, so only the page bits
+  // that the beat index reaches are added per request, and a carry out of
+  // them takes the base's upper bits plus one from a register. The base is
+  // held for the whole job, so that register has long settled by the first
+  // write.
+  localparam int unsigned PageOffW = $clog2(PageBytes);
+  localparam int unsigned LowW = BeatIdxW + BeatOffW;
+  localparam int unsigned PageAddW = LowW - PageOffW;
+
+  logic [AddrW-LowW-1:0] base_high_next_q;
+  logic [      LowW-1:0] offset;
+  logic [    PageAddW:0] page_sum;
+
+  always_ff @(posedge clk_i) begin
+    base_high_next_q <= scratch_base_i[AddrW-1:LowW] + 1'b1;
+  end
+
+  assign offset = {req_burst.first, BeatOffW'(0)};
+  assign page_sum = (PageAddW + 1)'(scratch_base_i[LowW-1:PageOffW]) +
+      (PageAddW + 1)'(offset[LowW-1:PageOffW]);
+
+  // Under a flush only a request already on offer stays, and once it is taken
+  // everything still queued is dropped
+  assign wr_req_valid_o = req_pending && (!flush_i || offered_q);
+  assign drop = flush_i && !offered_q;
+  assign wr_req_o.addr = {
+    page_sum[PageAddW] ? base_high_next_q : scratch_base_i[AddrW-1:LowW],
+    page_sum[PageAddW-1:0],
+    offset[PageOffW-1:0]
+  };
   assign wr_req_o.len = req_burst.len;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
 
-  // Beats of closed bursts, also during a flush
-  assign wr_data_valid_o = stage_valid && (closed_q != '0);
+  // Beats of the head burst, also during a flush
+  assign wr_data_valid_o = stage_valid && wr_req_valid_o &&
+      (head_sent_q <= (BurstLenW + 1)'(req_burst.len));
   assign wr_data_o.data = stage_data;
   assign wr_data_o.last = stage_last;
   assign data_take = wr_data_valid_o && wr_data_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      closed_q <= '0;
+      closed_q    <= '0;
+      offered_q   <= 1'b0;
+      head_sent_q <= '0;
     end else begin
-      closed_q <= closed_q + ((col_take && burst_close) ? ClosedW'(burst_in.len) + 1'b1 : '0) -
-          ClosedW'(data_take);
+      offered_q <= wr_req_valid_o && !wr_req_ready_i;
+      if (drop) begin
+        closed_q    <= '0;
+        head_sent_q <= '0;
+      end else begin
+        closed_q <= closed_q + ((col_take && burst_close) ? ClosedW'(burst_in.len) + 1'b1 : '0) -
+            ClosedW'(data_take);
+        head_sent_q <= req_take ? '0 : head_sent_q + (BurstLenW + 1)'(data_take);
+      end
     end
   end
 
@@ -249,6 +292,10 @@ module uv_traceback_spill
       sent_beats = 0;
       closed_lens.delete();
     end else begin
+      if (drop) begin
+        closed_lens.delete();
+        sent_beats = 0;
+      end
       if (col_take && burst_close) begin
         closed_lens.push_back(int'(burst_in.len) + 1);
       end
@@ -268,7 +315,13 @@ module uv_traceback_spill
   // verilator lint_on BLKSEQ
 `endif
 
+  `UV_ASSERT(ScratchPageAligned, wr_req_valid_o |-> (scratch_base_i[PageOffW-1:0] == '0))
+  `UV_ASSERT(BaseSettled,
+             wr_req_valid_o |-> (base_high_next_q == scratch_base_i[AddrW-1:LowW] + 1'b1))
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> resp_valid)
+  // The DMA takes a request only with all its beats staged
+  `UV_ASSERT(HeadBeatsSent, req_take |-> (head_sent_q == (BurstLenW + 1)'(req_burst.len) + 1'b1))
+  `UV_ASSERT(NoCloseInFlush, flush_i |-> !col_take)
   `UV_ASSERT(RespRoom, req_take |-> resp_room)
   `UV_ASSERT(StageRoom, col_take && beat_close |-> stage_ready)
   `UV_ASSERT_HANDSHAKE(ReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)

@@ -28,16 +28,22 @@ module uv_traceback_sweep
     output logic        [  TbWordW-1:0] words_o,
 
     // Read streams: query, residues, boundary
-    output logic          [2:0]      rd_req_valid_o,
-    input  logic          [2:0]      rd_req_ready_i,
-    input  logic          [2:0]      rd_req_held_i,
-    output uv_dma_req_t   [2:0]      rd_req_o,
-    input  logic          [2:0]      land_valid_i,
-    input  logic          [DataW-1:0] land_data_i,
+    output logic        [      2:0] rd_req_valid_o,
+    input  logic        [      2:0] rd_req_ready_i,
+    input  logic        [      2:0] rd_req_held_i,
+    output uv_dma_req_t [      2:0] rd_req_o,
+    input  logic        [      2:0] land_valid_i,
+    input  logic        [DataW-1:0] land_data_i,
 
-    output logic                        lut_valid_o,
-    output logic [            ResW-1:0] lut_query_code_o,
-    input  logic [AlphaMax*SubW-1:0]    lut_row_i,
+    // Protein rows borrowed from the array
+    output logic                              tb_row_valid_o,
+    input  logic                              tb_row_ready_i,
+    output logic        [ ResW-1:0]           tb_row_code_o,
+    output logic                              tb_row_active_o,
+    input  logic                              tb_row_shifted_i,
+    output logic                              tb_sel_o,
+    output logic        [TbPes-1:0][ResW-1:0] tb_sel_code_o,
+    input  logic signed [TbPes-1:0][SubW-1:0] tb_sub_i,
 
     output logic          wr_req_valid_o,
     input  logic          wr_req_ready_i,
@@ -49,9 +55,9 @@ module uv_traceback_sweep
     output logic          wr_resp_ready_o,
     input  uv_dma_wresp_t wr_resp_i,
 
-    output logic                          dir_we_o,
-    output logic [$clog2(TbDirDepth)-1:0] dir_addr_o,
-    output uv_tb_dir_t [TbPes-1:0]        dir_data_o,
+    output logic                                dir_we_o,
+    output logic       [$clog2(TbDirDepth)-1:0] dir_addr_o,
+    output uv_tb_dir_t [             TbPes-1:0] dir_data_o,
 
     output logic wr_err_o,
     output logic idle_o
@@ -62,7 +68,7 @@ module uv_traceback_sweep
   localparam int unsigned LaneShift = IsNuc ? 5 : 4;
   localparam int unsigned DirAddrW = $clog2(TbDirDepth);
   localparam int unsigned StepW = ColW + 2;
-  localparam int unsigned Drain = 2 * TbPes;
+  localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
 
   localparam int unsigned QueryIdx = 0;
   localparam int unsigned ResIdx = 1;
@@ -75,12 +81,16 @@ module uv_traceback_sweep
     StFinish
   } state_e;
 
-  state_e                            state_q;
-  logic                              working;
-  logic                              abandon_q;
-  logic                              fetch_flush;
-  uv_tb_pass_t                       pass_q;
-  logic        [      TbStripW-1:0]  strips;
+  state_e                     state_q;
+  logic                       working;
+  logic                       abandon_q;
+  logic                       fetch_flush;
+  uv_tb_pass_t                pass_q;
+  logic        [TbStripW-1:0] strips;
+  logic                       pass_new_q;
+  logic                       row_on_chip_q;
+  logic                       row_split_q;
+  logic                       row_fits;
 
   // Read command from an element range, upward or downward
   function automatic uv_tb_read_cmd_t range_cmd(logic [AddrW-1:0] base, logic [ColW:0] first,
@@ -104,38 +114,99 @@ module uv_traceback_sweep
 
   assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
 
+  // Stream commands are formed from registers over two cycles, the strip
+  // geometry in the first and the command in the second, so a stream may
+  // push only two cycles after its strip counter or the pass changed
+  logic [TbStripW-1:0] strips_q;
+  logic [         1:0] query_settle_q;
+  logic [         1:0] res_settle_q;
+  logic [         1:0] bound_settle_q;
+  logic                query_ahead;
+  logic                res_ahead;
+  logic                bound_ahead;
+
+  // Strips at most RowCols wide keep their bottom row on chip. A band strip
+  // spans the band and its 32 rows, and a full strip every column and the
+  // border. A wider full pass keeps its first SplitCols columns on chip and
+  // sends the rest through the scratch area, so the next strip starts on chip
+  // while its scratch reads are in flight. Wider band strips use only the
+  // scratch area.
+  localparam int unsigned SplitCols = 4 * TbRowBeats;
+  localparam int unsigned RowCols = SplitCols - 4;
+
+  assign row_fits = pass_q.band_en ?
+      ((TbBandW + 1)'(pass_q.band_width) + (TbBandW + 1)'(TbPes + 1) <= (TbBandW + 1)'(RowCols)) :
+      ((ColW + 1)'(pass_q.cols) < (ColW + 1)'(SplitCols));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_new_q    <= 1'b0;
+      row_on_chip_q <= 1'b0;
+      row_split_q   <= 1'b0;
+    end else begin
+      pass_new_q    <= start_i;
+      row_on_chip_q <= row_fits;
+      row_split_q   <= !row_fits && !pass_q.band_en;
+    end
+  end
+
   // Query stream
 
-  logic            [TbStripW-1:0]  query_strip_q;
-  uv_tb_strip_t                    query_geo;
-  logic            [ColW:0]        query_first;
-  logic                            query_push;
-  uv_tb_read_cmd_t                 query_cmd;
-  uv_tb_unpack_cmd_t               query_unpack;
-  logic                            query_cmd_ready;
-  logic                            query_unpack_ready;
-  logic                            query_beat_valid;
-  logic                            query_beat_ready;
-  logic            [DataW-1:0]     query_beat;
-  logic                            query_code_valid;
-  logic                            query_code_ready;
-  logic            [ResW-1:0]      query_code;
-  logic                            query_idle;
+  logic              [TbStripW-1:0] query_strip_q;
+  uv_tb_strip_t                     query_geo_q;
+  uv_tb_read_cmd_t                  query_cmd_q;
+  uv_tb_unpack_cmd_t                query_unpack_q;
+  logic              [      ColW:0] query_first;
+  logic                             query_push;
+  uv_tb_read_cmd_t                  query_cmd;
+  uv_tb_unpack_cmd_t                query_unpack;
+  logic                             query_cmd_ready;
+  logic                             query_unpack_ready;
+  logic                             query_beat_valid;
+  logic                             query_beat_ready;
+  logic              [   DataW-1:0] query_beat;
+  logic                             query_code_valid;
+  logic                             query_code_ready;
+  logic              [    ResW-1:0] query_code;
+  logic                             query_idle;
+  logic                             query_unpack_valid;
+  logic                             query_unpack_take;
+  uv_tb_unpack_cmd_t                query_unpack_head;
+  logic              [         1:0] query_unpack_count;
 
-  assign query_geo = tb_strip(pass_q, query_strip_q);
-  assign query_first = pass_q.query_down ?
-      (ColW + 1)'(pass_q.query_first) - (ColW + 1)'(query_geo.base_row) :
-      (ColW + 1)'(pass_q.query_first) + (ColW + 1)'(query_geo.base_row);
-  assign query_cmd = range_cmd(job_cfg_i.query_addr, query_first, (ColW + 1)'(query_geo.rows),
-                               pass_q.query_down);
+  // Protein rows go to the array last element first, so the strip's query is read reversed
+  logic              [      ColW:0] query_near;
+  logic                             query_down;
+
+  assign query_near = pass_q.query_down ?
+      (ColW + 1)'(pass_q.query_first) - (ColW + 1)'(query_geo_q.base_row) :
+      (ColW + 1)'(pass_q.query_first) + (ColW + 1)'(query_geo_q.base_row);
+  assign query_down = pass_q.query_down ^ !IsNuc;
+  always_comb begin
+    query_first = query_near;
+    if (!IsNuc) begin
+      query_first = pass_q.query_down ?
+          query_near - (ColW + 1)'(query_geo_q.rows) + 1'b1 :
+          query_near + (ColW + 1)'(query_geo_q.rows) - 1'b1;
+    end
+  end
+  assign query_cmd = range_cmd(
+      job_cfg_i.query_addr, query_first, (ColW + 1)'(query_geo_q.rows), query_down
+  );
   assign query_unpack = '{
           lane: TbLaneW'(query_first[LaneShift-1:0]),
-          count: TbBeatCountW'(query_geo.rows),
-          down: pass_q.query_down,
+          count: TbBeatCountW'(query_geo_q.rows),
+          down: query_down,
           complement: 1'b0
       };
-  assign query_push = working && (query_strip_q < strips) && query_cmd_ready &&
-      query_unpack_ready;
+  assign query_ahead = working && (query_strip_q < strips_q) && query_settle_q[1];
+  assign query_push = query_ahead && query_cmd_ready && query_unpack_ready;
+
+  always_ff @(posedge clk_i) begin
+    query_geo_q    <= tb_strip(pass_q, query_strip_q);
+    query_cmd_q    <= query_cmd;
+    query_unpack_q <= query_unpack;
+  end
 
   uv_traceback_reader #(
       .Depth(8)
@@ -145,7 +216,7 @@ module uv_traceback_sweep
       .flush_i     (fetch_flush),
       .cmd_valid_i (query_push),
       .cmd_ready_o (query_cmd_ready),
-      .cmd_i       (query_cmd),
+      .cmd_i       (query_cmd_q),
       .limit_en_i  (1'b0),
       .limit_i     ('0),
       .req_valid_o (rd_req_valid_o[QueryIdx]),
@@ -160,15 +231,32 @@ module uv_traceback_sweep
       .idle_o      (query_idle)
   );
 
+  // Commands of the next strips wait here, so their reads go out early
+  uv_fifo #(
+      .Width($bits(uv_tb_unpack_cmd_t)),
+      .Depth(2)
+  ) u_query_unpack_cmds (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (fetch_flush),
+      .in_valid_i (query_push),
+      .in_ready_o (query_unpack_ready),
+      .in_data_i  (query_unpack_q),
+      .out_valid_o(query_unpack_valid),
+      .out_ready_i(query_unpack_take),
+      .out_data_o (query_unpack_head),
+      .count_o    (query_unpack_count)
+  );
+
   uv_traceback_unpack #(
       .Build(Build)
   ) u_query_unpack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (fetch_flush),
-      .cmd_valid_i (query_push),
-      .cmd_ready_o (query_unpack_ready),
-      .cmd_i       (query_unpack),
+      .cmd_valid_i (query_unpack_valid),
+      .cmd_ready_o (query_unpack_take),
+      .cmd_i       (query_unpack_head),
       .beat_valid_i(query_beat_valid),
       .beat_ready_o(query_beat_ready),
       .beat_i      (query_beat),
@@ -179,32 +267,33 @@ module uv_traceback_sweep
 
   // Residue stream
 
-  logic            [TbStripW-1:0]  res_strip_q;
-  uv_tb_strip_t                    res_geo;
-  logic            [ColW-1:0]      res_first_col;
-  logic            [ColW:0]        res_count;
-  logic            [ColW:0]        res_first;
-  logic                            res_push;
-  uv_tb_read_cmd_t                 res_cmd;
-  uv_tb_unpack_cmd_t               res_unpack;
-  logic                            res_cmd_ready;
-  logic                            res_unpack_ready;
-  logic                            res_unpack_valid;
-  logic                            res_unpack_take;
-  uv_tb_unpack_cmd_t               res_unpack_head;
-  logic                            res_beat_valid;
-  logic                            res_beat_ready;
-  logic            [DataW-1:0]     res_beat;
-  logic                            res_code_valid;
-  logic                            res_code_ready;
-  logic            [ResW-1:0]      res_code;
-  logic                            res_idle;
-  logic            [1:0]           res_unpack_count;
+  logic              [TbStripW-1:0] res_strip_q;
+  uv_tb_strip_t                     res_geo_q;
+  uv_tb_read_cmd_t                  res_cmd_q;
+  uv_tb_unpack_cmd_t                res_unpack_q;
+  logic              [    ColW-1:0] res_first_col;
+  logic              [      ColW:0] res_count;
+  logic              [      ColW:0] res_first;
+  logic                             res_push;
+  uv_tb_read_cmd_t                  res_cmd;
+  uv_tb_unpack_cmd_t                res_unpack;
+  logic                             res_cmd_ready;
+  logic                             res_unpack_ready;
+  logic                             res_unpack_valid;
+  logic                             res_unpack_take;
+  uv_tb_unpack_cmd_t                res_unpack_head;
+  logic                             res_beat_valid;
+  logic                             res_beat_ready;
+  logic              [   DataW-1:0] res_beat;
+  logic                             res_code_valid;
+  logic                             res_code_ready;
+  logic              [    ResW-1:0] res_code;
+  logic                             res_idle;
+  logic              [         1:0] res_unpack_count;
 
   // Column 0 is the left border and has no residue
-  assign res_geo = tb_strip(pass_q, res_strip_q);
-  assign res_first_col = (res_geo.first_col == '0) ? ColW'(1) : res_geo.first_col;
-  assign res_count = (ColW + 1)'(res_geo.last_col) - (ColW + 1)'(res_first_col) + 1'b1;
+  assign res_first_col = (res_geo_q.first_col == '0) ? ColW'(1) : res_geo_q.first_col;
+  assign res_count = (ColW + 1)'(res_geo_q.last_col) - (ColW + 1)'(res_first_col) + 1'b1;
   assign res_first = pass_q.seq_down ?
       (ColW + 1)'(pass_q.seq_first) - (ColW + 1)'(res_first_col - 1'b1) :
       (ColW + 1)'(pass_q.seq_first) + (ColW + 1)'(res_first_col - 1'b1);
@@ -215,8 +304,14 @@ module uv_traceback_sweep
           down: pass_q.seq_down,
           complement: pass_q.complement
       };
-  assign res_push = working && (res_strip_q < strips) && res_cmd_ready &&
-      res_unpack_ready;
+  assign res_ahead = working && (res_strip_q < strips_q) && res_settle_q[1];
+  assign res_push = res_ahead && res_cmd_ready && res_unpack_ready;
+
+  always_ff @(posedge clk_i) begin
+    res_geo_q    <= tb_strip(pass_q, res_strip_q);
+    res_cmd_q    <= res_cmd;
+    res_unpack_q <= res_unpack;
+  end
 
   uv_traceback_reader #(
       .Depth(32)
@@ -226,7 +321,7 @@ module uv_traceback_sweep
       .flush_i     (fetch_flush),
       .cmd_valid_i (res_push),
       .cmd_ready_o (res_cmd_ready),
-      .cmd_i       (res_cmd),
+      .cmd_i       (res_cmd_q),
       .limit_en_i  (1'b0),
       .limit_i     ('0),
       .req_valid_o (rd_req_valid_o[ResIdx]),
@@ -250,7 +345,7 @@ module uv_traceback_sweep
       .flush_i    (fetch_flush),
       .in_valid_i (res_push),
       .in_ready_o (res_unpack_ready),
-      .in_data_i  (res_unpack),
+      .in_data_i  (res_unpack_q),
       .out_valid_o(res_unpack_valid),
       .out_ready_i(res_unpack_take),
       .out_data_o (res_unpack_head),
@@ -276,32 +371,42 @@ module uv_traceback_sweep
 
   // Boundary stream, strips after the first
 
-  logic            [TbStripW-1:0]  bound_strip_q;
-  logic            [TbStripW-1:0]  bound_reading_q;
-  uv_tb_strip_t                    bound_geo;
-  logic            [ColW-1:0]      bound_last;
-  logic                            bound_push;
-  uv_tb_read_cmd_t                 bound_cmd;
-  logic                            bound_cmd_ready;
-  logic                            bound_limit_en_q;
-  logic            [AddrW-1:0]     bound_limit_q;
-  logic                            bound_beat_valid;
-  logic                            bound_beat_ready;
-  logic            [DataW-1:0]     bound_beat;
-  logic                            bound_idle;
-  logic            [TbStripW-1:0]  strips_done;
-  logic            [ColW-3:0]      acked_end;
+  logic            [  TbStripW-1:0] bound_strip_q;
+  logic            [  TbStripW-1:0] bound_reading_q;
+  uv_tb_strip_t                     bound_geo_q;
+  uv_tb_read_cmd_t                  bound_cmd_q;
+  logic            [      ColW-1:0] bound_last;
+  logic            [TbRowBeatW-1:0] bound_first;
+  logic                             bound_push;
+  uv_tb_read_cmd_t                  bound_cmd;
+  logic                             bound_cmd_ready;
+  logic                             bound_limit_en_q;
+  logic            [     AddrW-1:0] bound_limit_q;
+  logic                             bound_beat_valid;
+  logic                             bound_beat_ready;
+  logic            [     DataW-1:0] bound_beat;
+  logic                             bound_idle;
+  logic            [  TbStripW-1:0] strips_done;
+  logic            [      ColW-3:0] acked_end;
 
-  assign bound_geo = tb_strip(pass_q, bound_strip_q);
-  assign bound_last = (bound_geo.last_col < bound_geo.prev_last_col) ? bound_geo.last_col :
-      bound_geo.prev_last_col;
+  assign bound_first = row_split_q ? TbRowBeatW'(TbRowBeats) : bound_geo_q.first_col[ColW-1:2];
+  assign bound_last = (bound_geo_q.last_col < bound_geo_q.prev_last_col) ? bound_geo_q.last_col :
+      bound_geo_q.prev_last_col;
   always_comb begin
-    bound_cmd.down = 1'b0;
-    bound_cmd.addr = job_cfg_i.scratch_base + (AddrW'(bound_geo.first_col[ColW-1:2]) << BeatOffW);
-    bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) -
-        TbBeatCountW'(bound_geo.first_col[ColW-1:2]) + 1'b1;
+    bound_cmd.down  = 1'b0;
+    bound_cmd.addr  = job_cfg_i.scratch_base + (AddrW'(bound_first) << BeatOffW);
+    bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) - TbBeatCountW'(bound_first) + 1'b1;
   end
-  assign bound_push = working && (bound_strip_q < strips) && bound_cmd_ready;
+  assign bound_ahead = working && !row_on_chip_q && !pass_new_q && (bound_strip_q < strips_q) &&
+      bound_settle_q[1];
+  assign bound_push = bound_ahead && bound_cmd_ready;
+
+  // The split mode is registered a cycle after the start, so it is settled
+  // before the command that reads it
+  always_ff @(posedge clk_i) begin
+    bound_geo_q <= tb_strip(pass_q, bound_strip_q);
+    bound_cmd_q <= bound_cmd;
+  end
 
   // Reads of a strip follow the acknowledged writes of the strip above. The
   // limit is registered, and lagging a cycle is safe because it only rises
@@ -326,7 +431,7 @@ module uv_traceback_sweep
       .flush_i     (fetch_flush),
       .cmd_valid_i (bound_push),
       .cmd_ready_o (bound_cmd_ready),
-      .cmd_i       (bound_cmd),
+      .cmd_i       (bound_cmd_q),
       .limit_en_i  (bound_limit_en_q),
       .limit_i     (bound_limit_q),
       .req_valid_o (rd_req_valid_o[BoundIdx]),
@@ -366,61 +471,121 @@ module uv_traceback_sweep
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strips_q       <= '0;
+      query_settle_q <= '0;
+      res_settle_q   <= '0;
+      bound_settle_q <= '0;
+    end else begin
+      strips_q       <= strips;
+      query_settle_q <= (start_i || query_push) ? 2'b00 : {query_settle_q[0], 1'b1};
+      res_settle_q   <= (start_i || res_push) ? 2'b00 : {res_settle_q[0], 1'b1};
+      bound_settle_q <= (start_i || bound_push) ? 2'b00 : {bound_settle_q[0], 1'b1};
+    end
+  end
+
   // Element chain
 
-  logic                            advance;
-  logic                            row_shift;
-  logic            [RowBits-1:0]   row;
-  logic signed     [TbScoreW-1:0]  floor_value;
-  uv_tb_slot_t                     slot_in;
-  uv_tb_slot_t                     slot_out;
-  uv_tb_dir_t      [TbPes-1:0]     dirs;
+  uv_tb_strip_t                geo_q;
+  uv_tb_strip_t                next_geo_q;
+  logic                        row_idle;
+  logic                        advance;
+  logic                        row_shift;
+  logic         [ RowBits-1:0] row;
+  logic signed  [TbScoreW-1:0] floor_value;
+  uv_tb_slot_t                 slot_in;
+  uv_tb_slot_t                 feed_q;
+  uv_tb_slot_t                 chain_q;
+  uv_tb_slot_t                 slot_out;
+  uv_tb_dir_t   [   TbPes-1:0] dirs;
 
   assign floor_value = pass_q.anchored ? TbFloor : '0;
 
-  // A stop can leave columns in the chain, and they must not reach the next pass
+  // Two feed registers ahead of element 0, so the array can select element
+  // 0's score by a registered code. A stop can leave columns in the chain, and
+  // they must not reach the next pass.
+  logic feed_valid_q;
+  logic chain_valid_q;
+  uv_tb_slot_t feed_data_q;
+  uv_tb_slot_t chain_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_valid_q  <= 1'b0;
+      chain_valid_q <= 1'b0;
+    end else if (flush_i || start_i) begin
+      feed_valid_q  <= 1'b0;
+      chain_valid_q <= 1'b0;
+    end else if (advance) begin
+      feed_valid_q  <= slot_in.valid;
+      chain_valid_q <= feed_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      feed_data_q  <= slot_in;
+      chain_data_q <= feed_data_q;
+    end
+  end
+
+  always_comb begin
+    feed_q        = feed_data_q;
+    feed_q.valid  = feed_valid_q;
+    chain_q       = chain_data_q;
+    chain_q.valid = chain_valid_q;
+  end
 
   uv_traceback_array #(
       .Build(Build)
   ) u_array (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .advance_i   (advance),
-      .clear_i     (flush_i || start_i),
-      .row_shift_i (row_shift),
-      .row_i       (row),
-      .floor_i     (floor_value),
-      .gap_open_i  (job_cfg_i.gap_open),
-      .gap_ext_i   (job_cfg_i.gap_ext),
-      .match_i     (job_cfg_i.match),
-      .mismatch_i  (job_cfg_i.mismatch),
-      .n_score_i   (job_cfg_i.n_score),
-      .slot_i      (slot_in),
-      .slot_o      (slot_out),
-      .dir_o       (dirs)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .advance_i  (advance),
+      .clear_i    (flush_i || start_i),
+      .row_shift_i(row_shift),
+      .row_i      (row),
+      .rows_i     (geo_q.rows),
+      .feed_code_i(feed_q.code),
+      .sel_code_o (tb_sel_code_o),
+      .sub_i      (tb_sub_i),
+      .anchored_i (pass_q.anchored),
+      .gap_open_i (job_cfg_i.gap_open),
+      .gap_ext_i  (job_cfg_i.gap_ext),
+      .match_i    (job_cfg_i.match),
+      .mismatch_i (job_cfg_i.mismatch),
+      .n_score_i  (job_cfg_i.n_score),
+      .slot_i     (chain_q),
+      .slot_o     (slot_out),
+      .dir_o      (dirs)
   );
 
   // Strip sequencing
 
-  logic            [TbStripW-1:0]  strip_q;
-  uv_tb_strip_t                    geo_q;
-  logic            [StepW-1:0]     step_q;
-  logic            [StepW-1:0]     cols_q;
-  logic            [StepW-1:0]     end_step_q;
-  logic            [ColW-1:0]      col_q;
-  logic            [TbPeIdxW:0]    load_q;
-  logic                            load_pending_q;
-  logic                            load_active_q;
-  logic            [ResW-1:0]      load_code_q;
-  logic            [TbWordW-1:0]   word_base_q;
-  logic                            strip_end;
-  logic                            past_window;
-  logic                            load_take;
+  logic        [ TbStripW-1:0] strip_q;
+  logic        [    StepW-1:0] step_q;
+  logic        [    StepW-1:0] cols_q;
+  logic        [    StepW-1:0] end_step_q;
+  logic        [     ColW-1:0] col_q;
+  logic        [   TbPeIdxW:0] load_q;
+  logic                        load_pending_q;
+  logic                        load_active_q;
+  logic        [     ResW-1:0] load_code_q;
+  logic        [  TbWordW-1:0] word_base_q;
+  logic                        strip_end;
+  logic                        past_window;
+  logic                        load_take;
 
-  logic signed     [TbScoreW-1:0]  best_q;
-  logic            [ColW-1:0]      best_col_q;
-  logic            [QueryLenW-1:0] best_row_q;
-  logic                            done_q;
+  logic signed [ TbScoreW-1:0] best_q;
+  logic        [     ColW-1:0] best_col_q;
+  logic        [QueryLenW-1:0] best_row_q;
+  logic                        done_q;
+
+  // Geometry of the next strip, long settled when the strip ends
+  always_ff @(posedge clk_i) begin
+    next_geo_q <= tb_strip(pass_q, strip_q + 1'b1);
+  end
 
   // Strip width a cycle behind the geometry, which is long settled when the
   // row load ends
@@ -438,43 +603,80 @@ module uv_traceback_sweep
   assign past_window = pass_q.dir_en &&
       ((word_base_q + TbWordW'(cols_q) + TbWordW'(Drain)) >= pass_q.win_hi);
 
-  // Row load: one query code per cycle into the look-up, rows past the end inactive
-  assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
-      ((load_q >= geo_q.rows) || query_code_valid);
-  assign query_code_ready = (state_q == StLoad) && (load_q < geo_q.rows);
-  assign lut_valid_o = load_take && (load_q < geo_q.rows);
-  assign lut_query_code_o = query_code;
-  assign row_shift = load_pending_q;
+  // Row load, one row per cycle with rows past the end inactive. Nucleotide
+  // rows go down the engine's own chain element 0 first. Protein rows go to
+  // the profile loader element 31 first, and the strip starts once the array
+  // has shifted all 32.
+  logic              load_done;
+  logic              row_inactive;
+  logic [TbPeIdxW:0] shifted_q;
 
   if (IsNuc) begin : g_nuc_row
     uv_nuc_row_t nuc_row;
+
+    assign row_inactive = (load_q >= geo_q.rows);
+    assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
+        (row_inactive || query_code_valid);
+    assign query_code_ready = (state_q == StLoad) && (load_q < geo_q.rows);
+    assign row_shift = load_pending_q;
+    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && !load_pending_q;
     assign nuc_row.active = load_active_q;
     assign nuc_row.code = load_code_q[NucResW-1:0];
     assign row = RowBits'(nuc_row);
 
+    assign tb_row_valid_o = 1'b0;
+    assign tb_row_code_o = '0;
+    assign tb_row_active_o = 1'b0;
+    assign tb_sel_o = 1'b0;
+
     logic unused_row;
-    assign unused_row = ^lut_row_i;
+    assign unused_row = ^{tb_row_ready_i, tb_row_shifted_i, shifted_q};
   end else begin : g_prot_row
-    uv_prot_row_t prot_row;
-    assign prot_row.active = load_active_q;
-    assign prot_row.scores = lut_row_i;
-    assign row = RowBits'(prot_row);
+    assign row_inactive = (load_q < (TbPeIdxW + 1)'(TbPes) - geo_q.rows);
+    assign tb_row_valid_o = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
+        (row_inactive || query_code_valid);
+    assign tb_row_code_o = row_inactive ? '0 : query_code;
+    assign tb_row_active_o = !row_inactive;
+    assign load_take = tb_row_valid_o && tb_row_ready_i;
+    assign query_code_ready = load_take && !row_inactive;
+    assign row_shift = 1'b0;
+    assign row = '0;
+    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && (shifted_q == (TbPeIdxW + 1)'(TbPes));
+    assign tb_sel_o = (state_q == StRun);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shifted_q <= '0;
+    end else if (start_i || strip_end || flush_i) begin
+      shifted_q <= '0;
+    end else if (tb_row_shifted_i) begin
+      shifted_q <= shifted_q + 1'b1;
+    end
   end
 
   // Column slot into element 0
-  logic                            feeding;
-  logic            [ColW-1:0]      col;
-  logic            [ColW-1:0]      out_col;
-  logic signed     [TbBandW+1:0]   band_first;
-  logic signed     [TbBandW+1:0]   band_last;
-  logic            [1:0]           bound_lane;
-  logic                            from_memory;
-  logic                            res_ok;
-  logic                            top_ok;
-  logic                            out_ok;
-  logic                            spill_valid;
-  logic                            spill_ready;
-  logic                            spill_idle;
+  logic                      feeding;
+  logic        [   ColW-1:0] col;
+  logic        [   ColW-1:0] out_col;
+  logic signed [TbBandW+1:0] band_first;
+  logic signed [TbBandW+1:0] band_last;
+  logic        [        1:0] bound_lane;
+  logic                      from_memory;
+  logic                      res_ok;
+  logic                      top_ok;
+  logic                      out_ok;
+  logic                      spill_valid;
+  logic                      spill_ready;
+  logic                      spill_idle;
+  logic                      top_valid;
+  logic        [  DataW-1:0] top_beat;
+  logic                      top_take;
+  logic                      top_from_row;
+  logic                      out_to_row;
+  logic                      row_beat_valid;
+  logic                      row_beat_ready;
+  logic        [  DataW-1:0] row_beat;
 
   assign feeding = (state_q == StRun) && (step_q < cols_q);
   assign col = col_q;
@@ -482,21 +684,34 @@ module uv_traceback_sweep
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
-  assign top_ok = !from_memory || bound_beat_valid;
+  assign top_from_row = row_on_chip_q || (row_split_q && (col < ColW'(SplitCols)));
+  assign top_valid = top_from_row ? row_beat_valid : bound_beat_valid;
+  assign top_beat = top_from_row ? row_beat : bound_beat;
+  assign top_ok = !from_memory || top_valid;
   assign spill_valid = slot_out.valid && !geo_q.last;
-  assign out_ok = !spill_valid || spill_ready;
+  assign out_to_row = row_on_chip_q || (row_split_q && (out_col < ColW'(SplitCols)));
+  assign out_ok = !spill_valid || out_to_row || spill_ready;
   assign advance = (state_q == StRun) && (!feeding || (res_ok && top_ok)) && out_ok;
 
   assign res_code_ready = advance && feeding && (col != '0);
-  assign bound_beat_ready = advance && feeding && from_memory &&
+  assign top_take = advance && feeding && from_memory &&
       ((bound_lane == 2'd3) || (col == geo_q.last_col) || (col == geo_q.prev_last_col));
+  assign bound_beat_ready = top_take && !top_from_row;
+  assign row_beat_ready = top_take && top_from_row;
 
   // Elements band_first to band_last of the chain are inside the band
   localparam logic [TbPeIdxW:0] BandAll = (TbPeIdxW + 1)'(TbPes);
   localparam logic signed [TbBandW+1:0] BandTop = (TbBandW + 2)'(TbPes - 1);
 
-  assign band_last = $signed((TbBandW + 2)'(col)) - $signed((TbBandW + 2)'(geo_q.base_row)) -
-      $signed((TbBandW + 2)'(1)) - $signed((TbBandW + 2)'(pass_q.band_lo));
+  assign band_last = $signed(
+      (TbBandW + 2)'(col)
+  ) - $signed(
+      (TbBandW + 2)'(geo_q.base_row)
+  ) - $signed(
+      (TbBandW + 2)'(1)
+  ) - $signed(
+      (TbBandW + 2)'(pass_q.band_lo)
+  );
   assign band_first = band_last - $signed((TbBandW + 2)'(pass_q.band_width));
 
   always_comb begin
@@ -526,8 +741,8 @@ module uv_traceback_sweep
       slot_in.h = (col == '0) ? '0 : floor_value;
       slot_in.f = floor_value;
     end else if (from_memory) begin
-      slot_in.h = bound_beat[bound_lane*32+:TbScoreW];
-      slot_in.f = bound_beat[bound_lane*32+TbScoreW+:TbScoreW];
+      slot_in.h = top_beat[bound_lane*32+:TbScoreW];
+      slot_in.f = top_beat[bound_lane*32+TbScoreW+:TbScoreW];
     end else begin
       slot_in.h = floor_value;
       slot_in.f = floor_value;
@@ -575,7 +790,7 @@ module uv_traceback_sweep
             if (load_take) begin
               load_q <= load_q + 1'b1;
             end
-            if (load_q == (TbPeIdxW + 1)'(TbPes) && !load_pending_q) begin
+            if (load_done) begin
               state_q <= StRun;
               step_q  <= '0;
               col_q   <= geo_q.first_col;
@@ -589,7 +804,7 @@ module uv_traceback_sweep
             if (strip_end) begin
               word_base_q <= word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
               strip_q     <= strip_q + 1'b1;
-              geo_q       <= tb_strip(pass_q, strip_q + 1'b1);
+              geo_q       <= next_geo_q;
               load_q      <= '0;
               if (geo_q.last || past_window) begin
                 state_q   <= StFinish;
@@ -600,7 +815,7 @@ module uv_traceback_sweep
             end
           end
           StFinish: begin
-            if (spill_idle && query_idle && res_idle && bound_idle) begin
+            if (spill_idle && query_idle && res_idle && bound_idle && row_idle) begin
               state_q <= StIdle;
               done_q  <= 1'b1;
             end
@@ -622,7 +837,7 @@ module uv_traceback_sweep
 
   always_ff @(posedge clk_i) begin
     if (load_take) begin
-      load_active_q <= (load_q < geo_q.rows);
+      load_active_q <= !row_inactive;
       load_code_q   <= query_code;
     end
   end
@@ -630,9 +845,9 @@ module uv_traceback_sweep
   // Direction bits, one word per advance, kept when inside the window. The
   // write is registered ahead of the RAM macros and lands a cycle late.
   logic                      dir_we_q;
-  logic [      DirAddrW-1:0] dir_addr_q;
-  uv_tb_dir_t [TbPes-1:0]    dir_data_q;
-  logic [TbWordW-1:0]        word;
+  logic       [DirAddrW-1:0] dir_addr_q;
+  uv_tb_dir_t [   TbPes-1:0] dir_data_q;
+  logic       [ TbWordW-1:0] word;
 
   assign word = word_base_q + TbWordW'(step_q);
 
@@ -651,9 +866,53 @@ module uv_traceback_sweep
     end
   end
 
-  assign dir_we_o = dir_we_q;
+  assign dir_we_o   = dir_we_q;
   assign dir_addr_o = dir_addr_q;
   assign dir_data_o = dir_data_q;
+
+  // Bottom row on chip, its read-ahead sent once the strip above has drained
+
+  logic                  row_cmd_valid;
+  logic                  row_cmd_ready;
+  logic                  row_cmd_sent_q;
+  logic [      ColW-1:0] row_last_col;
+  logic [TbRowBeatW-1:0] row_last_beat;
+
+  assign row_last_col = (geo_q.last_col < geo_q.prev_last_col) ? geo_q.last_col :
+      geo_q.prev_last_col;
+  assign row_cmd_valid = (state_q == StLoad) && (row_on_chip_q || row_split_q) && !geo_q.first &&
+      !row_cmd_sent_q;
+  assign row_last_beat = (row_split_q && (row_last_col[ColW-1:2] >= TbRowBeatW'(TbRowBeats))) ?
+      TbRowBeatW'(TbRowBeats - 1) : row_last_col[ColW-1:2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_cmd_sent_q <= 1'b0;
+    end else if (start_i || strip_end || flush_i) begin
+      row_cmd_sent_q <= 1'b0;
+    end else if (row_cmd_valid && row_cmd_ready) begin
+      row_cmd_sent_q <= 1'b1;
+    end
+  end
+
+  uv_traceback_row_buffer u_row_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (fetch_flush),
+      .col_valid_i (advance && spill_valid && out_to_row),
+      .col_i       (out_col),
+      .col_last_i  (out_col == geo_q.last_col),
+      .h_i         (slot_out.h),
+      .f_i         (slot_out.f),
+      .cmd_valid_i (row_cmd_valid),
+      .cmd_ready_o (row_cmd_ready),
+      .first_beat_i(geo_q.first_col[ColW-1:2]),
+      .last_beat_i (row_last_beat),
+      .beat_valid_o(row_beat_valid),
+      .beat_ready_i(row_beat_ready),
+      .beat_o      (row_beat),
+      .idle_o      (row_idle)
+  );
 
   // Bottom row to the scratch area
 
@@ -663,7 +922,7 @@ module uv_traceback_sweep
       .flush_i        (flush_i),
       .pass_start_i   (start_i),
       .scratch_base_i (job_cfg_i.scratch_base),
-      .col_valid_i    (advance && spill_valid),
+      .col_valid_i    (advance && spill_valid && !out_to_row),
       .col_ready_o    (spill_ready),
       .col_i          (out_col),
       .col_last_i     (out_col == geo_q.last_col),
@@ -689,17 +948,36 @@ module uv_traceback_sweep
   assign best_col_o = best_col_q;
   assign best_row_o = best_row_q;
   assign words_o = word_base_q;
-  assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle;
+  assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle &&
+      row_idle;
 
   logic unused;
-  assign unused = ^{job_cfg_i, query_geo, res_geo, bound_geo, bound_last[1:0], slot_out,
+  assign unused = ^{job_cfg_i, query_geo_q, res_geo_q, bound_geo_q, bound_last[1:0], slot_out,
+                    load_active_q, row_last_col[1:0], feed_q, query_unpack_count,
                     load_code_q, res_unpack_count};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
-  `UV_ASSERT(StripWidthSettled, (state_q == StRun) |->
-             (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
+  `UV_ASSERT(ShiftsCounted, shifted_q <= (TbPeIdxW + 1)'(TbPes))
+  `UV_ASSERT(ShiftsFollowRows,
+             tb_row_shifted_i |-> (shifted_q < load_q + (TbPeIdxW + 1)'(load_take)) || IsNuc)
+  // A row on offer may be withdrawn only by a job stop, which the profile
+  // loader sees in the same cycle
+  logic row_wait;
+
+  assign row_wait = tb_row_valid_o && !tb_row_ready_i && !flush_i;
+
+  `UV_ASSERT(RowHeld, row_wait |=> tb_row_valid_o || flush_i)
+  `UV_ASSERT(RowStable, row_wait |=> flush_i || $stable(tb_row_code_o) && $stable(tb_row_active_o))
+  `UV_ASSERT(
+      StripWidthSettled,
+      (state_q == StRun) |-> (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
+  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo_q == tb_strip(
+                               pass_q, strip_q + 1'b1)))
   `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
-  `UV_ASSERT(SpillColumnTaken, advance && spill_valid |-> spill_ready)
+  `UV_ASSERT(SpillColumnTaken, advance && spill_valid && !out_to_row |-> spill_ready)
+  `UV_ASSERT(OneBoundaryPath, !(row_on_chip_q && (bound_push || !bound_idle) && !pass_new_q))
+  `UV_ASSERT(ModeSettled, (state_q != StIdle) && !pass_new_q |-> (row_on_chip_q == row_fits))
+  `UV_ASSERT(SplitFullPassOnly, row_split_q |-> !row_on_chip_q && (geo_q.first_col == '0))
 
 endmodule

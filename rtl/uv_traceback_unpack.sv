@@ -28,21 +28,21 @@ module uv_traceback_unpack
   localparam int unsigned Lanes = DataW / LaneBits;
   localparam logic [TbLaneW-1:0] LastLane = TbLaneW'(Lanes - 1);
 
-  logic                          active_q;
-  logic [         TbLaneW-1:0]   lane_q;
-  logic [    TbBeatCountW-1:0]   count_q;
-  logic                          down_q;
-  logic                          complement_q;
+  logic                    active_q;
+  logic [     TbLaneW-1:0] lane_q;
+  logic [TbBeatCountW-1:0] count_q;
+  logic                    down_q;
+  logic                    complement_q;
 
-  logic [LaneBits-1:0]           raw;
-  logic [ResW-1:0]               code;
-  logic                          take;
-  logic                          beat_end;
+  logic [    LaneBits-1:0] raw;
+  logic [        ResW-1:0] code;
+  logic                    take;
+  logic                    beat_end;
 
   assign cmd_ready_o = !active_q && !flush_i;
 
   always_comb begin
-    raw = beat_i[lane_q*LaneBits+:LaneBits];
+    raw  = beat_i[lane_q*LaneBits+:LaneBits];
     code = ResW'(raw);
     if (IsNuc) begin
       code = ResW'(raw[NucResW-1:0]);

@@ -16,13 +16,13 @@ module uv_traceback_walk
     input logic rst_ni,
     input logic flush_i,
 
-    input logic        start_i,
-    input logic        emit_i,
-    input logic        fresh_i,
-    input uv_tb_pass_t pass_i,
-    input logic [TbWordW-1:0] words_i,
-    output logic       done_o,
-    output logic [31:0] runs_o,
+    input  logic                      start_i,
+    input  logic                      emit_i,
+    input  logic                      fresh_i,
+    input  uv_tb_pass_t               pass_i,
+    input  logic        [TbWordW-1:0] words_i,
+    output logic                      done_o,
+    output logic        [       31:0] runs_o,
 
     // Rerun of the banded pass for a window of words
     output logic               rerun_o,
@@ -30,9 +30,9 @@ module uv_traceback_walk
     output logic [TbWordW-1:0] rerun_hi_o,
     input  logic               rerun_done_i,
 
-    output logic                          dir_re_o,
-    output logic [$clog2(TbDirDepth)-1:0] dir_addr_o,
-    input  uv_tb_dir_t [TbPes-1:0]        dir_data_i,
+    output logic                                dir_re_o,
+    output logic       [$clog2(TbDirDepth)-1:0] dir_addr_o,
+    input  uv_tb_dir_t [             TbPes-1:0] dir_data_i,
 
     output logic    rec_valid_o,
     input  logic    rec_ready_i,
@@ -43,7 +43,7 @@ module uv_traceback_walk
 
   localparam int unsigned DirAddrW = $clog2(TbDirDepth);
   localparam logic [TbWordW-1:0] Window = TbWordW'(TbDirDepth);
-  localparam int unsigned Drain = 2 * TbPes;
+  localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
   localparam int unsigned SlotW = $clog2(TbOpsPerRecord + 1);
 
   typedef enum logic [3:0] {
@@ -51,7 +51,7 @@ module uv_traceback_walk
     StGeometry,
     StBase,
     StPrev,
-    StCheck,
+    StWord,
     StRerun,
     StRead,
     StStep,
@@ -68,49 +68,54 @@ module uv_traceback_walk
     InF
   } cell_state_e;
 
-  state_e                      state_q;
-  cell_state_e                 cell_q;
-  logic                        emit_q;
-  logic                        forced_q;
-  uv_tb_pass_t                 pass_q;
-  logic        [ TbStripW-1:0] strip_q;
-  uv_tb_strip_t                geo_q;
-  uv_tb_strip_t                prev_geo_q;
-  logic        [  TbWordW-1:0] word_base_q;
-  logic        [QueryLenW-1:0] row_q;
-  logic        [     ColW-1:0] col_q;
-  logic        [  TbWordW-1:0] win_lo_q;
+  state_e                            state_q;
+  cell_state_e                       cell_q;
+  logic                              emit_q;
+  logic                              forced_q;
+  uv_tb_pass_t                       pass_q;
+  logic         [      TbStripW-1:0] strip_q;
+  uv_tb_strip_t                      geo_q;
+  uv_tb_strip_t                      prev_geo_q;
+  logic         [       TbWordW-1:0] word_base_q;
+  logic         [     QueryLenW-1:0] row_q;
+  logic         [          ColW-1:0] col_q;
+  logic         [       TbWordW-1:0] win_lo_q;
 
   // Run being built and the record being filled
-  uv_tb_op_e                   run_op_q;
-  logic        [   TbRunW-1:0] run_len_q;
-  logic                        run_open_q;
-  logic        [         31:0] runs_q;
-  uv_tb_run_t [TbOpsPerRecord-1:0] ops_q;
-  logic        [    SlotW-1:0] slot_q;
-  logic                        send_q;
+  uv_tb_op_e                         run_op_q;
+  logic         [        TbRunW-1:0] run_len_q;
+  logic                              run_open_q;
+  logic         [              31:0] runs_q;
+  uv_tb_run_t   [TbOpsPerRecord-1:0] ops_q;
+  logic         [         SlotW-1:0] slot_q;
+  logic                              send_q;
 
-  logic        [TbPeIdxW-1:0]  pe;
-  logic        [  TbWordW-1:0] word;
-  uv_tb_dir_t                  dir;
-  uv_tb_op_e                   op;
-  cell_state_e                 next_cell;
-  logic        [QueryLenW-1:0] next_row;
-  logic        [     ColW-1:0] next_col;
-  logic                        finish;
-  logic                        close_run;
-  uv_tb_run_t                  closed;
-  logic        [  TbWordW-1:0] prev_cols;
-  logic                        run_write;
-  logic        [         31:0] kept_q;
-  logic        [         31:0] replay_q;
-  logic                        keep;
-  uv_tb_run_t                  kept_run;
-  uv_tb_run_t                  run_in;
+  logic         [      TbPeIdxW-1:0] pe;
+  logic         [       TbWordW-1:0] word;
+  logic         [       TbWordW-1:0] word_q;
+  logic         [       TbWordW-1:0] step_back;
+  logic                              outside;
+  uv_tb_dir_t                        dir;
+  uv_tb_op_e                         op;
+  cell_state_e                       next_cell;
+  logic         [     QueryLenW-1:0] next_row;
+  logic         [          ColW-1:0] next_col;
+  logic                              finish;
+  logic                              close_run;
+  uv_tb_run_t                        closed;
+  logic         [       TbWordW-1:0] prev_cols;
+  logic                              run_write;
+  logic         [              31:0] kept_q;
+  logic         [              31:0] replay_q;
+  logic                              keep;
+  uv_tb_run_t                        kept_run;
+  uv_tb_run_t                        run_in;
 
-  assign pe = TbPeIdxW'(row_q - geo_q.base_row - 1'b1);
+  // Strips start on multiples of 32 rows, so the element is the low bits of the row above
+  assign pe = TbPeIdxW'(row_q - 1'b1);
   assign word = word_base_q + TbWordW'(col_q - geo_q.first_col) + (TbWordW'(pe) << 1) +
-      TbWordW'(2);
+      TbWordW'(2 + TbFeedStages);
+  assign outside = (word_q < win_lo_q);
   assign dir = dir_data_i[pe];
   assign prev_cols = TbWordW'(prev_geo_q.last_col) - TbWordW'(prev_geo_q.first_col) +
       TbWordW'(1 + Drain);
@@ -134,12 +139,22 @@ module uv_traceback_walk
 
   assign finish = (op == OP_MATCH) && (row_q == QueryLenW'(1)) && (col_q == ColW'(1));
 
+  // Inside a strip a column back is one word and a row up two, so the next
+  // word is known without the address adders
+  always_comb begin
+    unique case (op)
+      OP_DELETE: step_back = TbWordW'(1);
+      OP_INSERT: step_back = TbWordW'(2);
+      default:   step_back = TbWordW'(3);
+    endcase
+  end
+
   // A run closes when the operation changes or the run is full
   assign close_run = run_open_q && ((op != run_op_q) || (run_len_q == TbRunMax));
   assign closed = '{op: run_op_q, run: run_len_q};
 
-  assign dir_re_o = (state_q == StRead);
-  assign dir_addr_o = word[DirAddrW-1:0];
+  assign dir_re_o = (state_q == StRead) && !outside;
+  assign dir_addr_o = word_q[DirAddrW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,6 +170,7 @@ module uv_traceback_walk
       row_q       <= '0;
       col_q       <= '0;
       win_lo_q    <= '0;
+      word_q      <= '0;
       run_op_q    <= OP_MATCH;
       run_len_q   <= '0;
       run_open_q  <= 1'b0;
@@ -175,17 +191,17 @@ module uv_traceback_walk
             replay_q <= '0;
             slot_q   <= '0;
           end else if (start_i) begin
-            state_q     <= StGeometry;
-            emit_q      <= emit_i;
-            pass_q      <= pass_i;
-            strip_q     <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
-            row_q       <= pass_i.rows;
-            col_q       <= pass_i.cols;
-            cell_q      <= InH;
-            forced_q    <= 1'b1;
-            run_open_q  <= 1'b0;
-            runs_q      <= '0;
-            slot_q      <= '0;
+            state_q    <= StGeometry;
+            emit_q     <= emit_i;
+            pass_q     <= pass_i;
+            strip_q    <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
+            row_q      <= pass_i.rows;
+            col_q      <= pass_i.cols;
+            cell_q     <= InH;
+            forced_q   <= 1'b1;
+            run_open_q <= 1'b0;
+            runs_q     <= '0;
+            slot_q     <= '0;
             // A walk after a rerun first reruns the top window
             if (fresh_i) begin
               win_lo_q <= (words_i > Window) ? words_i - Window : '0;
@@ -207,24 +223,25 @@ module uv_traceback_walk
         end
         StPrev: begin
           prev_geo_q <= tb_strip(pass_q, strip_q - 1'b1);
-          state_q    <= StCheck;
+          state_q    <= StWord;
+        end
+        StWord: begin
+          word_q  <= word;
+          state_q <= StRead;
         end
 
-        StCheck: begin
-          if (word < win_lo_q) begin
+        StRead: begin
+          if (outside) begin
             state_q  <= StRerun;
             win_lo_q <= (win_lo_q > Window) ? win_lo_q - Window : '0;
           end else begin
-            state_q <= StRead;
+            state_q <= StStep;
           end
         end
         StRerun: begin
           if (rerun_done_i) begin
-            state_q <= StCheck;
+            state_q <= StRead;
           end
-        end
-        StRead: begin
-          state_q <= StStep;
         end
 
         StStep: begin
@@ -261,7 +278,8 @@ module uv_traceback_walk
               word_base_q <= word_base_q - prev_cols;
               state_q     <= StPrev;
             end else begin
-              state_q <= StCheck;
+              word_q  <= word_q - step_back;
+              state_q <= StRead;
             end
           end
         end
@@ -354,7 +372,7 @@ module uv_traceback_walk
   end
 
   assign rec_valid_o = send_q;
-  assign rerun_o = (state_q == StCheck) && (word < win_lo_q);
+  assign rerun_o = (state_q == StRead) && outside;
   assign rerun_lo_o = (win_lo_q > Window) ? win_lo_q - Window : '0;
   assign rerun_hi_o = win_lo_q;
   assign done_o = (state_q == StDone);
@@ -366,6 +384,7 @@ module uv_traceback_walk
 
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, rec_o)
   `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > geo_q.base_row))
+  `UV_ASSERT(WordTracksCell, (state_q == StRead) |-> (word_q == word))
   `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
 
 endmodule
