@@ -7,7 +7,11 @@ TOP_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_traceback.cc
 TOP_DEPS := $(TOP_SOURCES) $(TOP_MODEL) $(wildcard $(DV)/top/*.svh) \
   $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh)
 TOP_VL_FLAGS := -j 4 --output-split-cfuncs 1000 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module uv_tb_top \
-  -I$(DV)/top -I$(DV)/env -CFLAGS -O1
+  -I$(DV)/top -I$(DV)/env
+
+# The run-once code (constructors, initial settle) is left at -O0, which saves
+# a quarter of its compile time.
+TOP_CXX_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # Every test runs under three named seeds. The stimulus seed is a hash of the
 # test name and the seed name. Verilator's $urandom(seed) reseeds the one
@@ -20,13 +24,17 @@ $(BUILD_DIR)/top_%/Vuv_tb_top: $(TOP_DEPS) $(RTL)/uv_%.f
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_TEST_FLAGS) $(TOP_VL_FLAGS) -GTbBuild=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f \
 	  $(TOP_SOURCES) $(TOP_MODEL) --Mdir $(dir $@) -o Vuv_tb_top $(VL_LAST_FLAGS) > $(dir $@)build.log 2>&1 \
+	  && $(call sim_cxx,$(dir $@),Vuv_tb_top,$(TOP_CXX_OPT)) >> $(dir $@)build.log 2>&1 \
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+# The nucleotide model takes longest to generate, so it starts first
+SIMULATORS := $(BUILD_DIR)/top_nucleotide/Vuv_tb_top $(BUILD_DIR)/top_protein/Vuv_tb_top $(SIMULATORS)
 
 # Tests that pass or fail on their merits
 TOP_TESTS_protein := search corners long_then_short invariants errors abort queues reset throughput \
-  long_query throughput_strips strips strips_errors
+  long_query throughput_strips strips strips_errors bus_error_clients completion_codes
 TOP_TESTS_nucleotide := search corners short_run long_then_short invariants errors abort queues reset \
-  throughput long_query throughput_strips strips strips_errors
+  throughput long_query throughput_strips strips strips_errors bus_error_clients completion_codes
 
 # Tests that fail on their merits and are left out of make test
 TOP_KNOWN_FAIL_protein :=
@@ -34,9 +42,15 @@ TOP_KNOWN_FAIL_nucleotide :=
 
 # Traceback tests
 TOP_TRACEBACK_TESTS := traceback_hits traceback_list traceback_errors traceback_abort \
-  traceback_band traceback_limit
+  traceback_band traceback_limit traceback_then_search traceback_abort_search traceback_bus_error \
+  traceback_band_latency
 TOP_TESTS_protein += $(TOP_TRACEBACK_TESTS)
-TOP_TESTS_nucleotide += $(TOP_TRACEBACK_TESTS)
+TOP_TESTS_nucleotide += $(filter-out $(TOP_KNOWN_FAIL_nucleotide),$(TOP_TRACEBACK_TESTS))
+
+# Tests written for corners that coverage found unreached
+TOP_CLOSURE_TESTS := write_order
+TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)
+TOP_TESTS_nucleotide += $(TOP_CLOSURE_TESTS)
 
 # Each seed is a target of its own (top_protein_search.first), so make -j
 # spreads the seeds of a long test over the cores. The seeds run in order and
@@ -54,19 +68,29 @@ $(foreach b,protein nucleotide,$(foreach t,$(TOP_TESTS_$(b)) $(TOP_KNOWN_FAIL_$(
 TOP_TESTS += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(TOP_TESTS_$(b))))
 TOP_TESTS_KNOWN_FAIL += $(foreach b,protein nucleotide,$(addprefix top_$(b)_,$(TOP_KNOWN_FAIL_$(b))))
 
-# One test from other random initial states
+# One test from other random initial states, one target per simulator seed
+# (top_protein_initial_state.5)
 TOP_INIT_SEEDS := 3 5 9
 
 define top_init_rule
-top_$(1)_initial_state: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@status=0; \
-	$$(foreach n,$$(TOP_INIT_SEEDS),{ $$(call run_sim,$(1)_queues_init_$$(n),$$<,$$(n),+test=$(1)_queues +seed_name=first); } || status=1;) \
-	exit $$$$status
-.PHONY: top_$(1)_initial_state
+top_$(1)_initial_state: $$(TOP_INIT_SEEDS:%=top_$(1)_initial_state.%)
+$$(TOP_INIT_SEEDS:%=top_$(1)_initial_state.%): top_$(1)_initial_state.%: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim_in,top_$(1)_initial_state,$(1)_queues_init_$$*,$$<,$$*,+test=$(1)_queues +seed_name=first)
+.PHONY: top_$(1)_initial_state $$(TOP_INIT_SEEDS:%=top_$(1)_initial_state.%)
 endef
 
 $(foreach b,protein nucleotide,$(eval $(call top_init_rule,$(b))))
 TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
+
+# The longest runs, longest first, which make test starts ahead of every other
+# seed so that none of them starts late and holds up the end of the run. A
+# nucleotide run takes 4 to 11 times the CPU of the protein run of the same
+# test (traceback_hits 339 s against 31 s), and the reversed test list already
+# puts every other nucleotide test ahead of the protein ones.
+TOP_SLOW_TESTS := traceback_hits traceback_then_search throughput_strips strips bus_error_clients \
+  traceback_abort_search traceback_bus_error traceback_list
+TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \
+  $(TOP_INIT_SEEDS:%=top_nucleotide_initial_state.%)
 
 top_known_fail: $(TOP_TESTS_KNOWN_FAIL)
 .PHONY: top_known_fail
@@ -103,8 +127,12 @@ $(BUILD_DIR)/top_model/uv_swa_model_check: $(TOP_MODEL) $(MODEL_CHECK_SOURCES)
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -o $@ $(MODEL_CHECK_SOURCES) $(TOP_MODEL)
 
+SIMULATORS += $(BUILD_DIR)/top_model/uv_swa_model_check
+
 top_model_check: $(BUILD_DIR)/top_model/uv_swa_model_check
 	@$(call run_sim,model_check,$<,$(TOP_SEED),)
 .PHONY: top_model_check
 
 TOP_TESTS += top_model_check
+
+include $(DV)/coverage.mk

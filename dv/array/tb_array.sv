@@ -20,32 +20,43 @@ module tb_array;
   always #5 clk = !clk;
 
   // Boundary-side registers driving the array
-  logic                       advance_q = 1'b0;
-  logic                       row_shift_q = 1'b0;
-  uv_slot_in_t                slot_q;
-  logic         [RowBits-1:0] row_q;
-  logic         [   GapW-1:0] gap_open_q;
-  logic         [   GapW-1:0] gap_ext_q;
-  logic         [   SubW-1:0] match_q;
-  logic         [   SubW-1:0] mismatch_q;
-  logic         [   SubW-1:0] n_score_q;
-  uv_slot_out_t               slot_out;
+  logic                                 advance_q = 1'b0;
+  logic                                 row_shift_q = 1'b0;
+  uv_slot_in_t                          slot_q;
+  logic         [RowBits-1:0]           row_q;
+  logic         [   GapW-1:0]           gap_open_q;
+  logic         [   GapW-1:0]           gap_ext_q;
+  logic         [   SubW-1:0]           match_q;
+  logic         [   SubW-1:0]           mismatch_q;
+  logic         [   SubW-1:0]           n_score_q;
+  uv_slot_out_t                         slot_out;
+
+  // Traceback side of the selects
+  logic                                 tb_sel_q = 1'b0;
+  logic         [  TbPes-1:0][ResW-1:0] tb_sel_code_q;
+  logic         [  TbPes-1:0][SubW-1:0] tb_sub;
+  bit                                   tb_check = 1'b0;
+  int unsigned                          tb_looks = 0;
+  int unsigned                          tb_looks_active = 0;
 
   uv_array #(
       .Build(Build)
   ) dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .advance_i  (advance_q),
-      .slot_i     (slot_q),
-      .slot_o     (slot_out),
-      .row_shift_i(row_shift_q),
-      .row_i      (row_q),
-      .gap_open_i (gap_open_q),
-      .gap_ext_i  (gap_ext_q),
-      .match_i    (match_q),
-      .mismatch_i (mismatch_q),
-      .n_score_i  (n_score_q)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .advance_i    (advance_q),
+      .slot_i       (slot_q),
+      .slot_o       (slot_out),
+      .row_shift_i  (row_shift_q),
+      .row_i        (row_q),
+      .gap_open_i   (gap_open_q),
+      .gap_ext_i    (gap_ext_q),
+      .match_i      (match_q),
+      .mismatch_i   (mismatch_q),
+      .n_score_i    (n_score_q),
+      .tb_sel_i     (tb_sel_q),
+      .tb_sel_code_i(tb_sel_code_q),
+      .tb_sub_o     (tb_sub)
   );
 
   // Expected output of every advance, oldest first
@@ -142,6 +153,34 @@ module tb_array;
         end
       end
       advances_checked++;
+    end
+  end
+
+  // Traceback scores, checked in every cycle with the selects held by the
+  // traceback. Only protein elements 0 to 31 answer, and an inactive row or
+  // the nucleotide build gives 0.
+  always @(negedge clk) begin
+    if (rst_n && tb_check) begin
+      for (int e = 0; e < TbPes; e++) begin
+        int expected_sub;
+        int index;
+        expected_sub = 0;
+        index = e * 32 + int'(tb_sel_code_q[e]);
+        if (!Nucleotide && strip_model.active[e]) begin
+          expected_sub = strip_model.matrix[index];
+          tb_looks_active++;
+        end
+        tb_looks++;
+        if (signed_score(tb_sub[e]) == expected_sub) begin
+          passed++;
+        end else begin
+          failed++;
+          if (failed <= 20) begin
+            $display("%s: %s traceback select of element %0d code %0d: got %0d, expected %0d",
+                     Name, scenario, e, tb_sel_code_q[e], signed_score(tb_sub[e]), expected_sub);
+          end
+        end
+      end
     end
   end
 
@@ -303,6 +342,30 @@ module tb_array;
     end
   endtask
 
+  // Idle array with the selects handed to the traceback: random codes, a new
+  // set every cycle or held for a few. The nucleotide traceback never takes
+  // the selects, so there only the tied-off scores are checked.
+  task automatic traceback_selects(int unsigned cycles);
+    int unsigned looks_before = tb_looks;
+    int unsigned active_before = tb_looks_active;
+    repeat ($urandom_range(1, 3)) idle_cycle();
+    tb_sel_q <= !Nucleotide;
+    for (int t = 0; t < cycles; t++) begin
+      for (int e = 0; e < TbPes; e++) begin
+        if (t == 0 || $urandom_range(0, 3) != 0) tb_sel_code_q[e] <= ResW'($urandom());
+      end
+      @(posedge clk);
+      tb_check = 1'b1;
+    end
+    @(negedge clk);
+    tb_check = 1'b0;
+    @(posedge clk);
+    tb_sel_q <= 1'b0;
+    tb_sel_code_q <= {TbPes{ResW'($urandom())}};
+    $display("%s: %-14s %0d traceback look-ups checked, %0d of an active row", Name, scenario,
+             tb_looks - looks_before, tb_looks_active - active_before);
+  endtask
+
   // Random rows for the upper strip of a two-strip query
   task automatic fill_upper_model();
     for (int r = 0; r < Pes; r++) begin
@@ -397,6 +460,7 @@ module tb_array;
     match_q = '0;
     mismatch_q = '0;
     n_score_q = '0;
+    tb_sel_code_q = '0;
     stall_left = 0;
 
     // Reset with a falling edge, since the gated flops see no clock in reset
@@ -415,7 +479,9 @@ module tb_array;
     default_knobs("random");
     random_job();
     load_rows(Pes, 1'b0, 1'b0);
+    traceback_selects(40);
     run_streams();
+    traceback_selects(40);
 
     // Back-to-back sequences of length 1 to 3 on both streams
     default_knobs("short");
@@ -496,6 +562,16 @@ module tb_array;
     random_job();
     load_rows($urandom_range(2, Pes - 1), 1'b0, 1'b0);
     run_streams();
+
+    // A traceback strip of fewer than 32 rows, then a search strip on rows
+    // the traceback had borrowed
+    default_knobs("traceback_rows");
+    random_job();
+    load_rows($urandom_range(1, TbPes - 1), 1'b0, 1'b0);
+    traceback_selects(60);
+    load_rows(Pes, 1'b0, 1'b0);
+    run_streams();
+    traceback_selects(20);
     default_knobs("single_row");
     budget[0] = 300;
     budget[1] = 300;

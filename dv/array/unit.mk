@@ -14,12 +14,19 @@ $(BUILD_DIR)/array_%/Vtb_array: $(ARRAY_DEPS)
 	$(VERILATOR) $(VL_TEST_FLAGS) -j 4 -CFLAGS -O0 --timescale 1ns/1ps --top-module tb_array \
 	  -I$(ARRAY_DV_DIR) -GNucleotide=$(BUILD_NUM_$*) --Mdir $(dir $@) -o Vtb_array $(VL_LAST_FLAGS) \
 	  $(ARRAY_SRCS) > $(dir $@)build.log 2>&1 \
+	  && $(call sim_cxx,$(dir $@),Vtb_array,) >> $(dir $@)build.log 2>&1 \
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+SIMULATORS += $(BUILDS:%=$(BUILD_DIR)/array_%/Vtb_array)
 
 # One target per build (test_array.protein), so each can run alone
 test_array: test_array.protein test_array.nucleotide
 
 test_array.protein test_array.nucleotide: test_array.%: $(BUILD_DIR)/array_%/Vtb_array
 	@$(call run_sim_in,test_array,$*,$<,$(ARRAY_SEED),)
+
+# The nucleotide run is the longest of make test (300 s of CPU at -O0), so it
+# starts first
+TEST_FIRST += test_array.nucleotide
 
 UNIT_TESTS += test_array

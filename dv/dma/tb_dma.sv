@@ -13,6 +13,10 @@ module tb_dma;
   localparam logic [AddrW-1:0] WrBase = 48'h0000_2000_0000;
   localparam logic [AddrW-1:0] WrClientSpan = 48'h10_0000;
 
+  // Read clients that take every beat at once, as their units do
+  localparam logic [NumRdClients-1:0] RdTakesAll =
+      (NumRdClients'(1) << RdCmd) | (NumRdClients'(1) << RdTraceback);
+
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
 
@@ -216,6 +220,7 @@ module tb_dma;
   int unsigned wr_resp_pct           [NumWrClients];
   bit          wr_hold_req           [NumWrClients];
   bit          wr_hold_resp          [NumWrClients];
+  bit          wr_full_bursts        [NumWrClients];
 
   // Error injection as the scoreboard sees it
   addr_t       err_lo                [           $];
@@ -322,7 +327,7 @@ module tb_dma;
         if (rd_data_valid[k] && rd_data_ready[k]) begin
           check_read_beat(k, rd_data[k]);
         end
-        rd_data_ready[k] <= !rd_hold[k] && chance(rd_ready_pct[k]);
+        rd_data_ready[k] <= RdTakesAll[k] || (!rd_hold[k] && chance(rd_ready_pct[k]));
       end
     end
   end
@@ -370,7 +375,7 @@ module tb_dma;
   // Write clients: data first, the request with the last beat or later
   function automatic wr_burst_t new_write(int unsigned k);
     wr_burst_t   b;
-    int unsigned len = $urandom_range(BurstMax - 1);
+    int unsigned len = wr_full_bursts[k] ? BurstMax - 1 : $urandom_range(BurstMax - 1);
     addr_t       addr = wr_ptr[k] + addr_t'($urandom_range(2)) * BeatBytes;
     if (int'(addr[11:4]) + len > 255) begin
       addr = {addr[AddrW-1:12], 12'h000} + 48'h1000;
@@ -688,6 +693,7 @@ module tb_dma;
       wr_resp_pct[k] = ready_pct;
       wr_hold_req[k] = 1'b0;
       wr_hold_resp[k] = 1'b0;
+      wr_full_bursts[k] = 1'b0;
     end
   endfunction
 
@@ -882,6 +888,73 @@ module tb_dma;
     finish_phase(name, errors_before);
   endtask
 
+  // Staging of each write client, in beats, as the architecture sizes it
+  function automatic int unsigned staging_beats(int unsigned k);
+    return (k == WrSpill) ? 2 * BurstMax : BurstMax;
+  endfunction
+
+  // Every write client offers more full bursts than its staging holds while
+  // its requests are held back. Each must stage exactly its own share, with
+  // no AW issued, and after the release every burst must reach memory whole
+  // under its own ID.
+  task automatic run_staging(string name);
+    int unsigned errors_before = errors;
+    int unsigned aw_before[NumWrClients];
+    int unsigned resps_before[NumWrClients];
+    int unsigned bursts[NumWrClients];
+    bit timed_out;
+    reads_out_max  = 0;
+    writes_out_max = 0;
+    no_errors();
+    u_mem.set_write_latency(0, 20);
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    set_clients(0, 0, 100, 100);
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      aw_before[k] = aw_seen[k];
+      resps_before[k] = wr_resps_seen[k];
+      bursts[k] = staging_beats(k) / BurstMax + 1;
+      wr_full_bursts[k] = 1'b1;
+      wr_hold_req[k] = 1'b1;
+      wr_left[k] = bursts[k];
+    end
+    repeat (400) @(posedge clk);
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      if (wr_staged[k] != staging_beats(k)) begin
+        fail($sformatf(
+             "%s: write client %0d staged %0d beats, expected %0d",
+             name,
+             k,
+             wr_staged[k],
+             staging_beats(
+                 k
+             )
+             ));
+      end
+      if (aw_seen[k] != aw_before[k]) begin
+        fail($sformatf("%s: write client %0d issued AW with its requests held", name, k));
+      end
+    end
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      wr_hold_req[k] = 1'b0;
+    end
+    wait_done(name, timed_out);
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      if (aw_seen[k] - aw_before[k] != bursts[k] || wr_resps_seen[k] - resps_before[k] != bursts[k])
+      begin
+        fail($sformatf(
+             "%s: write client %0d got %0d AW and %0d responses for %0d bursts",
+             name,
+             k,
+             aw_seen[k] - aw_before[k],
+             wr_resps_seen[k] - resps_before[k],
+             bursts[k]
+             ));
+      end
+      wr_full_bursts[k] = 1'b0;
+    end
+    finish_phase(name, errors_before);
+  endtask
+
   initial begin
     bit timed_out;
     for (int unsigned k = 0; k < NumRdClients; k++) begin
@@ -897,6 +970,7 @@ module tb_dma;
       wr_resps_seen[k] = 0;
       wr_staged[k] = 0;
       aw_seen[k] = 0;
+      wr_full_bursts[k] = 1'b0;
     end
     rready_seen = 1'b0;
     for (int unsigned i = 0; i < RdBeats; i++) begin
@@ -937,20 +1011,20 @@ module tb_dma;
       u_mem.set_stalls(10, 10, 10, 10, 10);
       u_mem.set_ordering(1'b1, 1'b1);
       set_clients(200, 50, 80, 80);
-      rd_hold[RdProfile] = 1'b1;
+      rd_hold[RdStreamA] = 1'b1;
       repeat (200) @(posedge clk);
       for (int unsigned k = 0; k < NumRdClients; k++) begin
-        others_before += (k == RdProfile) ? 0 : rd_beats_seen[k];
+        others_before += (k == RdStreamA) ? 0 : rd_beats_seen[k];
       end
       repeat (4000) @(posedge clk);
       for (int unsigned k = 0; k < NumRdClients; k++) begin
-        others_after += (k == RdProfile) ? 0 : rd_beats_seen[k];
+        others_after += (k == RdStreamA) ? 0 : rd_beats_seen[k];
       end
       if (others_after - others_before < 1000) begin
         fail($sformatf(
              "slow_client: only %0d beats to the other clients", others_after - others_before));
       end
-      rd_hold[RdProfile] = 1'b0;
+      rd_hold[RdStreamA] = 1'b0;
       wait_done("slow_client", timed_out);
       finish_phase("slow_client", errors_before);
     end
@@ -1011,6 +1085,9 @@ module tb_dma;
     u_mem.set_read_latency(0, 200);
     u_mem.set_stalls(20, 20, 20, 20, 20);
     run_random("after_reset", 100, 60, 60, 70, 1'b1, 1'b1);
+
+    // Staging filled to its size on every write client
+    run_staging("write_staging");
 
     // Streaming rates against 200 cycles of read latency
     run_throughput("stream_throughput", RdStreamA, 400, 0.125);

@@ -86,6 +86,11 @@ module uv_axi_mem #(
     logic [1:0] resp;
   } err_range_t;
 
+  typedef struct {
+    int unsigned skip;
+    logic [1:0]  resp;
+  } err_id_t;
+
   // Settings
   int unsigned           rd_lat_min = 1;
   int unsigned           rd_lat_max = 200;
@@ -102,6 +107,8 @@ module uv_axi_mem #(
   err_range_t            err_ranges        [     $];
   logic            [1:0] rd_err_burst      [int unsigned];
   logic            [1:0] wr_err_burst      [int unsigned];
+  err_id_t               rd_err_id         [int unsigned];
+  err_id_t               wr_err_id         [int unsigned];
 
   // Counters, kept across reset. Burst numbers for error injection count from 0
   // with rd_bursts and wr_bursts.
@@ -197,10 +204,42 @@ module uv_axi_mem #(
     end
   endfunction
 
+  // Error response for one later burst of an ID, after skipping the given number of its bursts
+  function automatic void add_error_id(bit write, int unsigned id, int unsigned skip,
+                                       logic [1:0] resp);
+    if (write) begin
+      wr_err_id[id] = '{skip: skip, resp: resp};
+    end else begin
+      rd_err_id[id] = '{skip: skip, resp: resp};
+    end
+  endfunction
+
   function automatic void clear_errors();
     err_ranges.delete();
     rd_err_burst.delete();
     wr_err_burst.delete();
+    rd_err_id.delete();
+    wr_err_id.delete();
+  endfunction
+
+  function automatic logic [1:0] id_resp(bit write, int unsigned id);
+    logic [1:0] resp = RespOkay;
+    if (write && wr_err_id.exists(id)) begin
+      if (wr_err_id[id].skip == 0) begin
+        resp = wr_err_id[id].resp;
+        wr_err_id.delete(id);
+      end else begin
+        wr_err_id[id].skip--;
+      end
+    end else if (!write && rd_err_id.exists(id)) begin
+      if (rd_err_id[id].skip == 0) begin
+        resp = rd_err_id[id].resp;
+        rd_err_id.delete(id);
+      end else begin
+        rd_err_id[id].skip--;
+      end
+    end
+    return resp;
   endfunction
 
   function automatic int unsigned reads_in_flight();
@@ -337,6 +376,7 @@ module uv_axi_mem #(
   function automatic burst_t new_burst(logic [IdW-1:0] id, addr_t addr, logic [7:0] len,
                                        logic [2:0] size, logic [1:0] burst, bit write);
     burst_t b;
+    logic [1:0] by_id;
     b.id = id;
     b.addr = addr;
     b.len = int'(len);
@@ -345,10 +385,13 @@ module uv_axi_mem #(
     b.beat = 0;
     b.resp = RespOkay;
     b.number = write ? wr_bursts : rd_bursts;
+    by_id = id_resp(write, int'(id));
     if (write && wr_err_burst.exists(b.number)) begin
       b.resp = wr_err_burst[b.number];
     end else if (!write && rd_err_burst.exists(b.number)) begin
       b.resp = rd_err_burst[b.number];
+    end else if (by_id != RespOkay) begin
+      b.resp = by_id;
     end else if (write) begin
       for (int unsigned i = 0; i <= b.len && b.resp == RespOkay; i++) begin
         addr_t a = beat_addr(b, i);

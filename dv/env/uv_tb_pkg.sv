@@ -2,42 +2,96 @@
 package uv_tb_pkg;
 
   // Reference model
-  import "DPI-C" function int uv_model_new_job(input int nucleotide, input int gap_open,
-                                               input int gap_ext, input int threshold,
-                                               input int fwd, input int rev);
+  import "DPI-C" function int uv_model_new_job(
+    input int nucleotide,
+    input int gap_open,
+    input int gap_ext,
+    input int threshold,
+    input int fwd,
+    input int rev
+  );
   import "DPI-C" function void uv_model_free_job(input int handle);
-  import "DPI-C" function void uv_model_set_score(input int handle, input int query_res,
-                                                  input int db_res, input int score);
-  import "DPI-C" function void uv_model_set_nucleotide_scores(input int handle, input int match,
-                                                              input int mismatch, input int nscore);
-  import "DPI-C" function void uv_model_add_query_residue(input int handle, input int residue);
-  import "DPI-C" function void uv_model_begin_sequence(input int handle, input int index,
-                                                       input longint addr);
-  import "DPI-C" function void uv_model_add_sequence_residue(input int handle, input int residue);
+  import "DPI-C" function void uv_model_set_score(
+    input int handle,
+    input int query_res,
+    input int db_res,
+    input int score
+  );
+  import "DPI-C" function void uv_model_set_nucleotide_scores(
+    input int handle,
+    input int match,
+    input int mismatch,
+    input int nscore
+  );
+  import "DPI-C" function void uv_model_add_query_residue(
+    input int handle,
+    input int residue
+  );
+  import "DPI-C" function void uv_model_begin_sequence(
+    input int handle,
+    input int index,
+    input longint addr
+  );
+  import "DPI-C" function void uv_model_add_sequence_residue(
+    input int handle,
+    input int residue
+  );
   import "DPI-C" function void uv_model_run(input int handle);
   import "DPI-C" function int uv_model_num_results(input int handle);
   import "DPI-C" function int uv_model_num_hits(input int handle);
   import "DPI-C" function int uv_model_num_list(input int handle);
-  import "DPI-C" function int uv_model_list_result(input int handle, input int rank);
-  import "DPI-C" function void uv_model_get_result(input int handle, input int k, output int index,
-                                                   output int strand, output int score,
-                                                   output int sat, output int end_col,
-                                                   output longint exact, output int max_columns,
-                                                   output int len, output longint addr,
-                                                   output int is_hit);
-  import "DPI-C" function void uv_model_exact_end(input int handle, input int k, output int score,
-                                                  output int limit, output int end_row,
-                                                  output int end_col);
-  import "DPI-C" function void uv_model_row_state(input int handle, input int k, input int rows);
+  import "DPI-C" function int uv_model_list_result(
+    input int handle,
+    input int rank
+  );
+  import "DPI-C" function void uv_model_get_result(
+    input int handle,
+    input int k,
+    output int index,
+    output int strand,
+    output int score,
+    output int sat,
+    output int end_col,
+    output longint exact,
+    output int max_columns,
+    output int len,
+    output longint addr,
+    output int is_hit
+  );
+  import "DPI-C" function void uv_model_exact_end(
+    input  int handle,
+    input  int k,
+    output int score,
+    output int limit,
+    output int end_row,
+    output int end_col
+  );
+  import "DPI-C" function void uv_model_row_state(
+    input int handle,
+    input int k,
+    input int rows
+  );
   import "DPI-C" function int uv_model_row_h(input int j);
   import "DPI-C" function int uv_model_row_f(input int j);
-  import "DPI-C" function void uv_model_row_best(output int score, output int col);
+  import "DPI-C" function void uv_model_row_best(
+    output int score,
+    output int col
+  );
   import "DPI-C" function void uv_model_clear_runs();
-  import "DPI-C" function void uv_model_add_run(input int op, input int len);
-  import "DPI-C" function int uv_model_rescore(input int handle, input int k, input int start_row,
-                                               input int start_col, input int end_row,
-                                               input int end_col, input int band_margin,
-                                               output int score);
+  import "DPI-C" function void uv_model_add_run(
+    input int op,
+    input int len
+  );
+  import "DPI-C" function int uv_model_rescore(
+    input  int handle,
+    input  int k,
+    input  int start_row,
+    input  int start_col,
+    input  int end_row,
+    input  int end_col,
+    input  int band_margin,
+    output int score
+  );
 
   // Register map
   localparam int unsigned RegId = 'h000;
@@ -264,9 +318,9 @@ package uv_tb_pkg;
     bit junk_padding;
 
     function new(int len);
-      this.len = len;
+      this.len   = len;
       header_len = len;
-      residues = new[len];
+      residues   = new[len];
     endfunction
 
     function int record_bytes(bit nucleotide);
@@ -327,7 +381,7 @@ package uv_tb_pkg;
 
     // Inputs
     function void random_query(int len);
-      qlen = len;
+      qlen  = len;
       query = new[len];
       foreach (query[k]) query[k] = random_residue();
     endfunction
@@ -401,12 +455,13 @@ package uv_tb_pkg;
         if (s == empty_at) count = 0;
         if (seq_index + count > seqs.size()) count = seqs.size() - seq_index;
         if (count < 0) count = 0;
-        for (int k = seq_index; k < seq_index + count; k++) bytes += seqs[k].record_bytes(nucleotide);
+        for (int k = seq_index; k < seq_index + count; k++)
+        bytes += seqs[k].record_bytes(nucleotide);
         base = alloc.take(bytes, 16, 16 * $urandom_range(300, 0));
         seg_addr.push_back(base);
         seg_bytes.push_back(bytes);
         for (int k = seq_index; k < seq_index + count; k++) begin
-          seqs[k].addr = base;
+          seqs[k].addr  = base;
           seqs[k].index = k;
           base += seqs[k].record_bytes(nucleotide);
         end
@@ -416,7 +471,8 @@ package uv_tb_pkg;
 
       if (ring_slots < 0) ring_slots = expected_records() + 1 + $urandom_range(8, 0);
       ring_size = ring_slots;
-      ring_addr = alloc.take(SlotBytes * (ring_slots > 0 ? ring_slots : 1), 32, 32 * $urandom_range(4, 0));
+      ring_addr =
+          alloc.take(SlotBytes * (ring_slots > 0 ? ring_slots : 1), 32, 32 * $urandom_range(4, 0));
     endfunction
 
     // Reference results
@@ -427,7 +483,7 @@ package uv_tb_pkg;
         uv_model_set_nucleotide_scores(model, match, mismatch, nscore);
       end else begin
         for (int q = 0; q < 32; q++)
-          for (int d = 0; d < 32; d++) uv_model_set_score(model, q, d, score_of(q, d));
+        for (int d = 0; d < 32; d++) uv_model_set_score(model, q, d, score_of(q, d));
       end
       foreach (query[k]) uv_model_add_query_residue(model, query[k]);
       foreach (seqs[k]) begin
@@ -437,7 +493,7 @@ package uv_tb_pkg;
       uv_model_run(model);
       result_of.delete();
       for (int k = 0; k < uv_model_num_results(model); k++)
-        result_of[2 * result_field(k, "index") + result_field(k, "strand")] = k;
+      result_of[2*result_field(k, "index")+result_field(k, "strand")] = k;
     endfunction
 
     function int expected_records();
@@ -496,7 +552,7 @@ package uv_tb_pkg;
       for (int s = 0; s < nsegs; s++) begin
         bit [127:0] entry = '0;
         if (junk_reserved) entry = {$urandom, $urandom, $urandom, $urandom};
-        entry[47:0] = 48'(s < seg_addr.size() ? seg_addr[s] : 0);
+        entry[47:0]  = 48'(s < seg_addr.size() ? seg_addr[s] : 0);
         entry[95:64] = 32'(s < seg_bytes.size() ? seg_bytes[s] : 0);
         if (s < seg_entry_xor.size()) entry[63:0] = entry[63:0] ^ seg_entry_xor[s];
         for (int b = 0; b < 16; b++) chunk.data[16*s+b] = entry[8*b+:8];
@@ -548,22 +604,23 @@ package uv_tb_pkg;
       int model_list;
       string where = $sformatf("%s completion", name);
 
-      check(get_bits(ring, 0, 0, 8) == 'h80, $sformatf("%s: TYPE %0h", where, get_bits(ring, 0, 0, 8)));
-      check(get_bits(ring, 0, 8, 8) == code,
-            $sformatf("%s: CODE %0d, expected %0d", where, get_bits(ring, 0, 8, 8), code));
-      check(get_bits(ring, 0, 16, 2) == queue,
-            $sformatf("%s: QUEUE %0d, expected %0d", where, get_bits(ring, 0, 16, 2), queue));
-      check(get_bits(ring, 0, 32, 32) == tag,
-            $sformatf("%s: TAG %0h, expected %0h", where, get_bits(ring, 0, 32, 32), tag));
-      check(get_bits(ring, 0, 128, 16) == desc_index,
-            $sformatf("%s: INDEX %0d, expected %0d", where, get_bits(ring, 0, 128, 16), desc_index));
-      check(get_bits(ring, 0, 18, 14) == 0 && get_bits(ring, 0, 144, 64) == 0 &&
-            get_bits(ring, 0, 208, 48) == 0, $sformatf("%s: reserved bits set", where));
+      check(get_bits(ring, 0, 0, 8) == 'h80, $sformatf(
+            "%s: TYPE %0h", where, get_bits(ring, 0, 0, 8)));
+      check(get_bits(ring, 0, 8, 8) == code, $sformatf(
+            "%s: CODE %0d, expected %0d", where, get_bits(ring, 0, 8, 8), code));
+      check(get_bits(ring, 0, 16, 2) == queue, $sformatf(
+            "%s: QUEUE %0d, expected %0d", where, get_bits(ring, 0, 16, 2), queue));
+      check(get_bits(ring, 0, 32, 32) == tag, $sformatf(
+            "%s: TAG %0h, expected %0h", where, get_bits(ring, 0, 32, 32), tag));
+      check(get_bits(ring, 0, 128, 16) == desc_index, $sformatf(
+            "%s: INDEX %0d, expected %0d", where, get_bits(ring, 0, 128, 16), desc_index));
+      check(get_bits(ring, 0, 18, 14) == 0 && get_bits(ring, 0, 144, 64) == 0 && get_bits(
+            ring, 0, 208, 48) == 0, $sformatf("%s: reserved bits set", where));
       records = int'(get_bits(ring, 0, 64, 32));
       hits = int'(get_bits(ring, 0, 96, 32));
       if (code != CodeOk) begin
-        check(records == 0 && hits == 0,
-              $sformatf("%s: RECORDS %0d HITS %0d with code %0d", where, records, hits, code));
+        check(records == 0 && hits == 0, $sformatf(
+              "%s: RECORDS %0d HITS %0d with code %0d", where, records, hits, code));
         return;
       end
 
@@ -571,10 +628,11 @@ package uv_tb_pkg;
       model_hits = uv_model_num_hits(model);
       model_list = uv_model_num_list(model);
       check(hits == model_hits, $sformatf("%s: HITS %0d, expected %0d", where, hits, model_hits));
-      check(records == model_hits + model_list,
-            $sformatf("%s: RECORDS %0d, expected %0d", where, records, model_hits + model_list));
+      check(records == model_hits + model_list, $sformatf(
+            "%s: RECORDS %0d, expected %0d", where, records, model_hits + model_list));
       if (records > ring_size - 1) begin
-        check(0, $sformatf("%s: RECORDS %0d past the ring of %0d slots", where, records, ring_size));
+        check(0, $sformatf("%s: RECORDS %0d past the ring of %0d slots", where, records, ring_size
+              ));
         records = ring_size - 1;
       end
 
@@ -589,11 +647,12 @@ package uv_tb_pkg;
         if (kind == 1) begin
           k = find_result(index, strand);
           if (k < 0 || !result_is_hit(k)) begin
-            check(0, $sformatf("%s: hit record for index %0d strand %0d is not a hit", rec, index, strand));
+            check(0, $sformatf(
+                  "%s: hit record for index %0d strand %0d is not a hit", rec, index, strand));
             continue;
           end
-          check(!hit_seen.exists(k), $sformatf("%s: second hit record for index %0d strand %0d",
-                                              rec, index, strand));
+          check(!hit_seen.exists(k), $sformatf(
+                "%s: second hit record for index %0d strand %0d", rec, index, strand));
           hit_seen[k] = 1;
           check(rank == 0, $sformatf("%s: hit RANK %0d", rec, rank));
           check_record(ring, base, k, rec);
@@ -602,23 +661,33 @@ package uv_tb_pkg;
             check(0, $sformatf("%s: list RANK %0d, the list has %0d", rec, rank, model_list));
             continue;
           end
-          check(!rank_seen.exists(rank), $sformatf("%s: second list record of rank %0d", rec, rank));
+          check(!rank_seen.exists(rank), $sformatf("%s: second list record of rank %0d", rec, rank
+                ));
           rank_seen[rank] = 1;
           k = uv_model_list_result(model, rank);
-          check(index == result_field(k, "index") && strand == result_field(k, "strand"),
-                $sformatf("%s: rank %0d is index %0d strand %0d, expected index %0d strand %0d",
-                          rec, rank, index, strand, result_field(k, "index"),
-                          result_field(k, "strand")));
+          check(index == result_field(k, "index") && strand == result_field(k, "strand"), $sformatf(
+                "%s: rank %0d is index %0d strand %0d, expected index %0d strand %0d",
+                rec,
+                rank,
+                index,
+                strand,
+                result_field(
+                    k, "index"
+                ),
+                result_field(
+                    k, "strand"
+                )
+                ));
           check_record(ring, base, k, rec);
         end else begin
           check(0, $sformatf("%s: record TYPE %0h", rec, kind));
         end
       end
 
-      check(hit_seen.num() == model_hits,
-            $sformatf("%s: %0d distinct hit records, expected %0d", where, hit_seen.num(), model_hits));
-      check(rank_seen.num() == model_list,
-            $sformatf("%s: %0d distinct list records, expected %0d", where, rank_seen.num(), model_list));
+      check(hit_seen.num() == model_hits, $sformatf(
+            "%s: %0d distinct hit records, expected %0d", where, hit_seen.num(), model_hits));
+      check(rank_seen.num() == model_list, $sformatf(
+            "%s: %0d distinct list records, expected %0d", where, rank_seen.num(), model_list));
       if (hit_seen.num() != model_hits) report_missing_hits(hit_seen);
     endfunction
 
@@ -626,9 +695,22 @@ package uv_tb_pkg;
       int shown = 0;
       for (int k = 0; k < uv_model_num_results(model) && shown < 5; k++) begin
         if (result_is_hit(k) && !hit_seen.exists(k)) begin
-          note($sformatf("%s: missing hit index %0d strand %0d score %0d end %0d", name,
-                         result_field(k, "index"), result_field(k, "strand"),
-                         result_field(k, "score"), result_field(k, "end")));
+          note($sformatf(
+               "%s: missing hit index %0d strand %0d score %0d end %0d",
+               name,
+               result_field(
+                   k, "index"
+               ),
+               result_field(
+                   k, "strand"
+               ),
+               result_field(
+                   k, "score"
+               ),
+               result_field(
+                   k, "end"
+               )
+               ));
           shown++;
         end
       end
@@ -640,25 +722,47 @@ package uv_tb_pkg;
       longint exact, addr;
       uv_model_get_result(model, k, index, strand, score, sat, end_col, exact, max_columns, len,
                           addr, is_hit);
-      check(get_bits(ring, base, 9, 1) == sat,
-            $sformatf("%s: index %0d strand %0d SAT %0d, expected %0d (exact score %0d)", rec,
-                      index, strand, get_bits(ring, base, 9, 1), sat, exact));
-      check(get_bits(ring, base, 16, 10) == score,
-            $sformatf("%s: index %0d strand %0d SCORE %0d, expected %0d", rec, index, strand,
-                      get_bits(ring, base, 16, 10), score));
-      check(get_bits(ring, base, 64, 16) == end_col,
-            $sformatf("%s: index %0d strand %0d END %0d, expected %0d", rec, index, strand,
-                      get_bits(ring, base, 64, 16), end_col));
-      check(get_bits(ring, base, 80, 16) == len,
-            $sformatf("%s: index %0d LEN %0d, expected %0d", rec, index, get_bits(ring, base, 80, 16), len));
-      check(get_bits(ring, base, 128, 48) == 48'(addr),
-            $sformatf("%s: index %0d ADDR %0h, expected %0h", rec, index,
-                      get_bits(ring, base, 128, 48), addr));
-      check(get_bits(ring, base, 192, 32) == tag,
-            $sformatf("%s: index %0d TAG %0h, expected %0h", rec, index, get_bits(ring, base, 192, 32), tag));
-      check(get_bits(ring, base, 10, 6) == 0 && get_bits(ring, base, 26, 6) == 0 &&
-            get_bits(ring, base, 104, 24) == 0 && get_bits(ring, base, 176, 16) == 0 &&
-            get_bits(ring, base, 224, 32) == 0, $sformatf("%s: reserved bits set", rec));
+      check(get_bits(ring, base, 9, 1) == sat, $sformatf(
+            "%s: index %0d strand %0d SAT %0d, expected %0d (exact score %0d)",
+            rec,
+            index,
+            strand,
+            get_bits(
+                ring, base, 9, 1
+            ),
+            sat,
+            exact
+            ));
+      check(get_bits(ring, base, 16, 10) == score, $sformatf(
+            "%s: index %0d strand %0d SCORE %0d, expected %0d",
+            rec,
+            index,
+            strand,
+            get_bits(
+                ring, base, 16, 10
+            ),
+            score
+            ));
+      check(get_bits(ring, base, 64, 16) == end_col, $sformatf(
+            "%s: index %0d strand %0d END %0d, expected %0d",
+            rec,
+            index,
+            strand,
+            get_bits(
+                ring, base, 64, 16
+            ),
+            end_col
+            ));
+      check(get_bits(ring, base, 80, 16) == len, $sformatf(
+            "%s: index %0d LEN %0d, expected %0d", rec, index, get_bits(ring, base, 80, 16), len));
+      check(get_bits(ring, base, 128, 48) == 48'(addr), $sformatf(
+            "%s: index %0d ADDR %0h, expected %0h", rec, index, get_bits(ring, base, 128, 48), addr
+            ));
+      check(get_bits(ring, base, 192, 32) == tag, $sformatf(
+            "%s: index %0d TAG %0h, expected %0h", rec, index, get_bits(ring, base, 192, 32), tag));
+      check(get_bits(ring, base, 10, 6) == 0 && get_bits(ring, base, 26, 6) == 0 && get_bits(
+            ring, base, 104, 24) == 0 && get_bits(ring, base, 176, 16) == 0 && get_bits(
+            ring, base, 224, 32) == 0, $sformatf("%s: reserved bits set", rec));
     endfunction
 
     function int find_result(int index, int strand);

@@ -2,10 +2,17 @@
 package uv_tb_trace_pkg;
   import uv_tb_pkg::*;
 
-  import "DPI-C" function int uv_model_traceback(input int handle, input int k, output int score,
-                                                 output int limit, output int band,
-                                                 output int start_row, output int start_col,
-                                                 output int end_row, output int end_col);
+  import "DPI-C" function int uv_model_traceback(
+    input  int handle,
+    input  int k,
+    output int score,
+    output int limit,
+    output int band,
+    output int start_row,
+    output int start_col,
+    output int end_row,
+    output int end_col
+  );
 
   localparam int TypeHit = 'h01;
   localparam int TypeList = 'h02;
@@ -79,10 +86,10 @@ package uv_tb_trace_pkg;
       name = job.name;
       if (tb_sel == 1) begin
         for (int k = 0; k < uv_model_num_results(job.model); k++)
-          if (job.result_is_hit(k)) traced[k] = 1'b1;
+        if (job.result_is_hit(k)) traced[k] = 1'b1;
       end else if (tb_sel == 2) begin
         for (int rank = 0; rank < uv_model_num_list(job.model); rank++)
-          traced[uv_model_list_result(job.model, rank)] = 1'b1;
+        traced[uv_model_list_result(job.model, rank)] = 1'b1;
       end
     endfunction
 
@@ -108,12 +115,14 @@ package uv_tb_trace_pkg;
           t.records_seen = 0;
           t.header = record;
           if (t.k < 0 || !traced.exists(t.k)) begin
-            check(0, $sformatf("%s: transcript of index %0d strand %0d, which is not traced", where,
-                               index, strand));
+            check(
+                0, $sformatf(
+                "%s: transcript of index %0d strand %0d, which is not traced", where, index, strand
+                ));
             continue;
           end
-          check(!header_of.exists(t.k), $sformatf("%s: second transcript of index %0d strand %0d",
-                                                  where, index, strand));
+          check(!header_of.exists(t.k), $sformatf(
+                "%s: second transcript of index %0d strand %0d", where, index, strand));
           header_of[t.k] = transcripts.size();
           transcripts.push_back(t);
         end else if (kind == TypeOps) begin
@@ -127,14 +136,20 @@ package uv_tb_trace_pkg;
           end
           op_records++;
           if (owner < 0) begin
-            check(0, $sformatf("%s: operation record with no transcript header waiting for it", where));
+            check(0, $sformatf(
+                  "%s: operation record with no transcript header waiting for it", where));
             continue;
           end
           begin
             int left = transcripts[owner].ops - RunsPerRecord * transcripts[owner].records_seen;
             int want = left > RunsPerRecord ? RunsPerRecord : left;
-            check(count == want, $sformatf("%s: operation record holds %0d runs, expected %0d of OPS %0d",
-                                           where, count, want, transcripts[owner].ops));
+            check(count == want, $sformatf(
+                  "%s: operation record holds %0d runs, expected %0d of OPS %0d",
+                  where,
+                  count,
+                  want,
+                  transcripts[owner].ops
+                  ));
           end
           for (int run = 0; run < RunsPerRecord; run++) begin
             bit [15:0] field = record[16+16*run+:16];
@@ -154,8 +169,16 @@ package uv_tb_trace_pkg;
       foreach (transcripts[h]) check_transcript(transcripts[h]);
       foreach (traced[k]) begin
         if (!header_of.exists(k))
-          check(0, $sformatf("%s: no transcript for index %0d strand %0d", name,
-                             job.result_field(k, "index"), job.result_field(k, "strand")));
+          check(0, $sformatf(
+                "%s: no transcript for index %0d strand %0d",
+                name,
+                job.result_field(
+                    k, "index"
+                ),
+                job.result_field(
+                    k, "strand"
+                )
+                ));
       end
     endfunction
 
@@ -171,21 +194,37 @@ package uv_tb_trace_pkg;
 
       headers++;
       check(x.status == 0, $sformatf("%s: the model cannot trace this pair", where));
-      check(r[9] == x.band && r[10] == x.limit,
-            $sformatf("%s: BAND %0d LIMIT %0d, expected %0d %0d", where, r[9], r[10], x.band, x.limit));
-      check(int'(r[31:16]) == x.score,
-            $sformatf("%s: SCORE %0d, expected %0d", where, r[31:16], x.score));
-      check(int'(r[79:64]) == x.start_col && int'(r[95:80]) == x.end_col &&
+      check(r[9] == x.band && r[10] == x.limit, $sformatf(
+            "%s: BAND %0d LIMIT %0d, expected %0d %0d", where, r[9], r[10], x.band, x.limit));
+      check(int'(r[31:16]) == x.score, $sformatf(
+            "%s: SCORE %0d, expected %0d", where, r[31:16], x.score));
+      check(
+          int'(r[79:64]) == x.start_col && int'(r[95:80]) == x.end_col &&
             int'(r[109:96]) == x.start_row && int'(r[125:112]) == x.end_row,
-            $sformatf("%s: start (%0d, %0d) end (%0d, %0d), expected (%0d, %0d) and (%0d, %0d)", where,
-                      r[109:96], r[79:64], r[125:112], r[95:80], x.start_row, x.start_col, x.end_row,
-                      x.end_col));
-      check(r[223:192] == job.tag, $sformatf("%s: TAG %h, expected %h", where, r[223:192], job.tag));
-      check(r[15:11] == 0 && r[111:110] == 0 && r[127:126] == 0 && r[191:160] == 0 && r[255:224] == 0,
-            $sformatf("%s: reserved bits set", where));
-      check(t.records_seen == t.records_needed,
-            $sformatf("%s: %0d operation records, expected %0d for OPS %0d", where, t.records_seen,
-                      t.records_needed, t.ops));
+          $sformatf(
+          "%s: start (%0d, %0d) end (%0d, %0d), expected (%0d, %0d) and (%0d, %0d)",
+          where,
+          r[109:96],
+          r[79:64],
+          r[125:112],
+          r[95:80],
+          x.start_row,
+          x.start_col,
+          x.end_row,
+          x.end_col
+          ));
+      check(r[223:192] == job.tag, $sformatf("%s: TAG %h, expected %h", where, r[223:192], job.tag
+            ));
+      check(
+          r[15:11] == 0 && r[111:110] == 0 && r[127:126] == 0 && r[191:160] == 0 && r[255:224] == 0,
+          $sformatf("%s: reserved bits set", where));
+      check(t.records_seen == t.records_needed, $sformatf(
+            "%s: %0d operation records, expected %0d for OPS %0d",
+            where,
+            t.records_seen,
+            t.records_needed,
+            t.ops
+            ));
       bands += x.band;
       limits += x.limit;
       reverse += strand;
@@ -205,18 +244,29 @@ package uv_tb_trace_pkg;
       gapped += has_gap;
       violations = uv_model_rescore(job.model, t.k, x.start_row, x.start_col, x.end_row, x.end_col,
                                     BandMargin, rescored);
-      check(violations == 0 && rescored == x.score,
-            $sformatf("%s: transcript of %0d runs rescores to %0d with violations %b, expected %0d",
-                      where, t.ops, rescored, violations, x.score));
+      check(violations == 0 && rescored == x.score, $sformatf(
+            "%s: transcript of %0d runs rescores to %0d with violations %b, expected %0d",
+            where,
+            t.ops,
+            rescored,
+            violations,
+            x.score
+            ));
       if (t.ops > longest_ops) longest_ops = t.ops;
     endfunction
   endclass
 
   function automatic string trace_cover();
-    return $sformatf("%0d transcripts, %0d band exits, %0d at the limit, %0d gapped, %0d reverse, %0d operation records, longest %0d runs",
-                     uv_trace_check::headers, uv_trace_check::bands, uv_trace_check::limits,
-                     uv_trace_check::gapped, uv_trace_check::reverse, uv_trace_check::op_records,
-                     uv_trace_check::longest_ops);
+    return $sformatf(
+        "%0d transcripts, %0d band exits, %0d at the limit, %0d gapped, %0d reverse, %0d operation records, longest %0d runs",
+        uv_trace_check::headers,
+        uv_trace_check::bands,
+        uv_trace_check::limits,
+        uv_trace_check::gapped,
+        uv_trace_check::reverse,
+        uv_trace_check::op_records,
+        uv_trace_check::longest_ops
+    );
   endfunction
 
 endpackage

@@ -12,22 +12,23 @@ task automatic reg_write(int unsigned addr, logic [31:0] data, bit expect_err = 
                          logic [3:0] strb = 4'hF);
   bit err;
   host.write(12'(addr), data, strb, err);
-  check(err == expect_err, $sformatf("write %03h = %h: PSLVERR %0d, expected %0d", addr, data,
-                                     err, expect_err));
+  check(err == expect_err, $sformatf(
+        "write %03h = %h: PSLVERR %0d, expected %0d", addr, data, err, expect_err));
 endtask
 
 task automatic reg_read(int unsigned addr, output logic [31:0] data, input bit expect_err = 1'b0);
   bit err;
   host.read(12'(addr), data, err);
-  check(err == expect_err, $sformatf("read %03h: PSLVERR %0d, expected %0d", addr, err, expect_err));
+  check(err == expect_err, $sformatf("read %03h: PSLVERR %0d, expected %0d", addr, err, expect_err
+        ));
 endtask
 
 task automatic reg_expect(int unsigned addr, logic [31:0] expected, logic [31:0] mask = '1,
                           string what = "");
   logic [31:0] data;
   reg_read(addr, data);
-  check((data & mask) === (expected & mask),
-        $sformatf("%s register %03h reads %h, expected %h (mask %h)", what, addr, data, expected, mask));
+  check((data & mask) === (expected & mask), $sformatf(
+        "%s register %03h reads %h, expected %h (mask %h)", what, addr, data, expected, mask));
 endtask
 
 // Memory
@@ -61,6 +62,7 @@ task automatic enqueue(uv_job job, int q);
   job.queue = q;
   job.slot = sq_tail[q];
   ring_watch[job.ring_addr] = 1'b1;
+  ring_end[job.ring_addr] = job.ring_addr + SlotBytes * job.ring_size;
   foreach (bytes[b]) bytes[b] = desc[8*b+:8];
   mem_write(slot_addr(q, job.slot), bytes);
   sq_tail[q] = (sq_tail[q] + 1) % sq_size[q];
@@ -87,8 +89,8 @@ task automatic wait_done(int q, int unsigned count, int unsigned timeout = 1_000
     reg_read(queue_reg(q, RegQDone), done);
     if (done >= count) break;
     if (cycle - start > timeout) begin
-      check(0, $sformatf("queue %0d: Q_DONE %0d, expected %0d within %0d cycles", q, done, count,
-                         timeout));
+      check(0, $sformatf(
+            "queue %0d: Q_DONE %0d, expected %0d within %0d cycles", q, done, count, timeout));
       break;
     end
     host.wait_irq(2000, seen);
@@ -109,6 +111,7 @@ task automatic check_ring_completion(uv_job job, int code);
   int records;
   read_bytes(job.ring_addr, ring_bytes, ring);
   job.check_ring(ring, code, job.slot);
+  if (code == CodeOk) cover_checked_job(job);
   records = int'(get_bits(ring, 0, 64, 32));
 
   // Beats per slot: the completion entry once, records once each in slots 1 to RECORDS
@@ -120,15 +123,20 @@ task automatic check_ring_completion(uv_job job, int code);
       end
     end
   end
-  check(slot_writes.exists(0) && slot_writes[0] == 2,
-        $sformatf("%s: completion entry written %0d beats, expected 2", job.name,
-                  slot_writes.exists(0) ? slot_writes[0] : 0));
+  check(slot_writes.exists(0) && slot_writes[0] == 2, $sformatf(
+        "%s: completion entry written %0d beats, expected 2",
+        job.name,
+        slot_writes.exists(
+            0
+        ) ? slot_writes[0] : 0
+        ));
   if (code == CodeOk) begin
     foreach (slot_writes[slot]) begin
       if (slot == 0) continue;
-      check(slot <= records, $sformatf("%s: write to slot %0d past RECORDS %0d", job.name, slot, records));
-      check(slot_writes[slot] == 2, $sformatf("%s: slot %0d written %0d beats, expected 2", job.name,
-                                              slot, slot_writes[slot]));
+      check(slot <= records, $sformatf(
+            "%s: write to slot %0d past RECORDS %0d", job.name, slot, records));
+      check(slot_writes[slot] == 2, $sformatf(
+            "%s: slot %0d written %0d beats, expected 2", job.name, slot, slot_writes[slot]));
     end
   end
 endtask
@@ -138,31 +146,43 @@ task automatic check_err_info(uv_job job, int code, int client = -1);
   logic [31:0] info;
   reg_read(RegErrInfo, info);
   check(info[7:0] == code && info[9:8] == job.queue && info[31:16] == job.slot && info[11:10] == 0,
-        $sformatf("%s: ERR_INFO %h, expected code %0d queue %0d index %0d", job.name, info, code,
-                  job.queue, job.slot));
+        $sformatf(
+        "%s: ERR_INFO %h, expected code %0d queue %0d index %0d",
+        job.name,
+        info,
+        code,
+        job.queue,
+        job.slot
+        ));
   if (client >= 0)
-    check(info[15:12] == client, $sformatf("%s: ERR_INFO client %0d, expected %0d", job.name,
-                                           info[15:12], client));
+    check(info[15:12] == client, $sformatf(
+          "%s: ERR_INFO client %0d, expected %0d", job.name, info[15:12], client));
 endtask
 
-task automatic check_register_only(uv_job job, int code, int unsigned since, bit ring_untouched = 1'b1);
+task automatic check_register_only(uv_job job, int code, int unsigned since,
+                                   bit ring_untouched = 1'b1);
   logic [31:0] status;
+  longint unsigned ring_bytes;
   reg_read(queue_reg(job.queue, RegQStatus), status);
   check(status[7:0] == code && status[8] && status[31:16] == job.slot && status[15:9] == 0,
-        $sformatf("%s: Q_STATUS %h, expected code %0d halted index %0d", job.name, status, code,
-                  job.slot));
+        $sformatf(
+        "%s: Q_STATUS %h, expected code %0d halted index %0d", job.name, status, code, job.slot));
+  cover_completion(job.queue, int'(status[7:0]));
   reg_read(RegIrqStatus, status);
   irq_seen |= status[7:0];
-  check(irq_seen[job.queue] && irq_seen[4+job.queue],
-        $sformatf("%s: IRQ_STATUS %h lacks DONE and HALT of queue %0d", job.name, irq_seen, job.queue));
+  check(irq_seen[job.queue] && irq_seen[4+job.queue], $sformatf(
+        "%s: IRQ_STATUS %h lacks DONE and HALT of queue %0d", job.name, irq_seen, job.queue));
   irq_seen[job.queue] = 1'b0;
   irq_seen[4+job.queue] = 1'b0;
-  if (ring_untouched && job.ring_size > 0 && job.ring_size < 100000)
-    check(writes_in(job.ring_addr, job.ring_addr + SlotBytes * job.ring_size, since) == 0,
-          $sformatf("%s: register-only completion wrote to its ring", job.name));
+
+  // A ring of size 0 has no slots, so we watch the place its slot 0 would be
+  ring_bytes = SlotBytes * ((job.ring_size > 0) ? job.ring_size : 1);
+  if (ring_untouched && job.ring_size < 100000)
+    check(writes_in(job.ring_addr, job.ring_addr + ring_bytes, since) == 0, $sformatf(
+          "%s: register-only completion wrote to its ring", job.name));
   reg_read(RegStatus, status);
-  check(status[4+job.queue], $sformatf("%s: STATUS %h does not show queue %0d halted", job.name,
-                                       status, job.queue));
+  check(status[4+job.queue], $sformatf(
+        "%s: STATUS %h does not show queue %0d halted", job.name, status, job.queue));
 endtask
 
 task automatic resume(int q);
@@ -174,8 +194,8 @@ task automatic abort(int q);
 endtask
 
 // One job on queue q from submission to checked completion
-task automatic run_job(uv_job job, int q, int code = CodeOk, bit reg_only = 1'b0,
-                       int client = -1, int unsigned timeout = 1_000_000);
+task automatic run_job(uv_job job, int q, int code = CodeOk, bit reg_only = 1'b0, int client = -1,
+                       int unsigned timeout = 1_000_000);
   int unsigned since = cycle;
   logic [31:0] head;
   logic [31:0] status;
@@ -188,7 +208,8 @@ task automatic run_job(uv_job job, int q, int code = CodeOk, bit reg_only = 1'b0
   check(irq_seen[q], $sformatf("%s: IRQ_STATUS.DONE[%0d] not seen", job.name, q));
   if (!reg_only) irq_seen[q] = 1'b0;
   // A failed completion write is a write to the ring
-  if (reg_only) check_register_only(job, code, since, !(code == CodeBusError && client == ClientResult));
+  if (reg_only)
+    check_register_only(job, code, since, !(code == CodeBusError && client == ClientResult));
   else check_ring_completion(job, code);
   if (code != CodeOk) check_err_info(job, code, client);
   reg_read(queue_reg(q, RegSqHead), head);

@@ -17,8 +17,9 @@ int w_beats_pending;
 int w_beats_in_burst;
 int bus_error_responses;
 
-// Result ring bases of submitted jobs
+// Result ring bases of submitted jobs, and the end of each ring
 bit ring_watch[longint unsigned];
+longint unsigned ring_end[longint unsigned];
 
 // First cycle with AWVALID and the cycle of the handshake, per address
 int unsigned aw_valid_cycle[longint unsigned];
@@ -41,8 +42,9 @@ function automatic void check_burst(string channel, longint unsigned addr, int l
   if ((addr & 'hFFF) + 16 * (len + 1) > 4096)
     axi_violation($sformatf("%s burst at %h of %0d beats crosses 4 KB", channel, addr, len + 1));
   if (lock || cache != 3 || prot != 0 || qos != 0)
-    axi_violation($sformatf("%s LOCK %0d CACHE %0h PROT %0d QOS %0d at %h", channel, lock, cache,
-                            prot, qos, addr));
+    axi_violation(
+        $sformatf(
+        "%s LOCK %0d CACHE %0h PROT %0d QOS %0d at %h", channel, lock, cache, prot, qos, addr));
 endfunction
 
 // Outputs quiet while the block is in reset and until its internal reset is released
@@ -62,8 +64,14 @@ always @(posedge clk) begin
   if (reset_seen && ((!rst_n && edges_in_reset > 0) || (rst_n && cycles_out_of_reset < 2))) begin
     if (arvalid === 1'b1 || awvalid === 1'b1 || wvalid === 1'b1 || rready === 1'b1 ||
         bready === 1'b1)
-      axi_violation($sformatf("in reset: ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b",
-                              arvalid, awvalid, wvalid, rready, bready));
+      axi_violation($sformatf(
+                    "in reset: ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b",
+                    arvalid,
+                    awvalid,
+                    wvalid,
+                    rready,
+                    bready
+                    ));
     if (!rst_n && apb_pready === 1'b1) axi_violation("PREADY high in reset");
   end
 end
@@ -80,8 +88,8 @@ always @(posedge clk) begin
     int reads;
     int writes;
     int pending;
-    reads = reads_outstanding;
-    writes = writes_outstanding;
+    reads   = reads_outstanding;
+    writes  = writes_outstanding;
     pending = w_beats_pending;
 
     if (arvalid && arready) begin
@@ -94,10 +102,19 @@ always @(posedge clk) begin
     if (rvalid && rready && rresp[1]) bus_error_responses++;
 
     // A completion entry is issued only after every other write has its B response
-    if (awvalid && ring_watch.exists(awaddr) && !aw_valid_cycle.exists(awaddr) && writes_outstanding != 0)
-      axi_violation($sformatf("completion entry at %h issued with %0d writes outstanding, last write at %h in cycle %0d, now %0d",
-                              awaddr, writes_outstanding, aw_log.size() ? aw_log[$].addr : 0,
-                              aw_log.size() ? aw_log[$].cycle : 0, cycle));
+    if (awvalid && ring_watch.exists(
+            awaddr
+        ) && !aw_valid_cycle.exists(
+            awaddr
+        ) && writes_outstanding != 0)
+      axi_violation($sformatf(
+                    "completion entry at %h issued with %0d writes outstanding, last write at %h in cycle %0d, now %0d",
+                    awaddr,
+                    writes_outstanding,
+                    aw_log.size() ? aw_log[$].addr : 0,
+                    aw_log.size() ? aw_log[$].cycle : 0,
+                    cycle
+                    ));
     if (awvalid && !aw_valid_cycle.exists(awaddr)) aw_valid_cycle[awaddr] = cycle;
     if (awvalid && awready) begin
       aw_log.push_back('{addr: awaddr, beats: awlen + 1, id: awid, cycle: cycle});
@@ -119,8 +136,8 @@ always @(posedge clk) begin
 
     // A response for a burst abandoned by a reset would drive a count below 0
     if (reads < 0 || writes < 0)
-      axi_violation($sformatf("response without a burst outstanding: %0d reads, %0d writes", reads,
-                              writes));
+      axi_violation($sformatf(
+                    "response without a burst outstanding: %0d reads, %0d writes", reads, writes));
     if (reads > MaxReadsOutstanding) axi_violation($sformatf("%0d reads outstanding", reads));
     if (writes > MaxWritesOutstanding) axi_violation($sformatf("%0d writes outstanding", writes));
     reads_outstanding <= reads;
@@ -133,16 +150,16 @@ end
 function automatic int writes_in(longint unsigned lo, longint unsigned hi, int unsigned since = 0);
   int count = 0;
   foreach (aw_log[k])
-    if (aw_log[k].cycle >= since && aw_log[k].addr < hi && aw_log[k].addr + 16 * aw_log[k].beats > lo)
-      count++;
+  if (aw_log[k].cycle >= since && aw_log[k].addr < hi && aw_log[k].addr + 16 * aw_log[k].beats > lo)
+    count++;
   return count;
 endfunction
 
 function automatic int reads_in(longint unsigned lo, longint unsigned hi, int unsigned since = 0);
   int count = 0;
   foreach (ar_log[k])
-    if (ar_log[k].cycle >= since && ar_log[k].addr < hi && ar_log[k].addr + 16 * ar_log[k].beats > lo)
-      count++;
+  if (ar_log[k].cycle >= since && ar_log[k].addr < hi && ar_log[k].addr + 16 * ar_log[k].beats > lo)
+    count++;
   return count;
 endfunction
 
@@ -157,14 +174,21 @@ end
 always @(posedge clk) begin
   if (cycle >= trace_from && cycle <= trace_to) begin
     if (!rst_n) $display("trace %0d: reset", cycle);
-    if (arvalid && arready) $display("trace %0d: AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
-    if (rvalid && rready) $display("trace %0d: R id %0d last %0d resp %0d", cycle, rid, rlast, rresp);
-    if (awvalid && awready) $display("trace %0d: AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+    if (arvalid && arready)
+      $display("trace %0d: AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+    if (rvalid && rready)
+      $display("trace %0d: R id %0d last %0d resp %0d", cycle, rid, rlast, rresp);
+    if (awvalid && awready)
+      $display("trace %0d: AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
     else if (awvalid) $display("trace %0d: AWVALID id %0d addr %h", cycle, awid, awaddr);
     if (wvalid && wready) $display("trace %0d: W last %0d", cycle, wlast);
     if (bvalid && bready) $display("trace %0d: B id %0d resp %0d", cycle, bid, bresp);
     if (awvalid || (bvalid && bready))
-      $display("trace %0d: monitor writes %0d, memory writes in flight %0d", cycle,
-               writes_outstanding, u_mem.writes_in_flight());
+      $display(
+          "trace %0d: monitor writes %0d, memory writes in flight %0d",
+          cycle,
+          writes_outstanding,
+          u_mem.writes_in_flight()
+      );
   end
 end

@@ -50,20 +50,21 @@ function automatic void pad_regions(uv_job job, longint unsigned unit);
 endfunction
 
 function automatic logic [31:0] mem_word(longint unsigned addr);
-  return {mem_read_byte(addr + 3), mem_read_byte(addr + 2), mem_read_byte(addr + 1),
-          mem_read_byte(addr)};
+  return {
+    mem_read_byte(addr + 3), mem_read_byte(addr + 2), mem_read_byte(addr + 1), mem_read_byte(addr)
+  };
 endfunction
 
 function automatic int spill_outside(int unsigned since);
   int outside = 0;
   foreach (aw_log[k])
-    if (aw_log[k].cycle >= since && aw_log[k].id == 0 &&
+  if (aw_log[k].cycle >= since && aw_log[k].id == 0 &&
         (aw_log[k].addr < spill_base || aw_log[k].addr + 16 * aw_log[k].beats > spill_base + spill_size))
-      outside++;
+    outside++;
   foreach (ar_log[k])
-    if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill &&
+  if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill &&
         (ar_log[k].addr < spill_base || ar_log[k].addr + 16 * ar_log[k].beats > spill_base + spill_size))
-      outside++;
+    outside++;
   return outside;
 endfunction
 
@@ -74,15 +75,21 @@ function automatic void check_spill_traffic(uv_job job, int unsigned since);
   int refills = 0;
   foreach (aw_log[k]) if (aw_log[k].cycle >= since && aw_log[k].id == 0) spills++;
   foreach (ar_log[k]) if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill) refills++;
-  check(outside == 0, $sformatf("%s: %0d spill or refill bursts outside the spill area", job.name,
-                                outside));
+  check(outside == 0, $sformatf(
+        "%s: %0d spill or refill bursts outside the spill area", job.name, outside));
   if (strips_of(job) == 1)
-    check(spills == 0 && refills == 0,
-          $sformatf("%s: one strip, but %0d spill and %0d refill bursts", job.name, spills, refills));
+    check(spills == 0 && refills == 0, $sformatf(
+          "%s: one strip, but %0d spill and %0d refill bursts", job.name, spills, refills));
   else
-    check(spills > 0 && refills > 0,
-          $sformatf("%s: %0d strips, but %0d spill and %0d refill bursts", job.name, strips_of(job),
-                    spills, refills));
+    check(spills > 0 && refills > 0, $sformatf(
+          "%s: %0d strips, but %0d spill and %0d refill bursts",
+          job.name,
+          strips_of(
+              job
+          ),
+          spills,
+          refills
+          ));
 endfunction
 
 // The last spill holds row (strips - 1) x P and the best record of the rows
@@ -103,31 +110,61 @@ function automatic void check_spill_contents(uv_job job);
     for (int j = 1; j <= len; j++) begin
       word = mem_word(base + 4 * (j - 1));
       // Reserved bits of a column word are written as 0
-      if (word[9:0] != 10'(uv_model_row_h(j)) || word[25:16] != 10'(uv_model_row_f(j)) ||
-          word[15:10] != 0 || word[31:26] != 0) begin
+      if (word[9:0] != 10'(uv_model_row_h(
+              j
+          )) || word[25:16] != 10'(uv_model_row_f(
+              j
+          )) || word[15:10] != 0 || word[31:26] != 0) begin
         if (wrong < 3)
-          check(0, $sformatf("%s: index %0d strand %0d column %0d spilled H %0d F %0d, expected %0d %0d",
-                             job.name, index, strand, j, word[9:0], word[25:16], uv_model_row_h(j),
-                             uv_model_row_f(j)));
+          check(0, $sformatf(
+                "%s: index %0d strand %0d column %0d spilled H %0d F %0d, expected %0d %0d",
+                job.name,
+                index,
+                strand,
+                j,
+                word[9:0],
+                word[25:16],
+                uv_model_row_h(
+                    j
+                ),
+                uv_model_row_f(
+                    j
+                )
+                ));
         wrong++;
       end
     end
     for (longint unsigned at = 4 * longint'(len); at < region_bytes(len) - 16; at += 4)
-      if (mem_word(base + at) != 0) begin
-        if (wrong < 3)
-          check(0, $sformatf("%s: index %0d strand %0d padding at byte %0d is %h", job.name, index,
-                             strand, at, mem_word(base + at)));
-        wrong++;
-      end
+    if (mem_word(base + at) != 0) begin
+      if (wrong < 3)
+        check(0, $sformatf(
+              "%s: index %0d strand %0d padding at byte %0d is %h",
+              job.name,
+              index,
+              strand,
+              at,
+              mem_word(
+                  base + at
+              )
+              ));
+      wrong++;
+    end
     uv_model_row_best(best, column);
     word = mem_word(base + region_bytes(len) - 16);
-    check(word[15:10] == 0 && mem_word(base + region_bytes(len) - 12) == 0 &&
-          mem_word(base + region_bytes(len) - 8) == 0 && mem_word(base + region_bytes(len) - 4) == 0,
-          $sformatf("%s: index %0d strand %0d best record has reserved bits set", job.name, index,
-                    strand));
-    check(word[9:0] == 10'(best) && word[31:16] == 16'(column),
-          $sformatf("%s: index %0d strand %0d best record %0d at %0d, expected %0d at %0d", job.name,
-                    index, strand, word[9:0], word[31:16], best, column));
+    check(word[15:10] == 0 && mem_word(base + region_bytes(len) - 12) == 0 && mem_word(
+          base + region_bytes(len) - 8) == 0 && mem_word(base + region_bytes(len) - 4) == 0,
+          $sformatf(
+          "%s: index %0d strand %0d best record has reserved bits set", job.name, index, strand));
+    check(word[9:0] == 10'(best) && word[31:16] == 16'(column), $sformatf(
+          "%s: index %0d strand %0d best record %0d at %0d, expected %0d at %0d",
+          job.name,
+          index,
+          strand,
+          word[9:0],
+          word[31:16],
+          best,
+          column
+          ));
   end
   check(wrong == 0, $sformatf("%s: %0d spilled words differ from row %0d", job.name, wrong, rows));
 endfunction
@@ -144,10 +181,10 @@ task automatic run_strips_job(uv_job job, int q);
   run_job(job, q, CodeOk, 1'b0, -1, 3 * strips_of(job) * (strands * columns + 4 * Pes) + 200_000);
   read_counter64(RegPerfCells, cells);
   reg_read(RegPerfSeqs, seqs);
-  check(cells == strands * columns * job.qlen,
-        $sformatf("%s: CELLS %0d, expected %0d", job.name, cells, strands * columns * job.qlen));
-  check(seqs == strands * job.seqs.size(),
-        $sformatf("%s: SEQS %0d, expected %0d", job.name, seqs, strands * job.seqs.size()));
+  check(cells == strands * columns * job.qlen, $sformatf(
+        "%s: CELLS %0d, expected %0d", job.name, cells, strands * columns * job.qlen));
+  check(seqs == strands * job.seqs.size(), $sformatf(
+        "%s: SEQS %0d, expected %0d", job.name, seqs, strands * job.seqs.size()));
   check_spill_traffic(job, since);
   check_spill_contents(job);
 endtask
@@ -200,10 +237,11 @@ function automatic void tie_scores(uv_job job);
     job.nscore = -20;
   end else begin
     job.alpha = 20;
-    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 10 : -12);
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 10 : -12);
   end
   job.gap_open = 40;
-  job.gap_ext = 40;
+  job.gap_ext  = 40;
 endfunction
 
 function automatic void no_n_query(uv_job job, int len);
@@ -212,7 +250,8 @@ function automatic void no_n_query(uv_job job, int len);
 endfunction
 
 // Reverse complement of a stretch of the query, for reverse-strand hits
-function automatic uv_sequence add_reverse_copy(uv_job job, int lead, int from, int count, int trail);
+function automatic uv_sequence add_reverse_copy(uv_job job, int lead, int from, int count,
+                                                int trail);
   uv_sequence seq = job.add_query_copy(lead, from, count, trail);
   byte unsigned forward[] = seq.residues;
   foreach (seq.residues[j]) begin
@@ -254,8 +293,9 @@ task automatic test_strips();
       if (pick == 0) void'(job.add_query_copy(rand_range(0, 200), 0, job.qlen, rand_range(0, 200)));
       else if (pick == 1) begin
         int from = rand_range(0, job.qlen - 1);
-        void'(job.add_query_copy(rand_range(0, 300), from, rand_range(1, job.qlen - from),
-                                 rand_range(0, 300)));
+        void'(job.add_query_copy(
+            rand_range(0, 300), from, rand_range(1, job.qlen - from), rand_range(0, 300)
+        ));
       end else if (pick == 2) void'(job.add_random_sequence(rand_range(1, 4)));
       else void'(job.add_random_sequence(rand_range(1, Nucleotide ? 900 : 1500)));
     end
@@ -263,8 +303,17 @@ task automatic test_strips();
     void'(job.add_random_sequence(1));
     if (round == 0) void'(job.add_random_sequence(Nucleotide ? 2500 : 3000));
     prepare(job, rand_range(1, 3));
-    note($sformatf("%s: %0d sequences, %0d strips, %0d hits", job.name, job.seqs.size(),
-                   strips_of(job), uv_model_num_hits(job.model)));
+    note($sformatf(
+         "%s: %0d sequences, %0d strips, %0d hits",
+         job.name,
+         job.seqs.size(),
+         strips_of(
+             job
+         ),
+         uv_model_num_hits(
+             job.model
+         )
+         ));
     run_strips_job(job, round % NumQueues);
   end
 
@@ -287,9 +336,16 @@ task automatic test_strips();
     end
     prepare(job, 2);
     for (int k = 0; k + 1 < uv_model_num_results(job.model); k += 2)
-      if (job.result_field(k, "score") != job.result_field(k + 1, "score") ||
-          job.result_field(k, "end") != job.result_field(k + 1, "end"))
-        strands_differ++;
+    if (job.result_field(
+            k, "score"
+        ) != job.result_field(
+            k + 1, "score"
+        ) || job.result_field(
+            k, "end"
+        ) != job.result_field(
+            k + 1, "end"
+        ))
+      strands_differ++;
     run_strips_job(job, 1);
     check(strands_differ > 0, "both strands: no sequence scores differently on its two strands");
   end
@@ -317,8 +373,11 @@ task automatic test_strips();
     end
     run_strips_job(job, 2);
   end
-  note($sformatf("ties: %0d with the later strip at the earlier column, %0d the other way",
-                 ties_later, ties_earlier));
+  note($sformatf(
+       "ties: %0d with the later strip at the earlier column, %0d the other way",
+       ties_later,
+       ties_earlier
+       ));
   check(ties_later > 0 && ties_earlier > 0, "ties: no tie across strips in the stimulus");
 
   // Very unequal neighbours, so the two streams reach the strip end far apart
@@ -327,8 +386,9 @@ task automatic test_strips();
   job.random_query(Pes + rand_range(1, Pes));
   job.threshold = 30;
   for (int k = 0; k < 4; k++) begin
-    void'(job.add_query_copy(rand_range(500, Nucleotide ? 1200 : 2000), 0, job.qlen,
-                             rand_range(0, 100)));
+    void'(job.add_query_copy(
+        rand_range(500, Nucleotide ? 1200 : 2000), 0, job.qlen, rand_range(0, 100)
+    ));
     for (int s = 0; s < rand_range(10, 40); s++) void'(job.add_random_sequence(rand_range(1, 3)));
   end
   prepare(job, 2);
@@ -344,8 +404,8 @@ task automatic test_strips();
   void'(job.add_query_copy(3, 0, job.qlen, 3));
   pad_regions(job, job.rev ? 2048 : 4096);
   prepare(job, 1);
-  check(spill_fit(job) == (job.rev ? 2 : 1) * spill_need(job),
-        $sformatf("%s: regions of %0d bytes do not fill the area", job.name, spill_need(job)));
+  check(spill_fit(job) == (job.rev ? 2 : 1) * spill_need(job), $sformatf(
+        "%s: regions of %0d bytes do not fill the area", job.name, spill_need(job)));
   set_spill(spill_fit(job));
   run_strips_job(job, 0);
 endtask
@@ -357,11 +417,11 @@ task automatic strip_job(string name, int strips, int seqs, output uv_job job);
   if (!Nucleotide) job.blosum_like_matrix();
   job.random_query((strips - 1) * Pes + rand_range(Pes / 2, Pes));
   job.threshold = 25;
-  for (int k = 0; k < seqs; k++) void'(job.add_random_sequence(rand_range(100, Nucleotide ? 300 : 700)));
+  for (int k = 0; k < seqs; k++)
+    void'(job.add_random_sequence(rand_range(100, Nucleotide ? 300 : 700)));
   if (Nucleotide)
     for (int s = 1; s < strips; s++) void'(job.add_query_copy(5, s * Pes - 60, 120, 5));
-  else
-    void'(job.add_query_copy(5, 0, job.qlen, 5));
+  else void'(job.add_query_copy(5, 0, job.qlen, 5));
 endtask
 
 // Another queue's job after a failed one
@@ -376,9 +436,9 @@ endtask
 function automatic int first_refills(int unsigned since);
   int count = 0;
   foreach (ar_log[k])
-    if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill && ar_log[k].addr <= spill_base &&
+  if (ar_log[k].cycle >= since && ar_log[k].id == ClientRefill && ar_log[k].addr <= spill_base &&
         ar_log[k].addr + 16 * ar_log[k].beats > spill_base)
-      count++;
+    count++;
   return count;
 endfunction
 
@@ -399,11 +459,11 @@ task automatic wait_strip(int strip, int unsigned since, int unsigned timeout, o
   for (int unsigned waited = 0; waited < timeout && !seen; waited++) begin
     @(posedge clk);
     for (; aw_at < aw_log.size(); aw_at++)
-      if (aw_log[aw_at].cycle >= since && aw_log[aw_at].id == 0) spills++;
+    if (aw_log[aw_at].cycle >= since && aw_log[aw_at].id == 0) spills++;
     for (; ar_at < ar_log.size(); ar_at++)
-      if (ar_log[ar_at].cycle >= since && ar_log[ar_at].id == ClientRefill &&
+    if (ar_log[ar_at].cycle >= since && ar_log[ar_at].id == ClientRefill &&
           ar_log[ar_at].addr <= spill_base && ar_log[ar_at].addr + 16 * ar_log[ar_at].beats > spill_base)
-        refills++;
+      refills++;
     seen = strip == 0 ? spills > 0 : refills >= strip;
   end
 endtask
@@ -515,12 +575,17 @@ task automatic test_strips_errors();
     abort(2);
     abort_cycle = host.last_access_cycle;
     begun = first_refills(since);
-    note($sformatf("%s: abort with %0d strips begun, %0d writes outstanding, %0d W beats pending",
-                   job.name, begun + 1, writes_outstanding, w_beats_pending));
+    note($sformatf(
+         "%s: abort with %0d strips begun, %0d writes outstanding, %0d W beats pending",
+         job.name,
+         begun + 1,
+         writes_outstanding,
+         w_beats_pending
+         ));
     check(begun == strip, $sformatf("%s: abort landed in strip %0d", job.name, begun));
     check_abort_outcome(job, abort_cycle, distance);
-    check(distance >= AbortWindow,
-          $sformatf("%s: abort only %0d cycles before the completion write", job.name, distance));
+    check(distance >= AbortWindow, $sformatf(
+          "%s: abort only %0d cycles before the completion write", job.name, distance));
     wait_done(3, done_expected[3], 4_000_000);
     check_ring_completion(other, CodeOk);
     check_done_settled(2, job.name);
@@ -567,17 +632,22 @@ task automatic test_throughput_strips();
     reg_read(RegPerfStallIn, stall_in);
     reg_read(RegPerfStallOut, stall_out);
     // A cycle of a pass advances, waits for input or waits for room, never two
-    check(advances + stall_in + stall_out <= busy,
-          $sformatf("%s: ADV %0d + STALL_IN %0d + STALL_OUT %0d above BUSY %0d", job.name,
-                    advances, stall_in, stall_out, busy));
-    check(cells == longint'(seqs) * lengths[k] * 2 * Pes,
-          $sformatf("%s: CELLS %0d, expected %0d", job.name, cells,
-                    longint'(seqs) * lengths[k] * 2 * Pes));
+    check(advances + stall_in + stall_out <= busy, $sformatf(
+          "%s: ADV %0d + STALL_IN %0d + STALL_OUT %0d above BUSY %0d",
+          job.name,
+          advances,
+          stall_in,
+          stall_out,
+          busy
+          ));
+    check(cells == longint'(seqs) * lengths[k] * 2 * Pes, $sformatf(
+          "%s: CELLS %0d, expected %0d", job.name, cells, longint'(seqs) * lengths[k] * 2 * Pes));
     rate = busy ? real'(cells) / real'(busy) : 0.0;
-    $display("throughput %s: query %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle, %0.3f x P (target 0.92 x P)",
-             build_name, job.qlen, seqs, lengths[k], busy, cells, rate, rate / Pes);
-    check(rate >= 0.92 * Pes, $sformatf("%s: %0.1f cell updates per cycle, below 0.92 x %0d",
-                                        job.name, rate, Pes));
+    $display(
+        "throughput %s: query %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle, %0.3f x P (target 0.92 x P)",
+        build_name, job.qlen, seqs, lengths[k], busy, cells, rate, rate / Pes);
+    check(rate >= 0.92 * Pes, $sformatf(
+          "%s: %0.1f cell updates per cycle, below 0.92 x %0d", job.name, rate, Pes));
   end
 endtask
 
@@ -598,7 +668,14 @@ task automatic test_limits();
   void'(job.add_random_sequence(Pes));
   prepare(job, 2);
   set_spill(spill_fit(job));
-  note($sformatf("limits: query %0d, longest sequence %0d, spill area %0d bytes, %0d hits", job.qlen,
-                 job.seqs[2].len, spill_size, uv_model_num_hits(job.model)));
+  note($sformatf(
+       "limits: query %0d, longest sequence %0d, spill area %0d bytes, %0d hits",
+       job.qlen,
+       job.seqs[2].len,
+       spill_size,
+       uv_model_num_hits(
+           job.model
+       )
+       ));
   run_strips_job(job, 0);
 endtask

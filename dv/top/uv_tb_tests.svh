@@ -17,9 +17,10 @@ function automatic void model_invariants(uv_job job);
     longint exact = job.result_field(k, "exact");
     int score = int'(job.result_field(k, "score"));
     int sat = int'(job.result_field(k, "sat"));
-    check(sat == (exact >= 1023) && (sat ? score == 1023 : score == exact),
-          $sformatf("%s: model result %0d score %0d SAT %0d exact %0d disagree", job.name, k, score,
-                    sat, exact));
+    check(
+        sat == (exact >= 1023) && (sat ? score == 1023 : score == exact), $sformatf(
+        "%s: model result %0d score %0d SAT %0d exact %0d disagree", job.name, k, score, sat, exact
+        ));
     if (sat) cover_sat++;
     if (exact == 1023) cover_exact_1023++;
     if (exact == 1022) cover_just_below++;
@@ -29,13 +30,23 @@ function automatic void model_invariants(uv_job job);
     if (job.result_is_hit(k)) cover_hits++;
     if (job.result_is_hit(k) && job.result_field(k, "strand") == 1) cover_reverse_hits++;
   end
-  if (uv_model_num_list(job.model) == TopK && uv_model_num_hits(job.model) > TopK) cover_list_full++;
+  if (uv_model_num_list(job.model) == TopK && uv_model_num_hits(job.model) > TopK)
+    cover_list_full++;
 endfunction
 
 function automatic void print_cover();
-  note($sformatf("cover: %0d hits, %0d reverse hits, %0d saturated, %0d exactly 1023, %0d at 1022, %0d above 1400, %0d tied best columns, %0d zero scores, %0d full lists",
-                 cover_hits, cover_reverse_hits, cover_sat, cover_exact_1023, cover_just_below,
-                 cover_far_above, cover_ties, cover_zero, cover_list_full));
+  note($sformatf(
+       "cover: %0d hits, %0d reverse hits, %0d saturated, %0d exactly 1023, %0d at 1022, %0d above 1400, %0d tied best columns, %0d zero scores, %0d full lists",
+       cover_hits,
+       cover_reverse_hits,
+       cover_sat,
+       cover_exact_1023,
+       cover_just_below,
+       cover_far_above,
+       cover_ties,
+       cover_zero,
+       cover_list_full
+       ));
 endfunction
 
 // Places, runs the model and checks its own invariants
@@ -81,14 +92,15 @@ task automatic test_search();
       job.threshold = round == 1 ? 0 : rand_range(30, 60);
     end
     job.gap_open = round == 2 ? 7 : 11;
-    job.gap_ext = round == 2 ? 7 : 1;
+    job.gap_ext  = round == 2 ? 7 : 1;
     for (int k = 0; k < seqs; k++) begin
       int pick = $urandom_range(9, 0);
       if (pick == 0) void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
       else if (pick == 1) begin
         int from = rand_range(0, job.qlen - 1);
-        void'(job.add_query_copy(rand_range(0, 100), from, rand_range(1, job.qlen - from),
-                                 rand_range(0, 100)));
+        void'(job.add_query_copy(
+            rand_range(0, 100), from, rand_range(1, job.qlen - from), rand_range(0, 100)
+        ));
       end else void'(job.add_random_sequence(rand_range(1, max_len)));
     end
     if (Nucleotide && job.rev) begin
@@ -114,8 +126,18 @@ task automatic test_search();
       void'(job.add_query_copy(rand_range(0, 50), 0, job.qlen, rand_range(0, 50)));
     end
     prepare(job, rand_range(2, 5), -1, round == 1 ? 1 : -1);
-    note($sformatf("%s: %0d sequences, query %0d, %0d hits, %0d list entries", job.name,
-                   job.seqs.size(), job.qlen, uv_model_num_hits(job.model), uv_model_num_list(job.model)));
+    note($sformatf(
+         "%s: %0d sequences, query %0d, %0d hits, %0d list entries",
+         job.name,
+         job.seqs.size(),
+         job.qlen,
+         uv_model_num_hits(
+             job.model
+         ),
+         uv_model_num_list(
+             job.model
+         )
+         ));
     run_job(job, round % NumQueues);
   end
   print_cover();
@@ -164,7 +186,8 @@ task automatic test_corners();
     job.nscore = -3;
     job.rev = 1;
   end else begin
-    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, -1));
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, -1));
   end
   job.random_query(rand_range(1, Pes));
   job.threshold = 0;
@@ -201,17 +224,19 @@ task automatic test_corners();
       job.query = new[Pes];
       job.qlen = Pes;
       foreach (job.query[k]) job.query[k] = 8'($urandom_range(3, 0));
-      // 511 matches of 2 = 1022, 512 = 1024
+      // 511 matches of 2 = 1022, 512 = 1024. The shorter copies end at the
+      // sequence's edge next to the missing query residue, so no random
+      // neighbour can extend them to 1024.
       void'(job.add_query_copy(10, 0, Pes, 10));
-      void'(job.add_query_copy(10, 0, Pes - 1, 10));
-      void'(job.add_query_copy(3, 1, Pes - 1, 3));
+      void'(job.add_query_copy(10, 0, Pes - 1, 0));
+      void'(job.add_query_copy(0, 1, Pes - 1, 3));
     end else begin
       for (int q = 0; q < 32; q++)
-        for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? (variant ? 31 : 8) : -4);
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? (variant ? 31 : 8) : -4);
       if (!variant) job.set_score(0, 0, 7);
       job.alpha = 20;
       job.query = new[Pes];
-      job.qlen = Pes;
+      job.qlen  = Pes;
       foreach (job.query[k]) job.query[k] = 8'(k == 0 ? 0 : rand_range(1, 19));
       // 127 x 8 + 7 = 1023, one residue less gives 1015 and 1016
       void'(job.add_query_copy(10, 0, Pes, 10));
@@ -222,6 +247,15 @@ task automatic test_corners();
     prepare(job, 2);
     run_job(job, variant);
   end
+
+  // Query of one residue
+  job = new_job("query of one residue");
+  if (!Nucleotide) job.blosum_like_matrix();
+  job.random_query(1);
+  job.threshold = 1;
+  for (int k = 0; k < 20; k++) void'(job.add_random_sequence(rand_range(1, 40)));
+  prepare(job, 1);
+  run_job(job, 2);
   print_cover();
   check(cover_sat > 0 && cover_far_above > 0, "1023: no saturated or far-above score");
   if (!Nucleotide) check(cover_exact_1023 > 0, "1023: no exact score of 1023 in the stimulus");
@@ -264,8 +298,18 @@ task automatic test_long_then_short();
       void'(job.add_random_sequence(1500));
     end
     prepare(job, 3);
-    note($sformatf("%s: %0d sequences, query %0d, %0d hits, %0d list entries", job.name,
-                   job.seqs.size(), job.qlen, uv_model_num_hits(job.model), uv_model_num_list(job.model)));
+    note($sformatf(
+         "%s: %0d sequences, query %0d, %0d hits, %0d list entries",
+         job.name,
+         job.seqs.size(),
+         job.qlen,
+         uv_model_num_hits(
+             job.model
+         ),
+         uv_model_num_list(
+             job.model
+         )
+         ));
     check(uv_model_num_hits(job.model) > 0, $sformatf("%s: no hits in the stimulus", job.name));
     run_job(job, order);
   end
@@ -323,18 +367,17 @@ task automatic test_invariants();
   read_bytes(first.ring_addr, SlotBytes * first.ring_size, ring);
   for (int slot = 1; slot <= int'(get_bits(ring, 0, 64, 32)); slot++)
     if (get_bits(ring, SlotBytes * slot, 0, 8) == 1)
-      score_first[int'(get_bits(ring, SlotBytes * slot, 32, 32))] = record_key(ring, slot);
+      score_first[int'(get_bits(ring, SlotBytes*slot, 32, 32))] = record_key(ring, slot);
   read_bytes(second.ring_addr, SlotBytes * second.ring_size, ring);
   for (int slot = 1; slot <= int'(get_bits(ring, 0, 64, 32)); slot++)
     if (get_bits(ring, SlotBytes * slot, 0, 8) == 1) begin
       int index = int'(get_bits(ring, SlotBytes * slot, 32, 32));
-      if (index % 2 == 0)
-        score_second[residues.size() - 1 - index / 2] = record_key(ring, slot);
+      if (index % 2 == 0) score_second[residues.size()-1-index/2] = record_key(ring, slot);
     end
   foreach (residues[k])
-    check(score_first.exists(k) == score_second.exists(k) &&
-          (!score_first.exists(k) || score_first[k] == score_second[k]),
-          $sformatf("neighbours: sequence %0d differs between the two orders", k));
+    check(score_first.exists(k) == score_second.exists(k) && (!score_first.exists(k
+          ) || score_first[k] == score_second[k]), $sformatf(
+          "neighbours: sequence %0d differs between the two orders", k));
 
   // Scores around the clamp
   first = new_job("around 1023");
@@ -345,7 +388,8 @@ task automatic test_invariants();
     first.random_query(Pes);
     foreach (first.query[k]) first.query[k] = 8'($urandom_range(3, 0));
   end else begin
-    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) first.set_score(q, d, q == d ? 8 : -2);
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) first.set_score(q, d, q == d ? 8 : -2);
     first.alpha = 32;
     first.random_query(Pes);
   end
@@ -384,18 +428,39 @@ task automatic test_errors();
     prepare(job, 1);
     case (variant)
       0: job.tb_sel = 3;
-      1: if (Nucleotide) begin job.fwd = 0; job.rev = 0; end else job.fwd = 0;
-      2: if (Nucleotide) begin job.fwd = 0; job.rev = 0; job.tb_sel = 0; end else job.rev = 1;
-      3: if (Nucleotide) job.gap_ext = job.gap_open + 1; else job.alpha = 0;
-      4: if (Nucleotide) job.gap_ext = 63; else job.alpha = 33;
+      1:
+      if (Nucleotide) begin
+        job.fwd = 0;
+        job.rev = 0;
+      end else job.fwd = 0;
+      2:
+      if (Nucleotide) begin
+        job.fwd = 0;
+        job.rev = 0;
+        job.tb_sel = 0;
+      end else job.rev = 1;
+      3: if (Nucleotide) job.gap_ext = job.gap_open + 1;
+ else job.alpha = 0;
+      4: if (Nucleotide) job.gap_ext = 63;
+ else job.alpha = 33;
       5: job.gap_ext = job.gap_open + 1;
       6: job.query_addr += 8;
       7: job.segs_addr += 4;
-      8: if (Nucleotide) job.query_addr += 1; else job.matrix_addr += 8;
+      8: if (Nucleotide) job.query_addr += 1;
+ else job.matrix_addr += 8;
       9: job.nsegs = 0;
-      10: begin job.qlen = 0; code = CodeBadLength; end
-      11: begin job.qlen = 8193; code = CodeBadLength; end
-      12: begin job.tb_sel = 3; job.qlen = 0; end
+      10: begin
+        job.qlen = 0;
+        code = CodeBadLength;
+      end
+      11: begin
+        job.qlen = 8193;
+        code = CodeBadLength;
+      end
+      12: begin
+        job.tb_sel = 3;
+        job.qlen   = 0;
+      end
     endcase
     job.build_image();
     run_job(job, 0, code);
@@ -411,7 +476,9 @@ task automatic test_errors();
       1: job.seg_bytes[0] += 4;
       2: job.seqs[3].header_len = 0;
       3: job.seg_bytes[1] -= 16;
-      4: begin job.seqs[job.seqs.size()-1].header_len += 40; end
+      4: begin
+        job.seqs[job.seqs.size()-1].header_len += 40;
+      end
     endcase
     job.build_image();
     run_job(job, 0, code);
@@ -421,8 +488,10 @@ task automatic test_errors();
   for (int variant = 0; variant < 2; variant++) begin
     error_job(variant ? "invalid database residue" : "invalid query residue", job);
     prepare(job, 1);
-    if (variant) job.seqs[5].residues[job.seqs[5].len-1] = Nucleotide ? 8'(rand_range(5, 15)) : 8'(job.alpha);
-    else job.query[job.qlen-1] = Nucleotide ? 8'(rand_range(5, 15)) : 8'(rand_range(job.alpha, 255));
+    if (variant)
+      job.seqs[5].residues[job.seqs[5].len-1] = Nucleotide ? 8'(rand_range(5, 15)) : 8'(job.alpha);
+    else
+      job.query[job.qlen-1] = Nucleotide ? 8'(rand_range(5, 15)) : 8'(rand_range(job.alpha, 255));
     job.build_image();
     run_job(job, 0, CodeInvalidResidue);
   end
@@ -433,21 +502,36 @@ task automatic test_errors();
     error_job($sformatf("bus error %0d", variant), job);
     prepare(job, 1);
     case (variant)
-      0: begin mem_fault(1'b0, job.seqs[4].addr + 16, job.seqs[4].addr + 32, 1'b0); client = -1; end
-      1: begin mem_fault(1'b0, job.seqs[6].addr, job.seqs[6].addr + 16, 1'b1); client = -1; end
-      2: begin mem_fault(1'b0, job.segs_addr, job.segs_addr + 16, 1'b0); client = ClientStreamHeaders; end
-      3: begin mem_fault(1'b0, job.query_addr, job.query_addr + 16, 1'b1); client = ClientProfile; end
-      4: begin mem_fault(1'b1, job.ring_addr + SlotBytes, job.ring_addr + SlotBytes * job.ring_size, 1'b0);
-               client = ClientResult; end
+      0: begin
+        mem_fault(1'b0, job.seqs[4].addr + 16, job.seqs[4].addr + 32, 1'b0);
+        client = -1;
+      end
+      1: begin
+        mem_fault(1'b0, job.seqs[6].addr, job.seqs[6].addr + 16, 1'b1);
+        client = -1;
+      end
+      2: begin
+        mem_fault(1'b0, job.segs_addr, job.segs_addr + 16, 1'b0);
+        client = ClientStreamHeaders;
+      end
+      3: begin
+        mem_fault(1'b0, job.query_addr, job.query_addr + 16, 1'b1);
+        client = ClientProfile;
+      end
+      4: begin
+        mem_fault(1'b1, job.ring_addr + SlotBytes, job.ring_addr + SlotBytes * job.ring_size, 1'b0);
+        client = ClientResult;
+      end
     endcase
     run_job(job, 0, CodeBusError, 1'b0, client);
     if (variant == 0) begin
       logic [31:0] info;
       reg_read(RegErrInfo, info);
       // Residues are read by stream A or B, or with their header as part of the record
-      check(info[15:12] == ClientStreamA || info[15:12] == ClientStreamB ||
+      check(
+          info[15:12] == ClientStreamA || info[15:12] == ClientStreamB ||
             info[15:12] == ClientStreamHeaders,
-            $sformatf("bus error on residues: client %0d", info[15:12]));
+          $sformatf("bus error on residues: client %0d", info[15:12]));
     end
     mem_fault_clear();
   end
@@ -476,12 +560,17 @@ task automatic test_errors();
     case (variant)
       0: job.ring_size = 0;
       1: job.ring_addr += 16;
-      2: begin job.ring_addr = 48'hFFFF_FFFF_FF00; job.ring_size = 9; job.tb_sel = 3; end
+      2: begin
+        job.ring_addr = 48'hFFFF_FFFF_FF00;
+        job.ring_size = 9;
+        job.tb_sel = 3;
+      end
       3: ;
       4: mem_fault(1'b1, job.ring_addr, job.ring_addr + SlotBytes, 1'b0);
     endcase
     job.build_image();
-    if (variant == 3) mem_fault(1'b0, slot_addr(1, sq_tail[1]), slot_addr(1, sq_tail[1]) + 64, 1'b1);
+    if (variant == 3)
+      mem_fault(1'b0, slot_addr(1, sq_tail[1]), slot_addr(1, sq_tail[1]) + 64, 1'b1);
     since = cycle;
     run_job(job, 1, code, 1'b1, client);
     mem_fault_clear();
@@ -513,8 +602,8 @@ task automatic test_errors();
   job.build_image();
   error_job("second in a row", other);
   prepare(other, 1);
-  mem_fault(1'b0, slot_addr(3, (sq_tail[3] + 1) % sq_size[3]),
-            slot_addr(3, (sq_tail[3] + 1) % sq_size[3]) + 64, 1'b0);
+  mem_fault(1'b0, slot_addr(3, (sq_tail[3] + 1) % sq_size[3]), slot_addr(
+            3, (sq_tail[3] + 1) % sq_size[3]) + 64, 1'b0);
   error_job("after the two", blocked);
   prepare(blocked, 1);
   load_image(job);
@@ -575,8 +664,8 @@ task automatic check_abort_outcome(uv_job job, int unsigned abort_cycle, output 
   int code;
   wait_done(job.queue, done_expected[job.queue]);
   repeat (200) @(posedge clk);
-  reg_expect(queue_reg(job.queue, RegQDone), done_expected[job.queue], '1,
-             $sformatf("%s: Q_DONE after the completion", job.name));
+  reg_expect(queue_reg(job.queue, RegQDone), done_expected[job.queue], '1, $sformatf(
+             "%s: Q_DONE after the completion", job.name));
 
   read_bytes(job.ring_addr, SlotBytes * job.ring_size, ring);
   code = int'(get_bits(ring, 0, 8, 8));
@@ -584,15 +673,14 @@ task automatic check_abort_outcome(uv_job job, int unsigned abort_cycle, output 
   distance = aw_valid_cycle.exists(job.ring_addr) ?
       int'(aw_valid_cycle[job.ring_addr]) - int'(abort_cycle) : 0;
   if (distance >= AbortWindow)
-    check(code == CodeAborted, $sformatf("%s: abort %0d cycles before the completion write, code %0d",
-                                         job.name, distance, code));
+    check(code == CodeAborted, $sformatf(
+          "%s: abort %0d cycles before the completion write, code %0d", job.name, distance, code));
   else if (distance <= 0)
-    check(code == CodeOk, $sformatf("%s: abort %0d cycles after the completion write, code %0d",
-                                    job.name, -distance, code));
+    check(code == CodeOk, $sformatf(
+          "%s: abort %0d cycles after the completion write, code %0d", job.name, -distance, code));
   else
-    check(code == CodeOk || code == CodeAborted,
-          $sformatf("%s: abort %0d cycles before the completion write, code %0d", job.name,
-                    distance, code));
+    check(code == CodeOk || code == CodeAborted, $sformatf(
+          "%s: abort %0d cycles before the completion write, code %0d", job.name, distance, code));
   check_ring_completion(job, code == CodeAborted ? CodeAborted : CodeOk);
   if (code == CodeAborted) check_err_info(job, CodeAborted);
 
@@ -604,8 +692,16 @@ task automatic check_abort_outcome(uv_job job, int unsigned abort_cycle, output 
 endtask
 
 function automatic void abort_sweep_summary(string round);
-  note($sformatf("abort sweep %s: %0d kept, %0d aborted; %0d aborts %0d or more cycles early, %0d in the window, %0d at or after AWVALID",
-                 round, abort_kept, abort_aborted, abort_early, AbortWindow, abort_window, abort_late));
+  note($sformatf(
+       "abort sweep %s: %0d kept, %0d aborted; %0d aborts %0d or more cycles early, %0d in the window, %0d at or after AWVALID",
+       round,
+       abort_kept,
+       abort_aborted,
+       abort_early,
+       AbortWindow,
+       abort_window,
+       abort_late
+       ));
   abort_kept = 0;
   abort_aborted = 0;
   abort_early = 0;
@@ -653,8 +749,8 @@ task automatic abort_sweep_fixed();
   natural = aw_valid_cycle.exists(job.ring_addr) ?
       int'(aw_valid_cycle[job.ring_addr]) - int'(doorbell_cycle) : 0;
   note($sformatf("abort sweep: completion write %0d cycles after the doorbell", natural));
-  check(natural > 60, $sformatf("abort sweep: completion write only %0d cycles after the doorbell",
-                                natural));
+  check(natural > 60, $sformatf(
+        "abort sweep: completion write only %0d cycles after the doorbell", natural));
   repeat (200) @(posedge clk);
 
   // The abort write takes three cycles from the call to its completion
@@ -670,12 +766,11 @@ task automatic abort_sweep_fixed();
     if (distance <= 0 && distance != planned) off_schedule++;
   end
   abort_sweep_summary("on a fixed schedule");
-  check(off_schedule == 0, $sformatf("abort sweep: %0d runs off the undisturbed schedule",
-                                     off_schedule));
+  check(off_schedule == 0, $sformatf(
+        "abort sweep: %0d runs off the undisturbed schedule", off_schedule));
   foreach (targets[k])
-    check(planned_seen.exists(targets[k]),
-          $sformatf("abort sweep: no abort planned %0d cycles before the completion write",
-                    targets[k]));
+    check(planned_seen.exists(targets[k]), $sformatf(
+          "abort sweep: no abort planned %0d cycles before the completion write", targets[k]));
 endtask
 
 // Fresh jobs with random latency and stalls. Each abort follows the issue of the
@@ -788,9 +883,9 @@ endtask
 function automatic int ring_slots_issued(uv_job job);
   int slots[int];
   foreach (aw_log[k])
-    if (aw_log[k].addr >= job.ring_addr + SlotBytes && aw_log[k].addr < job.ring_addr + SlotBytes * job.ring_size)
-      for (int beat = 0; beat < aw_log[k].beats; beat++)
-        slots[int'((aw_log[k].addr + 16 * beat - job.ring_addr) / SlotBytes)] = 1;
+  if (aw_log[k].addr >= job.ring_addr + SlotBytes && aw_log[k].addr < job.ring_addr + SlotBytes * job.ring_size)
+    for (int beat = 0; beat < aw_log[k].beats; beat++)
+    slots[int'((aw_log[k].addr+16*beat-job.ring_addr)/SlotBytes)] = 1;
   return slots.num();
 endfunction
 
@@ -814,7 +909,8 @@ task automatic test_queues();
   end
   for (int q = 0; q < NumQueues; q++) for (int k = 0; k < 2; k++) jobs.push_back(grid[q][k]);
   repeat (300) @(posedge clk);
-  check(writes_in(0, 48'hFFFF_FFFF_FFFF) == 0 && ar_log.size() == 0, "disabled block touched memory");
+  check(writes_in(0, 48'hFFFF_FFFF_FFFF) == 0 && ar_log.size() == 0,
+        "disabled block touched memory");
   reg_expect(RegStatus, 32'hF00, 32'hFFF, "pending queues while disabled");
   since = cycle;
   reg_write(RegCtrl, 32'h1);
@@ -965,12 +1061,23 @@ task automatic test_reset();
     for (waited = 0; waited < 500000; waited++) begin
       @(posedge clk);
       #0.1;
-      if (variant == 0 && reads_outstanding > 1 && !(rvalid && rready)) begin hit = 1; break; end
-      if (variant == 1 && w_beats_in_burst > 0 && writes_outstanding > 0) begin hit = 1; break; end
+      if (variant == 0 && reads_outstanding > 1 && !(rvalid && rready)) begin
+        hit = 1;
+        break;
+      end
+      if (variant == 1 && w_beats_in_burst > 0 && writes_outstanding > 0) begin
+        hit = 1;
+        break;
+      end
     end
     check(hit, $sformatf("%s: no outstanding burst seen", job.name));
-    note($sformatf("%s: reset with %0d reads and %0d writes outstanding, %0d beats into a write burst",
-                   job.name, reads_outstanding, writes_outstanding, w_beats_in_burst));
+    note($sformatf(
+         "%s: reset with %0d reads and %0d writes outstanding, %0d beats into a write burst",
+         job.name,
+         reads_outstanding,
+         writes_outstanding,
+         w_beats_in_burst
+         ));
     #0.2 rst_n = 1'b0;
     repeat (3) @(posedge clk);
 
@@ -978,11 +1085,10 @@ task automatic test_reset();
     rst_n <= 1'b1;
     rise_cycle = cycle;
     host.transfer(1'b0, 12'(RegId), '0, 4'h0, data, err);
-    check(!err && data == {16'(Pes), 7'd0, 1'(Nucleotide), 8'h01},
-          $sformatf("first access after reset: ID %h PSLVERR %0d", data, err));
-    check(host.last_waits >= 1,
-          $sformatf("first access after reset: %0d wait states, internal reset still on",
-                    host.last_waits));
+    check(!err && data == {16'(Pes), 7'd0, 1'(Nucleotide), 8'h01}, $sformatf(
+          "first access after reset: ID %h PSLVERR %0d", data, err));
+    check(host.last_waits >= 1, $sformatf(
+          "first access after reset: %0d wait states, internal reset still on", host.last_waits));
     check_reset_values();
     for (int q = 0; q < NumQueues; q++) done_expected[q] = 0;
 
@@ -1017,11 +1123,18 @@ task automatic test_throughput();
     read_counter64(RegPerfCells, cells);
     reg_read(RegPerfSeqs, seqs);
     cells_expected = longint'(count) * lengths[k] * Pes;
-    check(cells == cells_expected, $sformatf("%s: CELLS %0d, expected %0d", job.name, cells,
-                                             cells_expected));
+    check(cells == cells_expected, $sformatf(
+          "%s: CELLS %0d, expected %0d", job.name, cells, cells_expected));
     check(seqs == count, $sformatf("%s: SEQS %0d, expected %0d", job.name, seqs, count));
-    note($sformatf("%s: %0d sequences, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle of %0d",
-                   job.name, count, busy, cells, busy ? real'(cells) / real'(busy) : 0.0, Pes));
+    note($sformatf(
+         "%s: %0d sequences, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle of %0d",
+         job.name,
+         count,
+         busy,
+         cells,
+         busy ? real'(cells) / real'(busy) : 0.0,
+         Pes
+         ));
   end
 endtask
 
@@ -1059,6 +1172,7 @@ task automatic test_long_query();
 endtask
 
 `include "uv_tb_strips.svh"
+`include "uv_tb_codes.svh"
 
 // Test selection. Each test runs from its own initial block, which keeps the
 // simulator's code for one process small enough to compile in reasonable time.
@@ -1075,15 +1189,33 @@ endfunction
 
 function automatic void select_test(string name);
   string build = Nucleotide ? "nucleotide_" : "protein_";
-  string tests[] = '{"search", "corners", "short_run", "invariants", "errors", "abort", "queues",
-                     "reset", "throughput", "long_then_short", "long_query",
-                     "throughput_strips", "strips", "strips_errors", "limits"};
+  string tests[] = '{
+      "search",
+      "corners",
+      "short_run",
+      "invariants",
+      "errors",
+      "abort",
+      "queues",
+      "reset",
+      "throughput",
+      "long_then_short",
+      "long_query",
+      "throughput_strips",
+      "strips",
+      "strips_errors",
+      "limits",
+      "write_order",
+      "bus_error_clients",
+      "completion_codes"
+  };
   test_base = "";
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
     test_base = name.substr(build.len(), name.len() - 1);
   foreach (tests[k]) if (tests[k] == test_base) return;
   if (traceback_test(test_base)) return;
-  check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"));
+  check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"
+        ));
   test_finished = 1'b1;
 endfunction
 
@@ -1112,5 +1244,8 @@ endfunction
 `UV_TB_TEST(strips)
 `UV_TB_TEST(strips_errors)
 `UV_TB_TEST(limits)
+`UV_TB_TEST(bus_error_clients)
+`UV_TB_TEST(completion_codes)
 
 `include "uv_tb_traceback_tests.svh"
+`include "uv_tb_closure_tests.svh"

@@ -8,8 +8,18 @@ localparam int ClientTbWrite = 9;
 longint unsigned scratch_base;
 
 function automatic bit traceback_test(string name);
-  string tests[] = '{"traceback_hits", "traceback_list", "traceback_errors", "traceback_abort",
-                     "traceback_band", "traceback_limit"};
+  string tests[] = '{
+      "traceback_hits",
+      "traceback_list",
+      "traceback_errors",
+      "traceback_abort",
+      "traceback_band",
+      "traceback_limit",
+      "traceback_then_search",
+      "traceback_abort_search",
+      "traceback_bus_error",
+      "traceback_band_latency"
+  };
   foreach (tests[k]) if (tests[k] == name) return 1'b1;
   return 1'b0;
 endfunction
@@ -24,7 +34,7 @@ endtask
 
 function automatic longint unsigned scratch_need(uv_job job);
   longint unsigned need = 4096;
-  uv_trace_check traced = new(job, job.tb_sel);
+  uv_trace_check   traced = new(job, job.tb_sel);
   foreach (traced.traced[k]) begin
     longint unsigned len = job.seqs[job.result_field(k, "index")].len;
     if ((8 * len + 4095) / 4096 * 4096 > need) need = (8 * len + 4095) / 4096 * 4096;
@@ -41,9 +51,9 @@ function automatic void prepare_traced(uv_job job, int tb_sel, int segments = 1)
   job.run_model();
   model_invariants(job);
   traced = new(job, tb_sel);
-  slots = job.expected_records() + 1;
+  slots  = job.expected_records() + 1;
   foreach (traced.traced[k])
-    slots += 1 + (job.qlen + job.seqs[job.result_field(k, "index")].len + 14) / 15;
+  slots += 1 + (job.qlen + job.seqs[job.result_field(k, "index")].len + 14) / 15;
   job.ring_size = slots + $urandom_range(8);
   job.ring_addr = alloc.take(SlotBytes * job.ring_size, 32, 32 * $urandom_range(4));
   job.build_image();
@@ -62,8 +72,8 @@ task automatic check_traced_ring(uv_job job);
 
   read_bytes(job.ring_addr, SlotBytes * job.ring_size, ring);
   records = int'(get_bits(ring, 0, 64, 32));
-  check(records <= job.ring_size - 1, $sformatf("%s: RECORDS %0d past the ring of %0d slots", job.name,
-                                                records, job.ring_size));
+  check(records <= job.ring_size - 1, $sformatf(
+        "%s: RECORDS %0d past the ring of %0d slots", job.name, records, job.ring_size));
   if (records > job.ring_size - 1) records = job.ring_size - 1;
   search = new[ring.size()];
   for (int b = 0; b < SlotBytes; b++) search[b] = ring[b];
@@ -77,9 +87,16 @@ task automatic check_traced_ring(uv_job job);
     end
   end
   for (int b = 0; b < 4; b++) search[8+b] = 8'(kept >> (8 * b));
-  note($sformatf("%s: RECORDS %0d, %0d hit and list records, %0d transcript records, %0d pairs traced",
-                 job.name, records, kept, transcripts.size(), traced.expected_headers()));
+  note($sformatf(
+       "%s: RECORDS %0d, %0d hit and list records, %0d transcript records, %0d pairs traced",
+       job.name,
+       records,
+       kept,
+       transcripts.size(),
+       traced.expected_headers()
+       ));
   job.check_ring(search, CodeOk, job.slot);
+  cover_checked_job(job);
   traced.check_records(transcripts);
 
   foreach (aw_log[k]) begin
@@ -90,22 +107,37 @@ task automatic check_traced_ring(uv_job job);
       end
     end
   end
-  check(slot_writes.exists(0) && slot_writes[0] == 2,
-        $sformatf("%s: completion entry written %0d beats, expected 2", job.name,
-                  slot_writes.exists(0) ? slot_writes[0] : 0));
+  check(slot_writes.exists(0) && slot_writes[0] == 2, $sformatf(
+        "%s: completion entry written %0d beats, expected 2",
+        job.name,
+        slot_writes.exists(
+            0
+        ) ? slot_writes[0] : 0
+        ));
   foreach (slot_writes[slot]) begin
     if (slot == 0) continue;
-    check(slot <= records, $sformatf("%s: write to slot %0d past RECORDS %0d", job.name, slot, records));
-    check(slot_writes[slot] == 2, $sformatf("%s: slot %0d written %0d beats, expected 2", job.name, slot,
-                                            slot_writes[slot]));
+    check(slot <= records, $sformatf(
+          "%s: write to slot %0d past RECORDS %0d", job.name, slot, records));
+    check(slot_writes[slot] == 2, $sformatf(
+          "%s: slot %0d written %0d beats, expected 2", job.name, slot, slot_writes[slot]));
   end
 endtask
 
 task automatic run_traced_job(uv_job job, int q, int unsigned timeout = 4_000_000);
   logic [31:0] head;
   logic [31:0] status;
-  note($sformatf("%s: queue %0d, TB_SEL %0d, %0d hits, %0d list entries", job.name, q, job.tb_sel,
-                 uv_model_num_hits(job.model), uv_model_num_list(job.model)));
+  note($sformatf(
+       "%s: queue %0d, TB_SEL %0d, %0d hits, %0d list entries",
+       job.name,
+       q,
+       job.tb_sel,
+       uv_model_num_hits(
+           job.model
+       ),
+       uv_model_num_list(
+           job.model
+       )
+       ));
   submit(job, q);
   done_expected[q]++;
   wait_done(q, done_expected[q], timeout);
@@ -142,9 +174,49 @@ function automatic void reverse_complement(uv_sequence seq);
   seq.residues = residues;
 endfunction
 
+localparam int SaturatedScore = 1023;
+
+function automatic int pair_score(uv_job job, int q, int d);
+  if (!Nucleotide) return job.score_of(q, d);
+  if (q == 4 || d == 4) return job.nscore;
+  return q == d ? job.match : job.mismatch;
+endfunction
+
+// Score of the whole query aligned to itself without gaps
+function automatic int self_score(uv_job job);
+  int total = 0;
+  foreach (job.query[k]) total += pair_score(job, job.query[k], job.query[k]);
+  return total;
+endfunction
+
+// Copy of the whole query with random flanks and a few substitutions. A
+// substitution is kept only while the ungapped diagonal through the copy still
+// scores at least 1023, so the pair saturates whatever else it aligns to.
+function automatic uv_sequence saturated_copy(uv_job job, int lead, int trail, int changes);
+  byte unsigned residues[];
+  int diagonal = self_score(job);
+  check(diagonal >= SaturatedScore, $sformatf(
+        "%s: query scores %0d against itself, below %0d", job.name, diagonal, SaturatedScore));
+  residues = new[lead + job.qlen + trail];
+  foreach (residues[k]) residues[k] = job.random_residue();
+  foreach (job.query[k]) residues[lead+k] = job.query[k];
+  repeat (changes) begin
+    int k = $urandom_range(job.qlen - 1);
+    byte unsigned other = job.random_residue();
+    int current = pair_score(job, job.query[k], residues[lead+k]);
+    int changed = pair_score(job, job.query[k], other);
+    if (diagonal - current + changed >= SaturatedScore) begin
+      residues[lead+k] = other;
+      diagonal += changed - current;
+    end
+  end
+  return job.add_sequence(residues);
+endfunction
+
 // Job of a few dozen hits, some of them saturated, and reverse-strand hits in
-// the nucleotide build
-function automatic uv_job traced_job(string name, int seqs, int max_len);
+// the nucleotide build. With saturate set, the job also holds a saturated copy
+// of the query, and in the nucleotide build its reverse complement as well.
+function automatic uv_job traced_job(string name, int seqs, int max_len, bit saturate = 1'b0);
   uv_job job = new_job(name);
   if (Nucleotide) begin
     job.rev = 1;
@@ -153,6 +225,17 @@ function automatic uv_job traced_job(string name, int seqs, int max_len);
     job.nscore = -1;
     job.random_query(rand_range(170, 220));
     job.threshold = 60;
+    // A query of 170 bases scores at most 1,020, so lengthen it with bases
+    // other than N until a copy of it can saturate with a few substitutions
+    if (saturate) begin
+      int capacity = self_score(job);
+      while (capacity < SaturatedScore + 6 * job.match) begin
+        job.query = new[job.qlen + 1] (job.query);
+        job.query[job.qlen] = 8'($urandom_range(3));
+        job.qlen++;
+        capacity += job.match;
+      end
+    end
   end else begin
     job.blosum_like_matrix();
     for (int q = 0; q < 32; q++) job.set_score(q, q, rand_range(8, 12));
@@ -160,7 +243,7 @@ function automatic uv_job traced_job(string name, int seqs, int max_len);
     job.threshold = 45;
   end
   job.gap_open = rand_range(5, 11);
-  job.gap_ext = rand_range(1, 2);
+  job.gap_ext  = rand_range(1, 2);
   for (int k = 0; k < seqs; k++) begin
     case (k % 4)
       0: begin
@@ -169,12 +252,20 @@ function automatic uv_job traced_job(string name, int seqs, int max_len);
       end
       1: begin
         int from = rand_range(0, job.qlen - 20);
-        uv_sequence seq = job.add_query_copy(rand_range(0, 80), from, rand_range(12, job.qlen - from),
-                                             rand_range(0, 80));
+        uv_sequence seq = job.add_query_copy(
+            rand_range(0, 80), from, rand_range(12, job.qlen - from), rand_range(0, 80)
+        );
         if (Nucleotide && k % 8 == 5) reverse_complement(seq);
       end
       default: void'(job.add_random_sequence(rand_range(1, max_len)));
     endcase
+  end
+  if (saturate) begin
+    uv_sequence copy = saturated_copy(job, rand_range(0, 60), rand_range(0, 60), rand_range(0, 8));
+    if (Nucleotide) begin
+      copy = saturated_copy(job, rand_range(0, 60), rand_range(0, 60), rand_range(0, 8));
+      reverse_complement(copy);
+    end
   end
   return job;
 endfunction
@@ -185,7 +276,7 @@ function automatic uv_job tie_job(bit two_rows);
   byte unsigned first[] = '{0, 3, 2, 2};
   byte unsigned second[] = '{0};
   job.gap_open = 5;
-  job.gap_ext = 1;
+  job.gap_ext  = 1;
   if (Nucleotide) begin
     job.match = 1;
     job.mismatch = -1;
@@ -213,8 +304,9 @@ task automatic check_done_exact(string name);
   repeat (2000) @(posedge clk);
   for (int q = 0; q < NumQueues; q++) begin
     reg_read(queue_reg(q, RegQDone), done);
-    check(done == done_expected[q], $sformatf("%s: queue %0d Q_DONE %0d 2,000 cycles on, expected %0d", name, q,
-                                              done, done_expected[q]));
+    check(done == done_expected[q], $sformatf(
+          "%s: queue %0d Q_DONE %0d 2,000 cycles on, expected %0d", name, q, done, done_expected[q]
+          ));
   end
 endtask
 
@@ -245,18 +337,25 @@ task automatic test_traceback_hits();
   end
 
   for (int round = 0; round < 2; round++) begin
-    job = traced_job($sformatf("every hit traced, round %0d", round), Nucleotide ? 40 : 48,
-                     Nucleotide ? 400 : 300);
+    job = traced_job(
+        $sformatf(
+            "every hit traced, round %0d", round
+        ),
+        Nucleotide ? 40 : 48,
+        Nucleotide ? 400 : 300,
+        1'b1
+    );
     prepare_traced(job, 1, round + 1);
     set_scratch(scratch_need(job) + 4096 * round);
     for (int k = 0; k < uv_model_num_results(job.model); k++)
-      if (job.result_is_hit(k) && job.result_field(k, "sat")) saturated++;
+    if (job.result_is_hit(k) && job.result_field(k, "sat")) saturated++;
     run_traced_job(job, round + 1);
   end
   reg_read(RegPerfTb, tb_cycles);
   check(tb_cycles != 0, "TB counter still 0 after traced jobs");
-  note($sformatf("traceback cover: %s, %0d saturated hits, TB %0d cycles", trace_cover(), saturated,
-                 tb_cycles));
+  note($sformatf(
+       "traceback cover: %s, %0d saturated hits, TB %0d cycles", trace_cover(), saturated, tb_cycles
+       ));
   check(saturated > 0, "no saturated hit among the traced pairs");
   check(uv_trace_check::gapped > 0, "no gapped transcript");
   if (Nucleotide) check(uv_trace_check::reverse > 0, "no reverse-strand transcript");
@@ -269,8 +368,8 @@ task automatic test_traceback_list();
   job = traced_job("top-64 list traced", Nucleotide ? 100 : 120, 150);
   job.threshold = Nucleotide ? 14 : 20;
   prepare_traced(job, 2, 2);
-  check(uv_model_num_list(job.model) == TopK && uv_model_num_hits(job.model) > TopK,
-        $sformatf("list job has %0d hits, not a full list", uv_model_num_hits(job.model)));
+  check(uv_model_num_list(job.model) == TopK && uv_model_num_hits(job.model) > TopK, $sformatf(
+        "list job has %0d hits, not a full list", uv_model_num_hits(job.model)));
   set_scratch(scratch_need(job));
   run_traced_job(job, 0);
   note($sformatf("traceback cover: %s", trace_cover()));
@@ -286,12 +385,15 @@ task automatic test_traceback_errors();
     int code = variant == 3 ? CodeSpillOverflow : CodeBusError;
     int client = variant == 3 ? -1 : (variant == 1 ? ClientTbWrite : ClientTbRead);
     job = traced_job($sformatf("traceback error %0d", variant), 10, 200);
-    if (variant == 3) void'(gapped_copy(job, 700, 10, 5));
+    // Only a sequence of more than 512 residues takes its strip boundaries
+    // through the scratch area
+    if (variant != 0) void'(gapped_copy(job, 700, 10, 5));
     prepare_traced(job, 1);
     set_scratch(variant == 3 ? scratch_need(job) - 4096 : scratch_need(job));
     case (variant)
       // Only the traceback engine reads the result ring
-      0: mem_fault(1'b0, job.ring_addr + SlotBytes, job.ring_addr + SlotBytes * job.ring_size, 1'b0);
+      0:
+      mem_fault(1'b0, job.ring_addr + SlotBytes, job.ring_addr + SlotBytes * job.ring_size, 1'b0);
       1: mem_fault(1'b1, scratch_base, scratch_base + scratch_need(job), 1'b0);
       2: mem_fault(1'b0, scratch_base, scratch_base + scratch_need(job), 1'b1);
       default: ;
@@ -328,8 +430,7 @@ task automatic test_traceback_abort();
   tracing = 1'b0;
   while (!tracing && cycle - since < 2_000_000) begin
     @(posedge clk);
-    foreach (ar_log[k])
-      if (ar_log[k].id == RdTraceback && ar_log[k].cycle >= since) tracing = 1'b1;
+    foreach (ar_log[k]) if (ar_log[k].id == RdTraceback && ar_log[k].cycle >= since) tracing = 1'b1;
   end
   check(tracing, "aborted in traceback: no traceback read seen");
   repeat (rand_range(500, 3000)) @(posedge clk);
@@ -343,10 +444,11 @@ task automatic test_traceback_abort();
   check_traced_ring(other);
   repeat (2000) @(posedge clk);
   reg_read(queue_reg(2, RegQDone), done);
-  check(done == done_expected[2], $sformatf("queue 2: Q_DONE %0d after the abort, expected %0d", done,
-                                            done_expected[2]));
+  check(done == done_expected[2], $sformatf(
+        "queue 2: Q_DONE %0d after the abort, expected %0d", done, done_expected[2]));
   reg_read(queue_reg(3, RegQDone), done);
-  check(done == done_expected[3], $sformatf("queue 3: Q_DONE %0d, expected %0d", done, done_expected[3]));
+  check(done == done_expected[3], $sformatf(
+        "queue 3: Q_DONE %0d, expected %0d", done, done_expected[3]));
 endtask
 
 // One query of A (30), B (40), X (28) and C (30). Sequence A R(s) B X[s:] C
@@ -375,7 +477,7 @@ task automatic test_traceback_band();
     for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
   end
   job.gap_open = rand_range(2, 8);
-  job.gap_ext = rand_range(0, 1);
+  job.gap_ext  = rand_range(0, 1);
   repeat (30) part_a.push_back(job.random_residue());
   repeat (40) part_b.push_back(job.random_residue());
   repeat (28) part_x.push_back(job.random_residue());
@@ -408,7 +510,7 @@ task automatic test_traceback_band();
   job.threshold = 100;
   prepare_traced(job, 1);
   set_scratch(scratch_need(job));
-  bands_before = uv_trace_check::bands;
+  bands_before   = uv_trace_check::bands;
   headers_before = uv_trace_check::headers;
   run_traced_job(job, 0);
   note($sformatf("traceback cover: %s", trace_cover()));
@@ -453,8 +555,9 @@ task automatic test_traceback_limit();
   limits_before = uv_trace_check::limits;
   run_traced_job(job, 0);
   note($sformatf("traceback cover: %s", trace_cover()));
-  check(uv_trace_check::limits == limits_before + 1, $sformatf("16-bit limit: %0d pairs at the limit, expected 1",
-                                                               uv_trace_check::limits - limits_before));
+  check(uv_trace_check::limits == limits_before + 1, $sformatf(
+        "16-bit limit: %0d pairs at the limit, expected 1", uv_trace_check::limits - limits_before
+        ));
   check_done_exact("16-bit limit");
 endtask
 
@@ -464,3 +567,5 @@ endtask
 `UV_TB_TEST(traceback_abort)
 `UV_TB_TEST(traceback_band)
 `UV_TB_TEST(traceback_limit)
+
+`include "uv_tb_traceback_rows.svh"

@@ -14,12 +14,14 @@ module tb_traceback
   localparam int TracePes = TbPes;
   localparam int PageSize = 4096;
   localparam int CycleTarget = 100_000;
+  localparam int QuietCycles = 100_000;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
   localparam int ClientTbRead = 6;
   localparam int ClientTbWrite = 9;
 
   typedef logic [AddrW-1:0] addr_t;
+  typedef byte unsigned byte_queue_t[$];
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,9 +55,14 @@ module tb_traceback
   logic rec_valid;
   logic rec_ready;
   uv_rec_t rec;
-  logic lut_valid;
-  logic [ResW-1:0] lut_query_code;
-  logic [AlphaMax*SubW-1:0] lut_row;
+  logic tb_row_valid;
+  logic tb_row_ready;
+  logic [ResW-1:0] tb_row_code;
+  logic tb_row_active;
+  logic tb_row_shifted;
+  logic tb_sel;
+  logic [TracePes-1:0][ResW-1:0] tb_sel_code;
+  logic signed [TracePes-1:0][SubW-1:0] tb_sub;
   uv_unit_err_t err;
   logic idle;
   logic busy;
@@ -89,9 +96,14 @@ module tb_traceback
       .rec_valid_o     (rec_valid),
       .rec_ready_i     (rec_ready),
       .rec_o           (rec),
-      .lut_valid_o     (lut_valid),
-      .lut_query_code_o(lut_query_code),
-      .lut_row_i       (lut_row),
+      .tb_row_valid_o  (tb_row_valid),
+      .tb_row_ready_i  (tb_row_ready),
+      .tb_row_code_o   (tb_row_code),
+      .tb_row_active_o (tb_row_active),
+      .tb_row_shifted_i(tb_row_shifted),
+      .tb_sel_o        (tb_sel),
+      .tb_sel_code_o   (tb_sel_code),
+      .tb_sub_i        (tb_sub),
       .err_o           (err),
       .idle_o          (idle),
       .busy_o          (busy)
@@ -152,43 +164,43 @@ module tb_traceback
   assign tb_wr_resp_valid = wr_resp_valid[WrScratch];
   assign tb_wr_resp = wr_resp[WrScratch];
 
-  logic [      AxiIdW-1:0] awid;
-  logic [       AddrW-1:0] awaddr;
-  logic [     AxiLenW-1:0] awlen;
-  logic [             2:0] awsize;
-  logic [             1:0] awburst;
-  logic                    awlock;
-  logic [             3:0] awcache;
-  logic [             2:0] awprot;
-  logic [             3:0] awqos;
-  logic                    awvalid;
-  logic                    awready;
-  logic [       DataW-1:0] wdata;
-  logic [       StrbW-1:0] wstrb;
-  logic                    wlast;
-  logic                    wvalid;
-  logic                    wready;
-  logic [      AxiIdW-1:0] bid;
-  logic [             1:0] bresp;
-  logic                    bvalid;
-  logic                    bready;
-  logic [      AxiIdW-1:0] arid;
-  logic [       AddrW-1:0] araddr;
-  logic [     AxiLenW-1:0] arlen;
-  logic [             2:0] arsize;
-  logic [             1:0] arburst;
-  logic                    arlock;
-  logic [             3:0] arcache;
-  logic [             2:0] arprot;
-  logic [             3:0] arqos;
-  logic                    arvalid;
-  logic                    arready;
-  logic [      AxiIdW-1:0] rid;
-  logic [       DataW-1:0] rdata;
-  logic [             1:0] rresp;
-  logic                    rlast;
-  logic                    rvalid;
-  logic                    rready;
+  logic [ AxiIdW-1:0] awid;
+  logic [  AddrW-1:0] awaddr;
+  logic [AxiLenW-1:0] awlen;
+  logic [        2:0] awsize;
+  logic [        1:0] awburst;
+  logic               awlock;
+  logic [        3:0] awcache;
+  logic [        2:0] awprot;
+  logic [        3:0] awqos;
+  logic               awvalid;
+  logic               awready;
+  logic [  DataW-1:0] wdata;
+  logic [  StrbW-1:0] wstrb;
+  logic               wlast;
+  logic               wvalid;
+  logic               wready;
+  logic [ AxiIdW-1:0] bid;
+  logic [        1:0] bresp;
+  logic               bvalid;
+  logic               bready;
+  logic [ AxiIdW-1:0] arid;
+  logic [  AddrW-1:0] araddr;
+  logic [AxiLenW-1:0] arlen;
+  logic [        2:0] arsize;
+  logic [        1:0] arburst;
+  logic               arlock;
+  logic [        3:0] arcache;
+  logic [        2:0] arprot;
+  logic [        3:0] arqos;
+  logic               arvalid;
+  logic               arready;
+  logic [ AxiIdW-1:0] rid;
+  logic [  DataW-1:0] rdata;
+  logic [        1:0] rresp;
+  logic               rlast;
+  logic               rvalid;
+  logic               rready;
 
   uv_dma u_dma (
       .clk_i          (clk),
@@ -297,18 +309,81 @@ module tb_traceback
   );
 
   // Job of the current run
-  uv_job current;
+  uv_job   current;
   uv_alloc alloc;
 
-  // Substitution row one cycle after the request, junk otherwise
-  always @(posedge clk) begin
-    logic [AlphaMax*SubW-1:0] row;
-    for (int k = 0; k < AlphaMax * SubW; k += 32) row[k+:32] = $urandom;
-    if (lut_valid && current != null && !Nucleotide) begin
-      for (int d = 0; d < AlphaMax; d++)
-        row[d*SubW+:SubW] = current.matrix[AlphaMax*int'(lut_query_code)+d][SubW-1:0];
+  // Profile loader and array side of the borrowed rows, from the bench's own
+  // copy of the matrix. Accepted rows are looked up and shifted into the
+  // array's row chain at element 0 a few cycles later, one a cycle, and array
+  // element e returns the entry its row holds for tb_sel_code[e]. The scores
+  // are junk while tb_sel is low, and rows past the end give 0.
+  typedef struct {
+    bit active;
+    logic [AlphaMax-1:0][SubW-1:0] scores;
+    int unsigned due;
+  } array_row_t;
+
+  array_row_t row_pending[$];
+  bit array_active[TracePes];
+  logic [AlphaMax-1:0][SubW-1:0] array_row[TracePes];
+  logic signed [TracePes-1:0][SubW-1:0] sub_junk;
+  int rows_accepted;
+  int row_ready_pct = 80;
+  bit tb_sel_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_row_ready   <= 1'b0;
+      tb_row_shifted <= 1'b0;
+      row_pending.delete();
+      rows_accepted = 0;
+    end else begin
+      tb_row_shifted <= 1'b0;
+      if (tb_row_valid && tb_row_ready) begin
+        array_row_t row;
+        row.active = tb_row_active;
+        for (int d = 0; d < AlphaMax; d++)
+        row.scores[d] = (tb_row_active && current != null) ?
+              current.matrix[AlphaMax*int'(tb_row_code)+d][SubW-1:0] : SubW'($urandom);
+        row.due = cycle + $urandom_range(4, 1);
+        row_pending.push_back(row);
+        rows_accepted++;
+        check(!tb_sel, "traceback row sent while tb_sel_o is high");
+      end
+      if (row_pending.size() != 0 && row_pending[0].due <= cycle) begin
+        array_row_t row;
+        row = row_pending.pop_front();
+        for (int e = TracePes - 1; e > 0; e--) begin
+          array_row[e] <= array_row[e-1];
+          array_active[e] <= array_active[e-1];
+        end
+        array_row[0] <= row.scores;
+        array_active[0] <= row.active;
+        tb_row_shifted <= 1'b1;
+      end
+      tb_row_ready <= $urandom_range(99) < row_ready_pct;
+      for (int e = 0; e < TracePes; e++) sub_junk[e] <= SubW'($urandom);
+      if (job_stop) begin
+        row_pending.delete();
+        rows_accepted = 0;
+      end
+      if (tb_sel && tb_row_shifted) check(0, "array row shifted while tb_sel_o is high");
+      if (!Nucleotide && u_dut.u_sweep.advance && !tb_sel)
+        check(0, "traceback chain advanced with tb_sel_o low");
+      if (tb_sel && !tb_sel_prev && rows_accepted % TracePes != 0)
+        check(0, $sformatf(
+              "strip started after %0d rows, not a multiple of %0d", rows_accepted, TracePes));
+      tb_sel_prev <= tb_sel;
     end
-    lut_row <= row;
+  end
+
+  always_comb begin
+    for (int e = 0; e < TracePes; e++) begin
+      if (Nucleotide) tb_sub[e] = '0;
+      else if (!tb_sel) tb_sub[e] = sub_junk[e];
+      else if (!array_active[e]) tb_sub[e] = '0;
+      else tb_sub[e] = array_row[e][tb_sel_code[e]];
+    end
   end
 
   // Result writer stand-in: takes records with random ready, places them in the
@@ -376,7 +451,10 @@ module tb_traceback
       end
       if (ring_data_q.size() != 0) begin
         ring_data_valid <= 1'b1;
-        ring_data <= '{data: ring_data_q[0][DataW*ring_beat+:DataW], last: ring_beat == RecBeats - 1};
+        ring_data <= '{
+            data: ring_data_q[0][DataW*ring_beat+:DataW],
+            last: ring_beat == RecBeats - 1
+        };
       end else begin
         ring_data_valid <= 1'b0;
       end
@@ -418,7 +496,8 @@ module tb_traceback
   int unsigned reads_seen;
   int unsigned scratch_writes_seen;
   int unsigned scratch_reads_seen;
-  int unsigned lut_requests;
+  int unsigned strips_on_chip;
+  int unsigned scratch_writes_total;
   bit rd_valid_prev;
   uv_dma_req_t rd_req_prev;
   bit wr_valid_prev;
@@ -442,13 +521,14 @@ module tb_traceback
     string kind = write ? "write" : "read";
     bit found;
     check(lo[BeatOffW-1:0] == 0, $sformatf("%s request at %h not 16-byte aligned", kind, lo));
-    check(lo[AddrW-1:12] == (hi - 1) >> 12, $sformatf("%s request at %h of %0d beats crosses 4 KB", kind,
-                                                     lo, req.len + 1));
+    check(lo[AddrW-1:12] == (hi - 1) >> 12, $sformatf(
+          "%s request at %h of %0d beats crosses 4 KB", kind, lo, req.len + 1));
     if (write) found = inside_range(write_ranges, lo, hi, what);
     else found = inside_range(read_ranges, lo, hi, what);
     if (!found) begin
-      check(0, $sformatf("%s request at %h of %0d beats outside every buffer of the job", kind, lo,
-                         req.len + 1));
+      check(0, $sformatf(
+            "%s request at %h of %0d beats outside every buffer of the job", kind, lo, req.len + 1
+            ));
     end else if (what == "scratch") begin
       if (write) scratch_writes_seen++;
       else scratch_reads_seen++;
@@ -459,7 +539,9 @@ module tb_traceback
     if (stop_seen && cycle > stop_cycle + 2) begin
       if (write && waiting_at_stop[1]) waiting_at_stop[1] = 1'b0;
       else if (!write && waiting_at_stop[0]) waiting_at_stop[0] = 1'b0;
-      else check(0, $sformatf("%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
+      else
+        check(0, $sformatf(
+              "%s request at %h %0d cycles after job_stop_i", kind, lo, cycle - stop_cycle));
     end
   endfunction
 
@@ -483,9 +565,9 @@ module tb_traceback
       if (wr_valid_prev && tb_wr_req_valid && tb_wr_req !== wr_req_prev)
         check(0, "wr_req_o changed before wr_req_ready_i");
       rd_valid_prev = tb_rd_req_valid && !tb_rd_req_ready;
-      rd_req_prev = tb_rd_req;
+      rd_req_prev   = tb_rd_req;
       wr_valid_prev = tb_wr_req_valid && !tb_wr_req_ready;
-      wr_req_prev = tb_wr_req;
+      wr_req_prev   = tb_wr_req;
 
       if (tb_rd_req_valid && tb_rd_req_ready) begin
         check_request(1'b0, tb_rd_req);
@@ -510,8 +592,12 @@ module tb_traceback
         if (last != (write_beat == write_lens[0])) begin
           write_last_errors++;
           if (write_last_errors <= 3)
-            check(0, $sformatf("write beat %0d of a %0d-beat scratch burst has last %0d", write_beat,
-                               write_lens[0] + 1, last));
+            check(0, $sformatf(
+                  "write beat %0d of a %0d-beat scratch burst has last %0d",
+                  write_beat,
+                  write_lens[0] + 1,
+                  last
+                  ));
         end
         if (last || write_beat == write_lens[0]) begin
           void'(write_lens.pop_front());
@@ -521,11 +607,16 @@ module tb_traceback
         end
       end
       if (tb_wr_resp_valid && tb_wr_resp_ready) writes_out--;
-      if (lut_valid) lut_requests++;
+      if (u_dut.u_sweep.row_cmd_valid && u_dut.u_sweep.row_cmd_ready) strips_on_chip++;
+      if (tb_wr_req_valid && tb_wr_req_ready) scratch_writes_total++;
 
       if (idle && (reads_out != 0 || writes_out != 0 || write_beats_owed > 0))
-        check(0, $sformatf("idle_o with %0d reads, %0d writes and %0d write beats outstanding",
-                           reads_out, writes_out, write_beats_owed));
+        check(0, $sformatf(
+              "idle_o with %0d reads, %0d writes and %0d write beats outstanding",
+              reads_out,
+              writes_out,
+              write_beats_owed
+              ));
       if (done) done_pulses++;
       if (done && rec_valid) check(0, "done_o with a record still waiting");
       if (err.valid) begin
@@ -535,14 +626,160 @@ module tb_traceback
     end
   end
 
+  // Last handshake on the AXI port, for the progress watchdog
+  int unsigned last_axi_cycle;
+
+  always @(posedge clk) begin
+    if ((arvalid && arready) || (rvalid && rready) || (awvalid && awready) ||
+        (wvalid && wready) || (bvalid && bready))
+      last_axi_cycle = cycle;
+  end
+
   // First traceback read after the work list, for the cycle figure
   always @(posedge clk) begin
     if (arvalid && arready && arid == AxiIdW'(RdTraceback) && !first_read_seen &&
         !(araddr >= ring_range.lo && araddr < ring_range.hi)) begin
-      first_read_seen = 1'b1;
+      first_read_seen  = 1'b1;
       first_read_cycle = cycle;
     end
   end
+
+  // Cycle breakdown of the cycles runs. Every cycle gets a phase from the
+  // engine's state and a kind from the sweep's, and the window from the first
+  // sequence read to the last ring B is summed at the end.
+  typedef enum int {
+    PhaseSetup,
+    PhaseForward,
+    PhaseReverse,
+    PhaseBand,
+    PhaseRerun,
+    PhaseWalk,
+    PhaseTranscript,
+    PhaseTail,
+    PhaseCount
+  } phase_e;
+
+  typedef enum int {
+    KindOther,
+    KindLoad,
+    KindColumns,
+    KindDrain,
+    KindWaitResidue,
+    KindWaitBoundary,
+    KindWaitSpill,
+    KindPassEnd,
+    KindCount
+  } kind_e;
+
+  typedef struct packed {
+    logic [7:0]  phase;
+    logic [7:0]  kind;
+    logic [15:0] run;
+  } cycle_tag_t;
+
+  bit breakdown_on;
+  int unsigned ring_in_cycle;
+  cycle_tag_t cycle_tags[$];
+  int unsigned cycle_tags_first;
+  int unsigned band_runs;
+
+  function automatic phase_e engine_phase();
+    string top = u_dut.state_q.name();
+    if (u_dut.rerun_busy_q) return PhaseRerun;
+    case (top)
+      "StForward", "StForwardWait": return PhaseForward;
+      "StReverse", "StReverseWait": return PhaseReverse;
+      "StBand", "StBandWait": return PhaseBand;
+      "StCount", "StCountWait": return PhaseWalk;
+      "StHeader", "StEmit", "StEmitWait": return PhaseTranscript;
+      "StFinish", "StIdle": return PhaseTail;
+      default: return PhaseSetup;
+    endcase
+  endfunction
+
+  function automatic kind_e sweep_kind();
+    string sweep = u_dut.u_sweep.state_q.name();
+    case (sweep)
+      "StLoad": return KindLoad;
+      "StFinish": return KindPassEnd;
+      "StRun": begin
+        if (u_dut.u_sweep.advance) return u_dut.u_sweep.feeding ? KindColumns : KindDrain;
+        if (!u_dut.u_sweep.out_ok) return KindWaitSpill;
+        if (!u_dut.u_sweep.res_ok) return KindWaitResidue;
+        return KindWaitBoundary;
+      end
+      default: return KindOther;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (breakdown_on) begin
+      cycle_tag_t tag;
+      if (u_dut.sweep_start) band_runs += (u_dut.state_q.name() == "StBand" || u_dut.rerun) ? 1 : 0;
+      tag.phase = 8'(engine_phase());
+      tag.kind  = 8'(sweep_kind());
+      tag.run   = 16'(band_runs);
+      if (cycle_tags.size() == 0) cycle_tags_first = cycle;
+      cycle_tags.push_back(tag);
+    end
+  end
+
+  function automatic string phase_name(int phase);
+    case (phase)
+      PhaseSetup: return "work list and set-up";
+      PhaseForward: return "forward pass";
+      PhaseReverse: return "reverse pass";
+      PhaseBand: return "banded pass";
+      PhaseRerun: return "window reruns";
+      PhaseWalk: return "walk";
+      PhaseTranscript: return "transcript";
+      default: return "ring writes";
+    endcase
+  endfunction
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      KindLoad: return "row load";
+      KindColumns: return "columns";
+      KindDrain: return "drain";
+      KindWaitResidue: return "residue wait";
+      KindWaitBoundary: return "boundary wait";
+      KindWaitSpill: return "spill wait";
+      KindPassEnd: return "pass end";
+      default: return "other";
+    endcase
+  endfunction
+
+  // Sums the tagged cycles from first to last (exclusive) and prints them by
+  // phase and sweep kind, and the banded runs one by one
+  function automatic void print_breakdown(string name, int unsigned first, int unsigned last);
+    int unsigned sums[PhaseCount][KindCount];
+    int unsigned run_cycles[int];
+    int unsigned total = 0;
+    foreach (cycle_tags[k]) begin
+      int unsigned at = cycle_tags_first + k;
+      if (at >= first && at < last) begin
+        sums[cycle_tags[k].phase][cycle_tags[k].kind]++;
+        if (cycle_tags[k].phase == PhaseBand || cycle_tags[k].phase == PhaseRerun)
+          run_cycles[int'(cycle_tags[k].run)] += 1;
+      end
+    end
+    for (int phase = 0; phase < PhaseCount; phase++) begin
+      int unsigned phase_total = 0;
+      string parts = "";
+      for (int kind = 0; kind < KindCount; kind++) begin
+        phase_total += sums[phase][kind];
+        if (sums[phase][kind] != 0 && phase != PhaseSetup && phase != PhaseTail &&
+            phase != PhaseWalk && phase != PhaseTranscript)
+          parts = {parts, $sformatf(", %s %0d", kind_name(kind), sums[phase][kind])};
+      end
+      total += phase_total;
+      note($sformatf("traceback cycles %s: %s %0d%s", name, phase_name(phase), phase_total, parts));
+    end
+    foreach (run_cycles[run])
+    note($sformatf("traceback cycles %s: banded run %0d %0d", name, run, run_cycles[run]));
+    note($sformatf("traceback cycles %s: breakdown total %0d", name, total));
+  endfunction
 
   // Work list and run control
   int unsigned work_count;
@@ -577,8 +814,70 @@ module tb_traceback
   function automatic longint cells_traced(uv_job job, int tb_sel);
     longint cells = 0;
     uv_trace_check traced = new(job, tb_sel);
-    foreach (traced.traced[k]) cells += longint'(job.qlen) * job.seqs[job.result_field(k, "index")].len;
+    foreach (traced.traced[k])
+    cells += longint'(job.qlen) * job.seqs[job.result_field(k, "index")].len;
     return cells;
+  endfunction
+
+  // Cycles of the traced pairs by the engine's cycle rules. Each full pass takes
+  // ceil(rows / 32) strips of its columns plus the drain and the row load. The
+  // banded pass covers the band's columns in each strip, and a band of more
+  // than 2,048 direction words is run again for each window below the top one,
+  // every rerun from the first strip, so on average (windows - 1) / 2 passes
+  // more. The walk takes two cycles a step. A transcript of more than 512 runs
+  // needs another walk, with the banded pass and its reruns again. The runs are
+  // only known from the records, so with many_walks set every pair gets the
+  // most walks its rows and columns allow.
+  localparam int StripSwitch = 66 + 50;
+  localparam int DirectionWords = 2048;
+  localparam int RunsPerWalk = 512;
+
+  function automatic longint trace_estimate(uv_job job, int tb_sel, bit many_walks);
+    longint total = 0;
+    uv_trace_check traced = new(job, tb_sel);
+    foreach (traced.traced[k]) begin
+      expected_t x = model_header(job, k);
+      longint len = job.seqs[job.result_field(k, "index")].len;
+      longint strips;
+      longint rows;
+      longint columns;
+      longint width;
+      longint windows;
+      longint banded;
+      longint walks;
+      strips = (job.qlen + TracePes - 1) / TracePes;
+      total += strips * (len + StripSwitch);
+      if (x.limit || x.status != 0 || x.score == 0) continue;
+
+      strips = (x.end_row + TracePes - 1) / TracePes;
+      total += strips * (x.end_col + StripSwitch);
+
+      rows   = x.end_row - x.start_row + 1;
+      strips = (rows + TracePes - 1) / TracePes;
+      width  = (x.start_col - x.start_row) - (x.end_col - x.end_row);
+      if (width < 0) width = -width;
+      columns = width + 2 * BandMargin + 1 + TracePes;
+      if (columns > x.end_col - x.start_col + 1) columns = x.end_col - x.start_col + 1;
+      banded = strips * (columns + StripSwitch);
+      if (x.band) begin
+        total += banded;
+        continue;
+      end
+
+      windows = (strips * (columns + 2 * TracePes + 4) + DirectionWords - 1) / DirectionWords;
+      walks   = 1;
+      if (many_walks) walks = (rows + x.end_col - x.start_col + RunsPerWalk) / RunsPerWalk;
+      total += walks * (banded + banded * (windows - 1) / 2 + 2 * (rows + x.end_col - x.start_col + 1));
+    end
+    return total;
+  endfunction
+
+  // Run limit: three times the estimate with the most walks, which the bench's
+  // stalls and latencies stay well inside, and 10,000 cycles a traced pair for
+  // the work list, the records and the first reads
+  function automatic int unsigned cycle_limit(uv_job job, int tb_sel);
+    uv_trace_check traced = new(job, tb_sel);
+    return int'(3 * trace_estimate(job, tb_sel, 1'b1)) + 10_000 * (traced.expected_headers() + 2);
   endfunction
 
   // Places the job, runs the model and builds its memory image
@@ -587,7 +886,7 @@ module tb_traceback
     job.place(alloc, 1, 1);
     job.run_model();
     for (int k = 0; k < uv_model_num_results(job.model); k++)
-      upper += 2 + (job.qlen + job.seqs[job.result_field(k, "index")].len) / RunsPerRecord;
+    upper += 2 + (job.qlen + job.seqs[job.result_field(k, "index")].len) / RunsPerRecord;
     job.ring_size = job.expected_records() + 1 + upper;
     job.ring_addr = alloc.take(SlotBytes * job.ring_size, 32, 32 * $urandom_range(4, 0));
     job.build_image();
@@ -595,34 +894,105 @@ module tb_traceback
 
   task automatic load(uv_job job);
     foreach (job.image[c])
-      foreach (job.image[c].data[b]) u_mem.write_byte(addr_t'(job.image[c].addr + b), job.image[c].data[b]);
+      foreach (job.image[c].data[b])
+        u_mem.write_byte(addr_t'(job.image[c].addr + b), job.image[c].data[b]);
   endtask
 
   task automatic set_ranges(uv_job job, addr_t scratch_base, int pages);
     int query_bytes = Nucleotide ? (job.qlen + 1) / 2 : job.qlen;
     read_ranges.delete();
     write_ranges.delete();
-    ring_range = '{lo: job.ring_addr + SlotBytes, hi: job.ring_addr + SlotBytes * (work_count + 1),
-                   what: "work list"};
+    ring_range = '{
+        lo: job.ring_addr + SlotBytes,
+        hi: job.ring_addr + SlotBytes * (work_count + 1),
+        what: "work list"
+    };
     read_ranges.push_back(ring_range);
     read_ranges.push_back('{lo: job.query_addr, hi: job.query_addr + (query_bytes + 15) / 16 * 16,
-                            what: "query"});
+                          what: "query"});
     foreach (job.seqs[s])
-      read_ranges.push_back('{lo: job.seqs[s].addr, hi: job.seqs[s].addr + job.seqs[s].record_bytes(Nucleotide),
-                              what: "sequence"});
-    read_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages, what: "scratch"});
-    write_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages, what: "scratch"});
+      read_ranges.push_back('{lo: job.seqs[s].addr,
+                            hi: job.seqs[s].addr + job.seqs[s].record_bytes(Nucleotide),
+                            what: "sequence"});
+    read_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages,
+                          what: "scratch"});
+    write_ranges.push_back('{lo: scratch_base, hi: scratch_base + PageSize * pages,
+                           what: "scratch"});
   endtask
+
+  // Stimulus stream
+  // Under Verilator every process draws $urandom from one generator, so the
+  // memory's and the stand-ins' draws in each cycle would move every later job
+  // with the engine's timing. The test sequence therefore parks its stream (the
+  // seed it will resume from) before it waits and reseeds from it afterwards,
+  // and draws nothing while it waits.
+  int unsigned stimulus_next;
+
+  function automatic void park_stimulus();
+    stimulus_next = $urandom;
+  endfunction
+
+  function automatic void resume_stimulus();
+    // Seed 0 would make Verilator seed from the system
+    void'($urandom(stimulus_next == 0 ? 1 : stimulus_next));
+  endfunction
+
+  // Hash of everything a run draws, to compare builds and simulator seeds
+  function automatic int unsigned stimulus_digest(
+      uv_job job, int tb_sel, int pages, addr_t scratch_base, int lead, int delay, int settle);
+    int unsigned hash = 32'h811C9DC5;
+    int unsigned words[$];
+    words = '{
+        job.qlen,
+        job.gap_open,
+        job.gap_ext,
+        job.threshold,
+        job.match,
+        job.mismatch,
+        job.nscore,
+        job.alpha,
+        job.tag,
+        tb_sel,
+        pages,
+        lead,
+        delay,
+        settle,
+        job_cfg.queue,
+        job_cfg.desc_index,
+        32'(job.query_addr),
+        32'(job.ring_addr),
+        32'(scratch_base)
+    };
+    foreach (job.query[k]) words.push_back(job.query[k]);
+    if (!Nucleotide) foreach (job.matrix[k]) words.push_back(job.matrix[k]);
+    foreach (job.seqs[s]) begin
+      words.push_back(job.seqs[s].len);
+      words.push_back(32'(job.seqs[s].addr));
+      foreach (job.seqs[s].residues[k]) words.push_back(job.seqs[s].residues[k]);
+    end
+    foreach (words[k]) hash = (hash ^ words[k]) * 32'h01000193;
+    return hash;
+  endfunction
 
   // One traceback from start_i to done_o, or to the expected error, or to a stop
   // after stop_after cycles. Returns the cycles from start_i to done_o.
   task automatic run_trace(uv_job job, int tb_sel, int expect_code = -1, int expect_client = -1,
                            int stop_after = 0, int pages = 0, output int unsigned cycles);
+    run_trace_waits(job, tb_sel, expect_code, expect_client, stop_after, pages, cycles);
+    resume_stimulus();
+  endtask
+
+  task automatic run_trace_waits(uv_job job, int tb_sel, int expect_code, int expect_client,
+                                 int stop_after, int pages, output int unsigned cycles);
     uv_trace_check transcript_check;
     record_t transcripts[$];
     int unsigned started;
     int unsigned limit;
+    int lead;
     int delay;
+    int settle;
+    int unsigned digest;
+    longint estimate;
     bit [RingSizeW-1:0] count;
     addr_t scratch_base;
     string name = job.name;
@@ -682,10 +1052,25 @@ module tb_traceback
     scratch_reads_seen = 0;
     scratch_writes_seen = 0;
 
-    note($sformatf("%s: TB_SEL %0d, query %0d, %0d sequences, %0d work records, %0d traced, scratch %0d pages",
-                   name, tb_sel, job.qlen, job.seqs.size(), work_count, transcript_check.expected_headers(),
-                   pages));
-    repeat ($urandom_range(20, 1)) @(posedge clk);
+    // Every draw of the run is made before the first wait
+    lead = $urandom_range(20, 1);
+    delay = $urandom_range(300);
+    settle = $urandom_range(20);
+    digest = stimulus_digest(job, tb_sel, pages, scratch_base, lead, delay, settle);
+    park_stimulus();
+
+    note($sformatf(
+         "%s: TB_SEL %0d, query %0d, %0d sequences, %0d work records, %0d traced, scratch %0d pages, stimulus %08h",
+         name,
+         tb_sel,
+         job.qlen,
+         job.seqs.size(),
+         work_count,
+         transcript_check.expected_headers(),
+         pages,
+         digest
+         ));
+    repeat (lead) @(posedge clk);
     check(idle === 1'b1, $sformatf("%s: idle_o low before start_i", name));
     start <= 1'b1;
     @(posedge clk);
@@ -693,18 +1078,18 @@ module tb_traceback
     started = cycle;
 
     // The pass's own ring writes complete some time after start_i
-    delay = $urandom_range(300);
     repeat (delay) @(posedge clk);
     foreach (work[w])
       for (int b = 0; b < SlotBytes; b++)
         u_mem.write_byte(job.ring_addr + addr_t'(SlotBytes * (w + 1) + b), work[w][8*b+:8]);
     work_pending = 1'b0;
+    ring_in_cycle = cycle;
 
-    limit = 200_000 + int'(cells_traced(job, tb_sel) / 4);
+    limit = cycle_limit(job, tb_sel);
     if (stop_after > 0) begin
       while (cycle - started < stop_after && done_pulses == 0 && err_reports == 0) @(posedge clk);
-      check(done_pulses == 0 && err_reports == 0,
-            $sformatf("%s: finished before the stop at %0d cycles; pick a larger job", name, stop_after));
+      check(done_pulses == 0 && err_reports == 0, $sformatf(
+            "%s: finished before the stop at %0d cycles; pick a larger job", name, stop_after));
       job_stop <= 1'b1;
       @(posedge clk);
       stop_seen = 1'b1;
@@ -718,17 +1103,27 @@ module tb_traceback
       return;
     end
 
-    while (done_pulses == 0 && err_reports == 0 && cycle - started < limit) @(posedge clk);
+    while (done_pulses == 0 && err_reports == 0 && cycle - started < limit &&
+           !(busy && cycle - last_axi_cycle > QuietCycles))
+      @(posedge clk);
+    if (done_pulses == 0 && err_reports == 0 && cycle - started < limit)
+      check(0, $sformatf(
+            "%s: busy_o with no AXI handshake for %0d cycles, since cycle %0d of the run",
+            name,
+            QuietCycles,
+            int'(last_axi_cycle) - int'(started)
+            ));
     if (expect_code >= 0) begin
-      check(err_reports != 0, $sformatf("%s: no error reported, expected code %0d", name, expect_code));
+      check(err_reports != 0, $sformatf(
+            "%s: no error reported, expected code %0d", name, expect_code));
       if (err_reports != 0) begin
-        check(first_err.code == uv_err_e'(expect_code),
-              $sformatf("%s: error code %0d, expected %0d", name, first_err.code, expect_code));
+        check(first_err.code == uv_err_e'(expect_code), $sformatf(
+              "%s: error code %0d, expected %0d", name, first_err.code, expect_code));
         if (expect_client >= 0)
-          check(first_err.client == uv_client_e'(expect_client),
-                $sformatf("%s: error client %0d, expected %0d", name, first_err.client, expect_client));
+          check(first_err.client == uv_client_e'(expect_client), $sformatf(
+                "%s: error client %0d, expected %0d", name, first_err.client, expect_client));
       end
-      repeat ($urandom_range(20)) @(posedge clk);
+      repeat (settle) @(posedge clk);
       job_stop <= 1'b1;
       @(posedge clk);
       stop_seen = 1'b1;
@@ -741,36 +1136,58 @@ module tb_traceback
       return;
     end
 
-    check(done_pulses == 1, $sformatf("%s: no done_o within %0d cycles", name, limit));
-    check(err_reports == 0, $sformatf("%s: error code %0d client %0d reported", name, first_err.code,
-                                      first_err.client));
+    check(done_pulses == 1, $sformatf(
+          "%s: no done_o within %0d cycles, last AXI handshake at cycle %0d of the run",
+          name,
+          limit,
+          int'(last_axi_cycle) - int'(started)
+          ));
+    check(err_reports == 0, $sformatf(
+          "%s: error code %0d client %0d reported", name, first_err.code, first_err.client));
     if (done_pulses == 0) begin
       job_stop <= 1'b1;
-      wait_idle(name, limit);
+      wait_idle(name, QuietCycles);
       job_stop <= 1'b0;
       @(posedge clk);
       return;
     end
-    cycles = cycle - started;
+    cycles   = cycle - started;
+    estimate = trace_estimate(job, tb_sel, 1'b0);
     wait_idle(name, 5000);
     check(done_pulses == 1, $sformatf("%s: %0d done_o pulses", name, done_pulses));
     check(err_reports == 0, $sformatf("%s: error after done_o", name));
-    if (job.qlen > TracePes && transcript_check.expected_headers() != 0 && cells_traced(job, tb_sel) > 0)
-      note($sformatf("%s: %0d scratch writes, %0d scratch reads", name, scratch_writes_seen,
-                     scratch_reads_seen));
+    if (job.qlen > TracePes && transcript_check.expected_headers() != 0 && cells_traced(
+            job, tb_sel
+        ) > 0)
+      note(
+          $sformatf(
+          "%s: %0d scratch writes, %0d scratch reads", name, scratch_writes_seen, scratch_reads_seen
+          ));
 
     foreach (accepted[a]) transcripts.push_back(accepted[a]);
     transcript_check.check_records(transcripts, work_count + 1);
-    note($sformatf("%s: %0d records checked in %0d cycles", name, accepted.size(), cycles));
+    note($sformatf(
+         "%s: %0d records checked in %0d cycles, estimate %0d",
+         name,
+         accepted.size(),
+         cycles,
+         estimate
+         ));
   endtask
 
   // Engine idle, its bursts complete and the stand-in's ring writes in
   task automatic wait_idle(string name, int unsigned limit);
     int unsigned from = cycle;
-    while (!(idle && reads_out == 0 && writes_out == 0 && rec_idle) && cycle - from < limit) @(posedge clk);
-    check(idle && reads_out == 0 && writes_out == 0,
-          $sformatf("%s: not idle %0d cycles after the end (idle_o %0d, %0d reads, %0d writes out)", name,
-                    limit, idle, reads_out, writes_out));
+    while (!(idle && reads_out == 0 && writes_out == 0 && rec_idle) && cycle - from < limit)
+      @(posedge clk);
+    check(idle && reads_out == 0 && writes_out == 0, $sformatf(
+          "%s: not idle %0d cycles after the end (idle_o %0d, %0d reads, %0d writes out)",
+          name,
+          limit,
+          idle,
+          reads_out,
+          writes_out
+          ));
     repeat (50) begin
       @(posedge clk);
       if (!idle) begin
@@ -795,19 +1212,20 @@ module tb_traceback
       job.blosum_like_matrix();
     end
     job.gap_open = rand_range(1, 14);
-    job.gap_ext = rand_range(0, job.gap_open);
+    job.gap_ext  = rand_range(0, job.gap_open);
     return job;
   endfunction
 
   function automatic void random_matrix(uv_job job);
-    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, 31));
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, 31));
   endfunction
 
   // Copy of a query stretch with substitutions and gaps
   function automatic uv_sequence mutated_copy(uv_job job, int lead, int from, int count, int trail,
                                               int change_pct, int gap_pct);
     byte unsigned residues[$];
-    uv_sequence seq;
+    uv_sequence   seq;
     for (int k = 0; k < lead; k++) residues.push_back(job.random_residue());
     for (int k = from; k < from + count && k < job.qlen; k++) begin
       if ($urandom_range(99) < gap_pct) begin
@@ -840,13 +1258,16 @@ module tb_traceback
     job.random_query(rand_range(1, qlen_max));
     for (int s = 0; s < seqs; s++) begin
       int len = rand_range(1, len_max);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: void'(job.add_random_sequence(len));
         1: void'(mutated_copy(job, rand_range(0, 40), 0, job.qlen, rand_range(0, 40), 5, 2));
         default: begin
           int from = rand_range(0, job.qlen - 1);
-          uv_sequence seq = mutated_copy(job, rand_range(0, 60), from, rand_range(1, job.qlen - from),
-                                         rand_range(0, 60), 15, 4);
+          uv_sequence seq = mutated_copy(
+              job, rand_range(0, 60), from, rand_range(1, job.qlen - from), rand_range(0, 60), 15, 4
+          );
           if (Nucleotide && $urandom_range(1)) reverse_complement(seq);
         end
       endcase
@@ -870,17 +1291,19 @@ module tb_traceback
       job.nscore = -1;
       job.rev = 0;
     end else begin
-      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
     end
     job.query = '{0, 1, 2, 2};
-    job.qlen = 4;
+    job.qlen  = 4;
     void'(job.add_sequence(db1));
     prepare(job);
     run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
     begin
       expected_t x = model_header(job, 0);
-      check(x.score == 2 && x.start_row == 3 && x.start_col == 3 && x.end_row == 4 && x.end_col == 4,
-            "ties: model does not give (3, 3) to (4, 4) for ACGG against ATGG");
+      check(
+          x.score == 2 && x.start_row == 3 && x.start_col == 3 && x.end_row == 4 && x.end_col == 4,
+          "ties: model does not give (3, 3) to (4, 4) for ACGG against ATGG");
     end
 
     job = new_job("two end rows");
@@ -893,34 +1316,37 @@ module tb_traceback
       job.nscore = -1;
       job.rev = 0;
     end else begin
-      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 1 : -1);
     end
     job.query = '{0, 0};
-    job.qlen = 2;
+    job.qlen  = 2;
     void'(job.add_sequence(db2));
     prepare(job);
     run_trace(job, 2, -1, -1, 0, 0, cycles_unused);
     begin
       expected_t x = model_header(job, 0);
-      check(x.score == 1 && x.start_row == 1 && x.start_col == 1 && x.end_row == 1 && x.end_col == 1,
-            "ties: model does not give (1, 1) for AA against A");
+      check(
+          x.score == 1 && x.start_row == 1 && x.start_col == 1 && x.end_row == 1 && x.end_col == 1,
+          "ties: model does not give (1, 1) for AA against A");
     end
   endtask
 
-  // Alignments that leave the band: a deletion and an insertion of 17 to 40
+  // Alignments that leave the band: a deletion and an insertion of 16 to 120
   // around a strong middle stretch, next to pairs with one long gap
   task automatic run_band();
     uv_job job = new_job("band exits");
     byte unsigned query[$];
     job.gap_open = rand_range(2, 8);
-    job.gap_ext = rand_range(0, 1);
+    job.gap_ext  = rand_range(0, 1);
     if (Nucleotide) begin
       job.match = 5;
       job.mismatch = -4;
       job.nscore = -2;
     end else begin
       job.alpha = 20;
-      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
     end
     for (int variant = 0; variant < 6; variant++) begin
       int shift = variant < 4 ? 16 + variant * 6 : rand_range(40, 120);
@@ -945,12 +1371,123 @@ module tb_traceback
     run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
   endtask
 
+  // Pairs built for the cases that the end of the test asks for, with fixed
+  // scores and gap costs so that no draw can lose them:
+  //   0: 40 matches, a deletion of 40, 60 matches, an insertion of 40 and 40
+  //      matches, which leaves the band, as the 60 middle matches (300 or more)
+  //      outweigh its two gaps of 49
+  //   1: 40 matches, a deletion of 30 and 100 matches, inside the band
+  //   2: 140 matches after 530 random residues, for the scratch area
+  //   3: in the nucleotide build, the reverse complement of 120 matches
+  // Copies hold no N, because N against N scores below a mismatch.
+  task automatic run_built();
+    uv_job job = new_job("built pairs");
+    byte_queue_t query;
+    byte_queue_t residues;
+    byte_queue_t stretch;
+    job.gap_open = 10;
+    job.gap_ext  = 1;
+    if (Nucleotide) begin
+      job.match = 5;
+      job.mismatch = -4;
+      job.nscore = -2;
+    end else begin
+      job.alpha = 20;
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 6 : -4);
+    end
+
+    // Band exit
+    stretch = plain_residues(job, 140);
+    append(query, stretch, 0, 100);
+    append_random(query, job, 40);
+    append(query, stretch, 100, 40);
+    residues.delete();
+    append(residues, stretch, 0, 40);
+    append_random(residues, job, 40);
+    append(residues, stretch, 40, 100);
+    void'(job.add_sequence(residues));
+
+    // One deletion inside the band
+    stretch = plain_residues(job, 140);
+    append(query, stretch, 0, 140);
+    residues.delete();
+    append(residues, stretch, 0, 40);
+    append_random(residues, job, 30);
+    append(residues, stretch, 40, 100);
+    void'(job.add_sequence(residues));
+
+    // Long lead
+    stretch = plain_residues(job, 140);
+    append(query, stretch, 0, 140);
+    residues.delete();
+    append_random(residues, job, 530);
+    append(residues, stretch, 0, 140);
+    void'(job.add_sequence(residues));
+
+    // Reverse strand
+    if (Nucleotide) begin
+      stretch = plain_residues(job, 120);
+      append(query, stretch, 0, 120);
+      residues.delete();
+      append_random(residues, job, 20);
+      append(residues, stretch, 0, 120);
+      append_random(residues, job, 20);
+      reverse_complement(job.add_sequence(residues));
+    end
+
+    job.query = new[query.size()];
+    foreach (query[k]) job.query[k] = query[k];
+    job.qlen = query.size();
+    job.threshold = 100;
+    prepare(job);
+    check_built(job);
+    run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
+  endtask
+
+  // The model must find each built case among the hits
+  function automatic void check_built(uv_job job);
+    int exits = 0;
+    int gapped = 0;
+    int reverse = 0;
+    int long_pairs = 0;
+    for (int k = 0; k < uv_model_num_results(job.model); k++) begin
+      expected_t x;
+      if (!job.result_is_hit(k)) continue;
+      x = model_header(job, k);
+      if (x.band) exits++;
+      else if (!x.limit && x.start_col - x.start_row != x.end_col - x.end_row) gapped++;
+      reverse += int'(job.result_field(k, "strand"));
+      if (job.seqs[job.result_field(k, "index")].len > 512) long_pairs++;
+    end
+    check(exits > 0, "built pairs: the model puts no pair outside the band");
+    check(gapped > 0, "built pairs: the model has no pair that needs a gap");
+    check(long_pairs > 0, "built pairs: no traced sequence longer than 512 residues");
+    if (Nucleotide) check(reverse > 0, "built pairs: the model has no reverse-strand hit");
+  endfunction
+
+  function automatic byte_queue_t plain_residues(uv_job job, int count);
+    byte_queue_t residues;
+    for (int k = 0; k < count; k++)
+    residues.push_back(Nucleotide ? 8'($urandom_range(3)) : job.random_residue());
+    return residues;
+  endfunction
+
+  function automatic void append(ref byte_queue_t residues, input byte_queue_t from, int first,
+                                 int count);
+    for (int k = first; k < first + count; k++) residues.push_back(from[k]);
+  endfunction
+
+  function automatic void append_random(ref byte_queue_t residues, input uv_job job, int count);
+    for (int k = 0; k < count; k++) residues.push_back(job.random_residue());
+  endfunction
+
   // Exact scores above 32767: W against W at +31
   task automatic run_limit(int length);
     uv_job job = new_job($sformatf("limit %0d", length));
     byte unsigned residues[];
     job.gap_open = 11;
-    job.gap_ext = 1;
+    job.gap_ext  = 1;
     if (Nucleotide) begin
       job.match = 31;
       job.mismatch = -31;
@@ -958,10 +1495,11 @@ module tb_traceback
       job.rev = 0;
     end else begin
       job.alpha = 20;
-      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 31 : -8);
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? 31 : -8);
     end
     job.query = new[length];
-    job.qlen = length;
+    job.qlen  = length;
     foreach (job.query[k]) job.query[k] = Nucleotide ? 8'd3 : 8'd18;
     residues = new[length];
     foreach (residues[k]) residues[k] = job.query[k];
@@ -983,7 +1521,8 @@ module tb_traceback
       job.mismatch = -2;
       job.nscore = -3;
     end else begin
-      for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, -1));
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, rand_range(-32, -1));
     end
     job.random_query(rand_range(1, 300));
     for (int s = 0; s < 5; s++) void'(job.add_random_sequence(rand_range(1, 300)));
@@ -993,7 +1532,8 @@ module tb_traceback
     run_trace(job, 1 + $urandom_range(1), -1, -1, 0, 0, cycles_unused);
   endtask
 
-  // Job for the error runs: a query of several engine strips, so the scratch area is used.
+  // Job for the error runs: a query of several engine strips against sequences
+  // too long for the on-chip boundary row, so the scratch area is used.
   // With weak match scores the copies can stay below the threshold, so the job is
   // drawn again until it has a list entry to fault.
   function automatic uv_job error_job(string name);
@@ -1001,12 +1541,14 @@ module tb_traceback
     do begin
       job = new_job(name);
       job.random_query(rand_range(3 * TracePes, 8 * TracePes));
-      void'(mutated_copy(job, 30, 0, job.qlen, 30, 10, 3));
+      void'(mutated_copy(job, 520, 0, job.qlen, 30, 10, 3));
       void'(job.add_random_sequence(rand_range(50, 200)));
-      void'(mutated_copy(job, 10, job.qlen / 2, job.qlen / 2, 300, 10, 3));
+      void'(mutated_copy(job, 10, job.qlen / 2, job.qlen / 2, 520, 10, 3));
       job.threshold = 30;
       prepare(job);
-    end while (uv_model_num_list(job.model) == 0);
+    end while (uv_model_num_list(
+        job.model
+    ) == 0);
     return job;
   endfunction
 
@@ -1016,7 +1558,7 @@ module tb_traceback
       int client = variant == 4 ? ClientTbWrite : ClientTbRead;
       logic [1:0] resp = variant % 2 ? RespDecerr : RespSlverr;
       int pages;
-      job = error_job($sformatf("bus error %0d", variant));
+      job   = error_job($sformatf("bus error %0d", variant));
       pages = need_pages(job, 1);
       run_trace_fault(job, variant, resp, pages, client);
     end
@@ -1068,8 +1610,8 @@ module tb_traceback
     u_mem.add_error_range(variant == 4, lo, hi, resp);
     errors_before = u_mem.rd_err_beats + u_mem.wr_err_bursts;
     run_trace(job, 1, CodeBusError, client, 0, pages, cycles_unused);
-    check(u_mem.rd_err_beats + u_mem.wr_err_bursts > errors_before,
-          $sformatf("%s: the memory returned no error response", job.name));
+    check(u_mem.rd_err_beats + u_mem.wr_err_bursts > errors_before, $sformatf(
+          "%s: the memory returned no error response", job.name));
     u_mem.clear_errors();
   endtask
 
@@ -1093,7 +1635,7 @@ module tb_traceback
     job.alpha = 20;
     job.blosum_like_matrix();
     job.gap_open = 11;
-    job.gap_ext = 1;
+    job.gap_ext  = 1;
     job.random_query(1000);
     if (long_gaps) begin
       // Diagonals 0, +120 and +200: two long deletions inside the band
@@ -1103,21 +1645,108 @@ module tb_traceback
       for (int k = 0; k < 80; k++) residues.push_back(job.random_residue());
       for (int k = 580; k < 800; k++) residues.push_back(job.query[k]);
     end else begin
-      foreach (job.query[k]) residues.push_back($urandom_range(9) == 0 ? job.random_residue() : job.query[k]);
+      foreach (job.query[k])
+      residues.push_back($urandom_range(9) == 0 ? job.random_residue() : job.query[k]);
     end
     void'(job.add_sequence(residues));
     job.threshold = 100;
     prepare(job);
     rec_ready_pct = 100;
+    cycle_tags.delete();
+    band_runs = 0;
+    breakdown_on = 1'b1;
     run_trace(job, 1, -1, -1, 0, 0, cycles);
+    breakdown_on = 1'b0;
     check(first_read_seen, $sformatf("%s: no traceback read after the work list", name));
-    check(last_ring_b_cycle > first_read_cycle, $sformatf("%s: no ring write after the first read", name));
+    check(last_ring_b_cycle > first_read_cycle, $sformatf(
+          "%s: no ring write after the first read", name));
     cycles = last_ring_b_cycle - first_read_cycle;
-    note($sformatf("traceback cycles %s: %0d from the first sequence read to the last record's B (target %0d), %0d records",
-                   name, cycles, CycleTarget, accepted.size()));
-    check(cycles <= CycleTarget, $sformatf("%s: %0d cycles, above the target of %0d", name, cycles,
-                                           CycleTarget));
+    note($sformatf(
+         "traceback cycles %s: %0d from the first sequence read to the last record's B (target %0d), %0d records",
+         name,
+         cycles,
+         CycleTarget,
+         accepted.size()
+         ));
+    check(cycles <= CycleTarget, $sformatf(
+          "%s: %0d cycles, above the target of %0d", name, cycles, CycleTarget));
+    note($sformatf(
+         "traceback cycles %s: work list read %0d, from the ring writes being in to the first sequence read",
+         name,
+         first_read_cycle - ring_in_cycle
+         ));
+    print_breakdown(name, first_read_cycle, last_ring_b_cycle);
     rec_ready_pct = 70;
+  endtask
+
+  // Job read from a fixture file: keywords with their values, and # comments
+  task automatic run_fixture(string path, string name);
+    uv_job job = new_job(name);
+    int fd = $fopen(path, "r");
+    string word;
+    string comment;
+    int value;
+    int count;
+    int found;
+    int tb_sel = 1;
+    byte unsigned residues[];
+    int unsigned cycles;
+    check(fd != 0, $sformatf("fixture %s cannot be read", path));
+    if (fd == 0) return;
+    forever begin
+      found = $fscanf(fd, "%s", word);
+      if (found != 1) break;
+      if (word.substr(0, 0) == "#") begin
+        void'($fgets(comment, fd));
+        continue;
+      end
+      if (word == "matrix") begin
+        count = 0;
+        for (int q = 0; q < 32; q++)
+        for (int d = 0; d < 32; d++) begin
+          count += $fscanf(fd, "%d", value);
+          job.set_score(q, d, value);
+        end
+        check(count == 1024, $sformatf("fixture %s: matrix of %0d scores", path, count));
+        continue;
+      end
+      found = $fscanf(fd, "%d", value);
+      check(found == 1, $sformatf("fixture %s: no value after %s", path, word));
+      case (word)
+        "alpha": job.alpha = value;
+        "gap_open": job.gap_open = value;
+        "gap_ext": job.gap_ext = value;
+        "threshold": job.threshold = value;
+        "tb_sel": tb_sel = value;
+        "match": job.match = value;
+        "mismatch": job.mismatch = value;
+        "n_score": job.nscore = value;
+        "query", "sequence": begin
+          residues = new[value];
+          count = 0;
+          foreach (residues[k]) count += $fscanf(fd, "%d", residues[k]);
+          check(count == value, $sformatf(
+                "fixture %s: %s of %0d residues holds %0d", path, word, value, count));
+          if (word == "query") begin
+            job.query = residues;
+            job.qlen  = value;
+          end else begin
+            void'(job.add_sequence(residues));
+          end
+        end
+        default: check(0, $sformatf("fixture %s: unknown keyword %s", path, word));
+      endcase
+    end
+    $fclose(fd);
+    check(job.qlen > 0 && job.seqs.size() > 0, {"fixture ", path, ": no query or no sequence"});
+    prepare(job);
+    cycle_tags.delete();
+    band_runs = 0;
+    breakdown_on = 1'b1;
+    run_trace(job, tb_sel, -1, -1, 0, 0, cycles);
+    breakdown_on = 1'b0;
+    if (first_read_seen && last_ring_b_cycle > first_read_cycle)
+      print_breakdown(name, first_read_cycle, last_ring_b_cycle);
   endtask
 
   // Test sequence
@@ -1136,6 +1765,7 @@ module tb_traceback
     else build_name = "protein";
     void'($urandom(seed_of({build_name, " ", seed_name})));
     alloc = new(48'h0000_4100_0000_0000 + 48'h10_0000 * $urandom_range(255));
+    park_stimulus();
 
     u_mem.set_read_latency(1, 200);
     u_mem.set_write_latency(1, 40);
@@ -1147,10 +1777,15 @@ module tb_traceback
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
     check(idle === 1'b1, "idle_o low after reset");
+    resume_stimulus();
 
     if (phase == "cycles") begin
       run_cycles("near diagonal", 1'b0);
       run_cycles("long gaps", 1'b1);
+    end else if (phase == "fixture") begin
+      string path;
+      if (!$value$plusargs("fixture=%s", path)) path = "";
+      run_fixture(path, seed_name);
     end else begin
       // A phase can be left out with +skip_<phase>, to reach the later ones
       if (!$test$plusargs("skip_ties")) run_ties();
@@ -1158,6 +1793,7 @@ module tb_traceback
       if (!$test$plusargs("skip_medium")) run_random("medium pairs", 400, 6, 700, 2);
       if (!$test$plusargs("skip_negative")) run_negative();
       if (!$test$plusargs("skip_band")) run_band();
+      if (!$test$plusargs("skip_built")) run_built();
       if (!$test$plusargs("skip_errors")) run_errors();
       run_random("after the errors", 100, 4, 300, 1);
       if (!$test$plusargs("skip_stop")) run_stop();
@@ -1167,13 +1803,21 @@ module tb_traceback
       note($sformatf("cover: %s", trace_cover()));
       check(uv_trace_check::bands > 0 && uv_trace_check::limits > 0 && uv_trace_check::gapped > 0,
             "stimulus missed a band exit, the limit or a gapped transcript");
-      if (Nucleotide) check(uv_trace_check::reverse > 0, "stimulus missed a reverse-strand transcript");
+      if (Nucleotide)
+        check(uv_trace_check::reverse > 0, "stimulus missed a reverse-strand transcript");
+      note($sformatf(
+           "boundary rows: %0d strips from the on-chip row, %0d scratch writes",
+           strips_on_chip,
+           scratch_writes_total
+           ));
+      check(strips_on_chip > 0 && scratch_writes_total > 0,
+            "stimulus missed the on-chip boundary row or the scratch area");
     end
 
-    check(write_last_errors == 0, $sformatf("%0d scratch write beats with a wrong last flag",
-                                            write_last_errors));
-    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
-             checks_passed, checks_failed);
+    check(write_last_errors == 0, $sformatf(
+          "%0d scratch write beats with a wrong last flag", write_last_errors));
+    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name, checks_passed,
+             checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "traceback failed");
     $finish;
   end
@@ -1186,8 +1830,8 @@ module tb_traceback
     void'($value$plusargs("max_cycles=%d", watchdog));
     wait (cycle > watchdog);
     $display("traceback: watchdog expired after %0d cycles", cycle);
-    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name,
-             checks_passed, checks_failed + 1);
+    $display("traceback %s %s: %0d passed, %0d failed", build_name, seed_name, checks_passed,
+             checks_failed + 1);
     $fatal(1, "watchdog");
   end
 

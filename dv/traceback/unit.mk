@@ -16,8 +16,12 @@ $(BUILD_DIR)/traceback_%/Vtb_traceback: $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) $(R
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VL_TEST_FLAGS) -j 4 --timescale 1ns/1ps -Wno-lint -Wno-style --top-module tb_traceback \
 	  -GNucleotide=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f $(call traceback_rtl,$*) -I$(DV)/env \
-	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) -CFLAGS -O1 --Mdir $(dir $@) -o Vtb_traceback $(VL_LAST_FLAGS) \
-	  > $(dir $@)build.log 2>&1 || { tail -n 30 $(dir $@)build.log; exit 1; }
+	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) --Mdir $(dir $@) -o Vtb_traceback $(VL_LAST_FLAGS) \
+	  > $(dir $@)build.log 2>&1 \
+	  && $(call sim_cxx,$(dir $@),Vtb_traceback,OPT_FAST=-O1 OPT_GLOBAL=-O1) >> $(dir $@)build.log 2>&1 \
+	  || { tail -n 30 $(dir $@)build.log; exit 1; }
+
+SIMULATORS += $(BUILDS:%=$(BUILD_DIR)/traceback_%/Vtb_traceback)
 
 # One target per seed (traceback_protein.alder), in order, as for the top-level
 # tests. The checksum of the seed name is reduced modulo 2^31 - 1 because
@@ -32,13 +36,18 @@ endef
 
 $(foreach b,protein nucleotide,$(eval $(call traceback_test_rule,$(b))))
 
-# Cycles of a 1000 x 1000 protein pair, near-diagonal and with long gaps
+# Cycles of a 1000 x 1000 protein pair, near-diagonal and with long gaps, with
+# the breakdown by phase. The bench fails the run above 100,000 cycles.
 traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
 	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles)
 	@grep 'traceback cycles' $(RESULTS)/$@/cycles.log
 
-UNIT_TESTS += traceback_protein traceback_nucleotide
+# Protein pairs kept as files in fixtures/, one run each
+TRACEBACK_FIXTURES := wide_band
 
-# The cycle count misses its target, so it runs with the known failures in
-# top_known_fail rather than in make test
-TOP_TESTS_KNOWN_FAIL += traceback_cycles
+$(TRACEBACK_FIXTURES:%=traceback_%): traceback_%: $(BUILD_DIR)/traceback_protein/Vtb_traceback
+	@$(call run_sim,$*,$<,1,+seed=$* +phase=fixture +fixture=$(TRACEBACK_DV_DIR)/fixtures/$*.txt)
+
+.PHONY: $(TRACEBACK_FIXTURES:%=traceback_%)
+
+UNIT_TESTS += traceback_protein traceback_nucleotide traceback_cycles $(TRACEBACK_FIXTURES:%=traceback_%)
