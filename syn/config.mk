@@ -3,19 +3,29 @@ UV_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 UV_RTL_DIR := $(abspath $(UV_SYN_DIR)/../rtl)
 UV_BUILD ?= protein
 
+# A reduced build sets UV_PES, the element count of both kinds. The routed
+# reduced builds take the array alone (UV_UNIT = uv_array), because the rest
+# of the design is too large to route here at any element count. Each gets
+# its own flow variant.
+UV_PES ?=
+UV_UNIT ?=
+UV_VARIANT = $(UV_BUILD)$(if $(UV_UNIT),_$(UV_UNIT:uv_%=%))$(if $(UV_PES),_pes$(UV_PES))
+
 UV_BUILD_ENUM_protein := uv_pkg::BUILD_PROTEIN
 UV_BUILD_ENUM_nucleotide := uv_pkg::BUILD_NUCLEOTIDE
 
 export PLATFORM = asap7
-export DESIGN_NAME = uv_swa_top
+export DESIGN_NAME = $(if $(UV_UNIT),$(UV_UNIT),uv_swa_top)
 export DESIGN_NICKNAME = uv_swa
-export FLOW_VARIANT = $(UV_BUILD)
+export FLOW_VARIANT = $(UV_VARIANT)
 
 # Sources from the build's file list, read by slang with the top parameter
 export VERILOG_FILES = $(addprefix $(UV_RTL_DIR)/,$(shell sed -e 's@//.*@@' -e '/^\s*[-+]/d' $(UV_RTL_DIR)/uv_$(UV_BUILD).f))
 export VERILOG_INCLUDE_DIRS = $(UV_RTL_DIR)/common
-export VERILOG_DEFINES = -D UV_ASAP7_MACROS -D UV_ASAP7_CLKGATE -D OPENROAD_CLKGATE
-export VERILOG_TOP_PARAMS = Build $(UV_BUILD_ENUM_$(UV_BUILD))
+export VERILOG_DEFINES = -D UV_ASAP7_MACROS -D UV_ASAP7_CLKGATE -D OPENROAD_CLKGATE \
+  $(if $(UV_PES),-D UV_PES=$(UV_PES))
+export VERILOG_TOP_PARAMS = Build $(UV_BUILD_ENUM_$(UV_BUILD)) \
+  $(if $(filter uv_array,$(UV_UNIT)),AdvanceCopies $(shell expr $(UV_PES) / 16))
 export SYNTH_HDL_FRONTEND = slang
 
 # Units under the top stay separate modules so the area report can charge
