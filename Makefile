@@ -32,13 +32,30 @@ TOP := uv_swa_top
 filelist = $(RTL)/uv_$(1).f
 filelist_sources = $(addprefix $(RTL)/,$(shell sed -e 's@//.*@@' -e '/^\s*[-+]/d' $(call filelist,$(1))))
 
-# Simulation flags for unit and top-level testbenches
-VL_TEST_FLAGS := --binary --timing --assert -Wno-fatal \
-  --x-assign unique --x-initial unique -O2 \
+# Simulation flags for unit and top-level testbenches. Each generated C++ file
+# is compiled on its own (--output-groups 0), so make -j spreads one model over
+# every core and a one-line change recompiles few files.
+VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique -O2 --output-groups 0 \
   -I$(COMMON) -I$(RTL)
 
+# C++ of a simulator, in a sub-make that takes its compilers from the job slots
+# of make -j, so all simulators together run at most one compiler per slot (up
+# to 0.6 GB each). Without a job server it has SIM_BUILD_JOBS of its own.
+# ccache needs the sloppiness settings to cache the precompiled headers, and
+# its depend mode spares a preprocessor run on every miss.
+#   $(call sim_cxx,<folder>,<prefix>,<make variables>)
+SIM_BUILD_JOBS ?= 4
+SIM_CCACHE ?= $(shell command -v ccache 2> /dev/null)
+sim_cxx = CCACHE_DEPEND=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
+  $(MAKE) $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(SIM_BUILD_JOBS)) -C $(1) -f $(2).mk \
+  $(if $(SIM_CCACHE),OBJCACHE=ccache) $(3)
+
+# Every simulator binary that make test runs, longest build first
+SIMULATORS :=
+
 # Every simulation is killed after this many seconds
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 
 RESULTS := $(BUILD_DIR)/results
 
@@ -68,20 +85,28 @@ run_sim = $(call run_sim_in,$@,$(1),$(2),$(3),$(4))
 
 UNIT_TESTS :=
 TOP_TESTS :=
+TEST_FIRST :=
 -include $(sort $(wildcard $(DV)/*/unit.mk))
 -include $(DV)/top.mk
 -include $(sort $(wildcard $(SYN)/*.mk))
 include $(DV)/mutants/mutants.mk
+-include $(ROOT)/formal/formal.mk
 
 ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: help lint elab test format-check clean sources $(ALL_TESTS:%=done-%)
+.PHONY: help lint elab simulators test format-check clean sources $(ALL_TESTS:%=done-%)
 .PHONY: $(BUILDS:%=lint-%) $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 .PHONY: $(BUILDS:%=elab-%) $(BUILDS:%=sources-%)
 
 help:
-	@echo "targets: lint elab test format-check clean"
-	@echo "  mutants-draw, mutants, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
+	@echo "targets: lint elab simulators test format-check clean"
+	@echo "  mutants-draw, mutants-follow, mutants, mutants-known, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
+	@echo "  formal, formal_<proof> for one proof of: $(FORMAL_PROOFS)"
+	@echo "  coverage (COVERAGE_TESTS to choose the tests)"
+	@echo "  outside CI: synth-<build>, area-<build>, timing-<build>, element_area,"
+	@echo "    engine_timing[-<build>],"
+	@echo "    place-<build>, pnr-<build>-small, layout-report-<build>[-small], netlist-sim-<build>,"
+	@echo "    netlist-bench-<build>, top_<build>_limits, top_<build>_throughput_full_<length>"
 	@echo "  lint-<build>, elab-<build> for one build of: $(BUILDS)"
 	@echo "  tests: $(strip $(ALL_TESTS))"
 	@echo "  <test>.<seed> for one seed of a test, for example top_protein_search.first"
@@ -101,7 +126,7 @@ $(BUILDS:%=sources-%): sources-%:
 VL_LINT_FLAGS := --lint-only -Wall --quiet-stats $(LINT)/verilator.vlt
 SLANG_LINT_FLAGS := -f $(LINT)/slang.f
 
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) format-check
 
 $(BUILDS:%=lint-%): lint-%: lint-verilator-% lint-slang-%
 
@@ -126,8 +151,12 @@ $(BUILDS:%=elab-%): elab-%: sources-%
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c $(SYN)/elab.tcl \
 	  || { echo "elab $*: failed, log $(BUILD_DIR)/elab/$*.log"; exit 1; }
 
+# Simulators alone, which CI builds before the tests and the mutants start
+simulators: $(SIMULATORS)
+
 # Tests run in reverse order of the list, which puts the long nucleotide runs
-# ahead of the short ones when make -j picks seeds.
+# ahead of the short ones when make -j picks seeds. The seeds in TEST_FIRST,
+# the longest runs, go ahead of all of them.
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
 # Tests. A test target records each simulation run with run_sim in its own
@@ -137,7 +166,7 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) -k $(call reverse,$(ALL_TESTS:%=done-%)) || true
+	@$(MAKE) -k $(TEST_FIRST) $(call reverse,$(ALL_TESTS:%=done-%)) || true
 	@pass=0; fail=0; \
 	for t in $(ALL_TESTS); do \
 	  mkdir -p $(RESULTS)/$$t; \
@@ -161,11 +190,12 @@ $(ALL_TESTS:%=done-%): done-%: %
 	@mkdir -p $(RESULTS)
 	@touch $(RESULTS)/$*.done
 
-# Formatting, outside CI
+# Verible formatting of every RTL, testbench, proof and netlist bench file
 FORMAT_SOURCES = $(sort $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh \
-  $(DV)/*/*.sv $(DV)/*/*.svh))
+  $(DV)/*/*.sv $(DV)/*/*.svh $(ROOT)/formal/*.sv $(SYN)/*.sv))
 
 format-check:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "error: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
 	@status=0; \
 	for f in $(FORMAT_SOURCES); do \
 	  $(VERIBLE_FORMAT) --verify $$f > /dev/null 2>&1 || { echo "needs formatting: $${f#$(ROOT)/}"; status=1; }; \

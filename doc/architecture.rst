@@ -217,9 +217,18 @@ Figure                          Protein      Nucleotide   Target
 =============================== ============ ============ ===========================
 Element area before placement   140.33 um^2  58.86 um^2   180 and 60 um^2 after
                                                           placement
-Worst setup slack, register to  438.5 ps     425.2 ps     0 ps or more
+Element 0 to 31, with the       141.86 um^2               180 um^2 after placement
+traceback select
+Worst setup slack, register to  461.7 ps     395.0 ps     0 ps or more
 register
 =============================== ============ ============ ===========================
+
+``make element_area`` maps the element without the traceback select. The figure
+for elements 0 to 31 comes from the same Yosys steps with ``TbSelect`` set, and
+the protein chain of four is built of such elements. The select adds 1.53 um^2
+to those 32 elements only. Run to run, ABC moves the chain slack by a few tens
+of picoseconds with the RTL unchanged (the nucleotide chain gave 445.4 ps and
+395.0 ps on the same RTL).
 
 The nucleotide element holds 111 flops (32.37 um^2), which the two-step,
 two-stream scheme needs, and 26.5 um^2 of logic. The worst path is step two of the
@@ -229,24 +238,139 @@ The same target maps one traceback element (``uv_tb_pe``) of each build and
 times a chain of four of them. A column slot carries only what the next element
 reads: the residue code, the band as the first element inside it and the one
 past the last, H, F and the column's best diagonal term with its element. The
-sweep counts the column of the slot leaving element 31 as the entering column
-less 64, and an empty slot leaves with the element's H register, which the next
-element ignores. The datapath flops are clocked through an advance gate per
-element and the rows through one row gate, as in the array.
+protein element holds no substitution row. It registers the score that array
+element e selects for it (see below), and the nucleotide element keeps its
+3-bit query code. The floor of the anchored passes is a mode bit rather than a
+16-bit operand. The datapath flops are clocked through an advance gate per
+element, as in the array.
 
 =============================== ============ ============
 Traceback element               Protein      Nucleotide
 =============================== ============ ============
-Area before placement           299.66 um^2  211.19 um^2
-Flops                           374          181
-Worst setup slack, register to  613.1 ps     618.1 ps
+Area before placement           183.17 um^2  183.96 um^2
+Flops                           187          181
+Worst setup slack, register to  684.4 ps     708.5 ps
 register
 =============================== ============ ============
+
+The figures are from ``make element_area`` on this design. The element was
+299.66 um^2 (protein) and 211.19 um^2 (nucleotide) before the rows were
+borrowed and the floor became a mode, against the target of 110 um^2 in both
+builds.
 
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
 residue. A nucleotide row is just the 3-bit query code, and the score is picked
 from the job's match, mismatch and N scores held at the array edge. Rows are not
 double-buffered, so the array drains before the next strip's rows shift in.
+
+Borrowed rows for the traceback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the protein build the traceback elements hold no substitution rows. The
+traceback runs after the database pass, when the array is idle, and the profile
+loader shifts each traceback strip's 32 query rows into the row chain like any
+other strip, so they land in elements 0 to 31. These 32 elements have a 5-bit
+2-to-1 mux in front of their row select. While ``tb_sel_i`` is high the select
+takes ``tb_sel_code_i[e]``, the residue of the column that traceback element e
+takes next, and otherwise the residue of its own slot.
+
+``tb_sub_o[e]`` is the selected entry as a plain signed 6-bit score, or 0 when
+the row is inactive. It is combinational from the row registers and the codes,
+and the traceback registers it in its element, so no path runs from a traceback
+register through the array and back in one cycle. The array asserts that it
+never advances while ``tb_sel_i`` is high. The nucleotide traceback keeps its
+own query codes, so the nucleotide elements have no mux and ``tb_sub_o`` is 0.
+
+The array bench checks ``tb_sub_o`` of every element against its own copy of the
+rows, for random codes while the array is idle, after full strips, after a
+traceback strip of fewer than 32 rows and after a search strip that replaced
+the borrowed rows.
+
+Profile loader
+--------------
+
+The profile loader (``uv_profile``) builds the rows of a strip and shifts them
+into the array, element P-1 first. It keeps no copy of the query. For each strip
+it requests the query beats one beat per request, from the strip's top beat
+down, and builds each row from the beat at the head of its read data. A protein
+beat holds 16 residues and a nucleotide beat 32, so a beat stays at the head for
+16 or 32 rows and is taken with the row of its lowest residue. The DMA returns a
+client's beats in order, so the head beat is always the one that holds the next
+active row. Rows past the end of the query are shifted in as inactive rows
+without waiting for data. The row shift starts when the top beat arrives
+rather than when the whole strip is in. Because every query beat is its own
+request, a beat whose read takes longer than the ones before it stalls the
+shift, and with latency that varies per request a strip switch waits for about
+the slowest of the strip's 8 (protein) or 16 (nucleotide) reads rather than for
+one burst. In ``top_protein_throughput_strips`` (first seed, read latency random
+up to 200 cycles) a job of two strips took 56, 227 and 211 cycles more than
+with the strip store for lengths 100, 400 and 1,000, which is 0.001 to 0.005 x P
+of throughput.
+
+Each residue is checked against the alphabet as its row is built. An invalid
+code or an error response stops the row shift and reports ``INVALID_RESIDUE`` or
+``BUS_ERROR`` for client 1. The rows already shifted in are never used, because
+the job stops. After a fault or a job stop the loader takes and drops every beat
+still in flight, and it reports idle once none is left.
+
+In strip 0 of a protein job the 1024-byte matrix is fetched first, in bursts of
+up to 16 beats that stop at a 4 KB page. A matrix row is two beats, and the
+matrix RAM holds one row per word, so a protein row is one read addressed by the
+residue code. The RAM is split into a low part of 92 bits and a high part of
+100 bits. The even beat writes the low part and the odd beat the high part. We
+split at bit 92 because the low part then fills two 46-bit macro columns
+exactly, and only the top 4 bits of the even beat wait in flops for the odd
+beat, in place of a 96-bit half-row register.
+
+In the protein build the traceback's rows take the same path. While no strip
+loads, the loader takes one residue code per cycle on the ``tb_row`` handshake,
+reads its matrix row, shifts the row with the traceback's active bit into the
+array in the next cycle and pulses ``tb_row_shifted_o``. The command processor
+never starts a strip while a traceback runs, and an assertion checks that no
+traceback row is offered while a strip loads. In the nucleotide build
+``tb_row_ready_o`` is tied low.
+
+=================== ====================== ==========================================
+Buffer              Depth and width        Need it covers
+=================== ====================== ==========================================
+Matrix RAM          32 x 92 and 32 x 100   one word per matrix row, so a protein row
+                    (five 32 x 46 macros)  takes one read
+Matrix carry        4 flops                the even beat's bits above the low part
+Query beat          none                   the DMA's one-beat output buffer holds the
+                                           head beat until its last row is built
+=================== ====================== ==========================================
+
+The strip store of 128 protein residues (8 x 80 bits in flops) and of 512
+nucleotide residues (16 x 96 bits in three macros) is gone, and so are the
+80-bit code shift register, the 96-bit half-row register and the 48-bit request
+address. A request address is the job's matrix or query address plus a 9-bit
+beat offset, with one adder, and the job fields are read from the command
+processor's copy, which is stable for the whole job.
+
+The figures below come from Yosys on ``uv_profile`` alone with the flow's
+settings (the defines of ``syn/config.mk``, ABC area mapping against the
+slow-corner Liberty, the same dont-use list), run the same way on the previous
+design. Macros are counted apart. Slack is from OpenSTA on that netlist with the
+element chain's constraints (20% of the period as input and output delay).
+
+=============================== =============== =============== ==========
+Figure                          Before          Now             Budget
+=============================== =============== =============== ==========
+Protein standard cells          661.99 um^2     122.28 um^2     250 um^2
+Protein macros                  five 32 x 46    five 32 x 46
+Protein flops                   1,029           76
+Nucleotide standard cells       187.28 um^2     87.01 um^2
+Nucleotide macros               three 32 x 46   none
+Nucleotide flops                238             62
+Worst setup slack, protein                      451.5 ps
+Worst setup slack, nucleotide                   463.5 ps
+=============================== =============== =============== ==========
+
+In the protein RTL the flops are the load state, strip and strip rows (19), the
+request offset, count and burst (24), the beats in flight (7), the matrix beat
+count (7), the row index and shift stage (10), the fault, error and done flags
+(4) and the matrix carry (4), and Yosys maps 76. The worst path runs from the
+job's query address through the request adder to the DMA.
 
 Streams and flow control
 ------------------------
@@ -276,6 +400,119 @@ sequences the array can hold up to 2P different sequences, far more than the
 side store's 32 entries per stream. When a stream's side store is full at a
 sequence boundary, that stream gets idle slots while the other continues, so a
 run of short sequences slows down instead of hanging the array.
+
+Database streamer
+~~~~~~~~~~~~~~~~~
+
+The streamer has three parts. The walker (``uv_db_stream_walk``) reads the
+segment list and then each segment through the header client, takes the header
+of every record and jumps over residue beats it has not asked for yet. The
+pairing stage (``uv_db_stream_pair``) gives each record its database index and
+spill region and hands it to stream A or B. One reader per stream
+(``uv_db_stream_reader``) fetches the residues and unpacks one per advance.
+
+The DMA hands a stream client at most one beat every four cycles, because each
+of these clients has a one-beat output register and its credit takes four
+cycles around the loop. The walker therefore uses each beat straight from that
+register and keeps no input FIFO. Its ready depends only on walker registers.
+A burst tag says whether the burst continues the segment or starts after a
+jump. The parser then knows the position of the burst's first beat without an
+offset in the tag, because the record that the jump aims at cannot arrive
+before the burst that fetches it.
+
+A reader queues only the length of each sequence, four deep, and its request
+side runs up to four sequences ahead of the unpacker. The index, address and
+spill address are held for the newest sequence only. The pairing stage offers
+the next sequence once the boundary has taken the newest info and the request
+side has started on it, which is a few cycles after the request side finished
+the last sequence. A request is offered from the walk position itself, and
+the position moves on when the DMA takes it.
+
+Each reader unpacks from a one-beat residue store. The store keeps what the
+output stage looks at and no more: in the protein build a 5-bit code and a flag
+for a value past code 31 per residue, and in the nucleotide build a 3-bit code
+per residue, where the values 8 to 15 are kept as 7 so that they still count as
+invalid. The store loads only after the last residue of the beat before it has
+been taken, so the data ready stays a register, and the next beat waits in the
+DMA's output register. That costs a cycle at every beat change, which is hidden
+because a stream is taken at most every other advance. A reverse strand is read
+one beat per burst, from the sequence's last beat down, so its beats arrive in
+the order they are unpacked and need no burst store.
+
+==================== ======= =============================================
+Buffer               Depth   Need it covers
+==================== ======= =============================================
+Sequence lengths     4       requests up to four sequences ahead, 448
+                             residues at length 100 in the protein build,
+                             well over about 210 cycles of read latency
+Newest info          1       the boundary takes an info within a few cycles
+Residue store        1 beat  the beat being unpacked, with the next one
+                             waiting in the DMA's output register
+Bursts in flight     6       up to 32 beats forward, and six one-beat
+                             bursts (192 residues) on a reverse strand,
+                             about 380 cycles of read latency at one
+                             residue every other advance
+Walker burst tags    4       header bursts in flight, four bits each
+Segment entries      2 + 2   list entries waiting for the request side,
+                             and segments waiting for the parser
+==================== ======= =============================================
+
+The pairing stage reads the record from the walker's record register, which
+holds it until both infos have been handed out, and the walker gives the
+header register's length as the record's length. The spill size register
+holds at most 4 GB, so the pairing stage keeps the beats left in each spill
+half in 28 bits. Registers that load only now and then (the residue store,
+the queued lengths, the newest info, the request walk position, the segment
+FIFO entries and the walker's request, position and header registers, and
+the pairing stage's region pointers) load through clock gates instead of an
+enable mux per flop. The enables come from streamer registers and the DMA's
+registered valids and readies. The worst path of the streamer alone keeps
+761.9 ps (protein) and 680.5 ps (nucleotide) of slack at the slow corner, with
+ideal clocks and a fifth of the period for each port.
+
+Flops by register group, from Yosys with the flow's settings on the streamer
+alone. Before is the design ahead of the residue store, the one-beat reverse
+bursts, the clock gates and the record read from the walker. The groups are
+counted from the register widths, and the totals are the netlist's flop
+counts.
+
+=============================== ========= ========= ========== ==========
+Register group                  Protein   Protein   Nucleotide Nucleotide
+                                before    after     before     after
+=============================== ========= ========= ========== ==========
+Reader residue stores (both)    256       192       776        192
+Reader lengths and newest infos 368       368       368        368
+Reader request and unpack state 208       208       206        208
+Walker segment FIFOs            296       296       296        296
+Walker burst tags               23        23        23         23
+Other walker registers          440       424       439        423
+Pairing stage                   221       145       309        217
+Rest                            8         8         8          8
+Total                           1,820     1,664     2,425      1,735
+=============================== ========= ========= ========== ==========
+
+Standard-cell area in um^2, measured the same way. Each part is synthesized on
+its own, so its figures include logic that the full streamer shares or
+removes across the part's ports.
+
+=================== ========= ========= ========== ========== ==========
+Part                Protein   Protein   Nucleotide Nucleotide Budget
+                    before    after     before     after
+=================== ========= ========= ========== ========== ==========
+One reader          354       283       475        291
+Walker              565       494       571        490
+Pairing stage       189       138       349        258
+Streamer            1,328     1,055     1,794      1,255      950 and
+                                                              1,200
+=================== ========= ========= ========== ========== ==========
+
+The flow's figures for the streamer before these changes are 1,318 um^2
+(protein) and 1,732 um^2 (nucleotide). The streamer has no macros. It still
+misses its budget in both builds, by about 105 um^2 in the protein build and
+about 55 um^2 in the nucleotide build on these figures. The largest groups
+left are the walker's segment entries and addresses (its list, request,
+parse and record positions are each a full 44-bit beat address), the
+newest sequence infos and the residue stores, which every stream needs.
 
 Strips
 ------
@@ -307,15 +544,26 @@ The spill writer (``uv_boundary_spill``) packs the columns of each stream four
 to a 16-byte beat as they leave element P-1, in the memory layout of the
 specification. After a sequence's last column the merged record follows as the
 region's last beat. Beats wait in a 32-beat RAM per stream, and a burst is cut
-at 16 beats, at a 4 KB page and at the region end. Bursts of the two streams go
-to the DMA one at a time, and a burst is copied whole into the DMA's staging
-before its request is queued.
+at 16 beats, at a 4 KB page and at the region end. The RAM keeps only the used
+bits of a beat (86 of 128), and the zeros are put back on the way to the DMA.
+Bursts of the two streams go to the DMA one at a time, and a burst is copied
+whole into the DMA's staging before its request is queued. The RAM's read
+register is the last stage before the DMA, so a beat is read only when the one
+before it has been taken.
 
 The spill writer has no way to refuse a column, so it lowers the output side's
-room signal while a stream's RAM has fewer than 8 free beats or its burst list
-fewer than 6 free entries. That covers every slot already on its way out of the
-array. AW, W or B backpressure therefore fills the RAMs and then holds the array
-through the registered advance enable, and no column is lost or written twice.
+room signal while a stream's RAM has fewer than 8 free beats. That covers every
+slot already on its way out of the array. Each stream's burst list is as deep as
+its RAM, because every listed burst still has a beat in the RAM, so the list
+never runs full. AW, W or B backpressure therefore fills the RAMs and then holds
+the array through the registered advance enable, and no column is lost or
+written twice.
+
+Spill and refill addresses are kept as 28-bit beat offsets from the spill base.
+The spill size register has 32 bits, so every region lies within 4 GB of the
+base. The input side subtracts the base from the low 32 bits of each region
+address once, and the spill writer and the refill reader each add it back in
+their request register's output.
 
 Refill
 ~~~~~~
@@ -327,9 +575,14 @@ ahead of the array, first the one-beat record at the region's end, then the
 column beats in bursts of up to 16. Landing room is reserved per stream before a
 request goes out (64 column beats and 4 records per stream), so returning data
 is always taken and a stalled stream never blocks the other. The input side
-takes H and F for each column from a two-beat prefetch in front of the RAM, and
-the record when the sequence's first column enters. The record then waits in a
-store beside the side store until the sequence's last column leaves the array.
+takes H and F for each column from the landing RAM's read register. When the
+last column of a beat is taken, the next beat is read in the following cycle, so
+the advance decision never drives the RAM. The stream's next column comes two
+cycles after the pop at the earliest, and the beat is there by then. Records go
+from the bus straight into a carry store beside the side store, in sequence
+order per stream, and wait there until the sequence's last column leaves the
+array. A count per stream of records whose sequence has not entered yet tells
+the input side that the next record is there.
 
 Inside a sequence a missing column beat stalls the array like a missing residue.
 At a sequence boundary the stream gets idle slots until the record and the first
@@ -351,6 +604,79 @@ that has started is finished and its request is issued, because the DMA's
 staging cannot be flushed. The refill reader issues nothing more, and the data
 of issued reads is taken and dropped. The unit reports idle once every issued
 burst has completed.
+
+Boundary manager area
+~~~~~~~~~~~~~~~~~~~~~
+
+Most of the boundary manager is buffering, and every buffer of 1 kbit or more
+sits on a macro. The side store, the carry store and the result FIFO have no
+head registers of their own. The RAM's read register holds the entry in use,
+and it is read in the cycle before it is needed. The region addresses are beat
+offsets from the spill base (see Spill), which takes 16 bits off every address
+register and lets a side store entry fit two macro columns.
+
+=================== ============= ============ =========================================
+Buffer              Depth         Storage      Need
+=================== ============= ============ =========================================
+Side store          32 x 125 bits 64x64 macro  sequences between info and last column,
+                    per stream                 idle slots beyond that (see above)
+Carry store         32 x 26 bits  64x64 macro  one record beside each side store entry
+                    per stream
+Result FIFO         32 x 124 bits 32x46 macro  three results in flight and one more,
+                                               the other rows absorb hit filter stalls
+Refill region list  4 x 44 bits   flops        four sequences read ahead per stream
+                    per stream
+Refill landing      64 x 128 bits 64x64 macro  1/4 beat per cycle over the read latency
+                    per stream                 plus one burst
+Spill beat buffer   32 x 86 bits  32x46 macro  one 16-beat burst staged while the next
+                    per stream                 fills, and the 8 beats still in flight
+Spill burst list    32 x 32 bits  32x46 macro  one entry per buffered beat at most
+                    per stream
+Spill request FIFO  4 x 32 bits   flops        bursts started and not yet taken by the
+                                               DMA
+=================== ============= ============ =========================================
+
+The figures below come from Yosys with the flow's settings (ASAP7 slow-corner
+Liberty, area mapping, the project's dont-use list and defines) on
+``uv_boundary`` alone, run the same way on the design before this work and
+after it. The full synthesis removes a little more across the unit ports.
+
+=============== =========== ========== ============= ==========
+Build           Std cells   Macros     Std cells     Macros
+                before      before     after         after
+=============== =========== ========== ============= ==========
+Protein         2,731       2,329      1,117         2,347
+Nucleotide      2,695       2,329      1,143         2,347
+=============== =========== ========== ============= ==========
+
+Flops by register group in the protein build. The nucleotide build has 26 more
+advance copies and counter bits in the first group.
+
+=============================================== ====== =====
+Register group                                  Before After
+=============================================== ====== =====
+Pass control, advance copies and counters           45    45
+Input side: slot register and sequence tracking     46    46
+Side store: head registers and pointers            318    32
+Carry store: head registers and pointers            88    20
+Output side: capture and per-sequence best         118   118
+Result FIFO                                        503    23
+Refill region lists                                494   366
+Refill walk and request                            280   200
+Refill landing: prefetch, records, pointers        588    46
+Refill burst tags                                   45    45
+Spill packing and record                           310   122
+Spill beat addresses and burst cutting             186   122
+Spill burst lists                                  788    46
+Spill buffer pointers                               32    32
+Spill mover and write data                         404    11
+Spill requests and responses                       203   139
+Total                                            4,448 1,413
+=============================================== ====== =====
+
+The advance decision is timed as before. It still has one register for the
+boundary, one that drives the streamer's handshakes and one per group of 16
+elements, and no RAM read enable or read data is on its path.
 
 DMA
 ---
@@ -396,7 +722,111 @@ traceback read  48      the rest of the second macro row
 
 The RAM is two rows of two 128 x 64 macros, and the two tag bits of each beat
 (last and error) stay in flops. A RAM of 128 beats would save two macros, but
-the clients of a database pass alone need about 180 beats.
+the clients of a database pass alone need about 180 beats. R beats are written
+into the RAM in the cycle they arrive, with no register in front. Each region
+starts at a multiple of its size rounded up to a power of two (refill at 0,
+profile, stream headers, A and B from 64 in steps of 32, traceback at 192,
+command at 240), so a region's pointers are offsets of four to six bits and its
+base is only wiring.
+
+A landed beat is read from the RAM a cycle after its grant, from a registered
+address, and appears on the RAM output a cycle later. The command processor,
+the profile loader and the traceback engine take every beat in the cycle it is
+offered, so they read that output directly and need no buffer of their own. An
+assertion in the DMA holds them to it, and a client that ever lowers its ready
+must be moved to the buffered group. The stream readers and the refill reader
+get an output register each, filled against a credit. The credit comes back a
+cycle after the client takes the beat, so one register sustains a quarter of a
+beat per cycle, and the refill reader, which needs a little more, gets two.
+
+On the write side the staging RAM's read register is the W output stage. A beat
+is read whenever W is empty or taken in this cycle, so WREADY reaches the RAM
+read enable directly and W streams one beat per cycle with no buffer behind the
+RAM. The read output registers and the AR and AW address registers load
+through a clock gate each rather than an enable on every flop.
+
+==================== ======== ===================================================
+Buffer               Depth    Need it covers
+==================== ======== ===================================================
+Landing RAM          256      regions as in the table above
+Read output          1 or 2   one beat per stream client, two for refill, none
+                              for the clients that take every beat
+Staging RAM          64       32 beats for spill, 16 each for scratch and results
+W output             1        the staging RAM's own read register
+W order FIFO         8        one entry per write outstanding
+Response FIFOs       8 each   one response per write outstanding
+==================== ======== ===================================================
+
+The figures below come from synthesizing ``uv_dma`` alone with Yosys and the
+flow's settings (defines, slow-corner ASAP7 Liberty, dont-use list, area
+mapping), before and after these changes. The full synthesis gives a little
+less for the same code, because it carries constants across unit ports.
+
+============================== =========== ==========
+Flops                          Before      After
+============================== =========== ==========
+Read output buffers            1,048       655
+Landing tags                   520         520
+R register                     135         0
+W output buffer                396         2
+Pointers, room and credits     308         234
+AR and AW addresses            96          96
+W order and response FIFOs     100         100
+Requests, arbiters, control    161         161
+Total                          2,764       1,768
+Standard-cell area (um^2)      1,694       1,076
+============================== =========== ==========
+
+The DMA stays above its budget of 850 um^2. Most of what is left is the four
+buffered output registers (520 flops) and the landing tags (512 flops and their
+256-way read select). The tags would need a third column of macros to move into
+the RAM, which costs more area than the flops.
+
+Command processor and registers
+-------------------------------
+
+The command processor keeps the only full copy of the job configuration. Its
+fields load in groups (the queue slot at the fetch, each descriptor beat as it
+arrives, the checks, and the spill and scratch areas at the job start), and
+every group has its own clock gate instead of a load enable per flop. The same
+goes for each queue's head, halt record and abort index. The descriptor
+address is the queue's ring base plus 64 times the head, with the low 16 bits
+added a cycle ahead and their carry added to the high bits as the request goes
+out. This is safe because the registers refuse ring writes while the queue has
+jobs, so the base and size hold still for the whole job. For the same reason
+the next head is computed when the job ends rather than kept in a register.
+The descriptor index is kept once, in the job configuration, and the ring
+checks are folded into one flag at the check step.
+
+In the register file every configuration register (the ring base and size of
+each queue, the spill and scratch areas, the error capture, the completion
+counts and the captured high halves of the counters) loads through its own clock
+gate. The counters load on every cycle and need no gate.
+
+=================================== ========== ========== ========== ==========
+Flops                               Command    Command    Registers  Registers
+                                    before     after      before     after
+=================================== ========== ========== ========== ==========
+Job configuration                   545        465
+Queue heads, halts, abort ranges    236        236
+Fetch address, next head, index     117        17
+Descriptor checks                   29         3
+Sequencer and job end               35         35
+Performance counters                                      513        513
+Queue registers and counts                                424        424
+Spill and scratch areas                                   112        112
+Interrupt, error capture, control                         60         60
+Total                               962        756        1,109      1,109
+Clock gates                         0          19         0          26
+Standard-cell area (um^2)           626        431        805        735
+=================================== ========== ========== ========== ==========
+
+The job configuration drops the low 12 bits of the spill and scratch bases and
+the bits of their sizes above 4 GB, which the registers never set. The full
+synthesis already removed those across the port. The nucleotide build gives
+430 um^2 for the command processor and 737 um^2 for the registers. Both units
+stay above their budgets (350 and 450 um^2). The register file's flops alone take 420 um^2,
+because every register and counter there is required and reset.
 
 Hit filter and result writer
 ----------------------------
@@ -405,14 +835,39 @@ The hit filter receives one final result per sequence and strand. A result at or
 above the threshold and above zero is a hit. Its record goes to the result writer
 at once and it is offered to the top-64 list, a binary min-heap in a single-port
 RAM with the worst entry at the root. An insertion is a bounded walk of six
-levels. Results arrive about one per 50 cycles in normal searches, and an input
-FIFO with backpressure to the advance enable covers bursts of short sequences.
-At the end of the database pass the heap is popped worst first, and each record
-carries its rank.
+levels. The hit filter takes a hit straight into its walk register whenever
+the heap is idle and the previous record has been taken, and results below the
+threshold are dropped at once. An insertion takes at most about 25 cycles, and
+results arrive about one per 50 cycles in normal searches. Bursts of short
+sequences wait in the boundary manager's result FIFO, which pushes back through
+the advance enable. At the end of the database pass the heap is
+popped worst first, and each record carries its rank.
 
 The result writer owns the running job's result ring. Records go to consecutive
 slots from slot 1, and the completion entry goes to slot 0 only after every
-record write has its B response.
+record write has its B response. A record's address is the ring base plus its
+slot, formed by one adder as the request goes out, since the base holds still
+for the whole job.
+
+=============================== =========== ========== =========== ==========
+Flops                           Hit filter  Hit filter Result      Result
+                                before      after      writer      writer
+                                                       before      after
+=============================== =========== ========== =========== ==========
+Input FIFO                      503         0
+Walk entry and child            254         254
+Heap control                    40          40
+Slot address                                           70          0
+Slot and hit counts                                    48          48
+Control                                                25          24
+Total                           797         294        143         72
+Standard-cell area (um^2)       547         231        192         172
+=============================== =========== ========== =========== ==========
+
+The walk entry and child registers load through clock gates. Both units stay
+above their budgets (200 and 150 um^2). What is left in the hit filter is the
+two 124-bit entries and the two 59-bit key compares of the walk, and in the
+result writer the record select and the 24-bit slot and hit counts.
 
 Traceback engine
 ----------------
@@ -425,14 +880,19 @@ engine handles one pair at a time. Its own records go to the result writer in
 the slots behind the work list, so it never reads them back.
 
 A pair is recomputed exactly in three passes over one chain of 32 elements
-(``uv_tb_pe``), each holding one query row with 16-bit signed scores. The
+(``uv_tb_pe``), each working on one query row with 16-bit signed scores. The
 elements run the same two-step schedule as the array with a single stream:
-element e takes column j on advance j + 2e, step one (F, the diagonal term and
-their maximum) of column j + 1 runs beside step two (E and H) of column j, and
-the chain finishes 32 cells per advance. A query longer than 32 runs in strips,
-and the chain drains (64 advances) and loads the next 32 rows (32 cycles)
-between strips. For a 1000 x 1000 pair a pass is therefore about 32 x 1,100
-cycles.
+step one (F, the diagonal term and their maximum) of column j + 1 runs beside
+step two (E and H) of column j, and the chain finishes 32 cells per advance.
+Two feed registers sit ahead of element 0, so element e takes column j on
+advance j + 2e + 2. A query longer than 32 runs in strips, and the chain drains
+(66 advances) and loads the next 32 rows (at least 33 cycles) between strips. For
+a 1000 x 1000 pair a full pass is therefore about 32 x 1,100 cycles.
+
+The floor of a pass is a mode bit of the element, not an operand: zero in the
+forward pass and -16384 in the anchored passes. Every compare against the floor
+then reduces to a few gates on the top bits of the score, which saves about 35
+um^2 per element.
 
 =========== ================================ =========================================
 Pass        Rectangle and scores             Result
@@ -462,21 +922,72 @@ held at the floor. If its best diagonal term is not S, the optimal alignment
 leaves the band and the header gets ``BAND``. Otherwise the walk starts at the
 start cell and follows the direction bits (the source of H, and whether E and F
 extend or open) toward the end cell, so the runs come out in the order of the
-transcript. The counting walk keeps its runs in a run RAM of 2,048 entries, the
+transcript. The counting walk keeps its runs in a run RAM of 512 entries, the
 header with ``OPS`` is sent, and the operation records are then sent from the
-run RAM. A transcript with more runs is sent by a second walk.
+run RAM. A transcript with more runs is sent by a second walk. The RAM is four
+``fakeregfile_128x64`` macros at this depth, against sixteen for 2,048 entries,
+and few transcripts have more than 512 runs.
+
+Borrowed rows
+~~~~~~~~~~~~~
+
+In the protein build the traceback elements hold no substitution rows. The
+traceback runs when the array is idle, so for every strip the engine sends its
+32 query codes to the profile loader (element 31 first, rows past the end of
+the pass as inactive), and the loader shifts the matrix rows into the array's
+row chain exactly as for a search strip. The engine counts the loader's
+``tb_row_shifted`` pulses and starts the strip's first column only after all
+32. While the columns run, ``tb_sel`` is high and array element e selects its
+row entry by ``tb_sel_code[e]``, the code of the column traceback element e
+takes next. That code comes from step one of element e - 1 (or the second feed
+register for element 0), so it is stable a cycle before element e needs the
+score, and element e registers the 6-bit entry in its own ``sub`` register on
+the advance that brings the column in. No path runs from a traceback register
+through the array and back in one cycle. An inactive row gives zero, and the
+element masks rows past the end of the strip with the strip's row count.
+
+The nucleotide elements keep their own 3-bit query code and active bit,
+shifted in by the engine, and the borrowed-row ports stay low.
+
+Element
+~~~~~~~
+
+``make element_area`` gives 183.17 um^2 before placement for the protein
+element and 181.46 um^2 for the nucleotide element, against a target of 110.
+The flops are grouped as follows.
+
+====================================== ======= ==========
+Group                                  Protein Nucleotide
+====================================== ======= ==========
+H, E, F, diagonal and step-one maximum 96      96
+Best diagonal term and its row         42      42
+Band edges (two stages)                24      24
+Residue code (two stages)              10      6
+Score of the next column, or the row   6       4
+Valid, cell, direction bits            9       9
+Total                                  187     181
+====================================== ======= ==========
+
+The rest of the area is the datapath: four 16-bit subtracts, the diagonal add
+with its saturation, and five 16-bit compares.
 
 Direction bits
 ~~~~~~~~~~~~~~
 
 Every advance of the banded pass writes one 128-bit word with the direction
 bits of all 32 elements into a RAM of 2,048 words, so element e of column j in
-a strip sits in word j - first column + 2e + 2 of that strip. The walk only
+a strip sits in word j - first column + 2e + 4 of that strip. The walk only
 ever moves to lower words. A band of more than 2,048 words is kept in
 windows: the first run of the pass leaves the top window in the RAM, and when
 the walk drops below the window, the pass is run again up to the next window
 down and stops there. The cost grows with the square of the number of windows,
 but no pair is refused for its length.
+
+The walk spends two cycles on a step, one to read the word and one to decide.
+It keeps the word address in a register. Inside a strip a step back in the
+column is one word and a step up a row is two, so the next address is the
+current one minus 1, 2 or 3, and only a move into the strip above recomputes
+it from the geometry.
 
 A rerun that stops early drops the reads it has fetched ahead. A read request
 that is on offer at that moment still goes out, because a DMA client cannot
@@ -487,12 +998,25 @@ reading the old command's beats.
 Scratch area and reads
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The bottom row of every strip (H and F, 4 bytes per column) is written to the
-scratch area at offset 4j and read back as the top row of the next strip. A
+A strip's bottom row (H and F, 4 bytes per column) stays on chip when it fits,
+in a 1R1W buffer of 128 beats (512 columns, two ``fakeregfile_128x64``
+macros). Columns are packed four to a beat, at their beat index modulo 128.
+Every strip of the banded pass whose band is at most 475 diagonals wide fits,
+and so does every strip of a full pass over at most 511 columns. The next
+strip's beats are read ahead as soon as the strip above has drained, so such a
+strip switch costs the drain and the row load only, whatever the memory
+latency. A full pass over a longer sequence keeps its first 512 columns on chip
+and sends the rest through the scratch area. The next strip then starts from
+the buffer while its scratch reads are in flight, which hides the read latency
+behind 512 columns of work. A wider band goes entirely through the scratch area.
+
+The scratch part of a row is written at offset 4j and read back as the top row
+of the next strip. A
 strip's reads may start before the previous strip has finished, but only up to
 the last of its writes that has its B response, because AXI gives no order
 between reads and writes. The scratch check uses the specification's 8 x L
-bytes rounded up to 4 KB, although a pass needs only 4 x (L + 1).
+bytes rounded up to 4 KB for every traced pair, including those that need no
+scratch at all.
 
 All reads use the traceback read client. The query rows, the residues and the
 boundary rows of the next strip are fetched ahead by three read streams with
@@ -501,6 +1025,41 @@ room for a whole burst before its request goes out, and the order of issue
 tells whose data returns. Residues of a reverse pass and of the reverse strand
 are read in descending bursts, and each landed burst is read back to front.
 
+Cycles
+~~~~~~
+
+``make traceback_cycles`` runs two 1000 x 1000 protein pairs on the unit bench
+with read latency random up to 200 cycles and prints where the cycles go, from
+the first sequence read to the B response of the last record. It fails above
+100,000 cycles. The work list read is counted apart, from the moment the
+ring writes are in to the first sequence read.
+
+==================== ============= =========
+Phase                Near diagonal Long gaps
+==================== ============= =========
+Forward pass         36,282        36,096
+Reverse pass         36,032        28,271
+Banded pass          5,767         9,733
+Window reruns        3,306         16,298
+Walk                 2,074         2,064
+Transcript           9             17
+Set-up               3             3
+Ring writes          34            27
+Total                83,507        92,509
+Work list read       55            150
+==================== ============= =========
+
+A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),
+then the drain (2,112), the row load (about 50 cycles a strip with the bench's
+profile loader) and several hundred cycles of waits on boundary reads. The near
+diagonal pair's band takes three windows of the direction RAM, so its banded
+pass (5,767 cycles) is followed by reruns of 3,306 cycles in all. The long-gap
+pair's band is 232 diagonals wide and takes five windows, with reruns of 16,298
+cycles in all after the first run of 9,733. Every rerun starts from the first
+strip, which is why the banded pass and its reruns miss their budget of 12,000
+cycles in that case. The bench draws every read's latency at random, so the
+figures change whenever the engine issues its reads in other cycles.
+
 Errors and stop
 ~~~~~~~~~~~~~~~
 
@@ -508,8 +1067,66 @@ A read or write that gets SLVERR or DECERR, and a pair whose scratch need is
 larger than the scratch area, is reported once to the command processor, which
 then stops the job. Under ``job_stop`` the engine keeps a request that is on
 offer until it is taken, takes every beat and response still due, writes the
-beats of boundary bursts that are complete, and drops everything else. It
-never pulses done for a stopped job.
+beats of the boundary burst at the head of its queue, and drops everything
+else. The DMA takes a write request only once all its beats are staged, so the
+engine sends beats for the head burst alone. The burst on offer at the stop is
+then the only one with beats in the DMA, and the bursts queued behind it can be
+dropped with their beats. The engine never pulses done for a stopped job.
+
+Timing
+~~~~~~
+
+The engine's long paths were fan-outs of job-wide signals and chains of
+arithmetic from a strip counter into a reader, all in one cycle. We cut them
+with registers in places where the engine has a cycle to spare.
+
+* ``job_stop`` goes through a register of the engine's own, so the stop
+  reaches the readers' fill counts (``used_q`` and ``drop_q``) from a flop.
+* The scoring constants (gap costs, and the nucleotide match, mismatch and N
+  scores) reach the 32 elements from registers.
+* The engine hands each pass to the sweep from a register, a cycle after the
+  pass state, so the first strip's geometry no longer starts at the end row.
+* Each read stream forms its next command over two cycles, the strip geometry
+  of its strip counter in the first and the read command in the second. A
+  stream therefore pushes a command at most every third cycle, which costs
+  nothing because the streams run strips ahead of the chain.
+* The geometry of the chain's next strip is kept in a register and taken at
+  the strip switch.
+* The scratch base is page aligned, so the spill adds only the seven page bits
+  that the beat index reaches, and a carry out of them selects the base's
+  upper bits plus one from a register.
+* The work list address takes the ring base as the engine starts and adds the
+  offset of slot 1 a state later, so the ring base reaches no adder.
+
+The registered stop lets the engine run one cycle into a stop. A read it
+issues in that cycle is served by the DMA and counted as outstanding, a record
+it offers is dropped by the result writer, and a done of that cycle is masked
+by ``job_stop`` itself. Idle stays low until the stop is seen, and the command
+processor samples idle no earlier than the second cycle of the stop.
+
+``make engine_timing`` maps ``uv_traceback`` alone with the Yosys settings of
+``make element_area`` and times it with OpenSTA at the slow corner. The
+constraint file gives a unit without the APB port a third of the period (574
+ps) on each side of every port. That is pessimistic for the job configuration,
+which the command processor holds in registers for the whole job. Standard-cell
+area and setup slack, before these registers and with them:
+
+============================ ======== ======== ========== ==========
+Figure                       Protein  Protein  Nucleotide Nucleotide
+                             before   with     before     with
+============================ ======== ======== ========== ==========
+Standard cells (um^2)        8,389.71 8,834.36 8,508.51   9,012.04
+Register to register (ps)    -251.6   +296.2   -354.8     +341.7
+From inputs (ps)             -602.5   +90.7    -655.9     +146.0
+To outputs (ps)              -485.8   +158.5   -340.2     +146.0
+Failing endpoints            2,534    0        3,356      0
+============================ ======== ======== ========== ==========
+
+The registers cost about 445 um^2 in the protein build and 504 um^2 in the
+nucleotide build, with 651 and 672 more flops. Before them
+the worst path from an input ran from the gap extension cost into the
+elements, and the worst to an output from the scratch base to the spill's
+write address.
 
 Reset
 -----
@@ -559,77 +1176,79 @@ unit. Hierarchical optimization still removes logic behind tied-off ports across
 unit boundaries. ``make area-<build>`` sums the library cell areas per unit, with
 macros apart, and ``make timing-<build>`` times the netlist with OpenSTA at the
 slow corner (ASAP7 SS libraries and the macro models) against the 575 MHz clock
-of the constraint file. The figures below are for the design as it is now, with
-strips, the traceback engine and the per-group advance registers.
+of the constraint file.
 
 Timing is before placement. Clocks are ideal, nets have no wire load, and the
 reset synchronizer and the asynchronous reset pins are left out because the
 reset net is not buffered yet.
 
 Standard-cell and macro area in um^2, from ``make area-protein`` and ``make
-area-nucleotide``:
+area-nucleotide``, with the budget of every unit outside the array (protein,
+then nucleotide where the two differ). The earlier column is the protein build
+of the design before the traceback redesign and the area work on the other
+units.
 
-================== ================= ============== ==================== =================
-Unit               Protein std cells Protein macros Nucleotide std cells Nucleotide macros
-================== ================= ============== ==================== =================
-Alignment array               17,467              0               29,228                 0
-Traceback engine              10,868         16,611                8,288            16,611
-Boundary manager               2,707          2,329                2,709             2,329
-Database streamer              2,023              0                2,615                 0
-DMA                            1,630          1,559                1,630             1,559
-Registers                        819              0                  815                 0
-Profile loader                   699            309                  201               185
-Command processor                582              0                  558                 0
-Hit filter                       544            336                  546               336
-Result writer                    174              0                  174                 0
-Reset synchronizer                 1              0                    1                 0
-Top level                          5              0                    5                 0
-Total                         37,518         21,144               46,769            21,021
-================== ================= ============== ==================== =================
+================== ========= ======= ========== ======= =============== ==========
+Unit               Protein   Protein Nucleotide Nucl.   Budget          Protein,
+                   std cells macros  std cells  macros                  earlier
+================== ========= ======= ========== ======= =============== ==========
+Alignment array       17,568       0     29,236       0                     17,467
+Traceback engine       8,871  13,859      8,970  13,859 5,000               10,868
+Database streamer      1,067       0      1,218       0 950 and 1,200        2,023
+Boundary manager       1,123   2,347      1,127   2,347 1,200                2,707
+DMA                    1,094   1,559      1,090   1,559 850                  1,630
+Registers                741       0        737       0 450                    819
+Command processor        432       0        409       0 350                    582
+Hit filter               234     336        238     336 200                    544
+Result writer            151       0        155       0 150                    174
+Profile loader           126     309         88       0 250                    699
+Reset synchronizer         1       0          1       0                          1
+Top level                  5       0          5       0                          5
+Total                 31,412  18,410     43,273  18,101                     37,518
+================== ========= ======= ========== ======= =============== ==========
 
-===================== =========== =========== ============ =======================
+===================== =========== =========== ============ =========================
 Figure                Protein     Nucleotide  Target       Make target
-===================== =========== =========== ============ =======================
-Array share           46.6%       62.5%       at least 65% ``make area-<build>``
-Outside the array     20,051 um^2 17,541 um^2              ``make area-<build>``
-Outside limit (35/65) 9,405 um^2  15,738 um^2              ``make area-<build>``
-Worst setup slack     -310.9 ps   -289.7 ps   at least 0   ``make timing-<build>``
-===================== =========== =========== ============ =======================
+===================== =========== =========== ============ =========================
+Array share           55.9%       67.6%       at least 65% ``make area-<build>``
+Outside the array     13,845 um^2 14,037 um^2              ``make area-<build>``
+Outside limit (35/65) 9,460 um^2  15,742 um^2              ``make area-<build>``
+Worst setup slack     +162.6 ps   +147.0 ps   at least 0   ``make timing-<build>``
+===================== =========== =========== ============ =========================
 
-Every failing path is inside the traceback engine: the residue reader's next
-address after a strip change, the strip geometry computed from the walk's row
-and the end column, and the work-list and boundary readers' fill counts after a
-command processor state change. Every other unit has at least +258.7 ps in the
-protein build and +264.0 ps in the nucleotide build. Before the advance enable
-was copied per group of 16 elements, the nucleotide build failed by 421.4 ps
-from that one register into the streamer and by 222.1 ps into the boundary
-manager. The traceback engine alone is about twice its budget of 5,000 um^2,
-and with it the protein array share is well short of 65%.
+No path fails. The worst paths are inside the traceback engine (protein,
++162.6 ps, from the sweep's column into the spill's staging count) and from
+the command processor's state into the boundary manager (nucleotide,
++147.0 ps). The array has +209.0 ps (protein) and +273.5 ps (nucleotide).
+Before the engine's timing registers (see Timing under Traceback engine) the
+protein build failed by 415.3 ps and the nucleotide build by 540.2 ps, every
+failing path inside the engine.
 
 The outside figure is everything but the array, and its limit is 35/65 of the
-array, which keeps the array at 65% of the standard-cell area. The traceback
-engine is not built yet and has a budget of about 5,000 um^2 in the protein
-build. With it, the protein build would need 1,802 um^2 less outside the
-array. The largest flop buffers outside the array in the protein build are the
-entry buffers of the two stream readers (1,088 flops), the profile loader's
-strip store (640), the hit filter's input FIFO and the boundary manager's result
-FIFO (496 each), and the job configuration copy in the command processor (383).
-None of them is large enough for a macro shape to beat flops.
+array, which keeps the array at 65% of the standard-cell area. The boundary
+manager and the profile loader are within their budgets, and the result writer
+is 1 to 5 um^2 over its own. The traceback engine is about 3,900 um^2 over its
+budget, and the streamer, the DMA, the registers, the command processor and
+the hit filter are over theirs by about 770 um^2 together in the protein
+build. Before the traceback redesign and the area work the nucleotide build
+had 46,769 um^2 of standard cells (array 29,228) and 21,021 um^2 of macros, an
+array share of 62.5% and a worst slack of -289.7 ps, all in the traceback
+engine.
 
-The worst setup paths start at the boundary manager's advance register and end
-in the stream readers. The same register drives the clock gate enable of every
-element, and with 512 elements that net alone takes about 700 ps before
-placement, so the nucleotide build fails by 286.7 ps. The fix is a separate copy
-of the register for the array, which is not in this release (see the README's
-known issues). The measures below aim at what placement adds, long wires and
-buffer trees:
+The full-size protein build of the earlier design was placed with ``make
+place-protein`` (2 hours 11 minutes, 3.6 GB peak). An array element took
+133.87 um^2 after placement (its own cells, averaged over the array), against
+the target of 180 um^2. The array share after placement was 44.0%, and the
+worst setup slack -1,345.8 ps, because the placement ran with the flow's timing
+repair turned off (see the README's known issues).
 
-* Every DMA ready to a client comes from a register (see DMA).
+The measures below aim at what placement adds, long wires and buffer trees:
+
+* Every DMA ready to a buffered client comes from a register (see DMA).
 * The landing RAM read address is registered, so the drain arbiter no longer
   drives the macro address pins in its own cycle.
-* The address adds of the profile loader and the result writer cover 16 bits.
-  Their carry reaches the high bits a cycle later, when no request depends on
-  them yet.
+* The array, the boundary and the streamer handshakes each have their own copy
+  of the advance register, one per group of 16 elements for the array.
 * Each performance counter has its own copy of the clear register, so no clear
   net has more than about 100 loads.
 

@@ -2,122 +2,216 @@ Design review
 =============
 
 The plan was reviewed twice before design work, by reviewers who had no part in
-it and who worked concrete cases through it. Every fault that a reviewer could
-show is listed below with the fix that is now in the design or the
-specification, and with the test or run that covers it.
+it and who worked concrete cases through it. The traceback engine was reviewed
+again after its revision. Every fault that a reviewer could show is listed below
+with the fix that is now in the design or the specification, and with the test
+or run that checks it.
 
 Make targets are named as in the Makefile. Top-level tests are named
-``top_<build>_<test>`` and described in ``test_plan.rst``.
+``top_<build>_<test>`` and described in ``test_plan.rst``, and ``<build>`` stands
+for both builds. Measured figures are given once, in the README under Measured
+results, so the runs that produce them are only named here. Where a part of a
+fault is not checked yet, the row says so and gives the reason.
 
 First review
 ------------
 
 ===== ======== ================================ ================================ ==================================
-Id    Severity Failing case                     Fix                              Covered by
+Id    Severity Failing case                     Fix                              Checked by
 ===== ======== ================================ ================================ ==================================
-DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence   ``top_nucleotide_strips`` (both
-               a query of P+1 residues. The two position and strand, best        strands, queries of P+1 and 2P+1,
-               strands of one sequence spill to record carried per strand, and   no sequence its own reverse
-               the same region and strip 1      the overflow check counts both   complement, each strand's spill
-               refills one strand from the                                       region checked word by word) and
-               other's boundary                                                  ``top_nucleotide_long_query``
-DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_<build>_strips_errors``
-               while AW/W backpressure holds    array advances every cycle, its  (SLVERR and DECERR on spill
-               the spill buffer full. The       outputs are discarded, unissued  writes, refill columns and best
-               array cannot drain and every     bursts are dropped and issued    records under AW/W backpressure,
-               queue hangs                      ones complete                    aborts in strips 0 to 2 and during
-                                                                                 a spill burst held by 90%
-                                                                                 backpressure, each followed by
-                                                                                 another queue's job) and
-                                                                                 ``top_<build>_abort``
-DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_<build>_traceback_hits`` and
-               200 hits. Requests queue on chip work list back from the result   ``top_<build>_traceback_list``
-               while tracebacks wait for the    ring after the pass              (about 95 traced pairs in the
-               pass, the queue fills and the                                     protein build, both strands in the
-               array stops for good                                              nucleotide build, and a full list)
-DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``: 112,224
-               hit takes about 130,000 cycles   single-stream schedule, 32 cells cycles near-diagonal and 119,557
-               before the banded pass, over the per cycle, about 80,000 cycles   with long gaps. Open, the target
-               100,000 target                   in all                           is missed (known issues)
-DR-5  major    The array reports the end column Every traced pair gets the exact ``top_model_check`` (model against
-               only, but the reverse pass needs forward pass, which gives the    full matrices), and the start and
-               the end row                      end cell                         end cells of every transcript
-                                                                                 header in
-                                                                                 ``top_protein_traceback_*`` and
-                                                                                 the traceback unit bench
-DR-6  major    The completion write of a job is Issuing the completion write is  ``top_<build>_abort`` (abort at 34
-               issued and an abort arrives      the commit point, with a         fixed and 40 random delays around
-               before its B. The job completes  specified window before AWVALID  the completion write), every
-               a second time                                                     test's exactly-once check
-DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      Phase "limit" of the traceback unit
-               62,000, and 16-bit rescoring     16-bit limit and flags the pair  bench (``traceback_<build>``),
-               wraps                                                             ``top_<build>_traceback_limit`` and
-                                                                                 ``top_model_check`` for the model
-DR-8  major    Ring size 0, or SLVERR on the    Ring fields are checked first,   ``top_<build>_errors``
-               descriptor fetch: the error      and such a job completes through
-               completion goes to a ring that   its queue registers only
-               does not exist
+DR-1  critical Nucleotide build, both strands,  Spill region keyed by sequence   ``top_nucleotide_strips``: queries
+               a query of P+1 residues. The two position and strand, best        of P+1 and 2P+1 on both strands,
+               strands of one sequence spill to record carried per strand, and   and a job of P+1 on both strands
+               the same region and strip 1      the overflow check counts both   whose sequences are checked not to
+               refills one strand from the                                       be their own reverse complement.
+               other's boundary                                                  After each job, every strand's
+                                                                                 spill region is compared word by
+                                                                                 word with the model's row.
+                                                                                 ``top_nucleotide_long_query`` runs
+                                                                                 three strips on both strands
+DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the    ``top_<build>_strips_errors``:
+               while AW/W backpressure holds    array advances every cycle, its  SLVERR or DECERR on one spill
+               the spill buffer full. The       outputs are discarded, unissued  write and one refill read, of a
+               array cannot drain and every     bursts are dropped and issued    column and of a best record, every
+               queue hangs                      ones complete                    spill write failing while AW and W
+                                                                                 are held off 85% of the time, and
+                                                                                 aborts in strips 0, 1 and 2 and
+                                                                                 during a spill burst held by 90%
+                                                                                 backpressure. A job on another
+                                                                                 queue must complete after each.
+                                                                                 ``top_<build>_abort`` aborts a
+                                                                                 running job
+DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_<build>_traceback_hits``
+               200 hits. Requests queue on chip work list back from the result   (``TB_SEL`` 1) and
+               while tracebacks wait for the    ring after the pass              ``top_<build>_traceback_list``
+               pass, the queue fills and the                                     (64 traced). Not checked yet at
+               array stops for good                                              the review's size of several
+                                                                                 hundred hits, because the
+                                                                                 every-hit jobs trace about 50
+                                                                                 pairs each in the protein build
+                                                                                 and about 80 in the nucleotide
+                                                                                 build, to keep the run short
+DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``, in
+               hit takes about 130,000 cycles   single-stream schedule, 32 cells ``make test``, fails above 100,000
+               before the banded pass, over the per cycle, about 80,000 cycles   cycles for a saturated 1000 x 1000
+               100,000 target                   in all                           pair near the diagonal and one
+                                                                                 with long gaps. It counts from the
+                                                                                 first sequence read to the last
+                                                                                 record's B response. The work list
+                                                                                 read before it is printed but not
+                                                                                 counted
+DR-5  major    The array reports the end column Every traced pair gets the exact ``top_model_check`` compares the
+               only, but the reverse pass needs forward pass, which gives the    traceback model with full matrices
+               the end row                      end cell                         and, for tiny pairs, with every
+                                                                                 alignment. The top-level traceback
+                                                                                 tests (``top_<build>_traceback_*``)
+                                                                                 and ``traceback_<build>`` compare
+                                                                                 the score, start and end cells of
+                                                                                 every transcript header with the
+                                                                                 model, for saturated and
+                                                                                 unsaturated pairs
+DR-6  major    The completion write of a job is Issuing the completion write is  ``top_<build>_abort``: on a fixed
+               issued and an abort arrives      the commit point, with a         schedule, aborts planned at every
+               before its B. The job completes  specified window before AWVALID  cycle from 24 cycles before to 6
+               a second time                                                     cycles after AWVALID of the
+                                                                                 completion write, and at 32, 40
+                                                                                 and 48 before. With random latency,
+                                                                                 40 aborts 0 to 39 cycles after the
+                                                                                 last record write is issued. Each
+                                                                                 checks the code against the window
+                                                                                 and ``Q_DONE`` again 200 cycles
+                                                                                 later. Jobs rung in after an abort
+                                                                                 must run normally
+DR-7  major    2,000 W against 2,000 W scores   The engine saturates at its      The "limit" phase of
+               62,000, and 16-bit rescoring     16-bit limit and flags the pair  ``traceback_<build>`` (2,000 x
+               wraps                                                             2,000 for seed ``alder``),
+                                                                                 ``top_<build>_traceback_limit``
+                                                                                 (1,100 at the limit, 1,056 just
+                                                                                 below it) and ``top_model_check``
+                                                                                 for the model at 1,056 and 1,057
+DR-8  major    Ring size 0, or SLVERR on the    Ring fields are checked first,   ``top_<build>_errors``: ring size
+               descriptor fetch: the error      and such a job completes through 0, a misaligned ring, a ring end
+               completion goes to a ring that   its queue registers only         past 2^48 and SLVERR on the
+               does not exist                                                    descriptor read, each checked in
+                                                                                 ``Q_STATUS``, ``IRQ_STATUS`` and
+                                                                                 ``STATUS``, with no write into the
+                                                                                 ring (for ring size 0, no write
+                                                                                 where its slot 0 would be)
 DR-9  major    Gap open 1, extend 10: a run of  Gap extend above gap open is a   ``top_<build>_errors``
-               two insertions rescores to 29    bad descriptor
-               while the search found 38
-DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area``. The figure
-               with x1 cells is about 62 um^2   early, target kept               is in the README and misses the
-               before placement, against 60                                      target (known issues)
-               after
-DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-<build>`` before
-               17,400 um^2, so everything else  single-stream traceback element, placement: 46.6% protein and 62.5%
-               must stay under 9,400 um^2       every unit budgeted              nucleotide, missed because the
-                                                                                 traceback engine is about twice its
-                                                                                 budget (known issues). ``make pnr``
-                                                                                 not run
-DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips`` (ties from
-               and strip 1 reaches 50 at column then merges by higher score,     strip 0 to strip 1 and to strip 2,
-               20. A strictly-greater update    then lower column                in both directions) and
-               seeded with the carried record                                    ``top_model_check`` (every result
-               keeps column 80                                                   split into strips and merged)
+               two insertions rescores to 29    bad descriptor                   (``GAP_EXT`` one above
+               while the search found 38                                         ``GAP_OPEN`` ends with
+                                                                                 ``BAD_DESCRIPTOR``)
+DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area`` gives the
+               with x1 cells is about 62 um^2   early, target kept               element's area before placement.
+               before placement, against 60                                      It reports and does not fail. The
+               after                                                             placed figure is not checked yet,
+                                                                                 because the nucleotide build has
+                                                                                 not been placed on this design
+DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-protein`` fails when
+               17,400 um^2, so everything else  single-stream traceback element, the array share before placement
+               must stay under 9,400 um^2       every unit budgeted              is below 65%, and it fails today.
+                                                                                 The placed share is not checked
+                                                                                 yet on this design, because ``make
+                                                                                 place-protein`` ran only on an
+                                                                                 earlier one
+DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips``: ties
+               and strip 1 reaches 50 at column then merges by higher score,     between strip 0 and strip 1 and
+               20. A strictly-greater update    then lower column                between strip 0 and strip 2, with
+               seeded with the carried record                                    the later strip at the earlier
+               keeps column 80                                                   column and the other way round.
+                                                                                 ``top_model_check`` runs results
+                                                                                 again in strips and merges them
 DR-13 minor    Stream identity taken from clock Stream identity follows the      ``test_array`` (random stalls of
-               parity: a one-cycle stall swaps  advance count                    odd and even length), and random
-               A and B                                                           backpressure in every top test
+               parity: a one-cycle stall swaps  advance count                    odd and even length, counted), and
+               A and B                                                           the memory's random backpressure
+                                                                                 in the top-level tests
 DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read ``top_<build>_throughput_strips``
-               reads cover only about 300       latency random up to 200 cycles  (2P query, lengths 100, 400 and
-               cycles of latency                                                 1,000, reduced) and
+               reads cover only about 300       latency random up to 200 cycles  fails below 0.92 x P (2P query,
+               cycles of latency                                                 lengths 100, 400 and 1,000,
+                                                                                 reduced sets), and
                                                                                  ``top_<build>_throughput_full_<n>``
-                                                                                 (2,000 sequences), latency up to
-                                                                                 200 cycles
-DR-15 minor    Step two as three compare-       Element i+1 merges H of element  ``make element_area`` (four-element
-               selects in series, up to 2.3 ns  i into the column maximum in its chain: +438.5 ps protein, +425.2 ps
-                                                step one                         nucleotide) and ``make
-                                                                                 timing-<build>`` (array +258.7 ps
-                                                                                 protein, +264.0 ps nucleotide)
+                                                                                 runs 2,000 sequences outside CI,
+                                                                                 both with read latency random up
+                                                                                 to 200 cycles
+DR-15 minor    Step two as three compare-       Element i+1 merges H of element  ``make element_area`` (slack of a
+               selects in series, up to 2.3 ns  i into the column maximum in its chain of four elements per build)
+                                                step one                         and ``make timing-protein``, where
+                                                                                 the array's paths pass and the run
+                                                                                 fails on traceback engine paths.
+                                                                                 ``make timing-nucleotide`` is not
+                                                                                 checked yet, because the nucleotide
+                                                                                 build has not been synthesized on
+                                                                                 this design
 ===== ======== ================================ ================================ ==================================
 
 Second review
 -------------
 
 ===== ======== ================================ ================================ ==================================
-Id    Severity Failing case                     Fix                              Covered by
+Id    Severity Failing case                     Fix                              Checked by
 ===== ======== ================================ ================================ ==================================
-R2-1  major    2,000 nucleotide sequences of    A stream whose side store is     ``top_nucleotide_short_run``,
-               length 1. The per-sequence side  full, or that has nothing to
-               store fills, the next slot is    send, gets idle slots at its     ``top_<build>_long_then_short``
-               never ready and the array hangs  sequence boundary while the      (one long sequence, then 2,100
-                                                other stream continues           of length 1, and the reverse)
-R2-2  major    Reset in the middle of a write   The specification makes the      ``top_protein_reset`` (joint reset
-               burst with the memory side not   block's reset the reset of its   during an outstanding read burst
-               reset: the memory takes the next AXI port, so the memory side     and during a write burst)
-               job's data for the old burst     must be reset with it
-R2-3  major    Two register-only completions on A register-only completion halts ``top_<build>_errors`` (two in a
-               one queue in quick succession:   its queue until software writes  row on one queue)
-               the first code is overwritten    ``RESUME``, and ``Q_STATUS``
-               before the host reads it         keeps the code and descriptor
+R2-1  major    2,000 nucleotide sequences of    A stream whose side store is     ``top_nucleotide_short_run``
+               length 1. The per-sequence side  full, or that has nothing to     (2,000 of length 1 on both
+               store fills, the next slot is    send, gets idle slots at its     strands) and
+               never ready and the array hangs  sequence boundary while the      ``top_<build>_long_then_short``
+                                                other stream continues           (one long sequence, then 2,100 of
+                                                                                 length 1, and the reverse)
+R2-2  major    Reset in the middle of a write   The specification makes the      ``top_<build>_reset``: the block
+               burst with the memory side not   block's reset the reset of its   and the memory are reset together
+               reset: the memory takes the next AXI port, so the memory side     during an outstanding read burst
+               job's data for the old burst     must be reset with it            and during a write burst, and a
+                                                                                 job then runs correctly
+R2-3  major    Two register-only completions on A register-only completion halts ``top_<build>_errors``: two in a
+               one queue in quick succession:   its queue until software writes  row on one queue, each code read
+               the first code is overwritten    ``RESUME``, and ``Q_STATUS``     from ``Q_STATUS`` before the
+               before the host reads it         keeps the code and descriptor    resume that lets the next job run
                                                 index
-R2-4  minor    Threshold 50 and scores 80, 40   Only hits enter the top-64 list, ``top_<build>_corners`` (all-
-               and 0: the plan does not say     and a score of 0 is never a hit  negative matrix with threshold 0)
-               whether the list takes non-hits,
-               and a zero score has no end cell
-               to trace from
+R2-4  minor    Threshold 50 and scores 80, 40   Only hits enter the top-64 list, ``top_<build>_corners`` (every
+               and 0: the plan does not say     and a score of 0 is never a hit  score negative, threshold 0, no
+               whether the list takes non-hits,                                  hit and no list entry), and every
+               and a zero score has no end cell                                  test's list records against the
+               to trace from                                                     model
 R2-5  minor    Query ACGG against ATGG: two     End cell of lowest column, then  ``top_model_check`` (hand-worked
-               starts score the same, and AA    lowest row. Start of highest     cells), ``top_protein_traceback_hits``
-               against A has two end rows       column, then highest row         and the "ties" phase of the
-                                                                                 traceback unit bench
+               starts score the same, and AA    lowest row. Start of highest     cells),
+               against A has two end rows       column, then highest row         ``top_<build>_traceback_hits`` and
+                                                                                 the "ties" phase of
+                                                                                 ``traceback_<build>``
+===== ======== ================================ ================================ ==================================
+
+Review of the revised traceback engine
+--------------------------------------
+
+The traceback engine was revised to borrow the protein rows of array elements
+0 to 31, to allow a one-step element, and to make strip switches cheaper, with
+new area and cycle budgets. The revised plan was reviewed in the same way.
+
+===== ======== ================================ ================================ ==================================
+Id    Severity Failing case                     Fix                              Checked by
+===== ======== ================================ ================================ ==================================
+DR-16 major    One-step element on a 1000 x     The two-step single-stream       ``make element_area`` (slack of a
+               1000 pair: F, E and H all form   element stays, which finishes    chain of four traceback elements
+               in one cycle, about 2.5 ns       one cell per advance             per build) and ``make
+               against 1.739 ns                                                  timing-protein``, where every
+                                                                                 path passes
+DR-17 major    Borrowed row: the column code    Array element e selects a stage  ``make timing-protein`` (every
+               goes from traceback element e    ahead by the code held in        path passes, the select paths
+               through the array's select and   element e-1, and the score is    among them), ``test_array`` (selects of
+               back into its add and compare in registered in the traceback      elements 0 to 31 against the
+               one cycle, about 2.4 ns          element                          bench's rows) and
+                                                                                 ``top_protein_traceback_then_search``.
+                                                                                 A placed timing report of
+                                                                                 the path is not checked yet,
+                                                                                 because this design has not been
+                                                                                 placed
+DR-18 major    Banded pass of a 1000 x 1000     The strip's bottom row stays on  ``make traceback_cycles``, with
+               pair: every strip's top row goes chip in a 1R1W buffer of 128     read latency random up to 200
+               through the scratch area, 200 to beats when it fits, and only     cycles, prints the banded pass and
+               400 cycles per strip, and the    longer rows use the scratch area its reruns. It fails only on the
+               total can pass 100,000                                            100,000-cycle total, so the budget
+                                                                                 of 12,000 cycles for the banded
+                                                                                 pass is reported and not checked.
+                                                                                 ``top_<build>_traceback_band_latency``
+                                                                                 runs banded passes over several
+                                                                                 strips with every read at 200
+                                                                                 cycles
 ===== ======== ================================ ================================ ==================================

@@ -441,7 +441,9 @@ Scratch area
 The traceback engine keeps strip boundaries in the scratch area (``SCR_LO``,
 ``SCR_HI``, ``SCR_SIZE``). Tracing a pair with a database sequence of length L
 needs 8 x L bytes rounded up to 4 KB. A traceback that does not fit ends the job
-with ``SPILL_OVERFLOW``. The layout is internal.
+with ``SPILL_OVERFLOW``. The layout is internal. Boundaries of the first 512
+columns of a pair stay on chip, so only a pair with a sequence of more than 512
+residues reads and writes the scratch area.
 
 Scores
 ------

@@ -158,7 +158,8 @@ Test                  Builds      Covers
                                   residues, one very long sequence among short ones, a matrix of
                                   only negative scores with threshold 0 (no hit), the best
                                   score at several columns, a best of exactly 1023 (protein) or
-                                  1022 and 1024 (nucleotide), and one far above
+                                  1022 and 1024 (nucleotide), one far above, and a query of one
+                                  residue
 ``short_run``         nucleotide  2,000 sequences of length 1 on both strands, which must finish
 ``long_then_short``   both        A sequence of 2,000 residues followed by 2,100 of length 1, then
                                   a job of 2,100 length-1 sequences followed by sequences of 2,000
@@ -226,6 +227,18 @@ Test                  Builds      Covers
                                   a spill burst is held up by write backpressure. After each
                                   failure a job on another queue must complete correctly, and
                                   ``Q_DONE`` must not move again
+``bus_error_clients`` both        SLVERR, then DECERR, on the first burst of each client's ID
+                                  in a job of its own: descriptor, profile, header, stream A
+                                  and B, refill and traceback reads, spill, scratch and record
+                                  writes. Each job must end with ``BUS_ERROR`` and the client in
+                                  ``ERR_INFO`` (any stream client for residues). A descriptor
+                                  read error completes through the registers only. The test
+                                  fails when no burst took the error
+``completion_codes``  both        Every completion code on every queue, one short job each:
+                                  ``TB_SEL`` 3, ``QLEN`` 0, an invalid database residue, an
+                                  error on the first profile read, a query of two strips with
+                                  no spill area, a ring one slot short, and an abort written
+                                  right after the doorbell
 ===================== =========== ================================================================
 
 The strip tests give the spill area 4 MB unless the test sizes it. A strip is
@@ -300,7 +313,10 @@ Test                    Covers
                         two jobs of 40 to 48 sequences with ``TB_SEL`` 1: gapped
                         and substituted copies of the query, some of them saturated,
                         stretches of it and random sequences, a few dozen hits in
-                        all. Nucleotide on both strands with reverse complements of
+                        all. Each job also holds a copy of the whole query built
+                        to saturate (with its reverse complement in the nucleotide
+                        build, whose query is lengthened until it can reach 1,023).
+                        Nucleotide on both strands with reverse complements of
                         the query. The ``TB`` counter must be above 0 afterwards
 ``traceback_list``      ``TB_SEL`` 2 on a full list (more than 64 hits, 64 traced)
 ``traceback_errors``    SLVERR on the read-back of the result ring (read ID 6,
@@ -316,6 +332,30 @@ Test                    Covers
                         some alignments leave the band and one lies on its edge
 ``traceback_limit``     W against W at +31, a 1,100-residue query (several strips)
                         against pairs of 1,100 (``LIMIT``) and 1,056 (32,736)
+``traceback_then_``     A traced job, then a search job on another queue with its
+``search``              own query of P residues (protein) and its own matrix or
+                        nucleotide scores, checked against the model. In the first
+                        round the search waits in its queue while the traceback
+                        runs, in the second it is submitted after the completion
+``traceback_abort_``    Abort 200 to 2,000 cycles after the work list read, with a
+``search``              search job on another queue submitted just before the abort.
+                        The aborted job must end with ``ABORTED``, no valid records
+                        and ``ERR_INFO`` naming it, the search must match the model,
+                        and a traced job on the aborted queue then runs normally
+``traceback_bus_``      SLVERR, then DECERR, on one of the next four reads of ID 6,
+``error``               injected 100 to 1,500 cycles after the work list read. The
+                        job must end with ``BUS_ERROR`` and ``ERR_INFO`` client 6,
+                        and a search on another queue must then match the model
+``traceback_band_``     Every read at the memory's longest latency (200 cycles).
+``latency``             Copies of the whole query give banded passes over several
+                        strips of 32 rows, and copies with a deletion and a later
+                        insertion of 20 to 28 residues leave the band
+``write_order``         Traced pairs that use the scratch area while write
+                        responses take up to 1,500 cycles, then a second job of
+                        eight long pairs (five in the nucleotide build) with write
+                        responses of 1 to 4,000 cycles, returned out of order
+                        between IDs. Fails unless a write response overtook an
+                        older one of another ID
 ======================= ===========================================================
 
 Every traceback test checks each queue's ``Q_DONE`` again 2,000 cycles after its
@@ -323,6 +363,15 @@ last completion, and AA against A runs as a job of its own.
 
 The cover points of these tests are at least one saturated traced hit, one
 gapped transcript and, in the nucleotide build, one reverse-strand transcript.
+``traceback_band_latency`` also needs a traced pair of more than 64 rows that
+stays inside the band, and a pair that leaves it. ``traceback_abort_search`` and
+``traceback_bus_error`` fail when the job completed before the abort or the
+injection, or when the engine made no read that took the injected error.
+
+A protein traceback that borrows the substitution rows of array elements 0 to
+31 must leave none of them behind. The searches after a traceback therefore use
+a query of P residues and a matrix drawn afresh, so a row left over from the
+traceback changes scores that the model checks.
 ``traceback_limit`` reaches the 16-bit limit with a query longer than P. The
 1000 x 1000 cycle figure is measured in the unit testbench.
 
@@ -372,11 +421,33 @@ errors            SLVERR or DECERR on the work list, the query, a traced sequenc
                   residues, and a scratch area one page short
                   (``SPILL_OVERFLOW``). After each, ``job_stop_i`` and a clean idle
 stop              ``job_stop_i`` 200 to 3,000 cycles into a traceback, then a new run
+built pairs       Gap costs 10 and 1 and fixed scores: a pair whose best path
+                  leaves the band, a pair that needs a deletion inside the band,
+                  a pair of 670 residues that uses the scratch area and, in the
+                  nucleotide build, a hit on the reverse strand. The model must
+                  find each case before the run, or the run fails
 long pairs        A query and sequences of up to 2,000 residues
 limit             W against W at +31 per residue, 2,000 by 2,000 (seed alder) or
                   1,100 by 1,100, which must set ``LIMIT``, next to a pair of 1,056
                   residues at 32,736
 ================= ===============================================================
+
+The test sequence draws from a random stream of its own. It saves the stream
+before every wait and reseeds from it afterwards, and it makes every draw of a
+run before the run starts, so a change in the engine's timing, or a coverage
+build that orders a cycle's draws differently, leaves the stimulus of a seed
+unchanged. Each run prints a digest of its stimulus. The memory model's
+latencies still come from the shared generator, so cycle counts may differ
+between builds. Each run's cycle limit is three times an estimate from the
+engine's cycle rules that allows the most walks the pair can need, plus 10,000
+cycles per traced pair, and a run also fails when the engine is busy with no
+AXI handshake for 100,000 cycles.
+
+``traceback_wide_band`` runs one protein pair kept as a file
+(``dv/traceback/fixtures/wide_band.txt``): a query of 752 residues whose best
+alignment runs corner to corner over 1,795 columns, so its band is 1,071
+diagonals wide, takes 14 windows of the direction RAM and two walks, and the run
+takes about 589,000 cycles.
 
 Protein jobs use random alphabets of 1 to 32 residues and either BLOSUM-like
 matrices or fully random signed 6-bit ones. Nucleotide jobs use random match,
@@ -398,12 +469,12 @@ write on write ID 2. The target is 100,000 cycles, and the run fails above it.
 ===================== ====================
 Pair                  Cycles
 ===================== ====================
-Near-diagonal         112,224
-Two long deletions    119,557
+Near-diagonal         87,497
+Two long deletions    99,343
 ===================== ====================
 
-Both figures are from ``make traceback_cycles`` and miss the target. The
-transcripts of both pairs are correct.
+Both figures are from ``make traceback_cycles``, which prints the breakdown by
+phase and runs in ``make test``. The transcripts of both pairs are correct.
 
 Cover points
 ------------
@@ -444,6 +515,115 @@ shorter than planned. The second round runs fresh jobs with random latency and
 stalls and writes the abort 0 to 39 cycles after the last record write has been
 issued. The test prints how many trials of each round fell in each range.
 
+Formal proofs
+-------------
+
+``make formal`` proves the common FIFOs, the arbiter, the clock gate, the DMA's
+outstanding limits, the command processor's queue selection and abort capture,
+and the 32-bit performance counters with SymbiYosys. Yosys reads the RTL through
+``read_slang`` with ``SYNTHESIS`` defined, because sby takes only immediate
+assertions and the RTL's concurrent ones stay with Verilator. Each proof is a
+harness in ``formal/`` that instantiates the unit by its ports, drives every
+input freely under the assumptions listed below, and states the properties as
+immediate assertions on a model kept at the ports. Each target
+(``formal_fifo``, ``formal_dma`` and so on) runs every task of its ``.sby``
+file and records one result per task in ``build/results/formal_<name>``. A task
+passes only when sby reports ``PASS``. A counterexample or an unreached cover
+prints ``FAIL``, and an error, an undecided proof or a time-out
+(``FORMAL_TIMEOUT``, 3,600 s) prints ``undecided``. Both fail the target.
+
+The DMA, the command processor and the register block load registers through
+``uv_clock_gate``, whose behavioural model is a latch and an AND gate. We run
+their proofs, and the clock gate's own, in sby's multiclock mode, where Yosys
+turns every latch and flop into logic on the solver step, so a gated flop
+changes only on a rising edge of its gated clock, exactly as in silicon. The
+harnesses instantiate ``uv_formal_clock``, which assumes that the clock
+toggles on every solver step, so one clock cycle is two steps. It is a Verilog
+file read with ``read_verilog -formal``, because ``read_slang`` has no global
+clock, and ``read_slang`` sees an empty declaration of it as a black box. A
+simpler model that passes the clock through would let every gated flop load on
+every cycle, which is not the design. ``formal_clock_gate`` proves that a flop
+behind the gate always equals a flop with the same enable, and the same proof
+fails with the enable tied high.
+
+Every proof is unbounded, either by ABC's PDR or by k-induction in smtbmc. PDR
+needs nothing but the properties. Where PDR did not finish in an hour on the
+loaded machine, we prove the same properties by k-induction and add lemmas that
+tie the port model to the unit's own counters. Those lemmas name internal
+signals and are marked as such in the harness. Induction depths below are in
+solver steps, so 8-induction in a multiclock proof spans four clock cycles. The
+DMA and command processor proofs also run a bounded check (40 and 60 steps),
+so a broken design gives a trace rather than an undecided induction, and the
+counter proof's induction depth of 20 steps does the same for a counter that
+stops counting. Every proof has cover points, and an unreached one fails.
+
+====================== ============================================================== ==============
+Target                 Properties                                                     Method
+====================== ============================================================== ==============
+``formal_clock_gate``  ``uv_clock_gate``: a flop on the gated clock always holds      4-induction
+                       the value of a flop on the free clock loaded when the enable
+                       or the test enable is asserted
+``formal_fifo``        ``uv_fifo`` at depths 1, 3, 4 and 8 and ``uv_fifo_ram`` at 2,  PDR
+                       5 and 8: the count and ready follow the pushes and pops, no
+                       pop from empty, an arbitrary pushed entry leaves in order with
+                       its data, and the RAM FIFO shows an entry within two cycles
+                       and keeps one entry per cycle flowing
+``formal_arbiter``     ``uv_arbiter`` with 2 to 5 and 7 requesters: at most one       PDR
+                       grant, only to a requester, a grant whenever there is a
+                       request, and a waiting requester is passed over by fewer than
+                       N taken grants
+``formal_dma``         ``uv_dma``: at most 16 read and 8 write bursts outstanding at  8-induction,
+                       the AXI port, R and B always ready, AR and AW held with their  20-induction
+                       fields until ready, no W beat before its AW, WLAST exactly on  for the W
+                       beat AWLEN + 1 of each burst in AW order, and never 8 cycles   stream
+                       in a row without W valid while a burst owes beats
+``formal_cmd``         ``uv_cmd``: a job starts only from idle, on the                8-induction
+                       lowest-numbered queue that is pending, enabled and not halted,
+                       the running queue never changes before the job ends, each job
+                       ends once at its queue's head, and a job that does not end
+                       through the registers only ends ``ABORTED`` exactly when an
+                       abort of its queue came before its commit point or captured a
+                       tail beyond its index
+``formal_regs``        ``uv_regs``: a read of any 32-bit counter after two quiet      20-induction
+                       cycles returns the number of its events since reset or the
+                       last ``PERF_CTRL`` clear
+====================== ============================================================== ==============
+
+The memory side of the DMA is free under the AXI rules that the properties need:
+RLAST only for an outstanding read, and B only after the last W beat of its
+burst. The limit proofs allow any B or RLAST for an outstanding burst, which
+covers error responses and reordering between IDs. The clients are free apart
+from holding a request or data beat with its length until ready, so a client
+that stops pushing or stops taking data is included. The exceptions are the
+command processor (read client 0) and the traceback engine (read client 6),
+which read the landing RAM directly and hold ``rd_data_ready_i`` high, so the
+harness holds those two readies high and leaves the others free. The command processor's
+memory returns the four descriptor beats only after the request. Its register
+inputs follow the register block: a ring reset comes only after an idle cycle of
+its queue and clears the tail a cycle later, ``SQ_SIZE`` changes only with a
+ring reset, a tail stays below the size, and a doorbell never moves the tail
+onto the head, because a ring holds at most N - 1 jobs. Units never report
+``ABORTED`` themselves. The counter proof drives APB by its setup and access
+phases and checks one counter, chosen freely and held for the run.
+
+On the shared machine under a load of about 20, every one of the 28 tasks
+passed. The W stream's 20-induction took 1.5 to 2.5 minutes, the DMA's cover and
+bounded tasks 1.5 to 3 minutes, the command processor's bounded check 4 minutes
+and every other task under half a minute. A whole ``make formal`` took 15
+minutes.
+
+Faults planted on copies of the RTL made their targets fail. On the current
+design, a W engine that also ends a burst after its third beat left the W
+stream's 20-induction undecided, because ten cycles are too few to reach such a
+burst, and the bounded check then gave a counterexample at step 25. A command
+processor that forgets a pending abort range gave a counterexample at step 5
+against the lemma that ties the port model's abort range to the unit's pending
+flag. A clock gate with its enable tied high failed
+``formal_clock_gate``. A FIFO that writes at the read pointer, a round-robin
+mask that never moves and the counter clear of ``m01`` gave counterexamples
+when they were tried against the design before the clock gates came in, and
+have not been tried again since.
+
 Mutants
 -------
 
@@ -465,7 +645,8 @@ Column       Content
 ``old``      The line as it reads in the sources, without indentation
 ``new``      The line with the fault
 ``test``     Make target that must fail
-``status``   Empty, ``waived: <reason>`` or ``equivalent: <eqy file>``
+``status``   Empty, ``waived: <reason>``, ``equivalent: <eqy file>`` or
+             ``known: <reason>``
 ============ ===============================================================
 
 There are 30 mutants, three per unit, half of them in control logic:
@@ -491,7 +672,7 @@ and ``rtl/common`` belong to no unit and get no mutants.
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
 
-``make mutants-draw`` runs ``dv/mutants/draw.py``. For every unit that holds
+``make mutants-draw`` runs ``dv/mutants/mutants.py draw``. For every unit that holds
 fewer rows of a class than its share, it lists the unit's candidate lines of that
 class and draws the missing number with ``shuf``. The random source is a byte
 stream hashed from the seed ``ulva-mutants``, the unit, the class and the unit's
@@ -508,7 +689,7 @@ assertion), code under ```ifndef SYNTHESIS`` and conditions on parameters alone
 are never drawn. A line is control when it is an ``if`` or ``case`` condition or
 when its target's name contains a control word (``state``, ``valid``,
 ``ready``, ``start``, ``done``, ``count``, ``pending``, ``head``, ``tail``,
-``err`` and the others listed in ``mutant_lines.py``). Every other line is
+``err`` and the others listed in ``mutants.py``). Every other line is
 datapath.
 
 ============== ===============================================================
@@ -537,23 +718,33 @@ is committed before any run.
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` runs ``dv/mutants/run.py`` on every row, ``make
-mutants-<unit>`` on one unit's rows and ``MUTANT_IDS=m03,m07`` on chosen rows.
+``make mutants`` runs ``dv/mutants/mutants.py run`` on every row, ``make
+mutants-<unit>`` on one unit's rows and ``MUTANT_IDS="m03 m07"`` on chosen rows.
 It refuses a table with changes that are not committed, because the table must
-be committed before any run. It then checks that every row's old text is still
-at its line and stops with an error if one is not. Every named test then runs on an unchanged copy and must
-pass. After that each row is applied to a copy, the test is built and run, and
-the outcome is one of these:
+be committed before any run. ``make mutants-follow`` finds the line of every row
+again and writes the new numbers into the table. It maps the row's line through
+``git diff`` of its file since the table was last committed, and takes that line
+when it still reads the old text. Otherwise it keeps the row's own line if the
+text is there, or takes the only line of the file that reads the same. Many
+statements repeat in a file (``if (!rst_ni) begin`` or ``ram_req = 1'b1;``), so
+a row that git cannot follow and whose text appears on several lines is reported
+as not found, and is never moved to the nearest copy. The run itself uses each
+row's committed line, or the only line that reads the same, which it prints as
+``moved``. The run stops with an error when a row's old text is not found. Every
+named test then runs on an unchanged copy and must pass. After that each row is
+applied to a copy, the test is built and run, and the outcome is one of these:
 
 ============== ================================================================ =====
 Outcome        Meaning                                                          Kill
 ============== ================================================================ =====
 ``killed``     The run log shows a failed check (``FAIL``), an assertion        yes
-               (``%Error``) or the cycle watchdog (``%Fatal``)
+               (``%Error``), the cycle watchdog (``%Fatal``) or a
+               counterexample of a proof
 ``survived``   The test passed                                                  no
 ``no build``   The mutated copy did not build                                   no
 ``no verdict`` The run failed with none of those lines, because it hit five     no
-               times the unchanged run's time (at least 120 s) or crashed
+               times the unchanged run's time (at least 120 s), crashed, or a
+               proof ended undecided
 ``timeout``    Build and run took more than 1,200 s                             no
 ============== ================================================================ =====
 
@@ -571,8 +762,9 @@ column, and the next draw gives its unit a new line.
 
 Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
 repository that is built at the same relative paths, so the generated C++ is the
-same text in every slot and ccache shares the objects. The runner also builds
-the simulators with ``--output-groups 0``, so that a one-line change recompiles
+same text in every slot and ccache, when it is installed, shares the objects.
+Without ccache every slot compiles each of its simulators in full. Every
+simulator is built with ``--output-groups 0``, so that a one-line change recompiles
 a few generated files instead of a quarter of the model. On the shared 8-core
 machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
 62 s for a mutant of a protein top-level test (a full build alone takes about
@@ -581,7 +773,9 @@ machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
 and took 140 to 320 s. An element mutant of ``test_array`` took 12 to 17
 minutes, because the element is most of that model and both builds are
 recompiled. The first build of each simulator fills the cache and costs as much
-as a build without it.
+as a build without it. A cache named by ``CCACHE_DIR`` in the environment is
+kept, which is how CI lets the simulators of ``make test`` fill it first (see
+Continuous integration below).
 
 The table's first 27 rows were drawn once, for every unit but the traceback
 engine. The first run of the committed table, on a loaded machine, took 36
@@ -598,17 +792,237 @@ the stream reader's unpack release was split into two precomputed cases, and
 The traceback engine's rows ``m28`` to ``m30`` were drawn once
 ``traceback_protein`` passed. ``traceback_protein`` kills ``m28`` and ``m29``.
 ``m30`` changes the reset value of the walk's row register, which is loaded
-when a walk starts, and the first start after reset always walks, so it is the
-second waived row.
+when a walk starts, and the first start after reset always walks, so it is
+waived.
 
-``.ci/run`` runs ``make lint elab``, then ``make test`` with ``make mutants``
-beside it. Each seed of a test is its own target (``top_protein_search.first``),
-so ``make -j`` spreads long seeds over the cores, and a mutant's test stops at
-its first failing seed. The runner checks each model's unchanged copy once and
-starts that model's mutants as soon as its check has passed. Rows whose test is
-not in ``make test`` wait and run only when chosen with ``MUTANT_IDS``. The
-mutant step runs once the table is in the repository. Before that
-the step is skipped, and after it a missing or empty table fails.
+``m01`` inverts the clear of the 32-bit counters, so they hold 0 except for
+one cycle after a clear. No top-level test reads a counter after activity
+without clearing it first, so its row now names ``formal_regs``, whose counter
+proof kills it. ``m09`` gives the spill client 16 beats of staging instead of 32
+and the other two clients 32. That only slows the spill writer, and no document
+states the staging sizes, so it stays ``known`` until the architecture gives
+them. ``m31`` changes the reset value of the walk's ``parse_left_q``. Every job
+start and stop clears it before a header is checked against it, so no port can
+show it, and it stays ``known`` until a sequential equivalence proof covers it.
+
+A run of the new runner with ``MUTANT_IDS="m01 m09 m31 m02 m27 m07"`` on two
+slots killed ``m01`` (``formal_regs``, 8 s), ``m07`` (``test_dma``, 114 s),
+``m02`` and ``m27`` (``top_protein_reset`` and ``top_protein_errors``, about
+870 s each on a load of 40) and listed ``m09`` and ``m31`` as known, in 35
+minutes. The whole table was not run on this tree.
+
+After the traceback and area redesigns the rows were followed again. Four lines
+were gone and their rows moved to ``removed.tsv``. ``m05`` registered the ring
+end sum, which is now combinational. ``m06`` reset ``index_q``, which the
+command processor no longer has, so ``m30`` is the only waived row. ``m13``
+checked the profile loader's ``LoadPrime`` state, which is gone, and ``m21``
+cleared the spill beat's single word, which became an array of words. The draw
+added ``m32`` and ``m33`` (command processor, datapath), ``m34`` (profile loader,
+control) and ``m35`` (boundary input, datapath), so the table again has 30 rows,
+15 of them in control logic. Five rows had moved to a line whose text repeats in
+the file (``m01``, ``m14``, ``m23``, ``m24`` and ``m31``), and the old
+nearest-copy rule picked a different statement for each. ``m23`` even sat on an
+unchanged line number that now holds another state's ``ram_req = 1'b1;``. Their
+lines were set from git's diff and checked against the surrounding code, and
+the follow step now works that way itself.
+
+The table was then run with ``make mutants MUTANT_JOBS=3`` under a 2,000 s
+limit, on a machine with a load of 13 to 24, and ``m07`` and ``m08`` were run
+beside it with ``MUTANT_IDS="m07 m08" MUTANT_JOBS=1``. Eleven rows were killed
+(``m07``, ``m08``, ``m14`` to ``m17``, ``m19``, ``m20`` and ``m22`` to
+``m24``), each by its own test, and none survived. A protein top-level mutant
+took 390 to 530 s and ``m19`` took 1,013 s. Four rows had no baseline. The
+unchanged ``formal_regs`` did not elaborate, because its sources lack
+``uv_clock_gate`` (``m01``), and ``traceback_protein`` failed its seed ``alder``
+on the row handshake assertion of ``uv_traceback_sweep`` (``m28`` to ``m30``).
+The limit ended the run before ``m02`` to ``m04``, ``m10``, ``m12``, ``m18``,
+``m25`` to ``m27`` and ``m32`` to ``m35`` had a verdict, so those rows were not
+run on this tree.
+
+``m09`` is now killed by ``test_dma``, whose ``write_staging`` phase holds every
+write client's requests until its staging is full and checks the staged beats
+against the sizes of the architecture's staging table (32 for the spill client,
+16 for the others). ``m31`` stays ``known``. An eqy proof cannot decide it,
+because the two walks differ only in a reset value, and eqy either matches the
+register (and then finds the reset branches different) or proves from any
+state, where ``parse_left_q`` may differ while the walk is live.
+
+A hung mutant is ended by the top-level testbench's progress watchdog. While
+the block is busy, a run fails when no AXI handshake, APB write or interrupt
+edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
+left out, because the host polls ``Q_DONE`` while it waits. Each run prints its
+longest quiet stretch.
+
+The runner checks each model's unchanged copy once and starts that model's
+mutants as soon as its check has passed. A mutant's test stops at its first
+failing seed. Rows whose test is not in ``make test`` wait and run only when
+chosen with ``MUTANT_IDS``. The mutant step of CI runs once the table is in the
+repository. Before that the step is skipped, and after it a missing or empty
+table fails.
+
+Continuous integration
+----------------------
+
+``.ci/run`` builds every simulator of ``make test`` first (``make simulators``),
+and then runs ``make test`` with ``make mutants`` beside it. ``make lint elab``
+and ``make formal`` need no simulator, so they start with the builds at a lower
+priority (``nice -n 5``) and take the cores that the builds leave idle. The
+proofs start with their four longest tasks (``bmc`` of ``cmd`` and ``bmc``,
+``beats`` and ``cover`` of ``dma``).
+
+Each generated C++ file is compiled on its own (``--output-groups 0``). Before,
+Verilator grouped a top-level model into four files per kind, and the first
+group of the nucleotide model (the testbench and the root of the design) took
+391 s of CPU and 1.5 GB in one compiler, which held up every nucleotide seed.
+File by file the same model takes 950 s of CPU in all, but no file takes more
+than 50 s or 0.6 GB, so make spreads it over every core. The compilers of all
+simulators take their job slots from ``make -j`` (a sub-make per simulator),
+so at most eight run at once however many simulators are built. A make without
+a job server, such as a mutant's ``make -j1``, gives each simulator four slots
+of its own (``SIM_BUILD_JOBS``). The run-once code of the top-level and
+traceback models (constructors and the initial settle) is compiled at -O0,
+which took 193 s against 255 s at -O1 for the nucleotide model. The rest stays
+at -O1. With it at -O2 the nucleotide model took about 1,220 s of CPU to
+compile against about 890 s, and its seeds ran no faster when both binaries
+ran side by side (``bus_error_clients.first`` 90 s against 84 s of CPU,
+``strips.first`` 116 s against 112 s).
+
+CI builds the simulators with ``ROOT=.`` and ``BUILD_DIR=build``, the relative
+paths of the mutant runner's copies, and into the cache that the runner then
+uses (``build/ccache``). The generated C++ is the same text, so each copy's
+unchanged build comes from the cache, and only a mutant's changed files are
+compiled. Before, the copies compiled each model in full once, which we
+estimate at about a third of the mutants' 6,600 s of CPU.
+
+Each seed of a test is its own target (``top_protein_search.first``), so
+``make -j`` spreads seeds over the cores. A nucleotide seed takes 4 to 11 times
+the CPU of the protein seed of the same test, and the longest runs of ``make
+test`` are nucleotide ones: ``traceback_hits`` (339 s of CPU against 31 s for
+protein), the nucleotide array run (300 s at -O0), ``traceback_then_search``
+(233 s), ``throughput_strips`` (134 s) and ``strips`` (119 s). These and the
+other long nucleotide seeds start first, longest first, and the remaining
+nucleotide tests go ahead of the protein ones.
+
+A clean-clone run of this tree with an empty HOME passed in 2,863 s (47
+minutes 43 seconds) on eight cores. It shared the machine with two syntheses
+of the full design for its first 40 minutes and with the netlist simulations
+after that, so it had fewer than eight cores for most of its length.
+
+=========================== ======== ===================================
+Part                        Time     Result
+=========================== ======== ===================================
+Packages and tools          5 s
+Simulator builds            677 s
+Lint and elaboration        516 s    clean, beside the builds
+``make formal``             897 s    28 passed, beside the builds
+``make mutants``            1,231 s  28 killed, ``m30`` waived, beside
+                                     the tests
+``make test``               2,181 s  177 passed, 0 failed
+Whole run                   2,863 s  passed
+=========================== ======== ===================================
+
+The last full run of the earlier build, in which lint and elaboration ran
+first and each simulator was compiled in four groups, took 38 minutes 45
+seconds. Adding up the CPU of each part of the current build gives about
+2,700 s for the builds, 650 s for the proofs, 220 s for lint and elaboration,
+6,000 to 7,500 s for the seeds and about 4,400 s for the mutants. That is
+close to the 14,400 s that eight cores give in 30 minutes, so the run can fit
+only if the cores stay nearly all busy, and a run on a quiet machine has not
+been made.
+
+Coverage
+--------
+
+``make coverage`` builds every simulator again with Verilator line, branch and
+covergroup points (``COVERAGE=1``, in ``build/coverage``), runs the tests of
+``make test`` in both builds, and merges the data of every run with
+``verilator_coverage``. The model check is not a simulation and is left out.
+``COVERAGE_TESTS`` narrows the list, for example
+``make coverage COVERAGE_TESTS="top_protein_search.first test_dma"``. The report
+gives the lines and branch arms of each RTL file, merged over both builds, and
+the hits of every covergroup bin. Annotated sources are written beside it.
+
+The run fails when a test run fails or leaves no data, when an RTL file of
+either build has no data, when a file is below 90% of its lines or of its
+branch arms, and when a covergroup bin is not hit. A line is excluded, or a bin
+waived, only in ``dv/coverage/exclusions.tsv`` with its reason. An exclusion
+that no longer matches a line of its file fails the run too.
+
+The covergroups are in the top-level testbench. Records and completion entries
+are sampled on the AXI port when their write gets an OKAY response, so only
+what the block wrote counts.
+
+====================== ========================================= ==============================
+Covergroup             Bins                                      Sampled on
+====================== ========================================= ==============================
+``cg_completion``      Queue x completion code (4 x 8)           Completion entries, and
+                                                                 register-only completions when
+                                                                 the test reads ``Q_STATUS``
+``cg_result``          Strand x ``SAT``                          Hit and list records
+``cg_sequence_length`` 1, 2 to P - 1, P, P + 1, P + 2 to 65,534, Sequences of jobs whose
+                       65,535                                    results matched the model
+``cg_query_length``    1, 2 to P - 1, P, P + 1, P + 2 to 2P,     Queries of the same jobs
+                       2P + 1, 2P + 2 to 8,191, 8,192
+``cg_best_cell``       Best score at one column, or tied         Hits of the same jobs
+``cg_traceback``       Transcript, ``BAND``, ``LIMIT``, error,   Transcript headers, and the
+                       aborted                                   completion of a job whose
+                                                                 engine made a read
+``cg_memory``          Ready low on AR, AW and W, ready low on   Every cycle, and the first beat
+                       R and B from the block, a read burst      of each read burst or write
+                       overtaking an older one of another ID, a  response
+                       read beat between two beats of another
+                       burst, a write response overtaking
+``cg_bus_error``       Client x SLVERR or DECERR, read clients   R beats and B responses
+                       by ARID, write clients by AWID
+====================== ========================================= ==============================
+
+The flow was run once over ``make test`` of this design, before the traceback
+engine's timing registers and the traceback bench's own random stream, and was
+stopped after 150 of 169 runs because the machine was shared with other long
+runs. The runs that did not start were ``top_nucleotide_traceback_then_search``,
+``top_nucleotide_traceback_abort_search``, ``top_nucleotide_traceback_bus_error``,
+``top_nucleotide_traceback_band_latency`` and ``top_<build>_initial_state``
+(18 seeds in all). One run failed: seed cedar of ``traceback_protein``, whose
+long pair overran the bench's limit of that time (see below). On those runs
+every RTL file is at 90% or more of its lines and of its branch arms. Most
+files are at 100%, and these are not:
+
+============================== ================ ================
+Unit                           Lines            Branch arms
+============================== ================ ================
+``uv_boundary_refill.sv``      66/67            37/38
+``uv_cmd.sv``                  129/130          68/68
+``uv_db_stream_pair.sv``       59/59            27/28
+``uv_db_stream_reader.sv``     96/97            57/58
+``uv_hit_filter.sv``           82/83            54/54
+``uv_result_writer.sv``        28/30 (93.3%)    37/40 (92.5%)
+``uv_traceback.sv``            73/77 (94.8%)    74/76
+``uv_traceback_sweep.sv``      84/85            93/94
+``uv_traceback_walk.sv``       90/91            48/50 (96.0%)
+============================== ================ ================
+
+The 23 points not hit are mostly the default arms of state machines, and a
+few branches of the result writer, the traceback engine and its walk. The
+lines that the DMA files miss are all in the constant functions that size and
+place the landing and staging regions (17 in ``uv_dma_rd.sv``, 7 in
+``uv_dma_wr.sv``), which run only at elaboration and are excluded with that
+reason. ``make coverage`` writes every missed line and branch arm with its
+source text to ``missed.txt`` beside the report, and fails when a chosen test
+left no run.
+
+Four bins are waived: ready held low by the block on R and on B, a query of
+8,192 residues and a sequence of 65,535. The specification asks only that
+``RREADY`` and ``BREADY`` be low in reset and that every beat and response be
+taken, and the DMA holds both high after reset (its assertions ``RReadyHigh``
+and ``BReadyHigh``). The two longest lengths run only in
+``top_<build>_limits``, which is outside ``make test``. The only other bin
+that the stopped run did not hit was a write response overtaking an older one.
+``top_<build>_write_order`` traces pairs that use the scratch area while write
+responses take up to 4,000 cycles and return out of order between IDs, and
+fails if no write response overtook an older one. Its coverage runs on every
+seed of both builds hit that bin (6 to 21 times a run), and merged with the
+150 runs above they leave every file's figure unchanged and every bin that is
+not waived hit.
 
 Known failures
 --------------
@@ -616,9 +1030,8 @@ Known failures
 Tests that fail on their merits are kept out of ``make test`` and listed in
 ``TOP_TESTS_KNOWN_FAIL``, which ``make top_known_fail`` runs.
 
-``traceback_cycles`` misses its target of 100,000 cycles (see the figure
-above), so it is in ``TOP_TESTS_KNOWN_FAIL`` too. Every other test, the
-traceback tests of both builds and ``top_<build>_initial_state`` included, is in
+The list is empty. Every test, ``traceback_cycles``,
+``top_<build>_initial_state`` and ``top_<build>_write_order`` included, is in
 ``make test``.
 
 ``top_<build>_initial_state`` runs ``queues`` from the random initial states of
@@ -636,5 +1049,7 @@ with queries of more than 32 residues, where the engine must keep strip
 boundaries. A scratch area of 0 with a shorter query is not tested. The
 1000 x 1000 cycle figure is measured in the unit testbench only.
 
-The performance counters other than ``CELLS`` and ``SEQS``, the 64-bit counter
-capture, and an interrupt set and cleared in the same cycle are not checked.
+The 64-bit counters other than ``CELLS``, their high-word capture, and an
+interrupt set and cleared in the same cycle are not checked. ``formal_regs``
+proves the 32-bit counters against their event inputs, but at the top level
+only the events of ``SEQS`` are checked.

@@ -56,132 +56,208 @@ What works today, and is exercised by `make test`:
 - Performance counters.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
-  in both builds, with its unit bench and top-level tests in `make test`.
+  in both builds, with its unit bench and top-level tests in `make test`. In
+  the protein build it borrows the substitution rows of array elements 0 to 31,
+  and a strip's bottom row stays on chip when the sequence has at most 512
+  residues.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, `uv_protein.f` and `uv_nucleotide.f` file lists, `common/` shared blocks and cell wrappers |
-| `dv/` | Testbenches: `array/`, `dma/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `mutants/` the mutant table and its scripts |
+| `dv/` | Testbenches: `array/`, `dma/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `mutants/` the mutant table and its script |
+| `formal/` | SymbiYosys proofs and their harnesses |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `test_plan.rst` |
-| `syn/` | Elaboration checks, element area, synthesis, timing and area reports for the OpenROAD flow |
+| `syn/` | Elaboration checks, element area, synthesis, timing, area and layout reports for the OpenROAD flow, and the netlist simulation |
 | `sw/` | `uv_swa_regs.h`, the register map and memory formats for software |
 | `lint/` | Lint waivers, each with its reason |
 
 ## Running
 
-The tools are Verilator 5.052 or later, slang, Yosys with `read_slang`, g++,
-Python 3 and ccache, and for the targets outside CI the OpenROAD flow and
-OpenSTA.
+The tools are Verilator 5.052 or later, slang, Yosys with `read_slang`,
+SymbiYosys, Verible, g++, Python 3 and ccache, and for the targets outside CI
+the OpenROAD flow, OpenSTA and Icarus Verilog.
 
 ```
 make test               # every unit and top-level test, three named seeds each
-make lint elab          # Verilator -Wall and slang on both builds, Yosys checks
+make simulators         # every simulator of make test, built without running a test
+make lint elab          # Verilator -Wall, slang and the Verible format check, Yosys checks
 make mutants            # the committed mutant table, each row against its test
+make formal             # SymbiYosys proofs
+make coverage           # line, branch and covergroup coverage over the tests (outside CI)
 make top_known_fail     # tests that fail today (known issues), outside CI
 make element_area       # area and timing of one array and one traceback element per build (outside CI)
+make engine_timing      # area and timing of the traceback engine alone per build (outside CI)
 make synth              # OpenROAD flow synthesis of both builds (outside CI)
 make timing area        # slow-corner timing and unit areas of the synthesized netlists
+make place-<build>      # full-size floorplan, macro placement and placement (outside CI)
+make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both corners (outside CI)
+make layout-report-<build> layout-report-<build>-small  # figures of a finished layout run
+make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
-make traceback_cycles   # 1000 x 1000 protein traceback cycle count
+make traceback_cycles   # 1000 x 1000 protein traceback cycle count, in make test
 ```
 
-`.ci/run` installs what it needs and runs `make lint elab`, then `make test`
-with `make mutants` beside it. Each seed of a test is its own target (for
-example `top_protein_search.first`), so `make -j` spreads long seeds over the
-cores. `make synth` needs no memory-size override.
+`.ci/run` installs what it needs, builds every simulator (`make simulators`)
+and then runs `make test` with `make mutants` beside it. `make lint elab` and
+`make formal` run beside the builds at a lower priority, and the script prints
+the time of each part. Each generated C++ file of a simulator is compiled on
+its own, and the compilers of all simulators share the job slots of `make -j`.
+One model's C++ then spreads over every core, while no more compilers run than
+there are slots (each takes up to 0.6 GB). CI builds the simulators at the
+relative paths of the mutant runner's copies and into the same ccache, so the
+copies take their unchanged objects from the cache. Each seed of a test is its
+own target (for example `top_protein_search.first`), so `make -j` spreads long
+seeds over the cores, and the longest seeds start first. A mutant's test stops
+at its first failing seed. `make synth` needs no memory-size override.
 
 ## Measured results
 
+The table gives every target of the requirements beside its figure. Figures
+are for this design unless the line says otherwise.
+
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Protein element area before placement | 140.33 um^2 | 180 um^2 after placement | `make element_area` |
-| Nucleotide element area before placement | 58.86 um^2 | 60 um^2 after placement | `make element_area` |
-| Element register-to-register slack, four-element chain, slow corner | 438.5 ps protein, 425.2 ps nucleotide | at least 0 at 575 MHz | `make element_area` |
-| Traceback element area before placement | 299.66 um^2 protein, 211.19 um^2 nucleotide (410.18 and 303.63 before this design) | | `make element_area` |
-| Traceback element register-to-register slack, four-element chain | 613.1 ps protein, 618.1 ps nucleotide | at least 0 at 575 MHz | `make element_area` |
-| Cell updates per cycle, 2P query, lengths 100, 400, 1,000 (reduced sets) | protein 0.927 to 0.946 x P, nucleotide 0.934 to 0.941 x P | 0.92 x P | `make top_<build>_throughput_strips` |
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100 | protein 0.994 x P, nucleotide 0.988 x P | 0.92 x P | `make top_<build>_throughput_full_100` |
-| Cell updates per cycle, 2P query, 2,000 sequences of length 400 | protein 0.998 x P, nucleotide 0.997 x P | 0.92 x P | `make top_<build>_throughput_full_400` |
-| Cell updates per cycle, 2P query, 2,000 sequences of length 1,000 | protein 0.999 x P, nucleotide 0.999 x P | 0.92 x P | `make top_<build>_throughput_full_1000` |
-| 8,192-residue query against a set with a 65,535-residue sequence | protein passed 4,376 checks, nucleotide passed 1,233 checks | scores equal to a single pass | `make top_<build>_limits` |
-| 1000 x 1000 protein traceback | 112,224 cycles near-diagonal, 119,557 with long gaps | 100,000 | `make traceback_cycles` |
-| Standard-cell area, synthesized | protein 37,518 um^2 (array 17,467, traceback engine 10,868), nucleotide 46,769 um^2 (array 29,228, traceback engine 8,288) | | `make synth-<build> area-<build>` |
-| Macro area, synthesized | protein 21,144 um^2, nucleotide 21,021 um^2 | | `make area-<build>` |
-| Array share of standard-cell area | protein 46.6%, nucleotide 62.5% | at least 65% after placement | `make area-<build>` |
-| Worst setup slack, slow corner, 575 MHz | protein -310.9 ps, nucleotide -289.7 ps, all in the traceback engine (every other unit at least +258.7 ps protein, +264.0 ps nucleotide) | at least 0 | `make timing-<build>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 x P at length 100, on an earlier design | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
+| Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
+| Nucleotide element area after placement | not measured (the placement did not finish) | at most 60 um^2 | `make place-nucleotide` |
+| Array share of standard-cell area after placement | protein 44.0%, earlier design; nucleotide not measured | at least 65% | `make place-<build>` |
+| Array share of standard-cell area before placement | protein 55.9%, nucleotide 67.6% | | `make area-<build>` |
+| Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
+| Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
+| Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
+| Traceback element area before placement | 183.17 um^2 protein, 183.96 um^2 nucleotide | 110 um^2 | `make element_area` |
+| 1000 x 1000 protein traceback, transcript written | 83,507 cycles near-diagonal, 92,509 with long gaps | within 100,000 cycles | `make traceback_cycles` |
+| Standard-cell and macro area | protein 31,412 um^2 of standard cells (array 17,568, traceback engine 8,871) and 18,410 um^2 of macros (traceback engine 13,859); nucleotide 43,273 um^2 of standard cells (array 29,236, traceback engine 8,970) and 18,101 um^2 of macros (traceback engine 13,859) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Worst setup slack, slow corner, before placement | protein +162.6 ps, nucleotide +147.0 ps, no failing endpoint | at least 0 at 575 MHz | `make timing-<build>` |
+| Longest query against the longest sequence | nucleotide passed (1,233 checks, 55 minutes on a loaded machine) and protein passed (4,381 checks), both on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
+| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
+| Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
+| Mutants | 30 live rows: 28 killed, m31 known, m30 waived | every row killed, at most two waived | `make mutants` |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
+| CI on 8 cores, clean clone, empty HOME | passed in 47 minutes 43 seconds (177 tests passed, 28 proofs passed, 28 mutants killed) on a machine shared with two syntheses and the netlist simulations | under 30 minutes | `.ci/run` |
 
-The full-size throughput and limits runs were measured on earlier versions of
-the design, before the DMA registered its client requests and the boundary
-manager got one advance register per group of elements, and have not been rerun
-on this one. The reduced throughput runs, which `make test` repeats, were
-measured on this design.
-The throughput runs use read latency random up to 200 cycles and count
-`CELLS / BUSY`. The element figures come from Yosys with the ASAP7 slow-corner
-Liberty and the mapping settings of `syn/config.mk`, before placement. Timing of
-the synthesized netlist is before placement, with ideal clocks, no wire load
-and the reset arcs left out. Placement and routing (`make pnr`) were not run.
+The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
+first sequence read to the B response of the last record.
+
+| Phase | Near-diagonal | Long gaps |
+|---|---|---|
+| Forward pass | 36,282 | 36,096 |
+| Reverse pass | 36,032 | 28,271 |
+| Banded pass, first run | 5,767 | 9,733 |
+| Banded reruns of later windows | 3,306 | 16,298 |
+| Walk | 2,074 | 2,064 |
+| Transcript and ring writes | 43 | 44 |
+| Set-up | 3 | 3 |
+| Total | 83,507 | 92,509 |
+
+The placed protein figures come from `make place-protein` on the design before
+the traceback redesign and the area work (2 hours 11 minutes, 3.6 GB peak),
+with the flow's timing repair turned off. The element figures come from Yosys
+with the ASAP7 slow-corner Liberty and the mapping settings of `syn/config.mk`,
+before placement. Timing of the synthesized netlist is before placement, with
+ideal clocks, no wire load and the reset arcs left out. The throughput runs use
+read latency random up to 200 cycles and count `CELLS / BUSY`. The longest
+quiet stretch of any run of `make test` (no AXI handshake, APB write or
+interrupt while a job runs) is 3,068 cycles, against the progress watchdog's
+100,000.
 
 ## Known issues
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- The 1000 x 1000 protein traceback takes 112,224 cycles near-diagonal and 119,557
-  with long gaps (`make traceback_cycles`) against 100,000. Two designs were tried (132,855 and
-  179,245 cycles for the first). An earlier state of the second design, before
-  the fixes that made every unit bench seed pass, took 102,947 and 109,060. Strip switches cost about 80 cycles more than
-  planned, and an alignment whose band needs more than the 2,048-word direction
-  RAM reruns the banded pass from its start for each window, because the
-  checkpoint store of the band state is not built. Its cost therefore grows with
-  the square of the window count.
-- The traceback engine is 10,868 um^2 of standard cells in the protein build
-  and 8,288 um^2 in the nucleotide build against a budget of about 5,000 um^2,
-  so the array share is 46.6% (protein) and 62.5% (nucleotide) against 65%
-  (`make area-<build>`). Two rounds were tried: the element redesign with
-  registered job constants per group, then a slimmer traceback element (no
-  carried column, a 6-bit band, clock gates instead of enables) and the spill
-  staging FIFO in macros, which took the engine from 16,025 um^2. Most of what
-  is left is the 193-bit protein row of each of the 32 elements with its
-  32-to-1 select, and the engine's readers and their landing buffers.
-- Timing misses 575 MHz by 310.9 ps (protein) and 289.7 ps (nucleotide) before
-  placement (`make timing-<build>`), on paths inside the traceback engine only:
-  the residue reader's 48-bit next address after a strip change, the strip
-  geometry computed from the walk's row and the end column, and the work-list
-  and boundary readers' fill counts after a command processor state change. Two
-  rounds of fixes (registered DMA client ready outputs and split adders, then
-  registered traceback read requests, a registered direction RAM write and strip
-  width, registered DMA requests and per-group advance registers) took the
-  design from -747.6 ps and -656.3 ps. The walk's direction RAM read address is
-  still formed in the cycle of the read.
-- The DMA's read landing RAM stays at 256 beats. The clients of a database pass
-  need about 180 beats at 200 cycles of read latency, which is more than one row
-  of 128 x 64 macros, so halving it is not possible with the macro shapes here.
-  A lone client now gets a burst accepted every third cycle (not measured as a
-  limit, and the throughput runs stay above target).
+- The traceback engine misses its budgets: 8,871 um^2 (protein) and 8,970 um^2
+  (nucleotide) of standard cells against 5,000, and 13,859 um^2 of macros
+  against 8,000 (`make area-<build>`), and its element is 183 um^2 against 110
+  (`make element_area`). The direction RAM stays at 2,048 words, because
+  halving it roughly doubles the window reruns and would take the long-gap pair
+  past 100,000 cycles. The band as a column window per strip, which would drop
+  the band fields from the element, is not built. About 450 to 500 um^2 of the
+  engine are the registers that bring it to 575 MHz.
+- Timing is met only before placement, with ideal clocks and no wire load
+  (`make timing-<build>`). No placed or routed figure of this design exists.
+- The array share before placement is 55.9% in the protein build
+  (`make area-protein`) and 67.6% in the nucleotide build
+  (`make area-nucleotide`), against 65% after placement. These units miss
+  their standard-cell budgets (protein and nucleotide figures against the
+  budget, in um^2): the traceback engine (8,871 and 8,970 against 5,000), the
+  database streamer (1,067 against 950 and 1,218 against 1,200), the DMA (1,094
+  and 1,090 against 850), the registers (741 and 737 against 450), the command
+  processor (432 and 409 against 350), the hit filter (234 and 238 against 200)
+  and the result writer (151 and 155 against 150). The boundary manager (1,123
+  and 1,127) and the profile loader (126 and 88) are within theirs. Storing
+  registers inverted (the library's flops have only an inverted output) and
+  loading reset values synchronously would save about 130 um^2 in the
+  registers, command processor, DMA and hit filter, but would break the rule of
+  asynchronous reset, so it was not done.
+- The long-gap 1000 x 1000 pair's banded pass with reruns takes 26,031 cycles
+  against a budget of 12,000, and a strip switch costs about 116 cycles against
+  an aim of about 100.
+- The worst case of the longest pair (8,192 x 65,535) is estimated at about
+  16.8 million cycles per full pass, and the window reruns of a band that
+  covers the whole matrix at about 7 x 10^10 cycles, because there is no
+  checkpoint store. No make target runs it.
+- The profile loader reads the query as single-beat requests, so a strip
+  switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
+- The hit filter has no input FIFO of its own, so about 5 hits are buffered
+  (in the boundary manager's result FIFO) instead of 8, and bursts of very
+  short sequences stall the array sooner.
+- The stream readers read the reverse strand in one-beat bursts, six in
+  flight, which keeps 192 residues in flight per stream. No throughput test
+  runs the reverse strand.
+- The full-size throughput runs were measured on an earlier design, and
+  `make top_<build>_limits` on the design before the traceback engine's timing
+  registers.
+- `make place-protein` ran on an earlier design with the flow's timing repair
+  turned off, so its slack (-1,345.8 ps) is not a sign-off figure.
+  `make place-nucleotide` stopped in global placement, whose overflow stayed at
+  0.45 after 1,360 iterations (about 1 hour 40 minutes on a heavily loaded
+  machine).
+- `make pnr-protein-small` reached clock-tree synthesis and was stopped in
+  global routing. After clock-tree synthesis its worst setup slack at the slow
+  corner is -107.6 ps, on the paths from `tb_sel_i` through the array to
+  `tb_sub_o`, which the SDC gives a third of the period at each port, and its
+  worst hold slack at the fast corner is +0.01 ps. The clock-gate trees were
+  built. `make pnr-nucleotide-small` was not run. The whole design at reduced
+  size is about 220,000 cells, too large to route here, so the routed reduced
+  build is the array alone.
+- `make coverage` has not run to the end over `make test`. Its one run, on
+  the design before the traceback timing registers and the traceback bench's
+  own random stream, was stopped after 150 of 169 runs on a shared machine:
+  four nucleotide traceback tests and `top_<build>_initial_state` did not run,
+  and seed cedar of `traceback_protein` overran the bench's cycle limit of that
+  time (the pair is now `make traceback_wide_band`, which passes). Per-file
+  figures are in `doc/test_plan.rst`, Coverage. Four bins are waived with
+  their reasons in `dv/coverage/exclusions.tsv`.
+- The traceback unit bench's memory model still draws its latencies from the
+  simulator's shared generator, so a coverage build and a plain build of the
+  same seed run the same stimulus with other memory timing.
+- The proofs' induction lemmas name internal registers of `uv_dma`, `uv_cmd`
+  and `uv_regs`, so a rework of those internals needs the harnesses refitted.
+  The DMA proof covers outstanding limits and W and B completion, not read
+  data.
+- Mutant m31 survives every test and is marked `known`: every job start and
+  stop clears the register before it is read, and eqy cannot decide a changed
+  reset value. m30 (a reset value loaded before any use) is waived.
+- `.ci/run` took 47 minutes 43 seconds on 8 cores against the aim of 30
+  minutes, on a machine shared with other long runs, and it has not been timed
+  on a quiet machine. Its parts' CPU adds up to close to what eight cores give
+  in 30 minutes (`doc/test_plan.rst`, Continuous integration), so the aim may
+  be missed even there.
+- The review table marks six rows as not checked yet in whole or in part
+  (DR-3, DR-10, DR-11, DR-15, DR-17 and DR-18 in part), each with its reason,
+  in `doc/design_review.rst`.
+- `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
+  and `syn/engine_timing.tcl` repeats the mapping set-up of
+  `syn/element_area.tcl`. Neither has been folded into its twin yet.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
 - Refill look-ahead is four sequences per stream, so long runs of very short
   sequences may see idle slots in refill strips (not measured).
-- The nucleotide element is 58.86 um^2 before placement (`make element_area`)
-  against 60 um^2 after placement and an aim of 55 um^2 before it. Placement
-  was not run. The 111 flops (32.37 um^2) are what the two-step, two-stream
-  scheme needs, and two redesigns (74.75 to 59.46, then 58.86 um^2) did not
-  reach the aim.
-- Two of the 30 mutants in `dv/mutants/mutants.tsv` (m01, m09) survive every
-  test tried, and a third (m31, drawn in place of m11, whose line is gone)
-  survived `top_protein_search`. They are marked `known` there with their
-  reasons, so `make mutants` lists them without running them and `make
-  mutants-known` runs them. Two (m06 and m30, reset values loaded before any
-  use) are waived. No eqy proof was written.
-- `make format-check` fails on the testbench files and on some RTL files, which
-  are not Verible-formatted.
-- A clean-clone `.ci/run` with an empty HOME takes about 35 minutes on 8 cores
-  (lint and elab 1.5 minutes, then `make test` with `make mutants` beside it),
-  over the half-hour aim of the sign-off plan. The nucleotide top-level tests,
-  the traceback tests above all, are the long pole.
 - The stream readers need about 3 cycles per sequence to set up, so sequences
   shorter than about 3 residues run below one residue per cycle.
 - When both streams are starved at a pass start, the array clocks idle slots,
@@ -191,5 +267,3 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   reset synchronizer's simulation model holds its output high until it has seen
   the input reset low. The traceback unit bench drives `uv_traceback` without
   the synchronizer and starts with its reset low.
-- The coverage and formal targets of the sign-off plan are not built, and
-  `make pnr` was not run.
