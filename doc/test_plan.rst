@@ -444,7 +444,7 @@ cycles per traced pair, and a run also fails when the engine is busy with no
 AXI handshake for 100,000 cycles.
 
 ``traceback_wide_band`` runs one protein pair kept as a file
-(``dv/traceback/fixtures/wide_band.txt``): a query of 752 residues whose best
+(``dv/tests/cases/traceback_wide_band.txt``): a query of 752 residues whose best
 alignment runs corner to corner over 1,795 columns, so its band is 1,071
 diagonals wide, takes 14 windows of the direction RAM and two walks, and the run
 takes about 589,000 cycles.

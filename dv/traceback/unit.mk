@@ -42,11 +42,11 @@ traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
 	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles)
 	@grep 'traceback cycles' $(RESULTS)/$@/cycles.log
 
-# Protein pairs kept as files in fixtures/, one run each
+# Protein pairs kept as files in dv/tests/cases/, one run each
 TRACEBACK_FIXTURES := wide_band
 
 $(TRACEBACK_FIXTURES:%=traceback_%): traceback_%: $(BUILD_DIR)/traceback_protein/Vtb_traceback
-	@$(call run_sim,$*,$<,1,+seed=$* +phase=fixture +fixture=$(TRACEBACK_DV_DIR)/fixtures/$*.txt)
+	@$(call run_sim,$*,$<,1,+seed=$* +phase=fixture +fixture=$(DV)/tests/cases/traceback_$*.txt)
 
 .PHONY: $(TRACEBACK_FIXTURES:%=traceback_%)
 
