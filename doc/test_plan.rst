@@ -847,6 +847,28 @@ because the two walks differ only in a reset value, and eqy either matches the
 register (and then finds the reset branches different) or proves from any
 state, where ``parse_left_q`` may differ while the walk is live.
 
+Four of the rows that left as gone had only moved to rewritten lines, and they
+are back in the table with their own ids and faults. ``m05`` turns the plus of
+the command processor's combinational ``ring_sum`` into a minus, on the line
+that ``m33`` also faults. ``m11`` clears the stream reader's drain flag, which
+frees its residue store, only when a sequence and a beat end together instead
+of when either ends. ``m13`` inverts the ``LoadPlan`` branch that primes the
+profile loader's ``row_q`` with P - 1. Three lines of ``uv_profile.sv`` read the
+same, so the runner places it by its own line number. ``m21`` fills the spill
+beat's ``words`` with ones instead of zeros. ``m32`` to ``m35`` were drawn while
+those rows were out, and they stay, so the table has 34 rows. ``m06`` stays in
+``removed.tsv``, because the running job's descriptor index is now
+``fetch_q.desc_index``, a register behind the fetch clock gate with no reset.
+
+We ran the four rows with ``MUTANT_IDS=m05,m13,m21,m11 MUTANT_JOBS=1`` on a load
+of 12 to 18. All four were killed, in 63 to 87 s each and 818 s with the
+baseline of the three protein tests. ``m05`` let a ring that passes the top of
+the address space through, so ``top_protein_errors`` saw a completion record
+where it expected a register-only halt. ``m11`` failed the reader's
+``RequestInQueue`` assertion in ``top_protein_search``, ``m13`` hung
+``top_protein_search`` until the progress watchdog ended it, and ``m21`` failed
+the padding check of ``top_protein_strips``.
+
 A hung mutant is ended by the top-level testbench's progress watchdog. While
 the block is busy, a run fails when no AXI handshake, APB write or interrupt
 edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
