@@ -101,6 +101,7 @@ ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 help:
 	@echo "targets: lint elab simulators test format-check clean"
 	@echo "  mutants-draw, mutants-follow, mutants, mutants-known, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
+	@echo "  mutant_equiv_<id> for the equivalence proof of one surviving mutant of: $(EQUIV_IDS)"
 	@echo "  formal, formal_<proof> for one proof of: $(FORMAL_PROOFS)"
 	@echo "  coverage (COVERAGE_TESTS to choose the tests)"
 	@echo "  outside CI: synth-<build>, area-<build>, timing-<build>, element_area,"
@@ -192,7 +193,7 @@ $(ALL_TESTS:%=done-%): done-%: %
 
 # Verible formatting of every RTL, testbench, proof and netlist bench file
 FORMAT_SOURCES = $(sort $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh \
-  $(DV)/*/*.sv $(DV)/*/*.svh $(ROOT)/formal/*.sv $(SYN)/*.sv))
+  $(DV)/*/*.sv $(DV)/*/*.svh $(DV)/mutants/equiv/*.sv $(ROOT)/formal/*.sv $(SYN)/*.sv))
 
 format-check:
 	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "error: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }

@@ -645,7 +645,7 @@ Column       Content
 ``old``      The line as it reads in the sources, without indentation
 ``new``      The line with the fault
 ``test``     Make target that must fail
-``status``   Empty, ``waived: <reason>``, ``equivalent: <eqy file>`` or
+``status``   Empty, ``waived: <reason>``, ``equivalent: <file>`` or
              ``known: <reason>``
 ============ ===============================================================
 
@@ -750,10 +750,9 @@ Outcome        Meaning                                                          
 
 The run ends with ``mutants: N killed, M survived`` and fails unless every row
 is killed or is a survivor whose status accepts it. A survivor gets a new test
-that kills it (its test column then names that test), or an eqy proof
-(``equivalent: <file>``, a file in ``dv/mutants/eqy/`` that the runner runs in the
-mutant's copy, with the unchanged sources in ``../pristine/rtl``), or a waiver
-with its reason. At most two rows may be waived. A survivor that has none of
+that kills it (its test column then names that test), a proof of equivalence
+(``equivalent: <file>``, see Equivalence proofs below), or a waiver with its
+reason. At most two rows may be waived. A survivor that has none of
 these yet is marked ``known: <reason>``. Like a test in the known-fail list, it
 stays in the table and in the README's known issues, ``make mutants`` lists it
 without running it, and ``make mutants-known`` runs only those rows. A row that does not build or
@@ -859,6 +858,71 @@ failing seed. Rows whose test is not in ``make test`` wait and run only when
 chosen with ``MUTANT_IDS``. The mutant step of CI runs once the table is in the
 repository. Before that the step is skipped, and after it a missing or empty
 table fails.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A survivor whose fault can never reach a port is proved equivalent by a tool.
+The runner runs the proof in the mutant's copy once its test has passed, and
+counts the row only when the proof passes. An eqy file sits in
+``dv/mutants/eqy/`` and reads the unchanged sources from ``../pristine/rtl``. An
+sby file in ``dv/mutants/equiv/`` is a miter, run by ``make mutant_equiv_<id>``.
+That target copies the unit's file, applies the row to its line the way the
+runner does, renames the module with the row id and writes it to the build
+folder. The harness instantiates the unchanged unit and the copy with every
+input shared, holds both in reset for the first cycle (later resets are free)
+and asserts that every output is equal in every cycle. Flops and latches without
+reset are assumed equal in the first solver step only, because the mutant is the
+same flops with one reset value changed. The target fails unless every task of
+the sby file reports PASS. The runner sets ``MUTANT_EQUIV_RTL`` to its pristine
+copy, because the slot's own ``rtl/`` holds the mutant while the proof runs.
+
+Both miters close by k-induction in smtbmc. As lemmas we assert that every
+other register, latch and FIFO entry of the unit is equal in both copies, and
+that the mutated register is equal except in the state in which it is reloaded
+before anything reads it:
+
+======= ================================= ============================= ==========
+Row     Lemma on the mutated register     Induction                     Time
+======= ================================= ============================= ==========
+``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            85 to 95 s
+        with ``kept_q`` still all ones
+``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 26 s for
+        ``live_q`` low                    for the clock gates), protein each build
+                                          and nucleotide builds
+======= ================================= ============================= ==========
+
+The times are single runs of ``make mutant_equiv_<id>`` on one core of the
+loaded machine. An earlier miter of the whole db_stream walk without lemmas
+was still undecided after 30 minutes of PDR. The ``m30`` miter does not
+compare the 512 words of the walk's run RAM, because a hierarchical reference
+to the words turns the array into flops with a quadratic write decoder. That
+design took five minutes to prepare, and the solver had not finished four
+minutes later. The miter asserts instead that every input of the RAM is equal
+in both copies and assumes that its read data is equal. This is sound, because
+up to the first failing cycle the two RAMs have seen the same writes and
+reads.
+
+We checked that each miter can fail on planted differences, applied to a
+scratch copy of the mutant and never committed:
+
+* ``m31`` with the same fault also on the second clear of ``parse_left_q``,
+  the one that every start and stop takes. The lemma failed at step 3 from
+  reset.
+* ``m31`` with headers taken while the walk is not live. The clock gate
+  lemmas failed at step 1.
+* ``m31`` with a done output that shows the reset value of ``parse_left_q``.
+  The port assertion failed from reset.
+* ``m30`` with an idle output that shows ``row_q``. The port assertion failed
+  from reset.
+* ``m30`` with a row loaded one short at a walk start. The induction failed,
+  and a 6-step bounded check failed the lemma at step 2.
+* ``m30`` with inverted run RAM write data. A 12-step bounded check failed
+  the RAM input lemma.
+
+A copy of the ``m31`` row with its line set to the second clear alone also
+ran through the runner's ``prove_equivalent``, which reported that sby did not
+prove it equivalent.
 
 Continuous integration
 ----------------------

@@ -35,3 +35,5 @@ mutants-known:
 
 $(MUTANT_UNIT_NAMES:%=mutants-%): mutants-%:
 	@$(MAKE) mutants MUTANT_UNITS=$*
+
+include $(MUTANTS_DIR)/equiv/equiv.mk

@@ -568,7 +568,20 @@ def outcome(slot, test, code):
 
 
 def prove_equivalent(slot, row, environment):
-    script = slot / "dv" / "mutants" / "eqy" / row["status"].split(":", 1)[1].strip()
+    name = row["status"].split(":", 1)[1].strip()
+    if name.endswith(".sby"):
+        # A miter of the unit and its mutant. The slot's rtl/ holds the mutant,
+        # so the unchanged sources come from the pristine copy, and only a PASS
+        # of every task counts.
+        if not (slot / "dv" / "mutants" / "equiv" / name).exists():
+            return f"its sby file {name} is missing"
+        target = f"mutant_equiv_{row['id']}"
+        command = ["make", "ROOT=.", "BUILD_DIR=build", f"MUTANT_EQUIV_RTL={slot.parent / 'pristine' / 'rtl'}", target]
+        with (slot / "equiv.log").open("w") as log:
+            code = subprocess.run(command, cwd=slot, env=environment, stdout=log, stderr=subprocess.STDOUT).returncode
+        verdicts = re.findall(rf"^(\S+) {target} ", (slot / "equiv.log").read_text(errors="replace"), re.MULTILINE)
+        return None if code == 0 and verdicts and set(verdicts) == {"PASS"} else "sby did not prove it equivalent"
+    script = slot / "dv" / "mutants" / "eqy" / name
     if not script.exists():
         return f"its eqy file {script.name} is missing"
     with (slot / "eqy.log").open("w") as log:
