@@ -885,23 +885,22 @@ before anything reads it:
 ======= ================================= ============================= ==========
 Row     Lemma on the mutated register     Induction                     Time
 ======= ================================= ============================= ==========
-``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            85 to 95 s
+``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            88 to 91 s
         with ``kept_q`` still all ones
-``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 26 s for
-        ``live_q`` low                    for the clock gates), protein each build
+``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 25 to 27 s
+        ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
 ======= ================================= ============================= ==========
 
-The times are single runs of ``make mutant_equiv_<id>`` on one core of the
-loaded machine. An earlier miter of the whole db_stream walk without lemmas
-was still undecided after 30 minutes of PDR. The ``m30`` miter does not
-compare the 512 words of the walk's run RAM, because a hierarchical reference
-to the words turns the array into flops with a quadratic write decoder. That
-design took five minutes to prepare, and the solver had not finished four
-minutes later. The miter asserts instead that every input of the RAM is equal
-in both copies and assumes that its read data is equal. This is sound, because
-up to the first failing cycle the two RAMs have seen the same writes and
-reads.
+The times are what sby reported for three runs of each miter, each on one core
+of the loaded machine. An earlier miter of the whole db_stream walk without
+lemmas was still undecided after 30 minutes of PDR. The ``m30`` miter does not
+compare the 512 words of the walk's run RAM, because a hierarchical reference to
+the words turns the array into flops with a quadratic write decoder. That design
+took five minutes to prepare, and the solver had not finished four minutes
+later. The miter asserts instead that every input of the RAM is equal in both
+copies and assumes that its read data is equal. This is sound, because up to the
+first failing cycle the two RAMs have seen the same writes and reads.
 
 We checked that each miter can fail on planted differences, applied to a
 scratch copy of the mutant and never committed:

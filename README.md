@@ -136,7 +136,7 @@ are for this design unless the line says otherwise.
 | Longest query against the longest sequence | nucleotide passed (1,233 checks, 55 minutes on a loaded machine) and protein passed (4,381 checks), both on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 30 live rows: 28 killed; m30 and m31 proved equivalent by sby miters (26 s per build for m31, 85 to 95 s for m30), not yet run through `make mutants` with that status | every row killed, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 30 live rows: 28 killed; m30 and m31 proved equivalent by sby miters (25 to 27 s per build for m31, 88 to 91 s for m30), not yet run through `make mutants` with that status | every row killed, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
 | CI on 8 cores, clean clone, empty HOME | passed in 47 minutes 43 seconds (177 tests passed, 28 proofs passed, 28 mutants killed) on a machine shared with two syntheses and the netlist simulations | under 30 minutes | `.ci/run` |
 
