@@ -163,10 +163,14 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 # folder under $(RESULTS), and a marker shows that the target completed. A
 # target that records no run counts as one run, passed only if it completed.
 # A target that fails without recording a failed run counts one failure more.
+# The list of tests and the end marker let the mutant runner take these runs as
+# its baselines while they come in.
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
+	@echo $(ALL_TESTS) > $(RESULTS)/tests
 	@$(MAKE) -k $(TEST_FIRST) $(call reverse,$(ALL_TESTS:%=done-%)) || true
+	@touch $(RESULTS)/finished
 	@pass=0; fail=0; \
 	for t in $(ALL_TESTS); do \
 	  mkdir -p $(RESULTS)/$$t; \

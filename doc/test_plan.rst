@@ -763,9 +763,28 @@ column, and the next draw gives its unit a new line.
 Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
 repository that is built at the same relative paths, so the generated C++ is the
 same text in every slot and ccache, when it is installed, shares the objects.
-Without ccache every slot compiles each of its simulators in full. Every
-simulator is built with ``--output-groups 0``, so that a one-line change recompiles
-a few generated files instead of a quarter of the model. On the shared 8-core
+Without ccache every slot compiles each of its simulators in full. The makes of
+all slots take their jobs from one job server, which is that of the make that
+started the runner (``make -j8 mutants``) or else one with a job per core. A
+mutant's make runs one target at a time, so its seeds run in order, while the C++
+of its simulator spreads over whatever job slots are free.
+
+Every simulator is built with ``--output-groups 0``, so that a change recompiles
+only the generated files whose text changed, as long as the headers stay the
+same. Every generated file of a top-level model includes the precompiled header,
+which holds the header of the flattened testbench class, and each of the faults
+of ``m12``, ``m25`` and ``m34`` changed the members of that class. ``m25``
+changed the text of only 11 of the 137 files of the protein model, but its build
+compiled the whole model again (139 of its 144 objects missed the cache). A
+top-level mutant therefore costs a full compile of its model, which we measured
+at 626 s of CPU for the protein model at -O1 and 320 s at -O0 (no ccache, two
+jobs). The -O0 binary ran ``top_protein_search.first`` in 60 s against 16 s,
+side by side with the -O1 one. Mutants are still built at -O1. A -O0 mutant
+would save about 300 s of CPU per top-level row, but it needs baselines of its
+own, run at 3.7 times the seed time, instead of make test's, and that trade has
+not been tried on a whole run.
+
+On the shared 8-core
 machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
 62 s for a mutant of a protein top-level test (a full build alone takes about
 130 s there when the machine is quiet), 7 to 23 s for a DMA mutant and about
@@ -853,12 +872,25 @@ edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
 left out, because the host polls ``Q_DONE`` while it waits. Each run prints its
 longest quiet stretch.
 
-The runner checks each model's unchanged copy once and starts that model's
-mutants as soon as its check has passed. A mutant's test stops at its first
-failing seed. Rows whose test is not in ``make test`` wait and run only when
-chosen with ``MUTANT_IDS``. The mutant step of CI runs once the table is in the
-repository. Before that the step is skipped, and after it a missing or empty
-table fails.
+Each test of the table must pass on the unchanged copy before its mutants run.
+The runner runs these baselines itself, or it takes them from a ``make test`` of
+the same tree when it is given that run's results folder (``MUTANT_BASELINE``,
+as in CI). Then it waits for each test's seeds there. It still runs a baseline
+of its own for a test that make test does not run (``formal_regs``), when a
+source is newer than the start of a seed, and when the mutants get Verilator
+flags of their own (``MUTANT_VL_FLAGS``), because their binaries then differ
+from make test's. A mutant's seed may take twenty times the longest seed of its
+baseline (at least 120 s), and a run that reaches that limit is a time-out,
+never a kill. The factor is that large because a fault that slows the block runs
+on until the cycle watchdog ends it, and the watchdog's 2,000,000 cycles are 15
+times the 134,000 cycles of ``top_protein_search.first``. A mutant's build has a
+limit of its own (``--build-limit``, 3,600 s), which only guards against a hung
+tool, so the wall-clock limit of a row is that plus its seeds' limits. A
+mutant's test stops at its first failing seed, and the runner prints each row's
+build time beside its total. Rows whose test is not in ``make test`` wait and
+run only when chosen with ``MUTANT_IDS``. The mutant step of CI runs once the
+table is in the repository. Before that the step is skipped, and after it a
+missing or empty table fails.
 
 Continuous integration
 ----------------------
@@ -876,23 +908,54 @@ group of the nucleotide model (the testbench and the root of the design) took
 391 s of CPU and 1.5 GB in one compiler, which held up every nucleotide seed.
 File by file the same model takes 950 s of CPU in all, but no file takes more
 than 50 s or 0.6 GB, so make spreads it over every core. The compilers of all
-simulators take their job slots from ``make -j`` (a sub-make per simulator),
-so at most eight run at once however many simulators are built. A make without
-a job server, such as a mutant's ``make -j1``, gives each simulator four slots
-of its own (``SIM_BUILD_JOBS``). The run-once code of the top-level and
-traceback models (constructors and the initial settle) is compiled at -O0,
-which took 193 s against 255 s at -O1 for the nucleotide model. The rest stays
-at -O1. With it at -O2 the nucleotide model took about 1,220 s of CPU to
-compile against about 890 s, and its seeds ran no faster when both binaries
-ran side by side (``bus_error_clients.first`` 90 s against 84 s of CPU,
-``strips.first`` 116 s against 112 s).
+simulators take their job slots from ``make -j`` (a sub-make per simulator), so
+at most eight run at once however many simulators are built. A make without a
+job server gives each simulator four slots of its own (``SIM_BUILD_JOBS``). The
+run-once code of the top-level and traceback models (constructors and the
+initial settle) is compiled at -O0, which took 193 s against 255 s at -O1 for
+the nucleotide model. The rest stays at -O1. With it at -O2 the nucleotide model
+took about 1,220 s of CPU to compile against about 890 s, and its seeds ran no
+faster when both binaries ran side by side (``bus_error_clients.first`` 90 s
+against 84 s of CPU, ``strips.first`` 116 s against 112 s).
 
 CI builds the simulators with ``ROOT=.`` and ``BUILD_DIR=build``, the relative
 paths of the mutant runner's copies, and into the cache that the runner then
 uses (``build/ccache``). The generated C++ is the same text, so each copy's
-unchanged build comes from the cache, and only a mutant's changed files are
-compiled. Before, the copies compiled each model in full once, which we
-estimate at about a third of the mutants' 6,600 s of CPU.
+unchanged build comes from the cache, but a top-level mutant still compiles
+nearly its whole model (see Mutants above).
+
+``make test`` and ``make mutants`` take their jobs from one job server that
+``.ci/run`` opens with a job per core, so together they never run more than
+eight jobs, and the mutants take every core once the tests end. Before, each of
+the four mutant slots ran ``make -j1``, whose simulator build had four compilers
+of its own, beside the eight jobs of make test, so up to 24 compilers and
+simulations shared the eight cores. The mutants now run in one slot per core
+and take the passed seeds of make test as their baselines. make test starts the
+table's tests first, ``top_nucleotide_search`` ahead, so that their rows can
+start early.
+
+We timed both runners on the shared machine, with a load of 8 to 20 from other
+jobs. The old runner on two slots took 515 s for ``m25`` and 517 s for ``m34``,
+run side by side. Each spent 47 s in Verilator, 448 s compiling with four
+compilers of its own and 11 s until the progress watchdog ended its first seed.
+``m12`` alone took 492 s: 135 s in Verilator, about 300 s compiling and about 40
+s for its first seed, which failed on the reverse-strand records. In CI four
+such slots ran beside the eight jobs of make test, so the nucleotide model's 950
+s of compiler CPU got a small share of the cores, which we take to be why
+``m12`` reached the runner's fixed limit of 1,200 s there. With the job server
+(``make -j4 mutants MUTANT_IDS=m12,m25 MUTANT_JOBS=2``), ``m25`` took 315 s, of
+which 305 s were its build on at most three jobs. ``m12`` took 169 s, but its
+objects were still in the cache from the earlier run, so that figure includes no
+compile.
+
+A protein top-level mutant costs about 700 s of CPU, so the 18 protein rows that
+run alone need about 12,600 s of the 14,400 s that eight cores give in 30
+minutes. With the seeds of make test (6,000 to 7,500 s) and the builds, CI
+cannot finish in 30 minutes while each top-level mutant compiles its whole
+model. Taking the baselines from make test saves their seeds and the unchanged
+builds in the slots, which we estimate at 1,000 to 2,000 s of CPU. The whole of
+``.ci/run`` has not been run with the job server, only a reduced copy of it with
+two tests and two rows, which passed.
 
 Each seed of a test is its own target (``top_protein_search.first``), so
 ``make -j`` spreads seeds over the cores. A nucleotide seed takes 4 to 11 times

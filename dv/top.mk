@@ -82,11 +82,12 @@ endef
 $(foreach b,protein nucleotide,$(eval $(call top_init_rule,$(b))))
 TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 
-# The longest runs, longest first, which make test starts ahead of every other
-# seed so that none of them starts late and holds up the end of the run. A
-# nucleotide run takes 4 to 11 times the CPU of the protein run of the same
-# test (traceback_hits 339 s against 31 s), and the reversed test list already
-# puts every other nucleotide test ahead of the protein ones.
+# The longest runs, longest first, which make test starts right after the mutant
+# table's tests and ahead of every other seed, so that none of them starts late
+# and holds up the end of the run. A nucleotide run takes 4 to 11 times the CPU
+# of the protein run of the same test (traceback_hits 339 s against 31 s), and
+# the reversed test list already puts every other nucleotide test ahead of the
+# protein ones.
 TOP_SLOW_TESTS := traceback_hits traceback_then_search throughput_strips strips bus_error_clients \
   traceback_abort_search traceback_bus_error traceback_list
 TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \

@@ -7,6 +7,7 @@ MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 MUTANT_WORK ?= $(BUILD_DIR)/mutants
 MUTANT_UNITS ?=
 MUTANT_IDS ?=
+MUTANT_BASELINE ?=
 MUTANT_UNIT_NAMES := $(shell awk -F'\t' '!/^\#/ && $$1 != "unit" {print $$1}' $(MUTANTS_DIR)/units.tsv)
 MUTANTS := python3 -B $(MUTANTS_DIR)/mutants.py --root $(ROOT) --table $(MUTANT_TABLE)
 
@@ -24,10 +25,26 @@ mutants-draw:
 mutants-follow:
 	@$(MUTANTS) follow
 
-# Rows whose test is not in make test yet wait, unless chosen with MUTANT_IDS
+# Rows whose test is not in make test yet wait, unless chosen with MUTANT_IDS.
+# MUTANT_BASELINE names the results folder of a make test of the same tree, whose
+# passed tests then need no baseline run of their own (CI runs both side by side).
 mutants:
 	@$(MUTANTS) run --work $(MUTANT_WORK) --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' \
-	  --ids '$(MUTANT_IDS)' --ci-tests '$(ALL_TESTS) $(FORMAL_TARGETS)'
+	  --ids '$(MUTANT_IDS)' --ci-tests '$(ALL_TESTS) $(FORMAL_TARGETS)' \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
+
+# The runner's make of one mutant runs one target at a time, so the seeds run in
+# order and stop at the first failure. The C++ sub-make of its simulator still
+# takes job slots from the job server.
+ifdef MUTANT_SERIAL
+.NOTPARALLEL:
+endif
+
+# The table's tests go first in make test, the long nucleotide ones ahead, so
+# that their rows can start early
+MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && $$1 != "id" && $$10 !~ /^known:/ {print $$9}' $(MUTANT_TABLE) 2> /dev/null))
+TEST_FIRST := $(foreach t,$(filter top_nucleotide_%,$(MUTANT_TESTS)) $(filter-out top_nucleotide_%,$(MUTANT_TESTS)),\
+  $(if $(filter $(firstword $(subst ., ,$(t))),$(UNIT_TESTS) $(TOP_TESTS)),$(t))) $(TEST_FIRST)
 
 # Rows whose survival is a known issue, outside CI
 mutants-known:

@@ -529,25 +529,62 @@ def apply_row(slot, pristine, row=None, line=None):
         target.write_text("\n".join(lines))
 
 
-def run_make(slot, targets, environment, sim_limit, wall_limit, flags, jobs=1, keep_going=False):
+class JobServer:
+    """Job slots that the make of every slot takes its jobs from: those of the make
+    that started the runner, or else one per core."""
+
+    def __init__(self, work):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        path = match.group(1) if match else str(work / "jobserver")
+        if not match:
+            Path(path).unlink(missing_ok=True)
+            os.mkfifo(path)
+        self.fd = os.open(path, os.O_RDWR)
+        if not match:
+            os.write(self.fd, b"+" * ((os.cpu_count() or 1) - 1))
+        self.flags = f"-j --jobserver-auth=fifo:{path}"
+        self.free, self.lock = True, threading.Lock()
+
+    # The runner's own slot, from the make that started it, goes to one make at a time
+    def take(self):
+        with self.lock:
+            if self.free:
+                self.free = False
+                return b""
+        return os.read(self.fd, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.fd, token)
+        else:
+            with self.lock:
+                self.free = True
+
+
+def run_make(slot, targets, environment, jobs, sim_limit, wall_limit, flags, mutant):
     """Build and run tests in a slot. Gives make's status, or None after the wall-clock limit.
-    Without keep_going, make stops at the first failing seed."""
+    A mutant's make runs one target at a time and stops at the first failing seed, while its
+    simulator's C++ still takes job slots from the job server."""
     shutil.rmtree(slot / "build" / "results", ignore_errors=True)
     for binary in (slot / "build").glob("*/V*"):
         if binary.is_file() and binary.suffix == "" and os.access(binary, os.X_OK):
             binary.unlink()
-    command = ["make", *(["-k"] if keep_going else []), f"-j{jobs}", "ROOT=.", "BUILD_DIR=build", f"TEST_TIMEOUT={sim_limit}",
-               f"MUTANT_VL_FLAGS={flags}", *targets]
-    with (slot / "make.log").open("w") as log:
-        process = subprocess.Popen(command, cwd=slot, env=environment, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=wall_limit)
-        except subprocess.TimeoutExpired:
-            # The whole group goes, or the simulator would outlive make
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    command = ["make", "ROOT=.", "BUILD_DIR=build", f"TEST_TIMEOUT={sim_limit}", f"MUTANT_VL_FLAGS={flags}",
+               *(["MUTANT_SERIAL=1"] if mutant else ["-k"]), *targets]
+    token = jobs.take()
+    try:
+        with (slot / "make.log").open("w") as log:
+            process = subprocess.Popen(command, cwd=slot, env=dict(environment, MAKEFLAGS=jobs.flags), stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                return process.wait(timeout=wall_limit)
+            except subprocess.TimeoutExpired:
+                # The whole group goes, or the simulator would outlive make
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+    finally:
+        jobs.give(token)
 
 
 def outcome(slot, test, code):
@@ -654,6 +691,7 @@ def run(args):
         environment.setdefault("CCACHE_DIR", str(work / "ccache"))
         environment.setdefault("CCACHE_BASEDIR", str(work))
         environment.setdefault("CCACHE_MAXSIZE", "4G")
+    jobs = JobServer(work)
     slots = queue.Queue()
     for index in range(max(1, args.jobs)):
         copy_tree(root, work / f"slot{index}")
@@ -673,37 +711,86 @@ def run(args):
         for log in (slot / "build" / "results").rglob("*.log"):
             shutil.copy2(log, folder / log.name)
 
-    # Baselines: each test passes on the unchanged copy first, and the
-    # simulation limit of its mutants is five times its own time
+    # Baselines: each test passes on the unchanged copy first, and the simulation
+    # limit of its mutants is twenty times its longest seed. A fault that slows the
+    # block runs on to the cycle watchdog, which is 2,000,000 cycles against about
+    # 134,000 in a seed of top_protein_search. The results of a make test of the
+    # same tree and flags stand in for a run of the runner's own.
     groups = {}
     for test in sorted({row["test"] for row in rows}):
         groups.setdefault(binary_key(test), []).append(test)
-    limits, broken = {}, []
+    limits, seeds, broken = {}, {}, []
+    newest = max(path.stat().st_mtime for path in pristine.rglob("*") if path.is_file())
+
+    def seed_logs(folder, test):
+        name, _, seed = test.partition(".")
+        return sorted(log for log in (folder / name).glob("*.log") if log.stem.endswith(seed))
+
+    def walltime(log):
+        match = WALLTIME.search(log.read_text(errors="replace"))
+        return float(match.group(1)) if match else None
+
+    def set_limit(test, logs):
+        times = [walltime(log) for log in logs]
+        limits[test] = max(120, int(20 * max(times))) if times and None not in times else 900
+        seeds[test] = max(1, len(logs))
+
+    def from_make_test(test):
+        """passed or failed once make test has run the test, None when it does not run
+        it or ran it on older sources or other flags"""
+        folder, name = Path(args.baseline), test.split(".", 1)[0]
+        if args.vl_flags:
+            return None
+        while True:
+            listed = (folder / "tests").read_text().split() if (folder / "tests").exists() else None
+            if listed is not None and name not in listed:
+                return None
+            ended = [log for log in seed_logs(folder, test) if "." in test and log.with_suffix(".pass").exists()]
+            if ended or (folder / f"{name}.done").exists() or (folder / "finished").exists() \
+                    or any((folder / name).glob("*.fail")):
+                break
+            time.sleep(5)
+        logs = seed_logs(folder, test)
+        passed = logs and all(log.with_suffix(".pass").exists() for log in logs)
+        if passed and min(log.stat().st_mtime - (walltime(log) or 0) for log in logs) < newest:
+            return None
+        if passed:
+            set_limit(test, logs)
+        return "passed" if passed else "failed"
 
     def baseline(group):
+        own = []
+        for test in group:
+            status = from_make_test(test) if args.baseline else None
+            if status is None:
+                own.append(test)
+                continue
+            with lock:
+                print(f"baseline {test}: {status} in make test")
+            if status != "passed":
+                broken.append(test)
+        if not own:
+            return
         slot = slots.get()
         try:
             apply_row(slot, pristine)
             since = time.time() - 1
-            code = run_make(slot, group, environment, 3600, 2 * args.build_limit, args.vl_flags, jobs=3,
-                            keep_going=True)
-            keep_logs(slot, f"baseline-{binary_key(group[0])}", since)
-            for test in group:
+            code = run_make(slot, own, environment, jobs, 3600, 2 * args.build_limit, args.vl_flags, False)
+            keep_logs(slot, f"baseline-{binary_key(own[0])}", since)
+            for test in own:
                 status = outcome(slot, test, code)
                 with lock:
                     print(f"baseline {test}: {'passed' if status == 'survived' else status}")
                 if status != "survived":
                     broken.append(test)
-                    continue
-                times = [WALLTIME.search(log.read_text(errors="replace"))
-                         for log in (slot / "build" / "results" / test.split(".", 1)[0]).glob("*.log")]
-                limits[test] = max(120, int(5 * max(float(m.group(1)) for m in times))) \
-                    if times and all(times) else 900
+                else:
+                    set_limit(test, seed_logs(slot / "build" / "results", test))
         finally:
             slots.put(slot)
 
     outcomes, proofs = {}, {}
 
+    # A mutant may take its build limit and then its simulation limit for every seed
     def mutant(row, ready):
         ready.result()
         if row["test"] not in limits:
@@ -713,8 +800,11 @@ def run(args):
         try:
             apply_row(slot, pristine, row, lines[row["id"]])
             since = time.time() - 1
-            code = run_make(slot, [row["test"]], environment, limits[row["test"]], args.build_limit, args.vl_flags)
+            code = run_make(slot, [row["test"]], environment, jobs, limits[row["test"]],
+                            args.build_limit + seeds[row["test"]] * limits[row["test"]], args.vl_flags, True)
             seconds = time.time() - since
+            built = max([binary.stat().st_mtime - since for binary in (slot / "build").glob("*/V*")
+                         if binary.suffix == "" and os.access(binary, os.X_OK)], default=0)
             keep_logs(slot, row["id"], since)
             status = outcome(slot, row["test"], code)
             if status == "survived" and row["status"].startswith("equivalent:"):
@@ -722,21 +812,22 @@ def run(args):
             outcomes[row["id"]] = (status, seconds)
             with lock:
                 print(f"{status:10s} {row['id']} {row['unit']} {row['file']}:{lines[row['id']]} "
-                      f"{row['operator']} ({row['test']}, {seconds:.0f} s)")
+                      f"{row['operator']} ({row['test']}, {seconds:.0f} s, build {built:.0f} s)")
         finally:
             apply_row(slot, pristine)
             slots.put(slot)
 
-    # Baselines go first, so a waiting mutant never holds the slot it waits for
-    order = ["test_array", "top_nucleotide", "top_protein", "traceback_nucleotide", "traceback_protein"]
+    # Every row waits for its baseline in a thread of its own and holds no slot
+    # while it waits. The mutants of the slowest builds start first.
+    order = ["top_nucleotide", "test_array", "traceback_protein", "top_protein", "traceback_nucleotide"]
     rank = {key: order.index(key) if key in order else len(order) for key in groups}
     started = time.time()
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs) + len(groups)) as pool:
+    with ThreadPoolExecutor(max_workers=len(rows) + len(groups)) as pool:
         ready = {key: pool.submit(baseline, groups[key]) for key in sorted(groups, key=rank.get)}
-        jobs = [pool.submit(mutant, row, ready[binary_key(row["test"])])
-                for row in sorted(rows, key=lambda row: rank[binary_key(row["test"])])]
-        for job in jobs:
-            job.result()
+        futures = [pool.submit(mutant, row, ready[binary_key(row["test"])])
+                   for row in sorted(rows, key=lambda row: rank[binary_key(row["test"])])]
+        for future in futures:
+            future.result()
 
     # Summary
     problems = []
@@ -786,7 +877,9 @@ def main():
     command.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     command.add_argument("--units", default="", help="units, all when empty")
     command.add_argument("--ids", default="", help="row ids, all when empty")
-    command.add_argument("--build-limit", type=int, default=1200, help="seconds for one build and run")
+    command.add_argument("--build-limit", type=int, default=3600,
+                         help="seconds for one build, a guard against a hung tool")
+    command.add_argument("--baseline", default="", help="results folder of a make test of this tree")
     command.add_argument("--vl-flags", default="", help="Verilator flags added to every build")
     command.add_argument("--known", action="store_true", help="run only the known survivors")
     command.add_argument("--ci-tests", default=None, help="tests of make test")

@@ -110,8 +110,10 @@ there are slots (each takes up to 0.6 GB). CI builds the simulators at the
 relative paths of the mutant runner's copies and into the same ccache, so the
 copies take their unchanged objects from the cache. Each seed of a test is its
 own target (for example `top_protein_search.first`), so `make -j` spreads long
-seeds over the cores, and the longest seeds start first. A mutant's test stops
-at its first failing seed. `make synth` needs no memory-size override.
+seeds over the cores, and the longest seeds start first. `make test` and `make
+mutants` share one job server with a job per core, and the mutants take the
+passed seeds of `make test` as their baselines. A mutant's test stops at its
+first failing seed. `make synth` needs no memory-size override.
 
 ## Measured results
 
