@@ -122,7 +122,7 @@ are for this design unless the line says otherwise.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 x P at length 100, on an earlier design | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 x P at length 100 | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | not measured (the placement did not finish) | at most 60 um^2 | `make place-nucleotide` |
@@ -135,7 +135,7 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 83,507 cycles near-diagonal, 92,509 with long gaps | within 100,000 cycles | `make traceback_cycles` |
 | Standard-cell and macro area | protein 31,412 um^2 of standard cells (array 17,568, traceback engine 8,871) and 18,410 um^2 of macros (traceback engine 13,859); nucleotide 43,273 um^2 of standard cells (array 29,236, traceback engine 8,970) and 18,101 um^2 of macros (traceback engine 13,859) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Worst setup slack, slow corner, before placement | protein +162.6 ps, nucleotide +147.0 ps, no failing endpoint | at least 0 at 575 MHz | `make timing-<build>` |
-| Longest query against the longest sequence | nucleotide passed (1,233 checks, 55 minutes on a loaded machine) and protein passed (4,381 checks), both on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
+| Longest query against the longest sequence | protein passed (4,381 checks); nucleotide passed (1,233 checks, 55 minutes on a loaded machine) on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 30 live rows: 28 killed; m30 and m31 proved equivalent by sby miters (25 to 27 s per build for m31, 88 to 91 s for m30), not yet run through `make mutants` with that status | every row killed, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
