@@ -649,7 +649,8 @@ Column       Content
              ``known: <reason>``
 ============ ===============================================================
 
-There are 30 mutants, three per unit, half of them in control logic:
+The table was drawn as 30 mutants, three per unit, half of them in control
+logic. It now holds 34 rows (see History of the table below):
 
 ================= ========================================= ======= ======== =======================
 Unit              Files                                     Control Datapath Default test
@@ -742,10 +743,11 @@ Outcome        Meaning                                                          
                counterexample of a proof
 ``survived``   The test passed                                                  no
 ``no build``   The mutated copy did not build                                   no
-``no verdict`` The run failed with none of those lines, because it hit five     no
-               times the unchanged run's time (at least 120 s), crashed, or a
-               proof ended undecided
-``timeout``    Build and run took more than 1,200 s                             no
+``no verdict`` The run failed with none of those lines, because a seed hit    no
+               twenty times the longest unchanged seed (at least 120 s),
+               crashed, or a proof ended undecided
+``timeout``    Build and run took longer than the build limit (3,600 s) plus    no
+               the limits of the seeds
 ============== ================================================================ =====
 
 The run ends with ``mutants: N killed, M survived`` and fails unless every row
@@ -755,9 +757,10 @@ that kills it (its test column then names that test), a proof of equivalence
 reason. At most two rows may be waived. A survivor that has none of
 these yet is marked ``known: <reason>``. Like a test in the known-fail list, it
 stays in the table and in the README's known issues, ``make mutants`` lists it
-without running it, and ``make mutants-known`` runs only those rows. A row that does not build or
-whose line has gone moves to ``dv/mutants/removed.tsv`` with a ``reason``
-column, and the next draw gives its unit a new line.
+without running it, and ``make mutants-known`` runs only those rows. When a
+line is rewritten, its row follows the job to the line that now does it, with
+the same fault. Only a row that does not build, or whose logic has left the
+design, moves to ``dv/mutants/removed.tsv`` with a ``reason`` column.
 
 Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
 repository that is built at the same relative paths, so the generated C++ is the
@@ -795,98 +798,6 @@ as a build without it. A cache named by ``CCACHE_DIR`` in the environment is
 kept, which is how CI lets the simulators of ``make test`` fill it first (see
 Continuous integration below).
 
-The table's first 27 rows were drawn once, for every unit but the traceback
-engine. The first run of the committed table, on a loaded machine, took 36
-minutes on three slots: 20 rows were killed and 7 survived. One survivor
-(``m06``, a reset value that is loaded before any use) is waived. Three were then
-killed by better tests: ``m04`` by ``top_protein_abort``, ``m19`` by
-``top_protein_strips_errors`` and ``m21`` by ``top_protein_strips`` once it
-checked the reserved bits of the spill area. ``m01`` and ``m09`` survived those
-too and are marked ``known``. ``m11`` left the table for ``removed.tsv`` when
-the stream reader's unpack release was split into two precomputed cases, and
-``m31`` was drawn in its place. The array rows ``m16`` to ``m18`` run on
-``test_array.protein``, which killed all three.
-
-The traceback engine's rows ``m28`` to ``m30`` were drawn once
-``traceback_protein`` passed. ``traceback_protein`` kills ``m28`` and ``m29``.
-``m30`` changes the reset value of the walk's row register, which is loaded
-when a walk starts, and the first start after reset always walks, so it is
-waived.
-
-``m01`` inverts the clear of the 32-bit counters, so they hold 0 except for
-one cycle after a clear. No top-level test reads a counter after activity
-without clearing it first, so its row now names ``formal_regs``, whose counter
-proof kills it. ``m09`` gives the spill client 16 beats of staging instead of 32
-and the other two clients 32. That only slows the spill writer, and no document
-states the staging sizes, so it stays ``known`` until the architecture gives
-them. ``m31`` changes the reset value of the walk's ``parse_left_q``. Every job
-start and stop clears it before a header is checked against it, so no port can
-show it, and it stays ``known`` until a sequential equivalence proof covers it.
-
-A run of the new runner with ``MUTANT_IDS="m01 m09 m31 m02 m27 m07"`` on two
-slots killed ``m01`` (``formal_regs``, 8 s), ``m07`` (``test_dma``, 114 s),
-``m02`` and ``m27`` (``top_protein_reset`` and ``top_protein_errors``, about
-870 s each on a load of 40) and listed ``m09`` and ``m31`` as known, in 35
-minutes. The whole table was not run on this tree.
-
-After the traceback and area redesigns the rows were followed again. Four lines
-were gone and their rows moved to ``removed.tsv``. ``m05`` registered the ring
-end sum, which is now combinational. ``m06`` reset ``index_q``, which the
-command processor no longer has, so ``m30`` is the only waived row. ``m13``
-checked the profile loader's ``LoadPrime`` state, which is gone, and ``m21``
-cleared the spill beat's single word, which became an array of words. The draw
-added ``m32`` and ``m33`` (command processor, datapath), ``m34`` (profile loader,
-control) and ``m35`` (boundary input, datapath), so the table again has 30 rows,
-15 of them in control logic. Five rows had moved to a line whose text repeats in
-the file (``m01``, ``m14``, ``m23``, ``m24`` and ``m31``), and the old
-nearest-copy rule picked a different statement for each. ``m23`` even sat on an
-unchanged line number that now holds another state's ``ram_req = 1'b1;``. Their
-lines were set from git's diff and checked against the surrounding code, and
-the follow step now works that way itself.
-
-The table was then run with ``make mutants MUTANT_JOBS=3`` under a 2,000 s
-limit, on a machine with a load of 13 to 24, and ``m07`` and ``m08`` were run
-beside it with ``MUTANT_IDS="m07 m08" MUTANT_JOBS=1``. Eleven rows were killed
-(``m07``, ``m08``, ``m14`` to ``m17``, ``m19``, ``m20`` and ``m22`` to
-``m24``), each by its own test, and none survived. A protein top-level mutant
-took 390 to 530 s and ``m19`` took 1,013 s. Four rows had no baseline. The
-unchanged ``formal_regs`` did not elaborate, because its sources lack
-``uv_clock_gate`` (``m01``), and ``traceback_protein`` failed its seed ``alder``
-on the row handshake assertion of ``uv_traceback_sweep`` (``m28`` to ``m30``).
-The limit ended the run before ``m02`` to ``m04``, ``m10``, ``m12``, ``m18``,
-``m25`` to ``m27`` and ``m32`` to ``m35`` had a verdict, so those rows were not
-run on this tree.
-
-``m09`` is now killed by ``test_dma``, whose ``write_staging`` phase holds every
-write client's requests until its staging is full and checks the staged beats
-against the sizes of the architecture's staging table (32 for the spill client,
-16 for the others). ``m31`` stays ``known``. An eqy proof cannot decide it,
-because the two walks differ only in a reset value, and eqy either matches the
-register (and then finds the reset branches different) or proves from any
-state, where ``parse_left_q`` may differ while the walk is live.
-
-Four of the rows that left as gone had only moved to rewritten lines, and they
-are back in the table with their own ids and faults. ``m05`` turns the plus of
-the command processor's combinational ``ring_sum`` into a minus, on the line
-that ``m33`` also faults. ``m11`` clears the stream reader's drain flag, which
-frees its residue store, only when a sequence and a beat end together instead
-of when either ends. ``m13`` inverts the ``LoadPlan`` branch that primes the
-profile loader's ``row_q`` with P - 1. Three lines of ``uv_profile.sv`` read the
-same, so the runner places it by its own line number. ``m21`` fills the spill
-beat's ``words`` with ones instead of zeros. ``m32`` to ``m35`` were drawn while
-those rows were out, and they stay, so the table has 34 rows. ``m06`` stays in
-``removed.tsv``, because the running job's descriptor index is now
-``fetch_q.desc_index``, a register behind the fetch clock gate with no reset.
-
-We ran the four rows with ``MUTANT_IDS=m05,m13,m21,m11 MUTANT_JOBS=1`` on a load
-of 12 to 18. All four were killed, in 63 to 87 s each and 818 s with the
-baseline of the three protein tests. ``m05`` let a ring that passes the top of
-the address space through, so ``top_protein_errors`` saw a completion record
-where it expected a register-only halt. ``m11`` failed the reader's
-``RequestInQueue`` assertion in ``top_protein_search``, ``m13`` hung
-``top_protein_search`` until the progress watchdog ended it, and ``m21`` failed
-the padding check of ``top_protein_strips``.
-
 A hung mutant is ended by the top-level testbench's progress watchdog. While
 the block is busy, a run fails when no AXI handshake, APB write or interrupt
 edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
@@ -912,6 +823,47 @@ build time beside its total. Rows whose test is not in ``make test`` wait and
 run only when chosen with ``MUTANT_IDS``. The mutant step of CI runs once the
 table is in the repository. Before that the step is skipped, and after it a
 missing or empty table fails.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+The first 27 rows were drawn once, for every unit but the traceback engine, and
+``m28`` to ``m30`` were drawn once ``traceback_protein`` passed. Some rows were
+killed only after their test was improved: ``m04`` by ``top_protein_abort``,
+``m19`` by ``top_protein_strips_errors``, ``m21`` by the reserved-bit check of
+``top_protein_strips``, ``m01`` by the counter proof ``formal_regs`` (no
+top-level test reads a counter after activity without clearing it first) and
+``m09`` by the ``write_staging`` phase of ``test_dma``, which checks the staged
+beats against the architecture's staging table.
+
+After the traceback and area redesigns, five rows were moved to
+``removed.tsv`` as gone (``m05``, ``m06``, ``m11``, ``m13`` and ``m21``), and
+``m31`` to ``m35`` were drawn in their place. That was a mistake for four of
+them, whose logic had only moved to rewritten lines. They are back in the table
+with their own ids and faults. ``m05`` turns the plus of the command
+processor's combinational ``ring_sum`` into a minus, on the line that ``m33``
+also faults. ``m11`` clears the stream reader's drain flag, which frees its
+residue store, only when a sequence and a beat end together instead of when
+either ends. ``m13`` inverts the ``LoadPlan`` branch that primes the profile
+loader's ``row_q`` with P - 1. Three lines of ``uv_profile.sv`` read the same,
+so the runner places it by its own line number. ``m21`` fills the spill beat's
+``words`` with ones instead of zeros. The rows drawn in their place stay,
+because rows are never taken out while their logic is in the design. ``m06``
+stays in ``removed.tsv``, because the running job's descriptor index is now
+``fetch_q.desc_index``, a register behind the fetch clock gate with no reset,
+so no line sets the reset value that ``m06`` changed.
+
+``m30`` (a reset value of the traceback walk, once waived) and ``m31`` (a reset
+value of the segment walk, once known) survive every test and are now proved
+equivalent (see Equivalence proofs below), so no row is waived or known.
+
+We ran the four returning rows with ``MUTANT_IDS=m05,m13,m21,m11`` on a load of
+12 to 18, and all four were killed in 63 to 87 s each. ``m05`` let a ring that
+passes the top of the address space through, so ``top_protein_errors`` saw a
+completion record where it expected a register-only halt. ``m11`` failed the
+reader's ``RequestInQueue`` assertion in ``top_protein_search``, ``m13`` hung
+``top_protein_search`` until the progress watchdog ended it, and ``m21``
+failed the padding check of ``top_protein_strips``.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
