@@ -41,16 +41,18 @@ DR-2  critical Abort or SLVERR on a spill write Flush mode: on a job stop the   
                                                                                  queue must complete after each.
                                                                                  ``top_<build>_abort`` aborts a
                                                                                  running job
-DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_<build>_traceback_hits``
-               200 hits. Requests queue on chip work list back from the result   (``TB_SEL`` 1) and
-               while tracebacks wait for the    ring after the pass              ``top_<build>_traceback_list``
-               pass, the queue fills and the                                     (64 traced). Not checked yet at
-               array stops for good                                              the review's size of several
-                                                                                 hundred hits, because the
-                                                                                 every-hit jobs trace about 50
-                                                                                 pairs each in the protein build
-                                                                                 and about 80 in the nucleotide
-                                                                                 build, to keep the run short
+DR-3  critical Every-hit traceback with about   The traceback engine reads its   ``top_<build>_traceback_many``
+               200 hits. Requests queue on chip work list back from the result   (``TB_SEL`` 1) traces every hit of
+               while tracebacks wait for the    ring after the pass              one job of short sequences, at
+               pass, the queue fills and the                                     least 320 (322 to 337 over the
+               array stops for good                                              three seeds of both builds), under
+                                                                                 random memory latency, reordering
+                                                                                 and backpressure. A traced job on
+                                                                                 another queue must then complete.
+                                                                                 ``top_<build>_traceback_hits`` and
+                                                                                 ``top_<build>_traceback_list``
+                                                                                 (64 traced) trace fewer, longer
+                                                                                 pairs
 DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``, in
                hit takes about 130,000 cycles   single-stream schedule, 32 cells ``make test``, fails above 100,000
                before the banded pass, over the per cycle, about 80,000 cycles   cycles for a saturated 1000 x 1000

@@ -356,6 +356,14 @@ Test                    Covers
                         responses of 1 to 4,000 cycles, returned out of order
                         between IDs. Fails unless a write response overtook an
                         older one of another ID
+``traceback_many``      ``TB_SEL`` 1 on one job of several hundred hits, the size
+                        of the review's every-hit case, with a query of 48 to 64
+                        residues. Short sequences are added in groups of 20 until
+                        the model gives at least 320 hits. They are gapped and
+                        substituted copies of the query, stretches of it and
+                        random sequences, on both strands in the nucleotide
+                        build. The ``HITS`` counter must equal the model's count,
+                        and a small traced job on another queue then runs
 ======================= ===========================================================
 
 Every traceback test checks each queue's ``Q_DONE`` again 2,000 cycles after its

@@ -47,6 +47,11 @@ TOP_TRACEBACK_TESTS := traceback_hits traceback_list traceback_errors traceback_
 TOP_TESTS_protein += $(TOP_TRACEBACK_TESTS)
 TOP_TESTS_nucleotide += $(filter-out $(TOP_KNOWN_FAIL_nucleotide),$(TOP_TRACEBACK_TESTS))
 
+# Tests at the sizes of the design review's failing cases
+TOP_REVIEW_TESTS := traceback_many
+TOP_TESTS_protein += $(TOP_REVIEW_TESTS)
+TOP_TESTS_nucleotide += $(TOP_REVIEW_TESTS)
+
 # Tests written for corners that coverage found unreached
 TOP_CLOSURE_TESTS := write_order
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)

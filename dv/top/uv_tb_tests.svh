@@ -1206,6 +1206,7 @@ function automatic void select_test(string name);
       "strips_errors",
       "limits",
       "write_order",
+      "traceback_many",
       "bus_error_clients",
       "completion_codes"
   };
@@ -1249,3 +1250,4 @@ endfunction
 
 `include "uv_tb_traceback_tests.svh"
 `include "uv_tb_closure_tests.svh"
+`include "uv_tb_review_tests.svh"
