@@ -93,7 +93,7 @@ TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 # of the protein run of the same test (traceback_hits 339 s against 31 s), and
 # the reversed test list already puts every other nucleotide test ahead of the
 # protein ones.
-TOP_SLOW_TESTS := traceback_hits traceback_then_search throughput_strips strips bus_error_clients \
+TOP_SLOW_TESTS := traceback_hits traceback_many traceback_then_search throughput_strips strips bus_error_clients \
   traceback_abort_search traceback_bus_error traceback_list
 TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \
   $(TOP_INIT_SEEDS:%=top_nucleotide_initial_state.%)
