@@ -137,13 +137,10 @@ DR-14 minor    At length 100, 16 outstanding    Throughput is measured with read
                                                                                  to 200 cycles
 DR-15 minor    Step two as three compare-       Element i+1 merges H of element  ``make element_area`` (slack of a
                selects in series, up to 2.3 ns  i into the column maximum in its chain of four elements per build)
-                                                step one                         and ``make timing-protein``, where
-                                                                                 the array's paths pass and the run
-                                                                                 fails on traceback engine paths.
-                                                                                 ``make timing-nucleotide`` is not
-                                                                                 checked yet, because the nucleotide
-                                                                                 build has not been synthesized on
-                                                                                 this design
+                                                step one                         and ``make timing-<build>``, where
+                                                                                 every path of both synthesized
+                                                                                 builds passes at the slow corner
+                                                                                 before placement
 ===== ======== ================================ ================================ ==================================
 
 Second review

@@ -251,9 +251,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   on a quiet machine. Its parts' CPU adds up to close to what eight cores give
   in 30 minutes (`doc/test_plan.rst`, Continuous integration), so the aim may
   be missed even there.
-- The review table marks six rows as not checked yet in whole or in part
-  (DR-3, DR-10, DR-11, DR-15, DR-17 and DR-18 in part), each with its reason,
-  in `doc/design_review.rst`.
+- The review table marks four rows as not checked yet in whole or in part
+  (DR-10, DR-11, DR-17 and DR-18 in part), each with its reason, in
+  `doc/design_review.rst`.
 - `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
   and `syn/engine_timing.tcl` repeats the mapping set-up of
   `syn/element_area.tcl`. Neither has been folded into its twin yet.
