@@ -165,12 +165,14 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 # target that records no run counts as one run, passed only if it completed.
 # A target that fails without recording a failed run counts one failure more.
 # The list of tests and the end marker let the mutant runner take these runs as
-# its baselines while they come in.
+# its baselines while they come in. The markers of the tests in TEST_FIRST are
+# goals right after them, so each is written as soon as its seeds end.
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
 	@echo $(ALL_TESTS) > $(RESULTS)/tests
-	@$(MAKE) -k $(TEST_FIRST) $(call reverse,$(ALL_TESTS:%=done-%)) || true
+	@$(MAKE) -k $(TEST_FIRST) $(addprefix done-,$(filter $(ALL_TESTS),$(TEST_FIRST))) \
+	  $(call reverse,$(ALL_TESTS:%=done-%)) || true
 	@touch $(RESULTS)/finished
 	@pass=0; fail=0; \
 	for t in $(ALL_TESTS); do \
