@@ -35,9 +35,10 @@ SUFFIXES = {"q", "d", "o", "i", "n", "ni"}
 TABLE_HEADER = """\
 # Mutant table. These are deliberate test bugs: mutants.py applies each row to a
 # copy of rtl/ in the build folder, never to the product, and only appends rows.
-# A row leaves only when it does not build or its line is gone, and then moves to
+# A row leaves only when it does not build or its logic is gone, and then moves to
 # removed.tsv with the reason. The status column is empty, "waived: <reason>" (two
-# rows at most), "equivalent: <eqy file in dv/mutants/eqy>" or "known: <reason>".
+# rows at most), "equivalent: <eqy file in dv/mutants/eqy or sby miter in
+# dv/mutants/equiv>" or "known: <reason>".
 """
 
 # Everything a test build reads from the repository
@@ -851,7 +852,7 @@ def run(args):
         if status == "survived" and row["status"].startswith("waived:"):
             print(f"{row['id']} survived, {row['status']}")
         elif status == "survived" and row["status"].startswith("equivalent:") and proofs[row["id"]] is None:
-            print(f"{row['id']} survived, proved equivalent by eqy")
+            print(f"{row['id']} survived, proved equivalent by {row['status'].split(':', 1)[1].strip()}")
         elif status == "survived" and row["status"]:
             problems.append(f"{row['id']} survived and {proofs.get(row['id']) or row['status']}")
         elif status == "survived":
