@@ -998,9 +998,7 @@ run alone need about 12,600 s of the 14,400 s that eight cores give in 30
 minutes. With the seeds of make test (6,000 to 7,500 s) and the builds, CI
 cannot finish in 30 minutes while each top-level mutant compiles its whole
 model. Taking the baselines from make test saves their seeds and the unchanged
-builds in the slots, which we estimate at 1,000 to 2,000 s of CPU. The whole of
-``.ci/run`` has not been run with the job server, only a reduced copy of it with
-two tests and two rows, which passed.
+builds in the slots, which we estimate at 1,000 to 2,000 s of CPU.
 
 Each seed of a test is its own target (``top_protein_search.first``), so
 ``make -j`` spreads seeds over the cores. A nucleotide seed takes 4 to 11 times
@@ -1011,32 +1009,33 @@ protein), the nucleotide array run (300 s at -O0), ``traceback_then_search``
 other long nucleotide seeds start first, longest first, and the remaining
 nucleotide tests go ahead of the protein ones.
 
-A clean-clone run of this tree with an empty HOME passed in 2,863 s (47
-minutes 43 seconds) on eight cores. It shared the machine with two syntheses
-of the full design for its first 40 minutes and with the netlist simulations
-after that, so it had fewer than eight cores for most of its length.
+A clean-clone run with an empty HOME, on the tree before ``traceback_many``
+joined make test, passed in 3,037 s (50 minutes 37 seconds) on eight cores. It
+shared the machine with a layout run on three threads, a synthesis of the
+protein build and three long simulations, so the load stayed between 10 and 20.
 
 =========================== ======== ===================================
 Part                        Time     Result
 =========================== ======== ===================================
-Packages and tools          5 s
-Simulator builds            677 s
-Lint and elaboration        516 s    clean, beside the builds
-``make formal``             897 s    28 passed, beside the builds
-``make mutants``            1,231 s  28 killed, ``m30`` waived, beside
-                                     the tests
-``make test``               2,181 s  177 passed, 0 failed
-Whole run                   2,863 s  passed
+Packages and tools          8 s
+Simulator builds            685 s
+Lint and elaboration        517 s    clean, beside the builds
+``make formal``             779 s    28 passed, beside the builds
+``make test``               1,423 s  177 passed, 0 failed
+``make mutants``            2,344 s  32 killed, ``m30`` and ``m31``
+                                     proved equivalent, beside the tests
+Whole run                   3,037 s  passed
 =========================== ======== ===================================
 
-The last full run of the earlier build, in which lint and elaboration ran
-first and each simulator was compiled in four groups, took 38 minutes 45
-seconds. Adding up the CPU of each part of the current build gives about
-2,700 s for the builds, 650 s for the proofs, 220 s for lint and elaboration,
-6,000 to 7,500 s for the seeds and about 4,400 s for the mutants. That is
-close to the 14,400 s that eight cores give in 30 minutes, so the run can fit
-only if the cores stay nearly all busy, and a run on a quiet machine has not
-been made.
+The mutants were the last part to end. In that run the rows of top-level tests
+waited for the end marker of their test, which make test wrote only when it
+reached the test in its reversed list. About 34 minutes into the run, 119 seeds had
+passed, the three seeds of ``top_protein_search`` among them, and only the rows
+of ``formal_regs`` and ``test_array.protein`` had run. The markers of the
+table's tests are now goals right after those tests. The builds of the
+protein top-level mutants took 43 to 475 s on that machine, 19 of the 23 under
+210 s because most of their objects came from the cache, and ``m12``, whose
+fault changes the class header of the nucleotide model, took 871 s.
 
 Coverage
 --------
