@@ -993,12 +993,10 @@ which 305 s were its build on at most three jobs. ``m12`` took 169 s, but its
 objects were still in the cache from the earlier run, so that figure includes no
 compile.
 
-A protein top-level mutant costs about 700 s of CPU, so the 18 protein rows that
-run alone need about 12,600 s of the 14,400 s that eight cores give in 30
-minutes. With the seeds of make test (6,000 to 7,500 s) and the builds, CI
-cannot finish in 30 minutes while each top-level mutant compiles its whole
-model. Taking the baselines from make test saves their seeds and the unchanged
-builds in the slots, which we estimate at 1,000 to 2,000 s of CPU.
+A top-level mutant whose fault changes the class header of its model compiles
+the whole model again, about 700 s of CPU for the protein model, while the
+others take most of their objects from the cache. Taking the baselines from make
+test saves their seeds and the unchanged builds in the slots.
 
 Each seed of a test is its own target (``top_protein_search.first``), so
 ``make -j`` spreads seeds over the cores. A nucleotide seed takes 4 to 11 times
