@@ -138,9 +138,9 @@ are for this design unless the line says otherwise.
 | Longest query against the longest sequence | protein passed (4,381 checks); nucleotide passed (1,233 checks, 55 minutes on a loaded machine) on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 30 live rows: 28 killed; m30 and m31 proved equivalent by sby miters (25 to 27 s per build for m31, 88 to 91 s for m30), not yet run through `make mutants` with that status | every row killed, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 47 minutes 43 seconds (177 tests passed, 28 proofs passed, 28 mutants killed) on a machine shared with two syntheses and the netlist simulations | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 50 minutes 37 seconds (177 tests passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with a layout run, a synthesis and three long simulations, before `traceback_many` joined `make test` | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -242,15 +242,14 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   The DMA proof covers outstanding limits and W and B completion, not read
   data.
 - Mutants m30 and m31 survive every test and are proved equivalent by sby
-  miters (test plan, Equivalence proofs). The whole table has not
-  been run with `make mutants` since their status changed. The m30 miter
-  assumes equal read data of the walk's run RAM instead of comparing its
-  words, and it asserts that the RAM's inputs are equal in both copies.
-- `.ci/run` took 47 minutes 43 seconds on 8 cores against the aim of 30
-  minutes, on a machine shared with other long runs, and it has not been timed
-  on a quiet machine. Its parts' CPU adds up to close to what eight cores give
-  in 30 minutes (`doc/test_plan.rst`, Continuous integration), so the aim may
-  be missed even there.
+  miters (test plan, Equivalence proofs). The m30 miter assumes equal read
+  data of the walk's run RAM instead of comparing its words, and it asserts
+  that the RAM's inputs are equal in both copies.
+- `.ci/run` took 50 minutes 37 seconds on 8 cores against the aim of 30
+  minutes, on a shared machine with a load of 10 to 20, and it has not been
+  timed on a quiet machine. The mutants end last. A top-level mutant whose
+  fault changes its model's class header compiles the whole model again
+  (871 s for `m12` there).
 - The review table marks four rows as not checked yet in whole or in part
   (DR-10, DR-11, DR-17 and DR-18 in part), each with its reason, in
   `doc/design_review.rst`.
