@@ -135,7 +135,7 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 83,507 cycles near-diagonal, 92,509 with long gaps | within 100,000 cycles | `make traceback_cycles` |
 | Standard-cell and macro area | protein 31,412 um^2 of standard cells (array 17,568, traceback engine 8,871) and 18,410 um^2 of macros (traceback engine 13,859); nucleotide 43,273 um^2 of standard cells (array 29,236, traceback engine 8,970) and 18,101 um^2 of macros (traceback engine 13,859) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Worst setup slack, slow corner, before placement | protein +162.6 ps, nucleotide +147.0 ps, no failing endpoint | at least 0 at 575 MHz | `make timing-<build>` |
-| Longest query against the longest sequence | protein passed (4,381 checks); nucleotide passed (1,233 checks, 55 minutes on a loaded machine) on the design before the traceback timing registers | all checks pass | `make top_<build>_limits` |
+| Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
@@ -210,9 +210,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The stream readers read the reverse strand in one-beat bursts, six in
   flight, which keeps 192 residues in flight per stream. No throughput test
   runs the reverse strand.
-- The full-size throughput runs were measured on an earlier design, and
-  `make top_<build>_limits` on the design before the traceback engine's timing
-  registers.
+- The full-size nucleotide throughput runs at lengths 400 and 1,000 were not
+  run to the end on this design.
 - `make place-protein` ran on an earlier design with the flow's timing repair
   turned off, so its slack (-1,345.8 ps) is not a sign-off figure.
   `make place-nucleotide` stopped in global placement, whose overflow stayed at
