@@ -199,7 +199,7 @@ $(ALL_TESTS:%=done-%): done-%: %
 
 # Verible formatting of every RTL, testbench, proof and netlist bench file
 FORMAT_SOURCES = $(sort $(wildcard $(RTL)/*.sv $(COMMON)/*.sv $(COMMON)/*.svh \
-  $(DV)/*/*.sv $(DV)/*/*.svh $(DV)/mutants/equiv/*.sv $(ROOT)/formal/*.sv $(SYN)/*.sv))
+  $(DV)/*/*.sv $(DV)/*/*.svh $(DV)/mutants/equiv/*.sv $(DV)/mutants/equiv/*.svh $(ROOT)/formal/*.sv $(SYN)/*.sv))
 
 format-check:
 	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "error: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }

@@ -22,5 +22,6 @@ $EQUIV_RTL/common/uv_ram_1r1w.sv
 $EQUIV_RTL/uv_traceback_walk.sv
 $EQUIV_MUTANT/uv_traceback_walk_m30.sv
 m30_miter.sv
+equiv_miter.svh
 equiv_first_step.v
 equiv_first_step_stub.sv

@@ -29,5 +29,6 @@ $EQUIV_RTL/uv_db_stream_fifo.sv
 $EQUIV_RTL/uv_db_stream_walk.sv
 $EQUIV_MUTANT/uv_db_stream_walk_m31.sv
 m31_miter.sv
+equiv_miter.svh
 equiv_first_step.v
 equiv_first_step_stub.sv

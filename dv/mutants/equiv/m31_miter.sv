@@ -90,44 +90,7 @@ module m31_miter
   // Two solver steps per clock cycle, so that the gated clocks are modelled
   uv_formal_clock u_clock (.clk_i(clk_i));
 
-  logic first_step;
-
-  equiv_first_step u_first_step (.first_o(first_step));
-
-  // Start in reset. Later resets are left free.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
-
-  // Every port in every step
-  always_comb begin
-    ports : assert (original == mutant);
-  end
-
-  // Every register and latch but parse_left_q is equal in both copies. The
-  // induction needs these as lemmas.
-  `define SAME(label, name) \
-    always_comb begin \
-      label: assert (u_original.name == u_mutant.name); \
-    end
-
-  // Flops and latches without reset power up equal, because the mutant is the
-  // same flops with one reset value changed
-  `define START(label, name) \
-    always_comb begin \
-      if (first_step) begin \
-        assume (u_original.name == u_mutant.name); \
-      end \
-      label: assert (u_original.name == u_mutant.name); \
-    end
+  `include "equiv_miter.svh"
 
   // Walk registers with reset
   `SAME(live, live_q)
