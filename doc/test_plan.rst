@@ -1007,33 +1007,33 @@ protein), the nucleotide array run (300 s at -O0), ``traceback_then_search``
 other long nucleotide seeds start first, longest first, and the remaining
 nucleotide tests go ahead of the protein ones.
 
-A clean-clone run with an empty HOME, on the tree before ``traceback_many``
-joined make test, passed in 3,037 s (50 minutes 37 seconds) on eight cores. It
-shared the machine with a layout run on three threads, a synthesis of the
-protein build and three long simulations, so the load stayed between 10 and 20.
+A clean-clone run with an empty HOME passed in 2,858 s (47 minutes 38 seconds)
+on eight cores. It shared the machine with a layout run on three threads, a
+coverage build at the lowest priority and a long simulation, so the load stayed
+between 10 and 25.
 
 =========================== ======== ===================================
 Part                        Time     Result
 =========================== ======== ===================================
-Packages and tools          8 s
-Simulator builds            685 s
-Lint and elaboration        517 s    clean, beside the builds
-``make formal``             779 s    28 passed, beside the builds
-``make test``               1,423 s  177 passed, 0 failed
-``make mutants``            2,344 s  32 killed, ``m30`` and ``m31``
+Packages and tools          6 s
+Simulator builds            600 s
+Lint and elaboration        469 s    clean, beside the builds
+``make formal``             758 s    28 passed, beside the builds
+``make test``               1,406 s  183 passed, 0 failed
+``make mutants``            2,252 s  32 killed, ``m30`` and ``m31``
                                      proved equivalent, beside the tests
-Whole run                   3,037 s  passed
+Whole run                   2,858 s  passed
 =========================== ======== ===================================
 
-The mutants were the last part to end. In that run the rows of top-level tests
-waited for the end marker of their test, which make test wrote only when it
-reached the test in its reversed list. About 34 minutes into the run, 119 seeds had
+The mutants end last. The builds of the protein top-level mutants took 55 to
+612 s, 17 of the 23 under 220 s because most of their objects came from the
+cache, and ``m12``, whose fault changes the class header of the nucleotide
+model, took 815 s to build. In the run before, make test wrote the end marker of
+a test only when it reached the test in its reversed list, so the rows of
+top-level tests waited for it. About 34 minutes into that run, 119 seeds had
 passed, the three seeds of ``top_protein_search`` among them, and only the rows
 of ``formal_regs`` and ``test_array.protein`` had run. The markers of the
-table's tests are now goals right after those tests. The builds of the
-protein top-level mutants took 43 to 475 s on that machine, 19 of the 23 under
-210 s because most of their objects came from the cache, and ``m12``, whose
-fault changes the class header of the nucleotide model, took 871 s.
+table's tests are now goals right after those tests.
 
 Coverage
 --------

@@ -140,7 +140,7 @@ are for this design unless the line says otherwise.
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 50 minutes 37 seconds (177 tests passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with a layout run, a synthesis and three long simulations, before `traceback_many` joined `make test` | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 47 minutes 38 seconds (183 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with a layout run, a coverage build and a long simulation | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -244,11 +244,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   miters (test plan, Equivalence proofs). The m30 miter assumes equal read
   data of the walk's run RAM instead of comparing its words, and it asserts
   that the RAM's inputs are equal in both copies.
-- `.ci/run` took 50 minutes 37 seconds on 8 cores against the aim of 30
-  minutes, on a shared machine with a load of 10 to 20, and it has not been
+- `.ci/run` took 47 minutes 38 seconds on 8 cores against the aim of 30
+  minutes, on a shared machine with a load of 10 to 25, and it has not been
   timed on a quiet machine. The mutants end last. A top-level mutant whose
   fault changes its model's class header compiles the whole model again
-  (871 s for `m12` there).
+  (815 s for `m12` there).
 - The review table marks four rows as not checked yet in whole or in part
   (DR-10, DR-11, DR-17 and DR-18 in part), each with its reason, in
   `doc/design_review.rst`.
