@@ -1026,7 +1026,7 @@ Whole run                   2,858 s  passed
 =========================== ======== ===================================
 
 The mutants end last. The builds of the protein top-level mutants took 55 to
-612 s, 17 of the 23 under 220 s because most of their objects came from the
+612 s, 18 of the 23 under 220 s because most of their objects came from the
 cache, and ``m12``, whose fault changes the class header of the nucleotide
 model, took 815 s to build. In the run before, make test wrote the end marker of
 a test only when it reached the test in its reversed list, so the rows of
