@@ -751,7 +751,7 @@ Outcome        Meaning                                                          
                counterexample of a proof
 ``survived``   The test passed                                                  no
 ``no build``   The mutated copy did not build                                   no
-``no verdict`` The run failed with none of those lines, because a seed hit    no
+``no verdict`` The run failed with none of those lines, because a seed hit      no
                twenty times the longest unchanged seed (at least 120 s),
                crashed, or a proof ended undecided
 ``timeout``    Build and run took longer than the build limit (3,600 s) plus    no
