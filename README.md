@@ -222,7 +222,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   corner is -107.6 ps, on the paths from `tb_sel_i` through the array to
   `tb_sub_o`, which the SDC gives a third of the period at each port, and its
   worst hold slack at the fast corner is +0.01 ps. The clock-gate trees were
-  built. `make pnr-nucleotide-small` was not run. The whole design at reduced
+  built. `make pnr-nucleotide-small` (64 elements, 28,816 cells) on this
+  design passed global routing with a worst setup slack of +138.3 ps at the
+  slow corner and a worst hold slack of +1.1 ps at the fast corner, and was
+  stopped in the second iteration of detailed routing (4,119 open violations
+  at 40%) after about three hours, so it has no routed figures. The whole design at reduced
   size is about 220,000 cells, too large to route here, so the routed reduced
   build is the array alone.
 - `make coverage` has not run to the end over `make test`. Its one run, on
