@@ -516,6 +516,14 @@ def copy_tree(root, destination):
             shutil.copy2(root / name, destination / name)
 
 
+def mutated_text(source, row, line):
+    """A source file's text with the row's line replaced by its own indent and the new text."""
+    lines = Path(source).read_text().split("\n")
+    indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+    lines[line - 1] = indent + row["new"]
+    return "\n".join(lines)
+
+
 def apply_row(slot, pristine, row=None, line=None):
     """Restore the slot's rtl/ and apply one row at its located line."""
     for path in (slot / "rtl").rglob("*"):
@@ -524,10 +532,7 @@ def apply_row(slot, pristine, row=None, line=None):
             shutil.copy2(original, path)
     if row:
         target = slot / "rtl" / row["file"]
-        lines = target.read_text().split("\n")
-        indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-        lines[line - 1] = indent + row["new"]
-        target.write_text("\n".join(lines))
+        target.write_text(mutated_text(target, row, line))
 
 
 class JobServer:

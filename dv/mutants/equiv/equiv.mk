@@ -10,9 +10,9 @@ MUTANT_EQUIV_RTL ?= $(RTL)
 
 equiv_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;s/ .*//;p}' $(EQUIV_DIR)/$(1).sby)
 
-# The mutant copy is made from the table row the way the runner applies it,
-# with the row's line replaced by its own indent and the new text. The module
-# gets the row id appended, so that both copies elaborate side by side.
+# The mutant copy is made from the table row by the runner's own mutated_text.
+# The module gets the row id appended, so that both copies elaborate side by
+# side.
 define equiv_copy
 import re, sys
 from pathlib import Path
@@ -23,11 +23,9 @@ row = next((row for row in mutants.read_table(sys.argv[2])[0] if row["id"] == ro
 line = mutants.locate(rtl, row) if row else None
 if line is None:
     sys.exit(f"error: {row_id} is not in the table or its line is not in {rtl}")
-lines = (rtl / row["file"]).read_text().split("\n")
-indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + row["new"]
 module = Path(row["file"]).stem
-text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_{row_id}", "\n".join(lines), count=1, flags=re.M)
+text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_{row_id}",
+                      mutants.mutated_text(rtl / row["file"], row, line), count=1, flags=re.M)
 if count != 1:
     sys.exit(f"error: {row['file']} has no module {module}")
 (out / f"{module}_{row_id}.sv").write_text(text)
