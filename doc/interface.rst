@@ -438,12 +438,25 @@ job runs.
 Scratch area
 ~~~~~~~~~~~~
 
-The traceback engine keeps strip boundaries in the scratch area (``SCR_LO``,
-``SCR_HI``, ``SCR_SIZE``). Tracing a pair with a database sequence of length L
-needs 8 x L bytes rounded up to 4 KB. A traceback that does not fit ends the job
-with ``SPILL_OVERFLOW``. The layout is internal. Boundaries of the first 512
-columns of a pair stay on chip, so only a pair with a sequence of more than 512
-residues reads and writes the scratch area.
+The traceback engine keeps strip boundaries and checkpoints in the scratch area
+(``SCR_LO``, ``SCR_HI``, ``SCR_SIZE``). Tracing a pair with a database sequence
+of length L needs B + C x R bytes, where B is 8 x L rounded up to 4 KB, R is
+4 x (L + 1) rounded up to 4 KB, and C is the number of checkpoints of the
+pair's banded pass. B is checked against ``SCR_SIZE`` before the pair's first
+pass, and B + C x R once its start cell is found, before its banded pass
+writes anything. A pair that fails either check ends the job with
+``SPILL_OVERFLOW``, and the block never writes outside the area. The layout,
+and which parts of it a pair reads and writes, are internal.
+
+C counts direction words. Strip t of the banded pass (Traceback, item 3) with
+a window of n(t) columns takes n(t) + 67 words, numbered from 0 in strip order,
+so strip t starts at word W(t) = (n(0) + 67) + ... + (n(t - 1) + 67). Every
+strip after the first that holds a multiple of 2,048 among its words
+W(t) to W(t) + n(t) + 66 is a checkpoint, and C is their number. For example,
+a 1000 x 1000 pair traced from (501, 1) to (1000, 1000) has dl = -516 and
+dh = 16, so its 16 strips have windows of 536 to 564 columns and take 10,052
+words in all, and strips 3, 6, 9 and 13 are checkpoints. With B = 8 KB and
+R = 4 KB it needs 24 KB.
 
 Scores
 ------
@@ -506,10 +519,18 @@ same recurrences without the clamp at 1023.
    aligned pair at (is, js) and end with the aligned pair at (ie, je). Among those
    with score S, the start is the one of highest column, and among those of
    highest row.
-3. The band is the set of cells (i, j) with is <= i <= ie, js <= j <= je and
-   min(ds, de) - 16 <= j - i <= max(ds, de) + 16, where ds = js - is and
-   de = je - ie. If no path inside the band from (is, js) to (ie, je) scores S,
-   the header has ``BAND`` set and no operations follow.
+3. The band is a staircase of column windows over strips of 32 rows counted
+   up from the end row. Strip t (t = 0, 1, 2 and so on) holds rows
+   top(t) = max(is, ie - 32t - 31) to bot(t) = ie - 32t, and its window is
+   columns max(js, top(t) + dl) to min(je, bot(t) + dh), where
+   dl = min(ds, de) - 16, dh = max(ds, de) + 16, ds = js - is and de = je - ie.
+   The band is every cell (i, j) whose column lies in the window of the strip
+   that holds row i. If no path inside the band from (is, js) to (ie, je)
+   scores S, the header has ``BAND`` set and no operations follow. For example,
+   a pair with (is, js) = (1, 1) and (ie, je) = (40, 40) has dl = -16 and
+   dh = 16. Strip 0 holds rows 9 to 40 with columns 1 to 40, and strip 1
+   holds rows 1 to 8 with columns 1 to 24, so cell (9, 40) is in the band
+   although j - i = 31.
 4. Otherwise the transcript is any alignment inside the band from (is, js) to
    (ie, je) whose score, recomputed from its runs, is S. Recomputing means adding
    w for every aligned pair and subtracting o + (k - 1) x e for every maximal run
@@ -517,6 +538,13 @@ same recurrences without the clamp at 1023.
 
 Rows count query positions and columns count database positions, both from 1.
 For the reverse strand, columns count along the reverse complement.
+
+A transcript header may be written before or after its operation records.
+Tracing a 1000 x 1000 pair takes at most 100,000 cycles from its first
+sequence read to the B response of its last record, with read latency of up to
+200 cycles. The time grows with the area of the pair and of its band. The
+longest pair (8,192 x 65,535) with a band over the whole matrix takes about
+3 x 10^8 cycles, and no other job runs in that time.
 
 Errors
 ------

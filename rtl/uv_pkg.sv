@@ -321,14 +321,14 @@ package uv_pkg;
     logic       f_extend;
   } uv_tb_dir_t;
 
-  // Traceback column slot between elements. Element e is inside the band when
-  // band_first <= e < band_end, and the column number is counted where it is
-  // needed rather than carried.
+  // Traceback column slot between elements. A border column is the one left
+  // of a strip's window, whose cells stay at the floor and whose top-row H
+  // only feeds the diagonal of the next column. The column number is counted
+  // where it is needed rather than carried.
   typedef struct packed {
     logic                       valid;
     logic [ResW-1:0]            code;
-    logic [TbPeIdxW:0]          band_first;
-    logic [TbPeIdxW:0]          band_end;
+    logic                       border;
     logic signed [TbScoreW-1:0] h;
     logic signed [TbScoreW-1:0] f;
     logic signed [TbScoreW-1:0] best;

@@ -64,14 +64,12 @@ module uv_tb_pe
   score_t                     f_new;
   logic signed [  TbScoreW:0] d_wide;
   score_t                     d_new;
-  logic                       in_band;
   logic                       live_cell;
   logic                       take_best;
 
   logic                       s1_valid_q;
   logic        [    ResW-1:0] s1_code_q;
-  logic        [  TbPeIdxW:0] s1_band_first_q;
-  logic        [  TbPeIdxW:0] s1_band_end_q;
+  logic                       s1_border_q;
   score_t                     s1_best_q;
   logic        [TbPeIdxW-1:0] s1_best_row_q;
   logic                       s1_cell_q;
@@ -95,8 +93,7 @@ module uv_tb_pe
   score_t                     h_new;
   logic                       out_valid_q;
   logic        [    ResW-1:0] out_code_q;
-  logic        [  TbPeIdxW:0] out_band_first_q;
-  logic        [  TbPeIdxW:0] out_band_end_q;
+  logic                       out_border_q;
   score_t                     out_best_q;
   logic        [TbPeIdxW-1:0] out_best_row_q;
   score_t                     out_f_q;
@@ -181,8 +178,7 @@ module uv_tb_pe
   assign d_wide = (TbScoreW + 1)'(diag_q) + (TbScoreW + 1)'(sub);
   assign d_new = (d_wide > (TbScoreW + 1)'(TbScoreLimit)) ? TbScoreLimit : score_t'(d_wide);
 
-  assign in_band = (Position >= slot_i.band_first) && (Position < slot_i.band_end);
-  assign live_cell = active && in_band;
+  assign live_cell = active && !slot_i.border;
   assign take_best = live_cell && (d_new > slot_i.best);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,16 +192,15 @@ module uv_tb_pe
   end
 
   always_ff @(posedge clk_adv) begin
-    s1_code_q       <= code;
-    s1_band_first_q <= slot_i.band_first;
-    s1_band_end_q   <= slot_i.band_end;
-    s1_best_q       <= take_best ? d_new : slot_i.best;
-    s1_best_row_q   <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
-    s1_cell_q       <= live_cell;
-    s1_f_q          <= live_cell ? f_new : floor_value;
-    s1_t_q          <= !live_cell ? floor_value : (f_new > d_new) ? f_new : d_new;
-    s1_f_extend_q   <= f_ext >= f_open;
-    s1_take_f_q     <= f_new > d_new;
+    s1_code_q     <= code;
+    s1_border_q   <= slot_i.border;
+    s1_best_q     <= take_best ? d_new : slot_i.best;
+    s1_best_row_q <= take_best ? TbPeIdxW'(Index) : slot_i.best_row;
+    s1_cell_q     <= live_cell;
+    s1_f_q        <= live_cell ? f_new : floor_value;
+    s1_t_q        <= !live_cell ? floor_value : (f_new > d_new) ? f_new : d_new;
+    s1_f_extend_q <= f_ext >= f_open;
+    s1_take_f_q   <= f_new > d_new;
     if (slot_i.valid) begin
       diag_q <= slot_i.h;
     end
@@ -256,14 +251,13 @@ module uv_tb_pe
       e_q <= e_new;
       h_q <= h_new;
     end
-    out_code_q       <= s1_code_q;
-    out_band_first_q <= s1_band_first_q;
-    out_band_end_q   <= s1_band_end_q;
-    out_best_q       <= s1_best_q;
-    out_best_row_q   <= s1_best_row_q;
-    out_f_q          <= s1_f_q;
-    dir_q.e_extend   <= ext_ge_open;
-    dir_q.f_extend   <= s1_f_extend_q;
+    out_code_q     <= s1_code_q;
+    out_border_q   <= s1_border_q;
+    out_best_q     <= s1_best_q;
+    out_best_row_q <= s1_best_row_q;
+    out_f_q        <= s1_f_q;
+    dir_q.e_extend <= ext_ge_open;
+    dir_q.f_extend <= s1_f_extend_q;
     if (s1_cell_q && take_e) begin
       dir_q.h_src <= TB_SRC_E;
     end else begin
@@ -272,14 +266,13 @@ module uv_tb_pe
   end
 
   always_comb begin
-    slot_o.valid      = out_valid_q;
-    slot_o.code       = out_code_q;
-    slot_o.band_first = out_band_first_q;
-    slot_o.band_end   = out_band_end_q;
-    slot_o.h          = h_q;
-    slot_o.f          = out_f_q;
-    slot_o.best       = out_best_q;
-    slot_o.best_row   = out_best_row_q;
+    slot_o.valid    = out_valid_q;
+    slot_o.code     = out_code_q;
+    slot_o.border   = out_border_q;
+    slot_o.h        = h_q;
+    slot_o.f        = out_f_q;
+    slot_o.best     = out_best_q;
+    slot_o.best_row = out_best_row_q;
   end
 
   assign dir_o = dir_q;

@@ -656,27 +656,25 @@ module uv_traceback_sweep
   end
 
   // Column slot into element 0
-  logic                      feeding;
-  logic        [   ColW-1:0] col;
-  logic        [   ColW-1:0] out_col;
-  logic signed [TbBandW+1:0] band_first;
-  logic signed [TbBandW+1:0] band_last;
-  logic        [        1:0] bound_lane;
-  logic                      from_memory;
-  logic                      res_ok;
-  logic                      top_ok;
-  logic                      out_ok;
-  logic                      spill_valid;
-  logic                      spill_ready;
-  logic                      spill_idle;
-  logic                      top_valid;
-  logic        [  DataW-1:0] top_beat;
-  logic                      top_take;
-  logic                      top_from_row;
-  logic                      out_to_row;
-  logic                      row_beat_valid;
-  logic                      row_beat_ready;
-  logic        [  DataW-1:0] row_beat;
+  logic             feeding;
+  logic [ ColW-1:0] col;
+  logic [ ColW-1:0] out_col;
+  logic [      1:0] bound_lane;
+  logic             from_memory;
+  logic             res_ok;
+  logic             top_ok;
+  logic             out_ok;
+  logic             spill_valid;
+  logic             spill_ready;
+  logic             spill_idle;
+  logic             top_valid;
+  logic [DataW-1:0] top_beat;
+  logic             top_take;
+  logic             top_from_row;
+  logic             out_to_row;
+  logic             row_beat_valid;
+  logic             row_beat_ready;
+  logic [DataW-1:0] row_beat;
 
   assign feeding = (state_q == StRun) && (step_q < cols_q);
   assign col = col_q;
@@ -699,42 +697,11 @@ module uv_traceback_sweep
   assign bound_beat_ready = top_take && !top_from_row;
   assign row_beat_ready = top_take && top_from_row;
 
-  // Elements band_first to band_last of the chain are inside the band
-  localparam logic [TbPeIdxW:0] BandAll = (TbPeIdxW + 1)'(TbPes);
-  localparam logic signed [TbBandW+1:0] BandTop = (TbBandW + 2)'(TbPes - 1);
-
-  assign band_last = $signed(
-      (TbBandW + 2)'(col)
-  ) - $signed(
-      (TbBandW + 2)'(geo_q.base_row)
-  ) - $signed(
-      (TbBandW + 2)'(1)
-  ) - $signed(
-      (TbBandW + 2)'(pass_q.band_lo)
-  );
-  assign band_first = band_last - $signed((TbBandW + 2)'(pass_q.band_width));
-
   always_comb begin
     slot_in = '0;
     slot_in.valid = feeding;
     slot_in.code = (col == '0) ? '0 : res_code;
-    slot_in.band_first = '0;
-    slot_in.band_end = BandAll;
-    if (pass_q.band_en) begin
-      if (band_first > BandTop) begin
-        slot_in.band_first = BandAll;
-      end else if (band_first > 0) begin
-        slot_in.band_first = band_first[TbPeIdxW:0];
-      end
-      if (band_last < 0) begin
-        slot_in.band_end = '0;
-      end else if (band_last < BandTop) begin
-        slot_in.band_end = band_last[TbPeIdxW:0] + 1'b1;
-      end
-    end
-    if (col == '0) begin
-      slot_in.band_end = '0;
-    end
+    slot_in.border = (col == geo_q.first_col);
     slot_in.best = TbScoreMin;
     slot_in.best_row = '0;
     if (geo_q.first) begin
