@@ -445,8 +445,10 @@ of length L needs B + C x R bytes, where B is 8 x L rounded up to 4 KB, R is
 pair's banded pass. B is checked against ``SCR_SIZE`` before the pair's first
 pass, and B + C x R once its start cell is found, before its banded pass
 writes anything. A pair that fails either check ends the job with
-``SPILL_OVERFLOW``, and the block never writes outside the area. The layout,
-and which parts of it a pair reads and writes, are internal.
+``SPILL_OVERFLOW``, and the block never writes outside the area. The
+boundary rows take the first B bytes, and checkpoint c (0 to C - 1, in strip
+order) holds the top-row input of its strip in the R bytes from B + c x R.
+Which of these bytes a pair reads and writes, and their contents, are internal.
 
 C counts direction words. Strip t of the banded pass (Traceback, item 3) with
 a window of n(t) columns takes n(t) + 67 words, numbered from 0 in strip order,
