@@ -354,7 +354,12 @@ package uv_pkg;
     logic                    complement;
   } uv_tb_unpack_cmd_t;
 
-  // One traceback pass over a rectangle of rows and columns
+  // Pages of one traceback checkpoint row, 4 bytes for each of at most 65,536 columns
+  localparam int unsigned TbCkptPagesW = 7;
+
+  // One traceback pass over a rectangle of rows and columns. A rerun of the
+  // banded pass starts at start_strip, whose first word is start_word and
+  // whose checkpoint is start_ckpt, and the first run starts at strip 0.
   localparam int unsigned TbWordW = 26;
   localparam int unsigned TbStripW = QueryLenW - TbPeIdxW + 1;
 
@@ -374,6 +379,9 @@ package uv_pkg;
     logic                      dir_en;
     logic [TbWordW-1:0]        win_lo;
     logic [TbWordW-1:0]        win_hi;
+    logic [TbStripW-1:0]       start_strip;
+    logic [TbWordW-1:0]        start_word;
+    logic [TbStripW-1:0]       start_ckpt;
   } uv_tb_pass_t;
 
   // Geometry of one strip of a pass
