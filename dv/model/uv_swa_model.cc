@@ -330,6 +330,8 @@ bool uv_model_pair_inputs(int handle, int k, std::vector<uint8_t> *query, std::v
   return true;
 }
 
+bool uv_model_in_band(int is, int js, int ie, int je, int margin, int i, int j);
+
 extern "C" {
 
 // Transcript runs of one pair, pushed before the rescoring
@@ -354,10 +356,6 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
   const std::vector<uint8_t> db = r.strand ? reverse_complement(seq->residues) : seq->residues;
   const int m = job.query.size();
   const int n = db.size();
-  const int ds = start_col - start_row;
-  const int de = end_col - end_row;
-  const int band_lo = std::min(ds, de) - band_margin;
-  const int band_hi = std::max(ds, de) + band_margin;
   const int runs = transcript.size();
   int violations = 0;
   int64_t total = 0;
@@ -365,8 +363,7 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
   int j = start_col - 1;
   auto visit = [&](int row, int col) {
     if (row < 1 || row > m || col < 1 || col > n) violations |= 1 << 3;
-    if (row < start_row || row > end_row || col < start_col || col > end_col) violations |= 1 << 5;
-    if (col - row < band_lo || col - row > band_hi) violations |= 1 << 5;
+    if (!uv_model_in_band(start_row, start_col, end_row, end_col, band_margin, row, col)) violations |= 1 << 5;
   };
   int prev_op = -1;
   int prev_len = 0;

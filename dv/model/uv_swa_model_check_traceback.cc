@@ -24,6 +24,8 @@ int uv_model_traceback(int handle, int k, int *score, int *limit, int *band, int
                        int *end_row, int *end_col);
 }
 
+bool uv_model_in_band(int is, int js, int ie, int je, int margin, int i, int j);
+
 namespace {
 
 constexpr int64_t kNone = INT64_MIN / 4;
@@ -45,15 +47,33 @@ struct Counts {
   int pairs = 0, limits = 0, bands = 0, tied_starts = 0, gapped = 0, enumerated = 0, failures = 0;
 };
 
+// Column window of every row of the staircase band, walking its strips of 32
+// rows up from the end row. Rows outside the pair get an empty window.
+struct Staircase {
+  std::vector<int> lo, hi;
+
+  Staircase(int is, int js, int ie, int je) : lo(ie + 2, 1), hi(ie + 2, 0) {
+    const int dl = std::min(js - is, je - ie) - 16, dh = std::max(js - is, je - ie) + 16;
+    for (int bottom = ie; bottom >= is; bottom -= 32) {
+      const int top = std::max(is, bottom - 31);
+      for (int i = top; i <= bottom; i++) {
+        lo[i] = std::max(js, top + dl);
+        hi[i] = std::min(je, bottom + dh);
+      }
+    }
+  }
+  bool inside(int i, int j) const { return i >= 0 && i < int(lo.size()) && j >= lo[i] && j <= hi[i]; }
+};
+
 // Anchored alignment from an aligned pair at (is, js) to one at (ie, je), over
 // full matrices of the three states, optionally kept inside the band. Gives
 // the best score and, when runs is set, one alignment that reaches it.
 int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
                  std::vector<std::pair<int, int>> *runs) {
-  const int lo = std::min(js - is, je - ie) - 16, hi = std::max(js - is, je - ie) + 16;
+  const Staircase band(is, js, ie, je);
   const int rows = ie - is + 1, cols = je - js + 1;
   std::vector<std::vector<int64_t>> a(rows, std::vector<int64_t>(cols, kNone)), e = a, f = a;
-  auto ok = [&](int r, int q) { return !banded || (q + js - (r + is) >= lo && q + js - (r + is) <= hi); };
+  auto ok = [&](int r, int q) { return !banded || band.inside(r + is, q + js); };
   auto w = [&](int r, int q) { return int64_t(c.w[c.query[is + r - 1]][c.db[js + q - 1]]); };
   auto sub = [](int64_t v, int64_t cost) { return v == kNone ? kNone : v - cost; };
   for (int r = 0; r < rows; r++)
@@ -117,8 +137,7 @@ int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
 // Every alignment from (is, js) to (ie, je), for pairs of a few residues
 void enumerate(const Case &c, int i, int j, int last, int64_t score, bool in_band, int is, int js, int ie, int je,
                int64_t *best, int64_t *best_banded) {
-  const int lo = std::min(js - is, je - ie) - 16, hi = std::max(js - is, je - ie) + 16;
-  in_band = in_band && j - i >= lo && j - i <= hi;
+  in_band = in_band && Staircase(is, js, ie, je).inside(i, j);
   if (i == ie && j == je && last == 0) {
     *best = std::max(*best, score);
     if (in_band) *best_banded = std::max(*best_banded, score);
@@ -293,6 +312,33 @@ int check_traceback(int *checks) {
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   Counts counts;
 
+  // Band of the specification's example, (1, 1) to (40, 40), and the model's
+  // band against the staircase on random geometries
+  {
+    const Staircase band(1, 1, 40, 40);
+    const bool example = band.lo[9] == 1 && band.hi[9] == 40 && band.lo[40] == 1 && band.hi[40] == 40 &&
+                         band.lo[1] == 1 && band.hi[1] == 24 && band.lo[8] == 1 && band.hi[8] == 24;
+    if (!example) {
+      std::printf("%%Error: traceback: staircase of (1, 1) to (40, 40) differs from the example\n");
+      counts.failures++;
+    }
+  }
+  for (int trial = 0; trial < 2000; trial++) {
+    const int is = pick(1, 300), js = pick(1, 300);
+    const int ie = is + pick(0, trial % 2 ? 40 : 400), je = js + pick(0, trial % 3 ? 40 : 400);
+    const Staircase band(is, js, ie, je);
+    for (int probe = 0; probe < 200; probe++) {
+      const int i = pick(is - 2, ie + 2), j = pick(js - 40, je + 40);
+      if (uv_model_in_band(is, js, ie, je, 16, i, j) != band.inside(i, j)) {
+        std::printf("%%Error: traceback: band of (%d, %d) to (%d, %d) at cell (%d, %d): model %d, staircase %d\n",
+                    is, js, ie, je, i, j, uv_model_in_band(is, js, ie, je, 16, i, j), band.inside(i, j));
+        counts.failures++;
+        trial = 2000;
+        break;
+      }
+    }
+  }
+
   // Review examples: ACGG against ATGG, and AA against A
   for (int e = 0; e <= 5; e++) {
     Case c;
@@ -388,6 +434,36 @@ int check_traceback(int *checks) {
     uv_model_free_job(handle);
   }
 
+  // Detours along the staircase's edge: a deletion of g, a short strong stretch
+  // on diagonal g and an insertion of g back, placed at random rows so that the
+  // detour crosses strip boundaries just inside or just outside the windows.
+  // Every other pair swaps query and sequence to take the detour below the diagonal.
+  const int bands_before_edge = counts.bands;
+  for (int trial = 0; trial < 240; trial++) {
+    Case c;
+    const int scores[3] = {5, -4, -1};
+    nucleotide_matrix(c.w, 5, -4, -1);
+    c.o = pick(2, 5);
+    c.e = 0;
+    const int g = pick(14, 34);
+    std::vector<int> p1(pick(8, 40)), p2(pick(6, 20)), p3(pick(4, 10)), gap_db(g), gap_query(g);
+    for (auto *v : {&p1, &p2, &p3, &gap_db, &gap_query})
+      for (int &r : *v) r = pick(0, 3);
+    c.query = p1;
+    c.db = p1;
+    c.db.insert(c.db.end(), gap_db.begin(), gap_db.end());
+    c.db.insert(c.db.end(), p2.begin(), p2.end());
+    c.query.insert(c.query.end(), p2.begin(), p2.end());
+    c.query.insert(c.query.end(), gap_query.begin(), gap_query.end());
+    c.query.insert(c.query.end(), p3.begin(), p3.end());
+    c.db.insert(c.db.end(), p3.begin(), p3.end());
+    if (trial % 2) std::swap(c.query, c.db);
+    const int handle = model_job(c, true, 0, scores);
+    compare("band edge", handle, 0, c, false, &counts);
+    uv_model_free_job(handle);
+  }
+  const int edge_exits = counts.bands - bands_before_edge;
+
   // Exact scores at the 16-bit limit: 1056 x 31 = 32736, 1057 x 31 = 32767
   for (int length : {1056, 1057, 1058}) {
     Case c;
@@ -415,6 +491,11 @@ int check_traceback(int *checks) {
   std::printf("model_check: traceback %d pairs, %d enumerated tiny, %d at the limit, %d band exits, %d tied "
               "starts, %d gapped transcripts\n",
               counts.pairs, 700, counts.limits, counts.bands, counts.tied_starts, counts.gapped);
+  std::printf("model_check: traceback band edge, %d of 240 detours leave the band\n", edge_exits);
+  if (edge_exits < 5 || edge_exits > 235) {
+    std::printf("%%Error: traceback: band edge detours are all inside or all outside the band\n");
+    counts.failures++;
+  }
   if (counts.bands < 10 || counts.tied_starts < 20 || counts.gapped < 20 || counts.limits < 1) {
     std::printf("%%Error: traceback: stimulus missed band exits, tied starts, gaps or the limit\n");
     counts.failures++;

@@ -12,7 +12,29 @@ extern "C" void uv_model_exact_end(int handle, int k, int *score, int *limit, in
 namespace {
 
 constexpr int64_t kNone = INT64_MIN / 4;
-constexpr int kBandMargin = 16;
+
+constexpr int kStripRows = 32;
+
+// Staircase band of a pair: strips of 32 rows counted up from the end row, each
+// with its own window of columns
+struct Band {
+  int is, js, ie, je, dl, dh;
+
+  Band(int is_, int js_, int ie_, int je_, int margin = 16) : is(is_), js(js_), ie(ie_), je(je_) {
+    dl = std::min(js - is, je - ie) - margin;
+    dh = std::max(js - is, je - ie) + margin;
+  }
+  int strips() const { return (ie - is) / kStripRows + 1; }
+  int top(int t) const { return std::max(is, ie - kStripRows * t - (kStripRows - 1)); }
+  int bottom(int t) const { return ie - kStripRows * t; }
+  int first_col(int t) const { return std::max(js, top(t) + dl); }
+  int last_col(int t) const { return std::min(je, bottom(t) + dh); }
+  bool inside(int i, int j) const {
+    if (i < is || i > ie) return false;
+    const int t = (ie - i) / kStripRows;
+    return j >= first_col(t) && j <= last_col(t);
+  }
+};
 
 struct Pair {
   std::vector<uint8_t> query;
@@ -61,11 +83,8 @@ void start_cell(const Pair &p, int64_t s, int ie, int je, int *is, int *js, bool
 // Best alignment from the aligned pair at (is, js) to the aligned pair at
 // (ie, je) whose every cell lies inside the band
 int64_t banded_score(const Pair &p, int is, int js, int ie, int je) {
-  const int ds = js - is;
-  const int de = je - ie;
-  const int lo = std::min(ds, de) - kBandMargin;
-  const int hi = std::max(ds, de) + kBandMargin;
-  auto inside = [&](int i, int j) { return i >= is && i <= ie && j >= js && j <= je && j - i >= lo && j - i <= hi; };
+  const Band band(is, js, ie, je);
+  auto inside = [&](int i, int j) { return band.inside(i, j); };
   auto minus = [](int64_t v, int64_t cost) { return v == kNone ? kNone : v - cost; };
   const int width = je - js + 1;
   std::vector<int64_t> a_up(width + 1, kNone), e_up(width + 1, kNone), f_up(width + 1, kNone);
@@ -102,6 +121,11 @@ int64_t banded_score(const Pair &p, int is, int js, int ie, int je) {
 }
 
 }  // namespace
+
+// Band test for the rescoring in the job model
+bool uv_model_in_band(int is, int js, int ie, int je, int margin, int i, int j) {
+  return Band(is, js, ie, je, margin).inside(i, j);
+}
 
 extern "C" {
 
