@@ -22,6 +22,14 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
                      int *score);
 int uv_model_traceback(int handle, int k, int *score, int *limit, int *band, int *start_row, int *start_col,
                        int *end_row, int *end_col);
+int uv_model_band_strips(int is, int js, int ie, int je);
+void uv_model_band_window(int is, int js, int ie, int je, int t, int *top, int *bottom, int *first_col,
+                          int *last_col);
+int uv_model_band_strip_word(int is, int js, int ie, int je, int t);
+int uv_model_band_checkpoint(int is, int js, int ie, int je, int t);
+int uv_model_band_checkpoints(int is, int js, int ie, int je);
+long long uv_model_scratch_bytes(int seq_len, int checkpoints);
+long long uv_model_scratch_need(int handle, int k);
 }
 
 bool uv_model_in_band(int is, int js, int ie, int je, int margin, int i, int j);
@@ -64,6 +72,55 @@ struct Staircase {
   }
   bool inside(int i, int j) const { return i >= 0 && i < int(lo.size()) && j >= lo[i] && j <= hi[i]; }
 };
+
+// Direction words of the banded pass, word by word: the strip of every word
+// and the checkpoint strips, from the staircase's rows
+struct Words {
+  std::vector<int> width, first, checkpoints;
+  int total = 0;
+
+  Words(int is, int js, int ie, int je) {
+    const Staircase band(is, js, ie, je);
+    for (int bottom = ie; bottom >= is; bottom -= 32) width.push_back(band.hi[bottom] - band.lo[bottom] + 1);
+    std::vector<int> owner;
+    for (int t = 0; t < int(width.size()); t++) {
+      first.push_back(owner.size());
+      for (int w = 0; w < width[t] + 67; w++) owner.push_back(t);
+    }
+    total = owner.size();
+    for (int w = 0; w < total; w += 2048)
+      if (owner[w] > 0 && (checkpoints.empty() || checkpoints.back() != owner[w])) checkpoints.push_back(owner[w]);
+  }
+};
+
+// Scratch bytes from the specification's rule, in pages of 4 KB
+long long scratch_bytes(long long seq_len, long long checkpoints) {
+  const long long b = (8 * seq_len + 4095) / 4096 * 4096, r = (4 * (seq_len + 1) + 4095) / 4096 * 4096;
+  return b + checkpoints * r;
+}
+
+// Model's strip geometry, words and checkpoints against Words; returns failures
+int check_words(int is, int js, int ie, int je) {
+  const Staircase band(is, js, ie, je);
+  const Words words(is, js, ie, je);
+  const int strips = uv_model_band_strips(is, js, ie, je);
+  bool same = strips == int(words.width.size()) &&
+              uv_model_band_strip_word(is, js, ie, je, strips) == words.total &&
+              uv_model_band_checkpoints(is, js, ie, je) == int(words.checkpoints.size());
+  for (int t = 0; same && t < strips; t++) {
+    int top, bottom, first_col, last_col;
+    uv_model_band_window(is, js, ie, je, t, &top, &bottom, &first_col, &last_col);
+    const int slot = std::find(words.checkpoints.begin(), words.checkpoints.end(), t) - words.checkpoints.begin();
+    same = bottom == ie - 32 * t && (top == is || top == bottom - 31) && top >= is && first_col == band.lo[top] &&
+           last_col == band.hi[bottom] && last_col - first_col + 1 == words.width[t] &&
+           uv_model_band_strip_word(is, js, ie, je, t) == words.first[t] &&
+           uv_model_band_checkpoint(is, js, ie, je, t) == (slot < int(words.checkpoints.size()) ? slot : -1);
+  }
+  if (same) return 0;
+  std::printf("%%Error: traceback: strip words of (%d, %d) to (%d, %d) differ from the word count\n", is, js, ie,
+              je);
+  return 1;
+}
 
 // Anchored alignment from an aligned pair at (is, js) to one at (ie, je), over
 // full matrices of the three states, optionally kept inside the band. Gives
@@ -250,6 +307,15 @@ void compare(const char *what, int handle, int k, const Case &c, bool tiny, Coun
     return;
   }
 
+  // Scratch need from the reference header
+  const long long need = scratch_bytes(
+      c.db.size(), x.start_row ? Words(x.start_row, x.start_col, x.end_row, x.end_col).checkpoints.size() : 0);
+  if (uv_model_scratch_need(handle, k) != need) {
+    std::printf("%%Error: traceback %s: scratch need %lld, reference %lld\n", what, uv_model_scratch_need(handle, k),
+                need);
+    counts->failures++;
+  }
+
   // The reference transcript must rescore to S, and a changed one must not pass
   if (x.limit || x.score == 0 || x.band) return;
   bool gaps = false;
@@ -336,6 +402,36 @@ int check_traceback(int *checks) {
         trial = 2000;
         break;
       }
+    }
+  }
+
+  // Direction words and scratch need of the specification's example, a
+  // 1000 x 1000 pair from (501, 1) to (1000, 1000), and of random geometries
+  {
+    const Words words(501, 1, 1000, 1000);
+    const int narrowest = *std::min_element(words.width.begin(), words.width.end());
+    const int widest = *std::max_element(words.width.begin(), words.width.end());
+    const long long need = uv_model_scratch_bytes(1000, uv_model_band_checkpoints(501, 1, 1000, 1000));
+    if (words.width.size() != 16 || narrowest != 536 || widest != 564 || words.total != 10052 ||
+        words.checkpoints != std::vector<int>{3, 6, 9, 13} || need != 24 * 1024 ||
+        scratch_bytes(1000, 4) != 24 * 1024) {
+      std::printf("%%Error: traceback: example from (501, 1) to (1000, 1000) gives %zu strips of %d to %d columns, "
+                  "%d words, %zu checkpoints, %lld bytes\n",
+                  words.width.size(), narrowest, widest, words.total, words.checkpoints.size(), need);
+      counts.failures++;
+    }
+    counts.failures += check_words(501, 1, 1000, 1000);
+    counts.failures += check_words(1, 1, 8192, 65535);
+  }
+  for (int trial = 0; trial < 400; trial++) {
+    const int is = pick(1, 2000), js = pick(1, 2000);
+    const int ie = is + pick(0, trial % 2 ? 200 : 3000), je = js + pick(0, trial % 3 ? 300 : 6000);
+    counts.failures += check_words(is, js, ie, je);
+    const int length = je + pick(0, 5000);
+    const int checkpoints = uv_model_band_checkpoints(is, js, ie, je);
+    if (uv_model_scratch_bytes(length, checkpoints) != scratch_bytes(length, checkpoints)) {
+      std::printf("%%Error: traceback: scratch bytes of length %d with %d checkpoints\n", length, checkpoints);
+      counts.failures++;
     }
   }
 

@@ -14,6 +14,9 @@ namespace {
 constexpr int64_t kNone = INT64_MIN / 4;
 
 constexpr int kStripRows = 32;
+constexpr int kStripExtraWords = 67;
+constexpr int kWindowWords = 2048;
+constexpr int64_t kPageBytes = 4096;
 
 // Staircase band of a pair: strips of 32 rows counted up from the end row, each
 // with its own window of columns
@@ -29,6 +32,11 @@ struct Band {
   int bottom(int t) const { return ie - kStripRows * t; }
   int first_col(int t) const { return std::max(js, top(t) + dl); }
   int last_col(int t) const { return std::min(je, bottom(t) + dh); }
+  int width(int t) const { return last_col(t) - first_col(t) + 1; }
+  int words(int t) const { return width(t) + kStripExtraWords; }
+  bool checkpoint(int t, int first_word) const {
+    return t > 0 && (first_word + words(t) - 1) / kWindowWords != (first_word - 1) / kWindowWords;
+  }
   bool inside(int i, int j) const {
     if (i < is || i > ie) return false;
     const int t = (ie - i) / kStripRows;
@@ -146,5 +154,68 @@ int uv_model_traceback(int handle, int k, int *score, int *limit, int *band, int
   if (over || *start_row == 0) return -1;
   *band = banded_score(p, *start_row, *start_col, *end_row, *end_col) != *score;
   return 0;
+}
+
+// Strip geometry of the banded pass of a pair traced from (is, js) to (ie, je).
+// Strip t has rows top to bottom and the window first_col to last_col.
+int uv_model_band_strips(int is, int js, int ie, int je) { return Band(is, js, ie, je).strips(); }
+
+void uv_model_band_window(int is, int js, int ie, int je, int t, int *top, int *bottom, int *first_col,
+                          int *last_col) {
+  const Band band(is, js, ie, je);
+  *top = band.top(t);
+  *bottom = band.bottom(t);
+  *first_col = band.first_col(t);
+  *last_col = band.last_col(t);
+}
+
+// First direction word W(t) of strip t, and the total for t = strips
+int uv_model_band_strip_word(int is, int js, int ie, int je, int t) {
+  const Band band(is, js, ie, je);
+  int word = 0;
+  for (int s = 0; s < t && s < band.strips(); s++) word += band.words(s);
+  return word;
+}
+
+// Checkpoint slot of strip t, or -1 when the strip is no checkpoint
+int uv_model_band_checkpoint(int is, int js, int ie, int je, int t) {
+  const Band band(is, js, ie, je);
+  int word = 0, slot = 0;
+  for (int s = 0; s < band.strips(); s++) {
+    const bool checkpoint = band.checkpoint(s, word);
+    if (s == t) return checkpoint ? slot : -1;
+    slot += checkpoint;
+    word += band.words(s);
+  }
+  return -1;
+}
+
+int uv_model_band_checkpoints(int is, int js, int ie, int je) {
+  const Band band(is, js, ie, je);
+  int word = 0, slot = 0;
+  for (int s = 0; s < band.strips(); s++) {
+    slot += band.checkpoint(s, word);
+    word += band.words(s);
+  }
+  return slot;
+}
+
+// Scratch bytes B + C x R for a database sequence of seq_len residues and
+// checkpoints checkpoints
+long long uv_model_scratch_bytes(int seq_len, int checkpoints) {
+  auto pages = [](int64_t bytes) { return (bytes + kPageBytes - 1) / kPageBytes * kPageBytes; };
+  return pages(8 * int64_t(seq_len)) + checkpoints * pages(4 * (int64_t(seq_len) + 1));
+}
+
+// Scratch need of result k: B alone when the pair has no start cell (LIMIT or
+// score 0), else B + C x R of its banded pass. Returns -1 for an unknown pair.
+long long uv_model_scratch_need(int handle, int k) {
+  Pair p;
+  int o, e;
+  if (!uv_model_pair_inputs(handle, k, &p.query, &p.db, p.score, &o, &e)) return -1;
+  int score, limit, band, is, js, ie, je;
+  if (uv_model_traceback(handle, k, &score, &limit, &band, &is, &js, &ie, &je) != 0) return -1;
+  const int checkpoints = is == 0 ? 0 : uv_model_band_checkpoints(is, js, ie, je);
+  return uv_model_scratch_bytes(p.db.size(), checkpoints);
 }
 }
