@@ -22,7 +22,7 @@ $(BUILDS:%=engine_timing-%): engine_timing-%:
 	  $(YOSYS) -q -l $(ENGINE_TIMING_DIR)/$*/synth.log -c $(SYN)/engine_timing.tcl \
 	    > $(ENGINE_TIMING_DIR)/$*/synth.out 2>&1 \
 	    || { tail -n 20 $(ENGINE_TIMING_DIR)/$*/synth.out; echo "engine_timing $*: Yosys failed"; exit 1; }
-	@grep "^engine_area " $(ENGINE_TIMING_DIR)/$*/synth.out
+	@grep -E "^engine_(area|module) " $(ENGINE_TIMING_DIR)/$*/synth.out
 	@ENGINE_NETLIST=$(ENGINE_TIMING_DIR)/$*/uv_traceback.v ENGINE_NAME=$* ENGINE_OUT=$(ENGINE_TIMING_DIR)/$* \
 	  ENGINE_MACRO_LIBS="$(ENGINE_TIMING_MACRO_LIBS)" ENGINE_SDC=$(SDC_FILE) \
 	  $(STA) -no_init -no_splash -exit $(SYN)/engine_sta.tcl > $(ENGINE_TIMING_DIR)/$*/timing.out 2>&1 \

@@ -47,26 +47,34 @@ foreach lib $::env(ENGINE_MACRO_LIBS) {
   read_liberty -lib $lib
 }
 read_verilog -D OPENROAD_CLKGATE $platform/yoSys/cells_clkgate_R.v
-read_slang -D SYNTHESIS {*}$::env(ELEMENT_DEFINES) -I $::env(ENGINE_INCLUDE) \
-  {*}$::env(ENGINE_SOURCES) --top uv_traceback -G Build=$::env(ENGINE_BUILD)
+design -save cells
+set slang_args [list -D SYNTHESIS {*}$::env(ELEMENT_DEFINES) -I $::env(ENGINE_INCLUDE) \
+  {*}$::env(ENGINE_SOURCES) --top uv_traceback -G Build=$::env(ENGINE_BUILD)]
+read_slang {*}$slang_args
 hierarchy -check -top uv_traceback
 
-synth -flatten -run :fine {*}$operation_args
-synth -top uv_traceback -run fine: -noabc {*}$operation_args
-opt -purge
-if {$adder_map ne ""} {
-  extract_fa
-  techmap -map $adder_map
-  techmap
-  opt -fast -purge
+proc map_engine {flatten} {
+  upvar operation_args operation_args adder_map adder_map seq_lib seq_lib dont_use dont_use
+  upvar abc_script abc_script logic_liberty logic_liberty constr_file constr_file
+  synth {*}[expr {$flatten ? "-flatten" : ""}] -run :fine {*}$operation_args
+  synth -top uv_traceback -run fine: -noabc {*}$operation_args
+  opt -purge
+  if {$adder_map ne ""} {
+    extract_fa
+    techmap -map $adder_map
+    techmap
+    opt -fast -purge
+  }
+  dfflibmap -liberty $seq_lib {*}$dont_use
+  opt
+  setundef -zero
+  abc -script $abc_script {*}$logic_liberty {*}$dont_use -constr $constr_file \
+    -D $::env(ELEMENT_PERIOD)
+  splitnets
+  opt_clean -purge
 }
-dfflibmap -liberty $seq_lib {*}$dont_use
-opt
-setundef -zero
-abc -script $abc_script {*}$logic_liberty {*}$dont_use -constr $constr_file \
-  -D $::env(ELEMENT_PERIOD)
-splitnets
-opt_clean -purge
+
+map_engine 1
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 write_verilog -noattr -noexpr $out_dir/uv_traceback.v
 
@@ -90,3 +98,31 @@ if {$area eq "" || $flops == 0} {
 }
 puts [format "engine_area %s: %.2f um^2 of standard cells, %d flops" \
   [string tolower [string map {uv_pkg::BUILD_ ""} $::env(ENGINE_BUILD)]] $area $flops]
+
+# Area by submodule. The engine is read again with its hierarchy kept and
+# mapped without flattening, so the split differs slightly from the flat
+# figure above.
+design -load cells
+read_slang --keep-hierarchy {*}$slang_args
+hierarchy -check -top uv_traceback
+map_engine 0
+tee -q -o $out_dir/uv_traceback_modules.stat stat {*}$liberty
+set stat_file [open $out_dir/uv_traceback_modules.stat r]
+set modules {}
+foreach line [split [read $stat_file] "\n"] {
+  if {[regexp {Chip area for module '\\([^$']+)[^']*': *([0-9.]+)} $line -> module value]} {
+    if {![dict exists $modules $module]} {
+      dict set modules $module [list 0 0.0]
+    }
+    lassign [dict get $modules $module] count sum
+    dict set modules $module [list [incr count] [expr {$sum + $value}]]
+  }
+}
+close $stat_file
+if {[dict size $modules] == 0} {
+  error "no module areas in $out_dir/uv_traceback_modules.stat"
+}
+dict for {module figures} $modules {
+  lassign $figures count sum
+  puts [format "engine_module %-24s %3d instances %9.2f um^2" $module $count $sum]
+}
