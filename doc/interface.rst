@@ -527,8 +527,13 @@ same recurrences without the clamp at 1023.
    columns max(js, top(t) + dl) to min(je, bot(t) + dh), where
    dl = min(ds, de) - 16, dh = max(ds, de) + 16, ds = js - is and de = je - ie.
    The band is every cell (i, j) whose column lies in the window of the strip
-   that holds row i. If no path inside the band from (is, js) to (ie, je)
-   scores S, the header has ``BAND`` set and no operations follow. For example,
+   that holds row i. An alignment lies inside the band when every cell it
+   takes is in the band. An aligned pair of a(i) and b(j) takes cell (i, j), a
+   database residue b(j) against a gap between a(i) and a(i + 1) takes cell
+   (i + 1, j), and a query residue a(i) against a gap between b(j) and
+   b(j + 1) takes cell (i, j + 1). If no alignment inside the band from
+   (is, js) to (ie, je) scores S, the header has ``BAND`` set and no
+   operations follow. For example,
    a pair with (is, js) = (1, 1) and (ie, je) = (40, 40) has dl = -16 and
    dh = 16. Strip 0 holds rows 9 to 40 with columns 1 to 40, and strip 1
    holds rows 1 to 8 with columns 1 to 24, so cell (9, 40) is in the band
