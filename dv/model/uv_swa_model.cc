@@ -361,9 +361,12 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
   int64_t total = 0;
   int i = start_row - 1;
   int j = start_col - 1;
-  auto visit = [&](int row, int col) {
+  // Residue position (row, col) after the step, and the band cell that the
+  // step takes, which for a gap is one row or column past it
+  auto visit = [&](int row, int col, int cell_row, int cell_col) {
     if (row < 1 || row > m || col < 1 || col > n) violations |= 1 << 3;
-    if (!uv_model_in_band(start_row, start_col, end_row, end_col, band_margin, row, col)) violations |= 1 << 5;
+    if (!uv_model_in_band(start_row, start_col, end_row, end_col, band_margin, cell_row, cell_col))
+      violations |= 1 << 5;
   };
   int prev_op = -1;
   int prev_len = 0;
@@ -382,15 +385,15 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
       if (op == 0) {
         i++;
         j++;
-        visit(i, j);
+        visit(i, j, i, j);
         if (!(violations & (1 << 3))) total += job.score[job.query[i - 1]][db[j - 1]];
       } else if (op == 1) {
         i++;
-        visit(i, j);
+        visit(i, j, i, j + 1);
         total -= (step == 0 && !continues) ? job.gap_open : job.gap_ext;
       } else {
         j++;
-        visit(i, j);
+        visit(i, j, i + 1, j);
         total -= (step == 0 && !continues) ? job.gap_open : job.gap_ext;
       }
     }

@@ -124,7 +124,9 @@ int check_words(int is, int js, int ie, int je) {
 
 // Anchored alignment from an aligned pair at (is, js) to one at (ie, je), over
 // full matrices of the three states, optionally kept inside the band. Gives
-// the best score and, when runs is set, one alignment that reaches it.
+// the best score and, when runs is set, one alignment that reaches it. In the
+// band, e of (r, q) is b(q) against a gap after a(r) and needs cell (r + 1, q),
+// and f of (r, q) is a(r) against a gap after b(q) and needs cell (r, q + 1).
 int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
                  std::vector<std::pair<int, int>> *runs) {
   const Staircase band(is, js, ie, je);
@@ -135,17 +137,18 @@ int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
   auto sub = [](int64_t v, int64_t cost) { return v == kNone ? kNone : v - cost; };
   for (int r = 0; r < rows; r++)
     for (int q = 0; q < cols; q++) {
-      if (!ok(r, q)) continue;
       if (r == 0 && q == 0) {
-        a[r][q] = w(r, q);
+        if (ok(r, q)) a[r][q] = w(r, q);
         continue;
       }
-      if (r > 0 && q > 0) {
+      if (r > 0 && q > 0 && ok(r, q)) {
         const int64_t before = std::max({a[r - 1][q - 1], e[r - 1][q - 1], f[r - 1][q - 1]});
         if (before != kNone) a[r][q] = before + w(r, q);
       }
-      if (q > 0) e[r][q] = std::max({sub(a[r][q - 1], c.o), sub(e[r][q - 1], c.e), sub(f[r][q - 1], c.o)});
-      if (r > 0) f[r][q] = std::max({sub(a[r - 1][q], c.o), sub(f[r - 1][q], c.e), sub(e[r - 1][q], c.o)});
+      if (q > 0 && ok(r + 1, q))
+        e[r][q] = std::max({sub(a[r][q - 1], c.o), sub(e[r][q - 1], c.e), sub(f[r][q - 1], c.o)});
+      if (r > 0 && ok(r, q + 1))
+        f[r][q] = std::max({sub(a[r - 1][q], c.o), sub(f[r - 1][q], c.e), sub(e[r - 1][q], c.o)});
     }
   const int64_t best = a[rows - 1][cols - 1];
   if (runs && best != kNone) {
@@ -191,10 +194,12 @@ int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
   return best;
 }
 
-// Every alignment from (is, js) to (ie, je), for pairs of a few residues
+// Every alignment from (is, js) to (ie, je), for pairs of a few residues. The
+// step into (i, j) takes that cell when it is an aligned pair, (i, j + 1) when
+// it is an insertion and (i + 1, j) when it is a deletion.
 void enumerate(const Case &c, int i, int j, int last, int64_t score, bool in_band, int is, int js, int ie, int je,
                int64_t *best, int64_t *best_banded) {
-  in_band = in_band && Staircase(is, js, ie, je).inside(i, j);
+  in_band = in_band && Staircase(is, js, ie, je).inside(i + (last == 2), j + (last == 1));
   if (i == ie && j == je && last == 0) {
     *best = std::max(*best, score);
     if (in_band) *best_banded = std::max(*best_banded, score);
@@ -466,6 +471,57 @@ int check_traceback(int *checks) {
     expected.end_row = expected.end_col = 1;
     const int handle = model_job(c, true, 0, scores);
     compare("AA against A", handle, 0, c, true, &counts, &expected);
+    uv_model_free_job(handle);
+  }
+
+  // Insertion along the right edge of strip 1, with every residue its own
+  // symbol so that only 23 cells match. The one alignment that scores S is
+  // X, a deletion of 17, S1-S6 at (2, 19) to (7, 24), an insertion of a(8) to
+  // a(24) after b(24) and T1-T16 from (25, 25) to (40, 40), giving
+  // 23 x 25 - 2 x (5 + 16) = 533. The band is the specification's example,
+  // rows 1 to 8 with columns 1 to 24 above rows 9 to 40 with columns 1 to 40.
+  // The insertion of a(8) takes cell (8, 25), outside the band, so BAND is set.
+  // Taking a gap at the cell it follows, (8, 24), would keep the path inside.
+  {
+    Case c;
+    for (int a = 0; a < 32; a++)
+      for (int b = 0; b < 32; b++) c.w[a][b] = a == b ? 25 : -7;
+    c.o = 5;
+    c.e = 1;
+    const int x = 0, first_s = 1, first_t = 7, db_filler = 23, query_filler = 24;
+    c.query = {x};
+    c.db = {x};
+    c.db.insert(c.db.end(), 17, db_filler);
+    for (int k = 0; k < 6; k++) {
+      c.query.push_back(first_s + k);
+      c.db.push_back(first_s + k);
+    }
+    c.query.insert(c.query.end(), 17, query_filler);
+    for (int k = 0; k < 16; k++) {
+      c.query.push_back(first_t + k);
+      c.db.push_back(first_t + k);
+    }
+    Header expected;
+    expected.score = 533;
+    expected.band = 1;
+    expected.start_row = expected.start_col = 1;
+    expected.end_row = expected.end_col = 40;
+    const int handle = model_job(c, false, 0, nullptr);
+    compare("insertion on the band edge", handle, 0, c, false, &counts, &expected);
+
+    // Its transcript rescores to S but leaves the band at the insertion
+    uv_model_clear_runs();
+    for (auto run : {std::pair<int, int>{0, 1}, {2, 17}, {0, 6}, {1, 17}, {0, 16}})
+      uv_model_add_run(run.first, run.second);
+    int rescored;
+    const int violations = uv_model_rescore(handle, 0, 1, 1, 40, 40, 16, &rescored);
+    counts.pairs++;
+    if (violations != 1 << 5 || rescored != 533) {
+      std::printf("%%Error: traceback insertion on the band edge: transcript rescores to %d with violations %x, "
+                  "expected 533 outside the band\n",
+                  rescored, violations);
+      counts.failures++;
+    }
     uv_model_free_job(handle);
   }
 

@@ -89,7 +89,9 @@ void start_cell(const Pair &p, int64_t s, int ie, int je, int *is, int *js, bool
 }
 
 // Best alignment from the aligned pair at (is, js) to the aligned pair at
-// (ie, je) whose every cell lies inside the band
+// (ie, je) whose every cell lies inside the band. State e of (i, j) holds b(j)
+// against a gap after a(i) and takes cell (i + 1, j), and state f holds a(i)
+// against a gap after b(j) and takes cell (i, j + 1).
 int64_t banded_score(const Pair &p, int is, int js, int ie, int je) {
   const Band band(is, js, ie, je);
   auto inside = [&](int i, int j) { return band.inside(i, j); };
@@ -100,15 +102,11 @@ int64_t banded_score(const Pair &p, int is, int js, int ie, int je) {
   for (int i = is; i <= ie; i++) {
     for (int j = js; j <= je; j++) {
       const int c = j - js + 1;
-      if (!inside(i, j)) {
-        a_row[c] = e_row[c] = f_row[c] = kNone;
-        continue;
-      }
-      int64_t a;
-      if (i == is && j == js) {
+      int64_t a = kNone;
+      if (inside(i, j) && i == is && j == js) {
         a = p.w(i, j);
-      } else {
-        const int64_t before = (c > 1 && i > is) ? std::max({a_up[c - 1], e_up[c - 1], f_up[c - 1]}) : kNone;
+      } else if (inside(i, j) && c > 1 && i > is) {
+        const int64_t before = std::max({a_up[c - 1], e_up[c - 1], f_up[c - 1]});
         a = before == kNone ? kNone : before + p.w(i, j);
       }
       const int64_t left_a = c > 1 ? a_row[c - 1] : kNone;
@@ -118,8 +116,8 @@ int64_t banded_score(const Pair &p, int is, int js, int ie, int je) {
       const int64_t up_e = i > is ? e_up[c] : kNone;
       const int64_t up_f = i > is ? f_up[c] : kNone;
       a_row[c] = a;
-      e_row[c] = std::max({minus(left_a, p.o), minus(left_e, p.e), minus(left_f, p.o)});
-      f_row[c] = std::max({minus(up_a, p.o), minus(up_f, p.e), minus(up_e, p.o)});
+      e_row[c] = inside(i + 1, j) ? std::max({minus(left_a, p.o), minus(left_e, p.e), minus(left_f, p.o)}) : kNone;
+      f_row[c] = inside(i, j + 1) ? std::max({minus(up_a, p.o), minus(up_f, p.e), minus(up_e, p.o)}) : kNone;
     }
     std::swap(a_up, a_row);
     std::swap(e_up, e_row);
