@@ -52,37 +52,95 @@ module uv_traceback_array
     assign unused_row = ^{row_shift_i, row_i};
   end
 
-  uv_tb_slot_t [Pes:0] slot;
-  logic [Pes:0][RowBits-1:0] row;
-  logic [Pes-1:0][ResW-1:0] next_code;
+  // Links, index e enters element e. Scores are offset binary with alternate
+  // bits inverted and the code is inverted, the way the elements use them.
+  localparam logic [TbScoreW-1:0] OddBits = {(TbScoreW / 2) {2'b10}};
+  localparam logic [TbScoreW-1:0] EvenBits = ~OddBits;
+  localparam logic [TbScoreW-1:0] SignBit = {1'b1, {(TbScoreW - 1) {1'b0}}};
 
-  assign slot[0]  = slot_i;
+  logic                             valid     [Pes+1];
+  logic [    ResW-1:0]              code      [Pes+1];
+  logic                             border    [Pes+1];
+  logic [TbScoreW-1:0]              h         [Pes+1];
+  logic [TbScoreW-1:0]              h_open    [Pes+1];
+  logic [TbScoreW-1:0]              h_open_inv[Pes+1];
+  logic [TbScoreW-1:0]              f         [Pes+1];
+  logic [TbScoreW-1:0]              best      [Pes+1];
+  logic [TbPeIdxW-1:0]              best_row  [Pes+1];
+
+  logic [       Pes:0][RowBits-1:0] row;
+  logic [     Pes-1:0][   ResW-1:0] next_code;
+
   assign row[Pes] = row_i;
+
+  // Pass constants, odd bits inverted
+  logic [GapW-1:0] gap_open;
+  logic [GapW-1:0] gap_ext;
+  logic [SubW-1:0] match;
+  logic [SubW-1:0] mismatch;
+  logic [SubW-1:0] n_score;
+
+  assign gap_open = gap_open_i ^ OddBits[GapW-1:0];
+  assign gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
+  assign match = match_i ^ OddBits[SubW-1:0];
+  assign mismatch = mismatch_i ^ OddBits[SubW-1:0];
+  assign n_score = n_score_i ^ OddBits[SubW-1:0];
+
+  // Slot into element 0
+  logic [TbScoreW-1:0] h_open_in;
+
+  assign h_open_in = (slot_i.h ^ SignBit) - TbScoreW'(gap_open_i);
+  assign valid[0] = slot_i.valid;
+  assign code[0] = ~slot_i.code;
+  assign border[0] = slot_i.border;
+  assign h[0] = slot_i.h ^ SignBit ^ EvenBits;
+  assign h_open[0] = h_open_in ^ OddBits;
+  assign h_open_inv[0] = h_open_in ^ EvenBits;
+  assign f[0] = slot_i.f ^ SignBit ^ EvenBits;
+  assign best[0] = slot_i.best ^ SignBit ^ OddBits;
+  assign best_row[0] = slot_i.best_row;
 
   for (genvar e = 0; e < Pes; e++) begin : g_pe
     uv_tb_pe #(
-        .Build(Build),
-        .Index(e)
+        .Build      (Build),
+        .Index      (e),
+        .RowInverted((Pes - 1 - e) % 2 == 1)
     ) u_pe (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .advance_i (advance_i),
-        .clear_i   (clear_i),
-        .row_clk_i (row_clk),
-        .row_i     (row[e+1]),
-        .row_o     (row[e]),
-        .sub_i     (sub_i[e]),
-        .rows_i    (rows_i),
-        .sel_code_o(next_code[e]),
-        .anchored_i(anchored_i),
-        .gap_open_i(gap_open_i),
-        .gap_ext_i (gap_ext_i),
-        .match_i   (match_i),
-        .mismatch_i(mismatch_i),
-        .n_score_i (n_score_i),
-        .slot_i    (slot[e]),
-        .slot_o    (slot[e+1]),
-        .dir_o     (dir_o[e])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .advance_i   (advance_i),
+        .clear_i     (clear_i),
+        .row_clk_i   (row_clk),
+        .row_i       (row[e+1]),
+        .row_o       (row[e]),
+        .sub_i       (sub_i[e]),
+        .rows_i      (rows_i),
+        .sel_code_o  (next_code[e]),
+        .anchored_i  (anchored_i),
+        .gap_open_i  (gap_open),
+        .gap_ext_i   (gap_ext),
+        .match_i     (match),
+        .mismatch_i  (mismatch),
+        .n_score_i   (n_score),
+        .valid_i     (valid[e]),
+        .code_i      (code[e]),
+        .border_i    (border[e]),
+        .h_i         (h[e]),
+        .h_open_i    (h_open[e]),
+        .h_open_inv_i(h_open_inv[e]),
+        .f_i         (f[e]),
+        .best_i      (best[e]),
+        .best_row_i  (best_row[e]),
+        .valid_o     (valid[e+1]),
+        .code_o      (code[e+1]),
+        .border_o    (border[e+1]),
+        .h_o         (h[e+1]),
+        .h_open_o    (h_open[e+1]),
+        .h_open_inv_o(h_open_inv[e+1]),
+        .f_o         (f[e+1]),
+        .best_o      (best[e+1]),
+        .best_row_o  (best_row[e+1]),
+        .dir_o       (dir_o[e])
     );
   end
 
@@ -94,13 +152,28 @@ module uv_traceback_array
     end
   end
 
-  assign slot_o = slot[Pes];
+  // Slot out of element Pes-1
+  assign slot_o.valid = valid[Pes];
+  assign slot_o.code = ~code[Pes];
+  assign slot_o.border = border[Pes];
+  assign slot_o.h = h[Pes] ^ SignBit ^ EvenBits;
+  assign slot_o.f = f[Pes] ^ SignBit ^ EvenBits;
+  assign slot_o.best = best[Pes] ^ SignBit ^ OddBits;
+  assign slot_o.best_row = best_row[Pes];
 
   logic unused;
-  assign unused = ^{row[0], next_code[Pes-1]};
+  assign unused = ^{row[0], next_code[Pes-1], h_open[Pes], h_open_inv[Pes]};
 
   // Rows never shift while columns move
   `UV_ASSERT(NoShiftWhileAdvance, !(row_shift_i && advance_i))
   `UV_ASSERT(RowsInRange, rows_i <= (TbPeIdxW + 1)'(TbPes))
+
+  // Each element forms H minus gap open once for itself and the next element
+  for (genvar e = 1; e < Pes; e++) begin : g_link_checks
+    `UV_ASSERT(HOpenLink,
+               valid[e] |-> ((h_open[e] ^ OddBits) ==
+                                         (h[e] ^ EvenBits) - TbScoreW'(gap_open_i)) &&
+                                        (h_open_inv[e] == ~h_open[e]))
+  end
 
 endmodule
