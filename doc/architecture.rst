@@ -952,24 +952,84 @@ shifted in by the engine, and the borrowed-row ports stay low.
 Element
 ~~~~~~~
 
-``make element_area`` gives 183.17 um^2 before placement for the protein
-element and 181.46 um^2 for the nucleotide element, against a target of 110.
-The flops are grouped as follows.
+The traceback element does its arithmetic the way the array element does (see
+Element arithmetic), at 16 bits. Every subtract, add and compare is a ripple of
+the library's full-adder, half-adder and majority cells through the common
+wrappers, and every score that meets a cell has alternate bits inverted. The
+scores are also kept in offset binary, with the sign bit inverted, so a signed
+compare is the unsigned compare of ``uv_ripple_compare`` and a difference wraps
+exactly as in 16-bit two's complement. The two floors are then 0x8000 (zero)
+and 0x4000 (-16384), and a compare with the floor looks at the top two bits
+only. For example, an H of -3 (0xFFFD) is 0x7FFD in offset binary and travels
+with its even bits inverted as 0x2AA8.
+
+Each element forms H minus the gap open cost once, from its own H register.
+The link carries it in both codings to serve the E compare and select of the
+element and the F compare and select of the next one. Otherwise the link
+carries only what the next element reads, and ``uv_traceback_array`` converts
+``uv_tb_slot_t`` at both ends of the chain, so the slot at its ports is
+unchanged.
+
+==================================== =============================================
+Link or constant                     Coding
+==================================== =============================================
+``valid``, ``border``, ``best_row``  plain
+``code``                             inverted
+``h``, ``h_open_inv``, ``f``         offset binary, even bits inverted
+``h_open``, ``best``                 offset binary, odd bits inverted
+gap costs and nucleotide scores      odd bits inverted
+==================================== =============================================
+
+Both steps compare their candidates side by side rather than one after the
+other. Step one compares F minus gap extend with H minus gap open, and each of
+them and the column's best term with the unsaturated diagonal term. Step two
+compares E minus gap extend with H minus gap open, and both with the step-one
+maximum. A step therefore has one ripple of compares behind its subtracts,
+followed by two levels of select, at the cost of one compare more per step
+than a compare of the selected maximum. A diagonal term above 32767 overrides
+the compare results, and only a positive score can take it there. The
+diagonal add puts the 6-bit score through six adder cells. Above them the sum
+is the diagonal H plus one, minus one or unchanged, and both neighbours are
+formed from the register while the low bits ripple.
+
+The diagonal register loads only when a valid slot comes in, and E and H only
+when a valid column is in step two. Each of these groups has its own clock
+gate in place of 48 enable muxes, so an element has three clock gates. The
+valid bits are the only flops with a reset. The flops are grouped as follows.
 
 ====================================== ======= ==========
 Group                                  Protein Nucleotide
 ====================================== ======= ==========
 H, E, F, diagonal and step-one maximum 96      96
 Best diagonal term and its row         42      42
-Band edges (two stages)                24      24
+Border tag (two stages)                2       2
 Residue code (two stages)              10      6
 Score of the next column, or the row   6       4
 Valid, cell, direction bits            9       9
-Total                                  187     181
+Total                                  165     159
 ====================================== ======= ==========
 
-The rest of the area is the datapath: four 16-bit subtracts, the diagonal add
-with its saturation, and five 16-bit compares.
+``make element_area`` gives the figures below. The worst setup slack of the
+chain of four includes its input and output budget, and its path runs from the
+gap extension cost into step two (protein) or from the residue code of the
+slot in through the nucleotide score into step one. Register to register, the
+worst path is the E loop of step two in the protein build. In the nucleotide
+build it is the score select from the code on the link, the diagonal add and
+its compares.
+
+=============================== ============ ============
+Traceback element               Protein      Nucleotide
+=============================== ============ ============
+Area before placement           99.70 um^2   102.10 um^2
+Flops                           165          159
+Worst setup slack               54.3 ps      124.6 ps
+Worst setup slack, register to  459.2 ps     232.2 ps
+register
+=============================== ============ ============
+
+The flops take 48.29 um^2 of the protein element and the three clock gates
+0.79 um^2. With the same flops, the element of generic gates that this one
+replaces took 175.27 um^2 (protein) and 184.71 um^2 (nucleotide).
 
 Direction bits
 ~~~~~~~~~~~~~~
