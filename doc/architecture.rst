@@ -985,8 +985,9 @@ other. Step one compares F minus gap extend with H minus gap open, and each of
 them and the column's best term with the unsaturated diagonal term. Step two
 compares E minus gap extend with H minus gap open, and both with the step-one
 maximum. A step therefore has one ripple of compares behind its subtracts,
-followed by two levels of select, at the cost of one compare more per step
-than a compare of the selected maximum. A diagonal term above 32767 overrides
+followed by two levels of select. This takes one compare per step more than
+comparing the selected maximum, and keeps a second 16-bit ripple off the
+longest paths. A diagonal term above 32767 overrides
 the compare results, and only a positive score can take it there. The
 diagonal add puts the 6-bit score through six adder cells. Above them the sum
 is the diagonal H plus one, minus one or unchanged, and both neighbours are
