@@ -23,6 +23,53 @@ module tb_traceback
   typedef logic [AddrW-1:0] addr_t;
   typedef byte unsigned byte_queue_t[$];
 
+  // Strip geometry, direction words and scratch need of the banded pass
+  import "DPI-C" function int uv_model_band_strips(
+    input int start_row,
+    input int start_col,
+    input int end_row,
+    input int end_col
+  );
+  import "DPI-C" function void uv_model_band_window(
+    input  int start_row,
+    input  int start_col,
+    input  int end_row,
+    input  int end_col,
+    input  int strip,
+    output int top,
+    output int bottom,
+    output int first_col,
+    output int last_col
+  );
+  import "DPI-C" function int uv_model_band_strip_word(
+    input int start_row,
+    input int start_col,
+    input int end_row,
+    input int end_col,
+    input int strip
+  );
+  import "DPI-C" function int uv_model_band_checkpoint(
+    input int start_row,
+    input int start_col,
+    input int end_row,
+    input int end_col,
+    input int strip
+  );
+  import "DPI-C" function int uv_model_band_checkpoints(
+    input int start_row,
+    input int start_col,
+    input int end_row,
+    input int end_col
+  );
+  import "DPI-C" function longint uv_model_scratch_bytes(
+    input int seq_len,
+    input int checkpoints
+  );
+  import "DPI-C" function longint uv_model_scratch_need(
+    input int handle,
+    input int k
+  );
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
@@ -781,6 +828,258 @@ module tb_traceback
     note($sformatf("traceback cycles %s: breakdown total %0d", name, total));
   endfunction
 
+  // Direction RAM writes of a run that traces one pair. The first banded run
+  // writes word w at address w mod 2,048, in order, and a rerun of window k
+  // writes words k x 2,048 and up from address 0. We keep every word of the
+  // first run and compare each rerun write with the first run's word of the
+  // same cell. The window of a rerun is not announced, so each rerun keeps the
+  // windows whose first-run words it has matched so far. A run begins at the
+  // engine's sweep start, and a rerun ends with its last write. When the
+  // first run writes another number of words than the band has, its words
+  // cannot be mapped to cells, so that is reported and the reruns are not
+  // compared.
+  localparam int DirWindowWords = TbDirDepth;
+  localparam int DirMessages = 8;
+
+  typedef logic [TbPes*$bits(uv_tb_dir_t)-1:0] dir_word_t;
+
+  typedef struct {
+    int window;
+    int candidates;
+    int words;
+    int mismatches;
+    int unsigned start;
+    int unsigned first_write;
+    int unsigned last_write;
+  } rerun_t;
+
+  bit dir_watch;
+  bit dir_first_done;
+  int dir_first_writes;
+  int dir_total;
+  int dir_writes;
+  int dir_last_addr;
+  int dir_order_errors;
+  int dir_messages;
+  dir_word_t first_words[];
+  rerun_t reruns[$];
+  int rerun_windows[$];
+  int unsigned last_sweep_start;
+  bit sweep_since_write;
+
+  function automatic void dir_reset(int total);
+    dir_total = total;
+    dir_first_done = 1'b0;
+    dir_first_writes = 0;
+    dir_writes = 0;
+    dir_last_addr = -1;
+    dir_order_errors = 0;
+    dir_messages = 0;
+    first_words = new[total];
+    reruns.delete();
+    rerun_windows.delete();
+    sweep_since_write = 1'b0;
+  endfunction
+
+  function automatic void dir_fail(string what);
+    dir_messages++;
+    if (dir_messages <= DirMessages) check(0, what);
+  endfunction
+
+  function automatic void dir_first_end();
+    if (dir_first_done) return;
+    dir_first_done = 1'b1;
+    check(dir_first_writes == dir_total, $sformatf(
+          "%s: the first banded run writes %0d direction words, the band has %0d",
+          current.name, dir_first_writes, dir_total));
+  endfunction
+
+  function automatic void dir_write(int addr, dir_word_t data);
+    int word;
+    int windows[$];
+
+    // First run
+    if (!dir_first_done) begin
+      if (dir_first_writes < dir_total) begin
+        if (addr != dir_first_writes % DirWindowWords) begin
+          dir_order_errors++;
+          dir_fail($sformatf(
+                   "first banded run writes word %0d at address %0d, expected %0d",
+                   dir_first_writes,
+                   addr,
+                   dir_first_writes % DirWindowWords
+                   ));
+        end
+        first_words[dir_first_writes] = data;
+      end
+      dir_first_writes++;
+      dir_writes++;
+      dir_last_addr = addr;
+      sweep_since_write = 1'b0;
+      return;
+    end
+    if (dir_first_writes != dir_total) return;
+
+    // A rerun opens at its first write after a sweep start, from address 0
+    if (sweep_since_write || reruns.size() == 0) begin
+      rerun_t run;
+      run.window = -1;
+      run.candidates = 0;
+      run.words = 0;
+      run.mismatches = 0;
+      run.start = sweep_since_write ? last_sweep_start : cycle;
+      run.first_write = cycle;
+      reruns.push_back(run);
+      rerun_windows.delete();
+      if (addr != 0)
+        dir_fail($sformatf("rerun %0d begins at address %0d, expected 0", reruns.size(), addr));
+      for (int k = 0; k * DirWindowWords + addr < dir_total; k++) rerun_windows.push_back(k);
+    end else if (addr == 0 && dir_last_addr == DirWindowWords - 1) begin
+      // A rerun that goes on past its window continues with the next one
+      foreach (rerun_windows[c]) rerun_windows[c]++;
+    end else if (addr != dir_last_addr + 1) begin
+      dir_order_errors++;
+      dir_fail($sformatf(
+               "rerun %0d writes address %0d after %0d", reruns.size(), addr, dir_last_addr));
+    end
+    dir_writes++;
+    dir_last_addr = addr;
+    sweep_since_write = 1'b0;
+    reruns[$].words++;
+    reruns[$].last_write = cycle;
+
+    // Windows whose first-run word at this address is the same
+    foreach (rerun_windows[c]) begin
+      word = rerun_windows[c] * DirWindowWords + addr;
+      if (word < dir_total && first_words[word] == data) windows.push_back(rerun_windows[c]);
+    end
+    if (windows.size() != 0) begin
+      rerun_windows = windows;
+      reruns[$].window = windows[0];
+      reruns[$].candidates = windows.size();
+      return;
+    end
+
+    // No window left: keep comparing with the last one that matched
+    reruns[$].mismatches++;
+    if (rerun_windows.size() == 0) return;
+    word = rerun_windows[0] * DirWindowWords + addr;
+    if (reruns[$].mismatches <= 2)
+      dir_fail($sformatf(
+               "rerun %0d (window %0d) writes word %0d as %h, the first run wrote %h",
+               reruns.size(),
+               rerun_windows[0],
+               word,
+               data,
+               word < dir_total ? first_words[word] : 'x
+               ));
+    rerun_windows = '{rerun_windows[0]};
+    reruns[$].window = rerun_windows[0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (dir_watch && rst_n) begin
+      if (u_dut.sweep_start) begin
+        if (dir_first_writes != 0) dir_first_end();
+        last_sweep_start  = cycle;
+        sweep_since_write = 1'b1;
+      end
+      if (u_dut.dir_we) dir_write(int'(u_dut.dir_wr_addr), dir_word_t'(u_dut.dir_wr_data));
+    end
+  end
+
+  // Cycle bound of the rerun of window k. A rerun starts at the strip that
+  // holds the window's first word and stops after its last, so it costs the
+  // window and at most one strip more: the words from k x 2,048 to the
+  // window's end, plus the words of that first strip, plus 100 cycles for
+  // every strip it enters (the strip switch of the architecture), plus the
+  // checkpoint read of its first top row (200 cycles of read latency and a
+  // beat for every 4 columns of the strip) and 100 cycles to start.
+  localparam int RerunStripCycles = 100;
+  localparam int RerunStartCycles = 100;
+  localparam int MaxReadLatency = 200;
+
+  function automatic int strip_of_word(expected_t x, int word);
+    int strips = uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
+    for (int t = strips - 1; t > 0; t--)
+      if (uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t) <= word)
+        return t;
+    return 0;
+  endfunction
+
+  function automatic longint rerun_bound(expected_t x, int k);
+    int first = k * DirWindowWords;
+    int last = first + DirWindowWords > dir_total ? dir_total - 1 : first + DirWindowWords - 1;
+    int first_strip = strip_of_word(x, first);
+    int last_strip = strip_of_word(x, last);
+    int strip_words;
+    int top;
+    int bottom;
+    int first_col;
+    int last_col;
+    strip_words =
+        uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, first_strip + 1) -
+        uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, first_strip);
+    uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, first_strip, top, bottom,
+                         first_col, last_col);
+    return longint'(last - first + 1) + strip_words +
+        RerunStripCycles * (last_strip - first_strip + 1) + MaxReadLatency +
+        (last_col - first_col + 5) / 4 + RerunStartCycles;
+  endfunction
+
+  // Checks of the direction words and rerun cycles of the one traced pair k
+  // after its run. Returns the rerun cycles.
+  function automatic longint check_reruns(uv_job job, int k, bit check_cycles);
+    expected_t x = model_header(job, k);
+    longint spent = 0;
+    longint bound_total = 0;
+    int over = 0;
+    dir_first_end();
+    check(dir_order_errors == 0, $sformatf(
+          "%s: %0d direction writes out of order", job.name, dir_order_errors));
+    if (dir_first_writes != dir_total) return 0;
+    if (dir_total > DirWindowWords)
+      check(reruns.size() > 0, $sformatf(
+            "%s: %0d direction words and no rerun", job.name, dir_total));
+    foreach (reruns[r]) begin
+      longint cycles = longint'(reruns[r].last_write - reruns[r].start + 1);
+      longint bound = reruns[r].window < 0 ? 0 : rerun_bound(x, reruns[r].window);
+      spent += cycles;
+      bound_total += bound;
+      check(reruns[r].mismatches == 0, $sformatf(
+            "%s: rerun %0d of window %0d differs from the first run in %0d of %0d words",
+            job.name,
+            r + 1,
+            reruns[r].window,
+            reruns[r].mismatches,
+            reruns[r].words
+            ));
+      if (check_cycles && cycles > bound) begin
+        over++;
+        if (over <= 4)
+          check(0, $sformatf(
+                "%s: rerun %0d of window %0d takes %0d cycles, bound %0d",
+                job.name,
+                r + 1,
+                reruns[r].window,
+                cycles,
+                bound
+                ));
+      end
+    end
+    if (check_cycles) check(over == 0, $sformatf(
+          "%s: %0d of %0d reruns above their bound", job.name, over, reruns.size()));
+    note($sformatf(
+         "%s: %0d direction words in the first run, %0d reruns in %0d cycles, bound %0d",
+         job.name,
+         dir_total,
+         reruns.size(),
+         spent,
+         bound_total
+         ));
+    return spent;
+  endfunction
+
   // Work list and run control
   int unsigned work_count;
   record_t work[$];
@@ -800,12 +1099,14 @@ module tb_traceback
     return r;
   endfunction
 
+  // Scratch pages of the pair that needs the most, boundary rows and checkpoints
   function automatic int need_pages(uv_job job, int tb_sel);
     int pages = 1;
     uv_trace_check traced = new(job, tb_sel);
     foreach (traced.traced[k]) begin
-      int len = job.seqs[job.result_field(k, "index")].len;
-      int need = (8 * len + PageSize - 1) / PageSize;
+      longint bytes = uv_model_scratch_need(job.model, k);
+      int need = int'((bytes + PageSize - 1) / PageSize);
+      check(bytes > 0, $sformatf("%s: no scratch need from the model for result %0d", job.name, k));
       if (need > pages) pages = need;
     end
     return pages;
@@ -877,7 +1178,8 @@ module tb_traceback
   // the work list, the records and the first reads
   function automatic int unsigned cycle_limit(uv_job job, int tb_sel);
     uv_trace_check traced = new(job, tb_sel);
-    return int'(3 * trace_estimate(job, tb_sel, 1'b1)) + 10_000 * (traced.expected_headers() + 2);
+    longint limit = 3 * trace_estimate(job, tb_sel, 1'b1) + 10_000 * (traced.expected_headers() + 2);
+    return limit > 64'(32'hF000_0000) ? 32'hF000_0000 : int'(limit);
   endfunction
 
   // Places the job, runs the model and builds its memory image
@@ -1563,7 +1865,7 @@ module tb_traceback
       run_trace_fault(job, variant, resp, pages, client);
     end
 
-    // Scratch area one page short of the longest traced sequence
+    // Scratch area one page short of the need of the pair that needs the most
     job = error_job("scratch too small");
     begin
       int pages = need_pages(job, 1);
@@ -1574,6 +1876,7 @@ module tb_traceback
       end
       run_trace(job, 1, CodeSpillOverflow, -1, 0, pages - 1, cycles_unused);
     end
+    run_scratch_need();
   endtask
 
   // Fault on one of the engine's buffers: 0 work list, 1 query, 2 a traced
@@ -1626,37 +1929,431 @@ module tb_traceback
     run_trace(job, 1, -1, -1, rand_range(200, 3000), 0, cycles_unused);
   endtask
 
-  // Cycles of one 1000 x 1000 protein pair from its first sequence read to the
-  // B response of its last record
-  task automatic run_cycles(string name, bit long_gaps);
-    uv_job job = new_job(name);
-    byte unsigned residues[$];
-    int unsigned cycles;
+  // Built pairs. Each builder gives the alignment it plants as runs, and
+  // check_planted makes sure that the model traces the pair from the planted
+  // start to the planted end inside the band, and that the planted runs score
+  // its exact score there. Matches score 6 and mismatches -4 unless given.
+  typedef struct {
+    int start_row;
+    int start_col;
+    int end_row;
+    int end_col;
+    int ops[$];
+    int lens[$];
+  } planted_t;
+
+  function automatic void identity_scores(uv_job job, int match, int mismatch);
     job.alpha = 20;
-    job.blosum_like_matrix();
+    if (Nucleotide) begin
+      job.match = match;
+      job.mismatch = mismatch;
+      job.nscore = mismatch;
+      job.rev = 0;
+    end else begin
+      for (int q = 0; q < 32; q++)
+      for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? match : mismatch);
+    end
+  endfunction
+
+  // Residues for planted stretches and for fill that matches none of them
+  function automatic byte unsigned planted_residue();
+    return Nucleotide ? 8'($urandom_range(3)) : 8'($urandom_range(18));
+  endfunction
+
+  function automatic byte unsigned fill_residue();
+    return Nucleotide ? 8'd4 : 8'd19;
+  endfunction
+
+  function automatic void set_ends(ref planted_t plan, input int start_row, input int start_col,
+                                   input int end_row, input int end_col);
+    plan.start_row = start_row;
+    plan.start_col = start_col;
+    plan.end_row = end_row;
+    plan.end_col = end_col;
+    plan.ops.delete();
+    plan.lens.delete();
+  endfunction
+
+  function automatic void add_run(ref planted_t plan, input int op, input int len);
+    plan.ops.push_back(op);
+    plan.lens.push_back(len);
+  endfunction
+
+  function automatic void set_query(uv_job job, byte_queue_t query);
+    job.query = new[query.size()];
+    foreach (query[k]) job.query[k] = query[k];
+    job.qlen = query.size();
+  endfunction
+
+  function automatic bit check_planted(uv_job job, planted_t plan);
+    expected_t x = model_header(job, 0);
+    int rescored;
+    int violations;
+    check(uv_model_num_results(job.model) == 1, $sformatf(
+          "%s: %0d results, the bench plants one pair", job.name, uv_model_num_results(job.model)));
+    check(x.status == 0 && !x.limit && !x.band && x.start_row == plan.start_row &&
+            x.start_col == plan.start_col && x.end_row == plan.end_row &&
+            x.end_col == plan.end_col, $sformatf(
+          "%s: the model traces (%0d, %0d) to (%0d, %0d) with BAND %0d, planted (%0d, %0d) to (%0d, %0d)",
+          job.name,
+          x.start_row,
+          x.start_col,
+          x.end_row,
+          x.end_col,
+          x.band,
+          plan.start_row,
+          plan.start_col,
+          plan.end_row,
+          plan.end_col
+          ));
+    uv_model_clear_runs();
+    foreach (plan.ops[r]) uv_model_add_run(plan.ops[r], plan.lens[r]);
+    violations = uv_model_rescore(job.model, 0, x.start_row, x.start_col, x.end_row, x.end_col,
+                                  BandMargin, rescored);
+    check(violations == 0 && rescored == x.score, $sformatf(
+          "%s: the planted runs rescore to %0d with violations %b, the exact score is %0d",
+          job.name,
+          rescored,
+          violations,
+          x.score
+          ));
+    return violations == 0 && rescored == x.score && x.band == 0;
+  endfunction
+
+  // Two planted stretches around one deletion of gap columns: rows 1 to
+  // rows, from (1, 1) to (rows, rows + gap)
+  function automatic uv_job deletion_pair(string name, int rows, int gap, int match,
+                                          output planted_t plan);
+    uv_job job = new_job(name);
+    byte_queue_t query;
+    byte_queue_t residues;
+    byte_queue_t stretch;
+    identity_scores(job, match, -4);
+    job.gap_open = 11;
+    job.gap_ext  = 0;
+    for (int k = 0; k < rows; k++) stretch.push_back(planted_residue());
+    append(query, stretch, 0, rows);
+    append(residues, stretch, 0, rows / 2);
+    for (int k = 0; k < gap; k++) residues.push_back(planted_residue());
+    append(residues, stretch, rows / 2, rows - rows / 2);
+    set_query(job, query);
+    void'(job.add_sequence(residues));
+    job.threshold = 1;
+    set_ends(plan, 1, 1, rows, rows + gap);
+    add_run(plan, 0, rows / 2);
+    add_run(plan, 2, gap);
+    add_run(plan, 0, rows - rows / 2);
+    return job;
+  endfunction
+
+  // 1000 x 1000 with the widest band: query rows 501 to 1000 against the
+  // whole sequence, with a deletion of 500 in the middle, from (501, 1) to
+  // (1000, 1000), so dl = -516 and dh = 16
+  function automatic uv_job widest_band_pair(string name, output planted_t plan);
+    uv_job job = new_job(name);
+    byte_queue_t query;
+    byte_queue_t residues;
+    byte_queue_t stretch;
+    identity_scores(job, 6, -4);
     job.gap_open = 11;
     job.gap_ext  = 1;
-    job.random_query(1000);
-    if (long_gaps) begin
-      // Diagonals 0, +120 and +200: two long deletions inside the band
-      for (int k = 0; k < 300; k++) residues.push_back(job.query[k]);
-      for (int k = 0; k < 120; k++) residues.push_back(job.random_residue());
-      for (int k = 300; k < 580; k++) residues.push_back(job.query[k]);
-      for (int k = 0; k < 80; k++) residues.push_back(job.random_residue());
-      for (int k = 580; k < 800; k++) residues.push_back(job.query[k]);
-    end else begin
-      foreach (job.query[k])
-      residues.push_back($urandom_range(9) == 0 ? job.random_residue() : job.query[k]);
-    end
+    for (int k = 0; k < 500; k++) query.push_back(planted_residue());
+    for (int k = 0; k < 500; k++) stretch.push_back(planted_residue());
+    append(query, stretch, 0, 500);
+    append(residues, stretch, 0, 250);
+    for (int k = 0; k < 500; k++) residues.push_back(planted_residue());
+    append(residues, stretch, 250, 250);
+    set_query(job, query);
     void'(job.add_sequence(residues));
     job.threshold = 100;
+    set_ends(plan, 501, 1, 1000, 1000);
+    add_run(plan, 0, 250);
+    add_run(plan, 2, 500);
+    add_run(plan, 0, 250);
+    return job;
+  endfunction
+
+  // 1000 x 1000 whose every best alignment has 799 runs: 200 units of two
+  // matches, a deletion of one, two matches and an insertion of one. The gap
+  // residues match nothing, and a gap opens at 3, so each unit gains 24 - 6.
+  function automatic uv_job many_runs_pair(string name, output planted_t plan);
+    uv_job job = new_job(name);
+    byte_queue_t query;
+    byte_queue_t residues;
+    identity_scores(job, 6, -4);
+    job.gap_open = 3;
+    job.gap_ext  = 1;
+    set_ends(plan, 1, 1, 999, 1000);
+    for (int unit = 0; unit < 200; unit++) begin
+      byte unsigned lead[2];
+      byte unsigned trail[2];
+      foreach (lead[k]) lead[k] = planted_residue();
+      foreach (trail[k]) trail[k] = planted_residue();
+      query.push_back(lead[0]);
+      query.push_back(lead[1]);
+      query.push_back(trail[0]);
+      query.push_back(trail[1]);
+      query.push_back(fill_residue());
+      residues.push_back(lead[0]);
+      residues.push_back(lead[1]);
+      residues.push_back(fill_residue());
+      residues.push_back(trail[0]);
+      residues.push_back(trail[1]);
+      add_run(plan, 0, 2);
+      add_run(plan, 2, 1);
+      add_run(plan, 0, 2);
+      if (unit < 199) add_run(plan, 1, 1);
+    end
+    set_query(job, query);
+    void'(job.add_sequence(residues));
+    job.threshold = 100;
+    return job;
+  endfunction
+
+  // Path along the band's edge: 40 matches, a gap of 16, 1,500 matches on
+  // diagonal 16 (or -16 with below set), the opposite gap of 16 and 40
+  // matches, from (1, 1) to (1596, 1596). With ds = de = 0 the band's last
+  // column in strip t is bottom(t) + 16, so the path runs through the
+  // window's last column in the bottom row of every strip it crosses, and
+  // the diagonal into that cell comes from the border column above it.
+  // Below the diagonal it runs through the first column of the top row of
+  // every strip instead.
+  function automatic uv_job edge_pair(string name, bit below, output planted_t plan);
+    uv_job job = new_job(name);
+    byte_queue_t query;
+    byte_queue_t residues;
+    byte_queue_t stretch;
+    identity_scores(job, 6, -4);
+    job.gap_open = 11;
+    job.gap_ext  = 1;
+    for (int k = 0; k < 1580; k++) stretch.push_back(planted_residue());
+    append(query, stretch, 0, 1540);
+    for (int k = 0; k < 16; k++) query.push_back(fill_residue());
+    append(query, stretch, 1540, 40);
+    append(residues, stretch, 0, 40);
+    for (int k = 0; k < 16; k++) residues.push_back(fill_residue());
+    append(residues, stretch, 40, 1540);
+    set_ends(plan, 1, 1, 1596, 1596);
+    add_run(plan, 0, 40);
+    add_run(plan, below ? 1 : 2, 16);
+    add_run(plan, 0, 1500);
+    add_run(plan, below ? 2 : 1, 16);
+    add_run(plan, 0, 40);
+    if (below) begin
+      set_query(job, residues);
+      void'(job.add_sequence(query));
+    end else begin
+      set_query(job, query);
+      void'(job.add_sequence(residues));
+    end
+    job.threshold = 100;
+    return job;
+  endfunction
+
+  // Words of every strip of the banded pass and the number of windows
+  function automatic void band_words(expected_t x, output int strip_words[$], output int windows);
+    int strips = uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
+    int total;
+    strip_words.delete();
+    for (int t = 0; t < strips; t++)
+      strip_words.push_back(
+          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t + 1) -
+          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t));
+    total = uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips);
+    windows = (total + DirWindowWords - 1) / DirWindowWords;
+  endfunction
+
+  // One traced pair with the direction RAM watched, checked against the model
+  task automatic run_watched(uv_job job, bit check_cycles, output int unsigned cycles);
+    expected_t x;
+    int strips;
+    x = model_header(job, 0);
+    strips = x.start_row == 0 ? 0 :
+        uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
+    dir_reset(strips == 0 ? 0 :
+              uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips));
+    dir_watch = 1'b1;
+    run_trace(job, 1, -1, -1, 0, 0, cycles);
+    dir_watch = 1'b0;
+    if (strips != 0 && !x.band) void'(check_reruns(job, 0, check_cycles));
+  endtask
+
+  // OPS of the one transcript of the last run
+  function automatic int last_ops();
+    foreach (accepted[a]) if (int'(accepted[a][7:0]) == TypeTranscript) return int'(accepted[a][159:128]);
+    return -1;
+  endfunction
+
+  // Bands of 16 windows or more, with strips narrower than a window (800 x
+  // 2,250, a deletion of 1,450, strips of about 1,580 words) and wider than
+  // one (300 x 4,300, a deletion of 4,000, strips of about 4,130 words)
+  task automatic run_windows(bit wide);
+    planted_t plan;
+    uv_job job;
+    expected_t x;
+    int strip_words[$];
+    int windows;
+    int narrowest;
+    int widest;
+    int unsigned cycles;
+    if (wide) job = deletion_pair("wide strips", 300, 4000, 6, plan);
+    else job = deletion_pair("narrow strips", 800, 1450, 6, plan);
     prepare(job);
+    void'(check_planted(job, plan));
+    x = model_header(job, 0);
+    band_words(x, strip_words, windows);
+    narrowest = strip_words[0];
+    widest = strip_words[0];
+    foreach (strip_words[t]) begin
+      if (strip_words[t] < narrowest) narrowest = strip_words[t];
+      if (strip_words[t] > widest) widest = strip_words[t];
+    end
+    note($sformatf("%s: %0d strips of %0d to %0d words, %0d windows", job.name,
+                   strip_words.size(), narrowest, widest, windows));
+    check(windows >= 16, $sformatf("%s: %0d windows, at least 16 wanted", job.name, windows));
+    if (wide)
+      check(narrowest > DirWindowWords, $sformatf(
+            "%s: a strip of %0d words is not wider than a window", job.name, narrowest));
+    else
+      check(widest < DirWindowWords, $sformatf(
+            "%s: a strip of %0d words is not narrower than a window", job.name, widest));
+    run_watched(job, 1'b1, cycles);
+  endtask
+
+  // Reruns over a path along the band's edge, their words against the first
+  // run's. The pair has five windows, and the path crosses the boundaries of
+  // the checkpoint strips on the edge.
+  task automatic run_edge(bit below);
+    planted_t plan;
+    uv_job job = edge_pair(below ? "edge below" : "edge above", below, plan);
+    expected_t x;
+    int strips;
+    int crossings = 0;
+    int unsigned cycles;
+    prepare(job);
+    void'(check_planted(job, plan));
+    x = model_header(job, 0);
+    strips = uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
+    for (int s = 1; s < strips; s++) begin
+      int top;
+      int bottom;
+      int first_col;
+      int last_col;
+      int row;
+      bit on_edge;
+      if (uv_model_band_checkpoint(x.start_row, x.start_col, x.end_row, x.end_col, s) < 0)
+        continue;
+      if (below) begin
+        uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, s - 1, top, bottom,
+                             first_col, last_col);
+        row  = top;
+        on_edge = first_col == top - 16;
+      end else begin
+        uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, s, top, bottom,
+                             first_col, last_col);
+        row  = bottom;
+        on_edge = last_col == bottom + 16;
+      end
+      // The stretch on diagonal 16 takes rows 41 to 1540, on -16 rows 57 to 1556
+      if (on_edge && (below ? row > 57 && row <= 1556 : row >= 41 && row < 1540)) crossings++;
+    end
+    check(crossings >= 2, $sformatf(
+          "%s: the path crosses %0d checkpoint strip boundaries on the edge", job.name, crossings));
+    run_watched(job, 1'b1, cycles);
+  endtask
+
+  // Scratch need of a short pair with two windows: 64 x 1,114 with a
+  // deletion of 1,050 has strips of 1,165 words, so strip 1 holds word 2,048
+  // and is a checkpoint. B is 3 pages and R 2, so the need is 5 pages. One
+  // page short passes the check of B and fails the one of B + C x R.
+  task automatic run_scratch_need();
+    planted_t plan;
+    uv_job job = deletion_pair("scratch need", 64, 1050, Nucleotide ? 5 : 6, plan);
+    expected_t x;
+    int strip_words[$];
+    int windows;
+    int checkpoints;
+    int pages;
+    int boundary_pages;
+    prepare(job);
+    void'(check_planted(job, plan));
+    x = model_header(job, 0);
+    band_words(x, strip_words, windows);
+    checkpoints = uv_model_band_checkpoints(x.start_row, x.start_col, x.end_row, x.end_col);
+    pages = need_pages(job, 1);
+    boundary_pages = int'((uv_model_scratch_bytes(job.seqs[0].len, 0) + PageSize - 1) / PageSize);
+    check(windows == 2 && checkpoints == 1 && pages - 1 >= boundary_pages, $sformatf(
+          "%s: %0d windows, %0d checkpoints, need %0d pages with %0d for the boundary rows",
+          job.name, windows, checkpoints, pages, boundary_pages));
+    note($sformatf("%s: %0d pages, one short", job.name, pages));
+    run_trace(job, 1, CodeSpillOverflow, -1, 0, pages - 1, cycles_unused);
+    job.name = "scratch at the need";
+    note($sformatf("%s: %0d pages", job.name, pages));
+    run_trace(job, 1, -1, -1, 0, pages, cycles_unused);
+  endtask
+
+  // Transcript of more than 512 runs on a 1000 x 1000 pair, every operation
+  // record checked against the header's OPS and the rescoring
+  task automatic run_many_runs();
+    planted_t plan;
+    uv_job job = many_runs_pair("many runs", plan);
+    prepare(job);
+    void'(check_planted(job, plan));
+    run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
+    check(last_ops() > 512, $sformatf("%s: OPS %0d, the pair needs more than 512", job.name,
+                                      last_ops()));
+  endtask
+
+  // Cycles of one 1000 x 1000 protein pair from its first sequence read to the
+  // B response of its last record
+  typedef enum int {
+    ShapeNearDiagonal,
+    ShapeLongGaps,
+    ShapeWidestBand,
+    ShapeManyRuns
+  } shape_e;
+
+  task automatic run_cycles(string name, shape_e shape);
+    uv_job job;
+    byte unsigned residues[$];
+    planted_t plan;
+    int unsigned cycles;
+    case (shape)
+      ShapeWidestBand: job = widest_band_pair(name, plan);
+      ShapeManyRuns: job = many_runs_pair(name, plan);
+      default: begin
+        job = new_job(name);
+        job.alpha = 20;
+        job.blosum_like_matrix();
+        job.gap_open = 11;
+        job.gap_ext = 1;
+        job.random_query(1000);
+        if (shape == ShapeLongGaps) begin
+          // Diagonals 0, +120 and +200: two long deletions inside the band
+          for (int k = 0; k < 300; k++) residues.push_back(job.query[k]);
+          for (int k = 0; k < 120; k++) residues.push_back(job.random_residue());
+          for (int k = 300; k < 580; k++) residues.push_back(job.query[k]);
+          for (int k = 0; k < 80; k++) residues.push_back(job.random_residue());
+          for (int k = 580; k < 800; k++) residues.push_back(job.query[k]);
+        end else begin
+          foreach (job.query[k])
+          residues.push_back($urandom_range(9) == 0 ? job.random_residue() : job.query[k]);
+        end
+        void'(job.add_sequence(residues));
+        job.threshold = 100;
+      end
+    endcase
+    prepare(job);
+    if (shape == ShapeWidestBand || shape == ShapeManyRuns) void'(check_planted(job, plan));
     rec_ready_pct = 100;
     cycle_tags.delete();
     band_runs = 0;
     breakdown_on = 1'b1;
-    run_trace(job, 1, -1, -1, 0, 0, cycles);
+    run_watched(job, 1'b1, cycles);
     breakdown_on = 1'b0;
+    if (shape == ShapeManyRuns)
+      check(last_ops() > 512, $sformatf("%s: OPS %0d, the pair needs more than 512", name,
+                                        last_ops()));
     check(first_read_seen, $sformatf("%s: no traceback read after the work list", name));
     check(last_ring_b_cycle > first_read_cycle, $sformatf(
           "%s: no ring write after the first read", name));
@@ -1676,6 +2373,53 @@ module tb_traceback
          first_read_cycle - ring_in_cycle
          ));
     print_breakdown(name, first_read_cycle, last_ring_b_cycle);
+    rec_ready_pct = 70;
+  endtask
+
+  // Longest pair: rows x cols (8,192 x 65,535 unless given) from (1, 1) to
+  // (rows, cols), matches at 3 so the score stays below 32,767, with one
+  // deletion of cols - rows, so the band spans every column of nearly every
+  // strip. The specification gives about 3 x 10^8 cycles at full size. A
+  // smaller pair is held to that figure scaled by the area of the pair and
+  // its band, which is looser than the full-size figure, because the reruns
+  // of strips wider than a window grow faster than the area.
+  localparam longint LongestCycles = 300_000_000;
+  localparam int LongestRows = 8192;
+  localparam int LongestCols = 65535;
+
+  function automatic longint band_cells(int rows, int cols);
+    longint cells = 0;
+    int strips = uv_model_band_strips(1, 1, rows, cols);
+    for (int t = 0; t < strips; t++) begin
+      int top;
+      int bottom;
+      int first_col;
+      int last_col;
+      uv_model_band_window(1, 1, rows, cols, t, top, bottom, first_col, last_col);
+      cells += longint'(bottom - top + 1) * (last_col - first_col + 1);
+    end
+    return cells;
+  endfunction
+
+  task automatic run_longest(int rows, int cols);
+    planted_t plan;
+    uv_job job = deletion_pair($sformatf("longest %0d x %0d", rows, cols), rows, cols - rows, 3, plan);
+    longint bound;
+    int unsigned cycles;
+    bound = longint'(real'(LongestCycles) *
+        (real'(rows) * cols + band_cells(rows, cols)) /
+        (real'(LongestRows) * LongestCols + band_cells(LongestRows, LongestCols)));
+    prepare(job);
+    void'(check_planted(job, plan));
+    rec_ready_pct = 100;
+    run_watched(job, 1'b0, cycles);
+    check(first_read_seen && last_ring_b_cycle > first_read_cycle, $sformatf(
+          "%s: no ring write after the first read", job.name));
+    cycles = last_ring_b_cycle - first_read_cycle;
+    note($sformatf(
+         "traceback cycles %s: %0d from the first sequence read to the last record's B, bound %0d",
+         job.name, cycles, bound));
+    check(cycles <= bound, $sformatf("%s: %0d cycles, above %0d", job.name, cycles, bound));
     rec_ready_pct = 70;
   endtask
 
@@ -1771,7 +2515,7 @@ module tb_traceback
     u_mem.set_write_latency(1, 40);
     u_mem.set_stalls(15, 15, 15, 10, 10);
     u_mem.set_ordering(1'b1, 1'b1);
-    if (phase == "cycles") u_mem.set_stalls(0, 0, 0, 0, 0);
+    if (phase != "all" && phase != "fixture") u_mem.set_stalls(0, 0, 0, 0, 0);
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -1780,8 +2524,21 @@ module tb_traceback
     resume_stimulus();
 
     if (phase == "cycles") begin
-      run_cycles("near diagonal", 1'b0);
-      run_cycles("long gaps", 1'b1);
+      run_cycles("near diagonal", ShapeNearDiagonal);
+      run_cycles("long gaps", ShapeLongGaps);
+      run_cycles("widest band", ShapeWidestBand);
+      run_cycles("many runs", ShapeManyRuns);
+    end else if (phase == "windows") begin
+      run_windows(1'b0);
+      run_windows(1'b1);
+      run_edge(1'b0);
+      run_edge(1'b1);
+    end else if (phase == "longest") begin
+      int rows = LongestRows;
+      int cols = LongestCols;
+      void'($value$plusargs("rows=%d", rows));
+      void'($value$plusargs("cols=%d", cols));
+      run_longest(rows, cols);
     end else if (phase == "fixture") begin
       string path;
       if (!$value$plusargs("fixture=%s", path)) path = "";
@@ -1794,6 +2551,7 @@ module tb_traceback
       if (!$test$plusargs("skip_negative")) run_negative();
       if (!$test$plusargs("skip_band")) run_band();
       if (!$test$plusargs("skip_built")) run_built();
+      if (!$test$plusargs("skip_many_runs")) run_many_runs();
       if (!$test$plusargs("skip_errors")) run_errors();
       run_random("after the errors", 100, 4, 300, 1);
       if (!$test$plusargs("skip_stop")) run_stop();

@@ -36,11 +36,30 @@ endef
 
 $(foreach b,protein nucleotide,$(eval $(call traceback_test_rule,$(b))))
 
-# Cycles of a 1000 x 1000 protein pair, near-diagonal and with long gaps, with
-# the breakdown by phase. The bench fails the run above 100,000 cycles.
+# Cycles of 1000 x 1000 protein pairs (near-diagonal, long gaps, the widest
+# band and a transcript of more than 512 runs), with the breakdown by phase.
+# The bench fails the run when a pair takes more than 100,000 cycles.
 traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
-	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles)
-	@grep 'traceback cycles' $(RESULTS)/$@/cycles.log
+	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles); status=$$?; \
+	grep 'traceback cycles' $(RESULTS)/$@/cycles.log; exit $$status
+
+# Bands of 16 windows or more with strips narrower and wider than a window,
+# and paths along the band's edge, with every rerun checked against the first
+# run's direction words and the rerun cycles against the architecture's bound
+traceback_windows: $(BUILD_DIR)/traceback_protein/Vtb_traceback
+	@$(call run_sim,windows,$<,1,+seed=alder +phase=windows)
+
+# The longest pair, outside CI and without the time limit of the other runs.
+# A smaller pair is given with LONGEST_ROWS and LONGEST_COLS.
+LONGEST_ROWS ?= 8192
+LONGEST_COLS ?= 65535
+
+traceback_longest: TEST_TIMEOUT = 0
+traceback_longest: $(BUILD_DIR)/traceback_protein/Vtb_traceback
+	@$(call run_sim,longest_$(LONGEST_ROWS)x$(LONGEST_COLS),$<,1,+seed=alder +phase=longest \
+	  +rows=$(LONGEST_ROWS) +cols=$(LONGEST_COLS) +max_cycles=4000000000)
+
+.PHONY: traceback_windows traceback_longest
 
 # Protein pairs kept as files in dv/tests/cases/, one run each
 TRACEBACK_FIXTURES := wide_band
@@ -50,4 +69,5 @@ $(TRACEBACK_FIXTURES:%=traceback_%): traceback_%: $(BUILD_DIR)/traceback_protein
 
 .PHONY: $(TRACEBACK_FIXTURES:%=traceback_%)
 
-UNIT_TESTS += traceback_protein traceback_nucleotide traceback_cycles $(TRACEBACK_FIXTURES:%=traceback_%)
+UNIT_TESTS += traceback_protein traceback_nucleotide traceback_cycles traceback_windows \
+  $(TRACEBACK_FIXTURES:%=traceback_%)
