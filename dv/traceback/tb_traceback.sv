@@ -838,6 +838,12 @@ module tb_traceback
   // first run writes another number of words than the band has, its words
   // cannot be mapped to cells, so that is reported and the reruns are not
   // compared.
+  //
+  // Only the lanes that hold cells of the band are compared. Element e of fed
+  // column f of a strip (f = 0 is the border column) sits in word f + 2e + 4
+  // of the strip (architecture, Traceback engine, Direction bits), so a
+  // word's other lanes hold the chain's fill and drain, which a rerun may
+  // leave different, and the border column's cells are never walked.
   localparam int DirWindowWords = TbDirDepth;
   localparam int DirMessages = 8;
 
@@ -862,12 +868,34 @@ module tb_traceback
   int dir_order_errors;
   int dir_messages;
   dir_word_t first_words[];
+  int dir_strip_word[$];
+  int dir_strip_width[$];
+  int dir_strip_rows[$];
   rerun_t reruns[$];
   int rerun_windows[$];
   int unsigned last_sweep_start;
   bit sweep_since_write;
 
-  function automatic void dir_reset(int total);
+  function automatic void dir_reset(expected_t x);
+    int strips = x.start_row == 0 ? 0 :
+        uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
+    int total = strips == 0 ? 0 :
+        uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips);
+    dir_strip_word.delete();
+    dir_strip_width.delete();
+    dir_strip_rows.delete();
+    for (int t = 0; t < strips; t++) begin
+      int top;
+      int bottom;
+      int first_col;
+      int last_col;
+      uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, t, top, bottom,
+                           first_col, last_col);
+      dir_strip_word.push_back(
+          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t));
+      dir_strip_width.push_back(last_col - first_col + 1);
+      dir_strip_rows.push_back(bottom - top + 1);
+    end
     dir_total = total;
     dir_first_done = 1'b0;
     dir_first_writes = 0;
@@ -892,6 +920,30 @@ module tb_traceback
     check(dir_first_writes == dir_total, $sformatf(
           "%s: the first banded run writes %0d direction words, the band has %0d",
           current.name, dir_first_writes, dir_total));
+  endfunction
+
+  // Lanes of word w that hold cells of the band
+  function automatic dir_word_t cell_lanes(int word);
+    int lo = 0;
+    int hi = dir_strip_word.size() - 1;
+    int offset;
+    dir_word_t mask = '0;
+    while (lo < hi) begin
+      int mid = (lo + hi + 1) / 2;
+      if (dir_strip_word[mid] <= word) lo = mid;
+      else hi = mid - 1;
+    end
+    offset = word - dir_strip_word[lo];
+    for (int e = 0; e < TbPes && e < dir_strip_rows[lo]; e++) begin
+      int column = offset - 2 * e - 4;
+      if (column >= 1 && column <= dir_strip_width[lo])
+        mask[e*$bits(uv_tb_dir_t)+:$bits(uv_tb_dir_t)] = '1;
+    end
+    return mask;
+  endfunction
+
+  function automatic bit same_cells(int word, dir_word_t data);
+    return ((first_words[word] ^ data) & cell_lanes(word)) == '0;
   endfunction
 
   function automatic void dir_write(int addr, dir_word_t data);
@@ -951,7 +1003,7 @@ module tb_traceback
     // Windows whose first-run word at this address is the same
     foreach (rerun_windows[c]) begin
       word = rerun_windows[c] * DirWindowWords + addr;
-      if (word < dir_total && first_words[word] == data) windows.push_back(rerun_windows[c]);
+      if (word < dir_total && same_cells(word, data)) windows.push_back(rerun_windows[c]);
     end
     if (windows.size() != 0) begin
       rerun_windows = windows;
@@ -966,12 +1018,13 @@ module tb_traceback
     word = rerun_windows[0] * DirWindowWords + addr;
     if (reruns[$].mismatches <= 2)
       dir_fail($sformatf(
-               "rerun %0d (window %0d) writes word %0d as %h, the first run wrote %h",
+               "rerun %0d (window %0d) writes word %0d as %h, the first run wrote %h, cell lanes %h",
                reruns.size(),
                rerun_windows[0],
                word,
                data,
-               word < dir_total ? first_words[word] : 'x
+               word < dir_total ? first_words[word] : 'x,
+               word < dir_total ? cell_lanes(word) : '0
                ));
     rerun_windows = '{rerun_windows[0]};
     reruns[$].window = rerun_windows[0];
@@ -2170,8 +2223,7 @@ module tb_traceback
     x = model_header(job, 0);
     strips = x.start_row == 0 ? 0 :
         uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
-    dir_reset(strips == 0 ? 0 :
-              uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips));
+    dir_reset(x);
     dir_watch = 1'b1;
     run_trace(job, 1, -1, -1, 0, 0, cycles);
     dir_watch = 1'b0;
