@@ -853,6 +853,7 @@ module tb_traceback
     int window;
     int candidates;
     int words;
+    int cells;
     int mismatches;
     int unsigned start;
     int unsigned first_write;
@@ -978,6 +979,7 @@ module tb_traceback
       run.window = -1;
       run.candidates = 0;
       run.words = 0;
+      run.cells = 0;
       run.mismatches = 0;
       run.start = sweep_since_write ? last_sweep_start : cycle;
       run.first_write = cycle;
@@ -1009,6 +1011,8 @@ module tb_traceback
       rerun_windows = windows;
       reruns[$].window = windows[0];
       reruns[$].candidates = windows.size();
+      reruns[$].cells += $countones(cell_lanes(windows[0] * DirWindowWords + addr)) /
+          $bits(uv_tb_dir_t);
       return;
     end
 
@@ -1086,6 +1090,7 @@ module tb_traceback
     expected_t x = model_header(job, k);
     longint spent = 0;
     longint bound_total = 0;
+    longint cells = 0;
     int over = 0;
     dir_first_end();
     check(dir_order_errors == 0, $sformatf(
@@ -1099,6 +1104,7 @@ module tb_traceback
       longint bound = reruns[r].window < 0 ? 0 : rerun_bound(x, reruns[r].window);
       spent += cycles;
       bound_total += bound;
+      cells += reruns[r].cells;
       check(reruns[r].mismatches == 0, $sformatf(
             "%s: rerun %0d of window %0d differs from the first run in %0d of %0d words",
             job.name,
@@ -1123,12 +1129,13 @@ module tb_traceback
     if (check_cycles) check(over == 0, $sformatf(
           "%s: %0d of %0d reruns above their bound", job.name, over, reruns.size()));
     note($sformatf(
-         "%s: %0d direction words in the first run, %0d reruns in %0d cycles, bound %0d",
+         "%s: %0d direction words in the first run, %0d reruns in %0d cycles, bound %0d, %0d cells compared",
          job.name,
          dir_total,
          reruns.size(),
          spent,
-         bound_total
+         bound_total,
+         cells
          ));
     return spent;
   endfunction
@@ -1160,6 +1167,18 @@ module tb_traceback
       longint bytes = uv_model_scratch_need(job.model, k);
       int need = int'((bytes + PageSize - 1) / PageSize);
       check(bytes > 0, $sformatf("%s: no scratch need from the model for result %0d", job.name, k));
+      if (need > pages) pages = need;
+    end
+    return pages;
+  endfunction
+
+  // Scratch pages of the boundary rows (B) of the longest traced sequence
+  function automatic int boundary_pages(uv_job job, int tb_sel);
+    int pages = 1;
+    uv_trace_check traced = new(job, tb_sel);
+    foreach (traced.traced[k]) begin
+      int len = job.seqs[job.result_field(k, "index")].len;
+      int need = int'((uv_model_scratch_bytes(len, 0) + PageSize - 1) / PageSize);
       if (need > pages) pages = need;
     end
     return pages;
@@ -1918,14 +1937,15 @@ module tb_traceback
       run_trace_fault(job, variant, resp, pages, client);
     end
 
-    // Scratch area one page short of the need of the pair that needs the most
+    // Scratch area one page short of the boundary rows of the longest traced
+    // sequence, which fails before the pair's first pass
     job = error_job("scratch too small");
     begin
-      int pages = need_pages(job, 1);
+      int pages = boundary_pages(job, 1);
       if (pages == 1) begin
         void'(mutated_copy(job, 600, 0, job.qlen, 0, 10, 0));
         prepare(job);
-        pages = need_pages(job, 1);
+        pages = boundary_pages(job, 1);
       end
       run_trace(job, 1, CodeSpillOverflow, -1, 0, pages - 1, cycles_unused);
     end
