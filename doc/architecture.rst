@@ -849,6 +849,26 @@ record write has its B response. A record's address is the ring base plus its
 slot, formed by one adder as the request goes out, since the base holds still
 for the whole job.
 
+A transcript header gives the number of runs that follow, which the
+traceback engine knows only at the end of its walk, so the engine first
+reserves a slot for it (``tb_reserve``). A reservation takes the next slot
+exactly as a record does. It counts in ``RECORDS`` and in the ring-full
+check, and it writes nothing. The writer keeps the reserved slot, and the
+header that arrives later with ``tb_fill`` is written there, even if the ring
+has filled up meanwhile. One slot is held at a time.
+
+=========== ====================================================================
+Case        Result
+=========== ====================================================================
+Ring full   The reservation ends the job with ``RING_OVERFLOW`` as a record
+            would, and the header meant for the slot is dropped
+Job stop    Between the reservation and the header, the slot stays unwritten,
+            and the completion entry has a code other than 0 and so
+            ``RECORDS`` = 0
+Normal end  The completion entry waits for the header's B response like any
+            other, and the job never commits with a slot held
+=========== ====================================================================
+
 =============================== =========== ========== =========== ==========
 Flops                           Hit filter  Hit filter Result      Result
                                 before      after      writer      writer
@@ -865,7 +885,9 @@ Standard-cell area (um^2)       547         231        192         172
 =============================== =========== ========== =========== ==========
 
 The walk entry and child registers load through clock gates. Both units stay
-above their budgets (200 and 150 um^2). What is left in the hit filter is the
+above their budgets (200 and 150 um^2). The table predates the slot
+reservation, which adds 26 flops to the result writer (the reserved slot and
+two flags). What is left in the hit filter is the
 two 124-bit entries and the two 59-bit key compares of the walk, and in the
 result writer the record select and the 24-bit slot and hit counts.
 
@@ -876,8 +898,9 @@ The traceback engine starts after the top-64 list is written. It notes how
 many records the result writer has placed, waits until their writes have their
 B responses, and reads slots 1 and up back from the ring. Every hit record
 (``TB_SEL`` 1) or list record (``TB_SEL`` 2) names a pair to trace, and the
-engine handles one pair at a time. Its own records go to the result writer in
-the slots behind the work list, so it never reads them back.
+engine handles one pair at a time. Its own records and reserved slots lie
+behind the work list, and it reads back only as many slots as it noted, so
+it never reads them back.
 
 A pair is recomputed exactly in three passes over one chain of 32 elements
 (``uv_tb_pe``), each working on one query row with 16-bit signed scores. The
@@ -922,11 +945,13 @@ held at the floor. If its best diagonal term is not S, the optimal alignment
 leaves the band and the header gets ``BAND``. Otherwise the walk starts at the
 start cell and follows the direction bits (the source of H, and whether E and F
 extend or open) toward the end cell, so the runs come out in the order of the
-transcript. The counting walk keeps its runs in a run RAM of 512 entries, the
-header with ``OPS`` is sent, and the operation records are then sent from the
-run RAM. A transcript with more runs is sent by a second walk. The RAM is four
-``fakeregfile_128x64`` macros at this depth, against sixteen for 2,048 entries,
-and few transcripts have more than 512 runs.
+transcript. One walk per pair sends the whole transcript. Before it starts,
+the engine reserves the next ring slot in the result writer for the header.
+Each operation record goes to the writer as soon as its 15 runs are in, and
+when the walk reaches the end cell the header, now with its ``OPS`` count,
+fills the reserved slot. The header thus lies in the ring ahead of its
+operation records although it is written after them, and the engine needs
+neither a store for the runs nor a second walk.
 
 Borrowed rows
 ~~~~~~~~~~~~~
@@ -977,10 +1002,15 @@ Direction bits
 Every advance of the banded pass writes one 128-bit word with the direction
 bits of all 32 elements into a RAM of 2,048 words, so element e of column j in
 a strip sits in word j - first column + 2e + 4 of that strip. The walk only
-ever moves to lower words. A band of more than 2,048 words is kept in
-windows: the first run of the pass leaves the top window in the RAM, and when
-the walk drops below the window, the pass is run again up to the next window
-down and stops there. The cost grows with the square of the number of windows,
+ever moves to lower words. A word is kept at its number modulo 2,048, so the
+first run of the pass leaves its last 2,048 words in the RAM, and the walk
+starts with all of them. We take these words rather than the aligned window
+inside them because they cost nothing, and a walk that ends among them saves
+a rerun. When the walk needs a word below what the RAM holds, the pass is run
+again for the aligned window k that holds it (words 2,048k to 2,048k + 2,047)
+and writes only those words. For example, a band of 5,000 words leaves words
+2,952 to 4,999 in the RAM, and a walk that then needs word 2,900 reruns
+window 1, words 2,048 to 4,095. The cost grows with the square of the number of windows,
 but no pair is refused for its length.
 
 The walk spends two cycles on a step, one to read the word and one to decide.

@@ -343,7 +343,9 @@ Result ring
 
 The result ring is ``RING_SIZE`` slots of 32 bytes from ``RING``. Slot 0 holds the
 completion entry, and the job's records fill slots 1, 2, 3 and so on in the order
-the block writes them. Which record lands in which slot is not defined. Software
+the block writes them, except that a transcript header can be written after
+operation records in later slots. Which record lands in which slot is not
+defined. Software
 must find records by their contents (type, database index, strand, rank). A job
 that needs more than ``RING_SIZE - 1`` records ends with ``RING_OVERFLOW``.
 

@@ -3,7 +3,8 @@
 // bursts in flight, and the completion entry goes to slot 0 once every record
 // write has its B response. The beats are taken straight from the sender's
 // output register, which holds the record until we accept it after its second
-// beat, so the writer keeps no record data of its own.
+// beat, so the writer keeps no record data of its own. The traceback engine
+// can also reserve the next slot and fill it later with a transcript header.
 `include "uv_assert.svh"
 
 module uv_result_writer
@@ -19,6 +20,8 @@ module uv_result_writer
     input  uv_rec_t                       rec_i,
     input  logic                          tb_rec_valid_i,
     output logic                          tb_rec_ready_o,
+    input  logic                          tb_reserve_i,
+    input  logic                          tb_fill_i,
     input  uv_rec_t                       tb_rec_i,
     output logic          [RingSizeW-1:0] rec_count_o,
     output logic                          rec_idle_o,
@@ -64,6 +67,9 @@ module uv_result_writer
   cmpl_e                           cmpl_d;
   uv_err_e                         cmpl_code_q;
   logic         [   RingSizeW-1:0] slot_q;
+  logic         [   RingSizeW-1:0] reserved_q;
+  logic                            held_q;
+  logic                            fill_q;
   logic         [   RingSizeW-1:0] hit_count_q;
   logic         [OutstandingW-1:0] outstanding_q;
   logic                            err_sent_q;
@@ -72,6 +78,12 @@ module uv_result_writer
   logic                            cmpl_err_q;
 
   logic                            ring_full;
+  logic                            offer;
+  logic         [             1:0] tb_flags;
+  logic                            reserve;
+  logic                            fill;
+  logic                            fits;
+  logic                            rec_reserve;
   logic                            rec_start;
   logic                            rec_drop;
   logic                            rec_written;
@@ -104,10 +116,19 @@ module uv_result_writer
 
   // A record starts its burst unless the job is stopping or the ring is full.
   // The slot count restarts with job_start, so records wait for it.
-  assign rec_start = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
-      !job_start_i && !job_stop_i && !ring_full;
-  assign rec_drop = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
-      !job_start_i && !job_stop_i && ring_full;
+  assign offer = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && any_rec_valid &&
+      !job_start_i && !job_stop_i;
+  assign tb_flags = {tb_reserve_i, tb_fill_i};
+  assign reserve = tb_rec_valid_i && tb_reserve_i;
+  assign fill = tb_rec_valid_i && tb_fill_i;
+
+  // A reservation takes the next slot and writes nothing. The header that
+  // fills it fits as long as the slot is held, even in a full ring. A fill
+  // whose reservation was dropped is dropped as well.
+  assign fits = fill ? held_q : !ring_full;
+  assign rec_reserve = offer && reserve && fits;
+  assign rec_start = offer && !reserve && fits;
+  assign rec_drop = offer && !fits;
 
   assign data_take = wr_data_valid_o && wr_data_ready_i;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
@@ -181,11 +202,13 @@ module uv_result_writer
   // goes out after the last beat, when the slot count has already moved on.
   // The ring base holds still for the whole job.
   logic [RingSizeW-1:0] written;
+  logic [RingSizeW-1:0] target;
   logic [  RingSizeW:0] slot_low_sum;
   logic [SlotAddrW-1:0] slot_addr;
 
   assign written = slot_q - 1'b1;
-  assign slot_low_sum = {1'b0, job_cfg_i.ring_base[RecOffW+:RingSizeW]} + {1'b0, written};
+  assign target = fill_q ? reserved_q : written;
+  assign slot_low_sum = {1'b0, job_cfg_i.ring_base[RecOffW+:RingSizeW]} + {1'b0, target};
   assign slot_addr = {
     job_cfg_i.ring_base[AddrW-1-:SlotHighW] + SlotHighW'(slot_low_sum[RingSizeW]),
     slot_low_sum[RingSizeW-1:0]
@@ -198,8 +221,8 @@ module uv_result_writer
   assign wr_resp_ready_o = 1'b1;
 
   // Records are taken after their last beat, dropped when the ring is full,
-  // and taken at once under job stop
-  assign any_rec_ready = job_stop_i || rec_drop || rec_written;
+  // and taken at once under job stop. A reservation is taken at once.
+  assign any_rec_ready = job_stop_i || rec_drop || rec_written || rec_reserve;
 
   // Completion entry
   always_comb begin
@@ -229,6 +252,9 @@ module uv_result_writer
       cmpl_q        <= CmplNone;
       cmpl_code_q   <= ERR_NONE;
       slot_q        <= RingSizeW'(1);
+      reserved_q    <= '0;
+      held_q        <= 1'b0;
+      fill_q        <= 1'b0;
       hit_count_q   <= '0;
       outstanding_q <= '0;
       err_sent_q    <= 1'b0;
@@ -247,11 +273,28 @@ module uv_result_writer
       if (job_start_i) begin
         slot_q      <= RingSizeW'(1);
         hit_count_q <= '0;
-      end else if (rec_written) begin
-        slot_q <= slot_q + 1'b1;
-        if (rec_type == REC_HIT) begin
+      end else begin
+        if (rec_reserve || (rec_written && !fill_q)) begin
+          slot_q <= slot_q + 1'b1;
+        end
+        if (rec_written && (rec_type == REC_HIT)) begin
           hit_count_q <= hit_count_q + 1'b1;
         end
+      end
+
+      // Reserved slot, and whether the burst fills it
+      if (rec_reserve) begin
+        reserved_q <= slot_q;
+      end
+      if (job_start_i) begin
+        held_q <= 1'b0;
+      end else if (rec_reserve) begin
+        held_q <= 1'b1;
+      end else if (rec_written && fill_q) begin
+        held_q <= 1'b0;
+      end
+      if (burst_q == BurstIdle) begin
+        fill_q <= (cmpl_q == CmplNone) && fill;
       end
 
       // Writes in flight
@@ -291,7 +334,15 @@ module uv_result_writer
   `UV_ASSERT(RecStable, rec_valid_i && !rec_ready_o |=> $stable(rec_i) || job_stop_i)
   `UV_ASSERT(TbRecHeld, tb_rec_valid_i && !tb_rec_ready_o |=> tb_rec_valid_i || job_stop_i)
   `UV_ASSERT(TbRecStable, tb_rec_valid_i && !tb_rec_ready_o |=> $stable(tb_rec_i) || job_stop_i)
+  `UV_ASSERT(TbFlagsStable, tb_rec_valid_i && !tb_rec_ready_o |=> $stable(tb_flags) || job_stop_i)
   `UV_ASSERT_MUTEX(RecSourcesApart, rec_valid_i, tb_rec_valid_i)
+
+  // One reservation at a time, and a fill only into a held slot unless the
+  // job has already failed. No job commits with a slot still held.
+  `UV_ASSERT_MUTEX(ReserveOrFill, reserve, fill)
+  `UV_ASSERT(ReserveAlone, offer && reserve |-> !held_q)
+  `UV_ASSERT(FillHeld, offer && fill |-> held_q || err_sent_q)
+  `UV_ASSERT(NoCommitWhileHeld, cmpl_take && (cmpl_i.code == ERR_NONE) |-> !held_q)
   `UV_ASSERT(CmplHeld, cmpl_valid_i && !cmpl_ready_o |=> cmpl_valid_i || job_stop_i)
   `UV_ASSERT(CmplStable, cmpl_valid_i && !cmpl_ready_o |=> $stable(cmpl_i) || job_stop_i)
   `UV_ASSERT_HANDSHAKE(WrReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
@@ -302,7 +353,8 @@ module uv_result_writer
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(CmplRespAlone, wr_resp_valid_i && (cmpl_q == CmplWait) |-> (outstanding_q == 1))
   `UV_ASSERT(SlotNonZero, slot_q != '0)
-  `UV_ASSERT(SlotInRing, rec_written |-> (slot_q < job_cfg_i.ring_size))
+  `UV_ASSERT(SlotInRing, (rec_written && !fill_q) || rec_reserve |-> (slot_q < job_cfg_i.ring_size))
+  `UV_ASSERT(FillReserved, rec_written && fill_q |-> held_q && (reserved_q < slot_q))
   `UV_ASSERT(StartWhenIdle, job_start_i |-> idle_o)
   `UV_ASSERT(NoRecordDuringCompletion, (cmpl_q != CmplNone) |-> !rec_written)
   `UV_ASSERT_KNOWN(ControlKnown, {wr_req_valid_o, wr_data_valid_o, rec_ready_o, cmpl_ready_o,

@@ -168,6 +168,8 @@ module uv_swa_top
   // Traceback engine
   logic                                         tb_rec_valid;
   logic                                         tb_rec_ready;
+  logic                                         tb_rec_reserve;
+  logic                                         tb_rec_fill;
   uv_rec_t                                      tb_rec;
   logic            [   RingSizeW-1:0]           rec_count;
   logic                                         rec_idle;
@@ -486,6 +488,8 @@ module uv_swa_top
       .rec_i          (rec),
       .tb_rec_valid_i (tb_rec_valid),
       .tb_rec_ready_o (tb_rec_ready),
+      .tb_reserve_i   (tb_rec_reserve),
+      .tb_fill_i      (tb_rec_fill),
       .tb_rec_i       (tb_rec),
       .rec_count_o    (rec_count),
       .rec_idle_o     (rec_idle),
@@ -535,6 +539,8 @@ module uv_swa_top
       .wr_resp_i       (wr_resp[WrScratch]),
       .rec_valid_o     (tb_rec_valid),
       .rec_ready_i     (tb_rec_ready),
+      .rec_reserve_o   (tb_rec_reserve),
+      .rec_fill_o      (tb_rec_fill),
       .rec_o           (tb_rec),
       .tb_row_valid_o  (tb_row_valid),
       .tb_row_ready_i  (tb_row_ready),

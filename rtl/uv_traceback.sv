@@ -39,8 +39,11 @@ module uv_traceback
     output logic          wr_resp_ready_o,
     input  uv_dma_wresp_t wr_resp_i,
 
+    // Records, and the transcript header's slot reserved ahead of them
     output logic    rec_valid_o,
     input  logic    rec_ready_i,
+    output logic    rec_reserve_o,
+    output logic    rec_fill_o,
     output uv_rec_t rec_o,
 
     // Protein rows borrowed from the array, through the profile loader
@@ -75,11 +78,10 @@ module uv_traceback
     StReverseWait,
     StBand,
     StBandWait,
-    StCount,
-    StCountWait,
+    StReserve,
+    StWalk,
+    StWalkWait,
     StHeader,
-    StEmit,
-    StEmitWait,
     StFinish,
     StError,
     StStop
@@ -267,6 +269,7 @@ module uv_traceback
   uv_rec_t                              walk_rec;
 
   logic                                 header_q;
+  logic                                 fill_q;
   uv_tx_rec_t                           header;
   logic                                 scratch_short;
   logic        [             AddrW-1:0] scratch_need;
@@ -449,13 +452,10 @@ module uv_traceback
   );
 
   uv_traceback_walk u_walk (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush),
-      .start_i(walk_start),
-      .emit_i (state_q == StEmit),
-
-      .fresh_i     (state_q == StCount),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .start_i     (walk_start),
       .pass_i      (band_pass_q),
       .words_i     (words_q),
       .done_o      (walk_done),
@@ -473,7 +473,7 @@ module uv_traceback
       .idle_o      (walk_idle)
   );
 
-  assign walk_start = !flush && ((state_q == StCount) || (state_q == StEmit && !header_q));
+  assign walk_start = !flush && (state_q == StWalk);
 
   // Transcript header
   always_comb begin
@@ -496,8 +496,13 @@ module uv_traceback
     end
   end
 
-  assign rec_valid_o = header_q || walk_rec_valid;
-  assign rec_o = header_q ? uv_rec_t'(header) : walk_rec;
+  // Records to the result writer: the reservation, the walk's operation
+  // records, then the header, which fills the reserved slot when the pair
+  // has operations
+  assign rec_valid_o = (state_q == StReserve) || walk_rec_valid || header_q;
+  assign rec_reserve_o = (state_q == StReserve);
+  assign rec_fill_o = header_q && fill_q;
+  assign rec_o = walk_rec_valid ? walk_rec : uv_rec_t'(header);
 
   assign rec_in_take = (state_q == StNext) && !header_q && (seen_q != records_q) && rec_in_valid;
   assign list_push = (state_q != StIdle) && (state_q != StWaitRing) && (state_q != StStop) &&
@@ -531,6 +536,7 @@ module uv_traceback
       words_q      <= '0;
       runs_q       <= '0;
       header_q     <= 1'b0;
+      fill_q       <= 1'b0;
       rerun_busy_q <= 1'b0;
       rerun_done_q <= 1'b0;
       err_sent_q   <= 1'b0;
@@ -561,6 +567,7 @@ module uv_traceback
 
       if (flush) begin
         header_q <= 1'b0;
+        fill_q   <= 1'b0;
         half_q   <= 1'b0;
         if (state_q != StIdle) begin
           state_q <= StStop;
@@ -568,6 +575,7 @@ module uv_traceback
       end else begin
         if (header_q && rec_ready_i) begin
           header_q <= 1'b0;
+          fill_q   <= 1'b0;
         end
 
         unique case (state_q)
@@ -652,13 +660,21 @@ module uv_traceback
                 band_q  <= 1'b1;
                 state_q <= StHeader;
               end else begin
-                state_q <= StCount;
+                state_q <= StReserve;
               end
             end
           end
 
-          StCount: state_q <= StCountWait;
-          StCountWait: begin
+          // One walk sends the operation records, and the header with its
+          // run count goes last into the slot reserved here
+          StReserve: begin
+            if (rec_ready_i) begin
+              fill_q  <= 1'b1;
+              state_q <= StWalk;
+            end
+          end
+          StWalk: state_q <= StWalkWait;
+          StWalkWait: begin
             if (walk_done) begin
               runs_q  <= walk_runs;
               state_q <= StHeader;
@@ -668,17 +684,7 @@ module uv_traceback
           StHeader: begin
             if (!header_q) begin
               header_q <= 1'b1;
-              state_q  <= (limit_q || band_q || score_q <= 0) ? StNext : StEmit;
-            end
-          end
-          StEmit: begin
-            if (!header_q) begin
-              state_q <= StEmitWait;
-            end
-          end
-          StEmitWait: begin
-            if (walk_done) begin
-              state_q <= StNext;
+              state_q  <= StNext;
             end
           end
 
@@ -724,7 +730,7 @@ module uv_traceback
   logic unused;
   assign unused = ^{tag_valid, job_cfg_i, pair_q, grant};
 
-  `UV_ASSERT(RecordsApart, !(header_q && walk_rec_valid))
+  `UV_ASSERT(RecordsApart, $onehot0({rec_reserve_o, walk_rec_valid, header_q}))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   // The direction RAM has one port, and writes land a cycle after the sweep makes them

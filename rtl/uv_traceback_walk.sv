@@ -2,13 +2,12 @@
 `include "uv_assert.svh"
 
 // Follows the direction bits of the banded pass from the start cell to the end
-// cell and merges the steps into runs. The banded pass runs backward from the
-// end cell, so this walk already visits the alignment from its start. Words
-// of the direction RAM are numbered in the order the pass wrote them, and a
-// walk only ever moves to lower words. When it leaves the window held in the
-// RAM, the pass is run again for the window below. The counting walk keeps
-// its runs in a run RAM, and when they all fit, the operation records are
-// sent from there. Otherwise a second walk sends them.
+// cell, merges the steps into runs and sends every operation record as soon as
+// its 15 runs are in. The banded pass runs backward from the end cell, so the
+// walk visits the alignment in transcript order. Words of the direction RAM are
+// numbered in the order the pass wrote them, and the walk only ever moves to
+// lower words. When it needs a word below what the RAM holds, the pass is run
+// again for the aligned window of 2,048 words that holds it.
 module uv_traceback_walk
   import uv_pkg::*;
 (
@@ -17,8 +16,6 @@ module uv_traceback_walk
     input logic flush_i,
 
     input  logic                      start_i,
-    input  logic                      emit_i,
-    input  logic                      fresh_i,
     input  uv_tb_pass_t               pass_i,
     input  logic        [TbWordW-1:0] words_i,
     output logic                      done_o,
@@ -57,8 +54,6 @@ module uv_traceback_walk
     StStep,
     StFlush,
     StSend,
-    StReplay,
-    StReplayTake,
     StDone
   } state_e;
 
@@ -70,7 +65,6 @@ module uv_traceback_walk
 
   state_e                            state_q;
   cell_state_e                       cell_q;
-  logic                              emit_q;
   logic                              forced_q;
   uv_tb_pass_t                       pass_q;
   logic         [      TbStripW-1:0] strip_q;
@@ -95,6 +89,7 @@ module uv_traceback_walk
   logic         [       TbWordW-1:0] word_q;
   logic         [       TbWordW-1:0] step_back;
   logic                              outside;
+  logic         [       TbWordW-1:0] window_lo;
   uv_tb_dir_t                        dir;
   uv_tb_op_e                         op;
   cell_state_e                       next_cell;
@@ -102,14 +97,11 @@ module uv_traceback_walk
   logic         [          ColW-1:0] next_col;
   logic                              finish;
   logic                              close_run;
+  logic                              step_wait;
   uv_tb_run_t                        closed;
   logic         [       TbWordW-1:0] prev_cols;
   logic                              run_write;
-  logic         [              31:0] kept_q;
-  logic         [              31:0] replay_q;
-  logic                              keep;
-  uv_tb_run_t                        kept_run;
-  uv_tb_run_t                        run_in;
+  uv_ops_rec_t                       record;
 
   // Strips start on multiples of 32 rows, so the element is the low bits of the row above
   assign pe = TbPeIdxW'(row_q - 1'b1);
@@ -119,6 +111,9 @@ module uv_traceback_walk
   assign dir = dir_data_i[pe];
   assign prev_cols = TbWordW'(prev_geo_q.last_col) - TbWordW'(prev_geo_q.first_col) +
       TbWordW'(1 + Drain);
+
+  // Aligned window that holds the word
+  assign window_lo = {word_q[TbWordW-1:DirAddrW], DirAddrW'(0)};
 
   // One step from the cell just read
   always_comb begin
@@ -153,6 +148,9 @@ module uv_traceback_walk
   assign close_run = run_open_q && ((op != run_op_q) || (run_len_q == TbRunMax));
   assign closed = '{op: run_op_q, run: run_len_q};
 
+  // A closing run waits while the full record is on offer
+  assign step_wait = send_q && close_run;
+
   assign dir_re_o = (state_q == StRead) && !outside;
   assign dir_addr_o = word_q[DirAddrW-1:0];
 
@@ -160,7 +158,6 @@ module uv_traceback_walk
     if (!rst_ni) begin
       state_q     <= StIdle;
       cell_q      <= InH;
-      emit_q      <= 1'b0;
       forced_q    <= 1'b0;
       pass_q      <= '0;
       strip_q     <= '0;
@@ -177,22 +174,15 @@ module uv_traceback_walk
       runs_q      <= '0;
       slot_q      <= '0;
       send_q      <= 1'b0;
-      kept_q      <= '1;
-      replay_q    <= '0;
     end else if (flush_i) begin
       state_q <= StIdle;
       send_q  <= 1'b0;
     end else begin
       unique case (state_q)
+        // The first run of the pass leaves its last 2,048 words in the RAM
         StIdle: begin
-          if (start_i && emit_i && (kept_q <= 32'(TbRunDepth))) begin
-            state_q  <= StReplay;
-            emit_q   <= 1'b1;
-            replay_q <= '0;
-            slot_q   <= '0;
-          end else if (start_i) begin
+          if (start_i) begin
             state_q    <= StGeometry;
-            emit_q     <= emit_i;
             pass_q     <= pass_i;
             strip_q    <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
             row_q      <= pass_i.rows;
@@ -202,12 +192,7 @@ module uv_traceback_walk
             run_open_q <= 1'b0;
             runs_q     <= '0;
             slot_q     <= '0;
-            // A walk after a rerun first reruns the top window
-            if (fresh_i) begin
-              win_lo_q <= (words_i > Window) ? words_i - Window : '0;
-            end else if (words_i > Window) begin
-              win_lo_q <= words_i;
-            end
+            win_lo_q   <= (words_i > Window) ? words_i - Window : '0;
           end
         end
 
@@ -233,7 +218,7 @@ module uv_traceback_walk
         StRead: begin
           if (outside) begin
             state_q  <= StRerun;
-            win_lo_q <= (win_lo_q > Window) ? win_lo_q - Window : '0;
+            win_lo_q <= window_lo;
           end else begin
             state_q <= StStep;
           end
@@ -245,7 +230,7 @@ module uv_traceback_walk
         end
 
         StStep: begin
-          if (!send_q) begin
+          if (!step_wait) begin
             forced_q <= 1'b0;
             cell_q   <= next_cell;
             row_q    <= next_row;
@@ -254,11 +239,9 @@ module uv_traceback_walk
             // Runs
             if (close_run) begin
               runs_q <= runs_q + 1'b1;
-              if (emit_q) begin
-                slot_q <= slot_q + 1'b1;
-                if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
-                  send_q <= 1'b1;
-                end
+              slot_q <= slot_q + 1'b1;
+              if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
+                send_q <= 1'b1;
               end
             end
             if (close_run || !run_open_q) begin
@@ -287,41 +270,16 @@ module uv_traceback_walk
         // Last run and the partly filled record
         StFlush: begin
           if (!send_q) begin
-            runs_q <= runs_q + 1'b1;
-            if (emit_q) begin
-              slot_q <= slot_q + 1'b1;
-              send_q <= 1'b1;
-            end
+            runs_q  <= runs_q + 1'b1;
+            slot_q  <= slot_q + 1'b1;
+            send_q  <= 1'b1;
             state_q <= StSend;
           end
         end
         StSend: begin
           if (!send_q) begin
             state_q <= StDone;
-            if (!emit_q) begin
-              kept_q <= runs_q;
-            end
           end
-        end
-
-        // Runs of the counting walk back from the run RAM
-        StReplay: begin
-          if (!send_q) begin
-            if (replay_q == kept_q) begin
-              send_q  <= (slot_q != '0);
-              state_q <= StSend;
-            end else begin
-              state_q <= StReplayTake;
-            end
-          end
-        end
-        StReplayTake: begin
-          replay_q <= replay_q + 1'b1;
-          slot_q   <= slot_q + 1'b1;
-          if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
-            send_q <= 1'b1;
-          end
-          state_q <= StReplay;
         end
         StDone: begin
           state_q <= StIdle;
@@ -337,44 +295,23 @@ module uv_traceback_walk
   end
 
   // Runs into the record, unused runs left at zero
-  assign run_write = (emit_q && !send_q &&
-                      (((state_q == StStep) && close_run) || (state_q == StFlush))) ||
-      (state_q == StReplayTake);
-  assign run_in = (state_q == StReplayTake) ? kept_run : closed;
-
-  // Runs of the counting walk
-  assign keep = !emit_q && !send_q && (runs_q < 32'(TbRunDepth)) &&
-      (((state_q == StStep) && close_run) || (state_q == StFlush));
-
-  uv_ram_1r1w #(
-      .Width($bits(uv_tb_run_t)),
-      .Depth(TbRunDepth)
-  ) u_runs (
-      .clk_i    (clk_i),
-      .wr_en_i  (keep),
-      .wr_addr_i(runs_q[$clog2(TbRunDepth)-1:0]),
-      .wr_data_i(closed),
-      .rd_en_i  ((state_q == StReplay) && !send_q && (replay_q != kept_q)),
-      .rd_addr_i(replay_q[$clog2(TbRunDepth)-1:0]),
-      .rd_data_o(kept_run)
-  );
+  assign run_write = !send_q && (((state_q == StStep) && close_run) || (state_q == StFlush));
 
   always_ff @(posedge clk_i) begin
     if ((state_q == StIdle && start_i) || (send_q && rec_ready_i)) begin
       ops_q <= '0;
     end else if (run_write) begin
-      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= run_in;
+      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
     end
   end
 
-  always_comb begin
-    rec_o = uv_rec_t'({ops_q, 8'(slot_q), REC_OPS});
-  end
+  assign record = '{runs: ops_q, count: 8'(slot_q), rec_type: REC_OPS};
 
   assign rec_valid_o = send_q;
+  assign rec_o = uv_rec_t'(record);
   assign rerun_o = (state_q == StRead) && outside;
-  assign rerun_lo_o = (win_lo_q > Window) ? win_lo_q - Window : '0;
-  assign rerun_hi_o = win_lo_q;
+  assign rerun_lo_o = window_lo;
+  assign rerun_hi_o = window_lo + Window;
   assign done_o = (state_q == StDone);
   assign runs_o = runs_q;
   assign idle_o = (state_q == StIdle) && !send_q;
@@ -386,5 +323,7 @@ module uv_traceback_walk
   `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > geo_q.base_row))
   `UV_ASSERT(WordTracksCell, (state_q == StRead) |-> (word_q == word))
   `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
+  `UV_ASSERT(ReadInWindow, dir_re_o |-> ((word_q - win_lo_q) < Window))
+  `UV_ASSERT(RecordNotEmpty, rec_valid_o |-> (slot_q != '0))
 
 endmodule

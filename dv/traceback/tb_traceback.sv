@@ -54,6 +54,8 @@ module tb_traceback
   uv_dma_wresp_t tb_wr_resp;
   logic rec_valid;
   logic rec_ready;
+  logic rec_reserve;
+  logic rec_fill;
   uv_rec_t rec;
   logic tb_row_valid;
   logic tb_row_ready;
@@ -95,6 +97,8 @@ module tb_traceback
       .wr_resp_i       (tb_wr_resp),
       .rec_valid_o     (rec_valid),
       .rec_ready_i     (rec_ready),
+      .rec_reserve_o   (rec_reserve),
+      .rec_fill_o      (rec_fill),
       .rec_o           (rec),
       .tb_row_valid_o  (tb_row_valid),
       .tb_row_ready_i  (tb_row_ready),
@@ -387,10 +391,12 @@ module tb_traceback
   end
 
   // Result writer stand-in: takes records with random ready, places them in the
-  // next ring slot and writes them through the DMA
-  record_t accepted[$];
-  int unsigned accepted_slot[$];
+  // next ring slot and writes them through the DMA. A reservation takes the
+  // next slot without a write, and the record that fills it goes there.
+  record_t accepted[int unsigned];
   int unsigned next_slot;
+  int unsigned reserved_slot;
+  bit reserve_held;
   addr_t ring_base;
   int rec_ready_pct = 70;
   bit work_pending;
@@ -401,6 +407,7 @@ module tb_traceback
   int unsigned last_ring_b_cycle;
   bit rec_waiting;
   uv_rec_t rec_prev;
+  logic [1:0] rec_flags_prev;
 
   assign rec_count = RingSizeW'(next_slot - 1);
   assign rec_idle = !work_pending && ring_addr_q.size() == 0 && ring_data_q.size() == 0 &&
@@ -419,17 +426,33 @@ module tb_traceback
       ring_writes_out = 0;
       rec_waiting = 1'b0;
     end else begin
-      if (rec_waiting && (rec_valid !== 1'b1 || rec !== rec_prev))
+      if (rec_waiting && (rec_valid !== 1'b1 || rec !== rec_prev ||
+                          {rec_reserve, rec_fill} !== rec_flags_prev))
         check(0, "rec_valid_o dropped or rec_o changed before rec_ready_i");
       if (rec_valid && rec_ready) begin
-        accepted.push_back(record_t'(rec));
-        accepted_slot.push_back(next_slot);
-        ring_addr_q.push_back(ring_base + addr_t'(SlotBytes) * addr_t'(next_slot));
-        ring_data_q.push_back(record_t'(rec));
-        next_slot++;
+        if (rec_reserve) begin
+          check(!rec_fill && !reserve_held, "reservation with a slot still reserved");
+          reserve_held  = 1'b1;
+          reserved_slot = next_slot;
+          next_slot++;
+        end else if (rec_fill) begin
+          check(reserve_held, "record for a reserved slot with none reserved");
+          check(rec[7:0] == 8'h03, $sformatf("record of type %0h into the reserved slot", rec[7:0]
+                ));
+          reserve_held = 1'b0;
+          accepted[reserved_slot] = record_t'(rec);
+          ring_addr_q.push_back(ring_base + addr_t'(SlotBytes) * addr_t'(reserved_slot));
+          ring_data_q.push_back(record_t'(rec));
+        end else begin
+          accepted[next_slot] = record_t'(rec);
+          ring_addr_q.push_back(ring_base + addr_t'(SlotBytes) * addr_t'(next_slot));
+          ring_data_q.push_back(record_t'(rec));
+          next_slot++;
+        end
       end
       rec_waiting = rec_valid && !rec_ready;
       rec_prev = rec;
+      rec_flags_prev = {rec_reserve, rec_fill};
       rec_ready <= $urandom_range(99) < rec_ready_pct;
 
       if (ring_req_valid && wr_req_ready[WrResult]) ring_writes_out++;
@@ -690,8 +713,8 @@ module tb_traceback
       "StForward", "StForwardWait": return PhaseForward;
       "StReverse", "StReverseWait": return PhaseReverse;
       "StBand", "StBandWait": return PhaseBand;
-      "StCount", "StCountWait": return PhaseWalk;
-      "StHeader", "StEmit", "StEmitWait": return PhaseTranscript;
+      "StReserve", "StWalk", "StWalkWait": return PhaseWalk;
+      "StHeader": return PhaseTranscript;
       "StFinish", "StIdle": return PhaseTail;
       default: return PhaseSetup;
     endcase
@@ -1042,8 +1065,8 @@ module tb_traceback
 
     ring_base = job.ring_addr;
     accepted.delete();
-    accepted_slot.delete();
     next_slot = work_count + 1;
+    reserve_held = 1'b0;
     work_pending = 1'b1;
     done_pulses = 0;
     err_reports = 0;
@@ -1164,7 +1187,13 @@ module tb_traceback
           "%s: %0d scratch writes, %0d scratch reads", name, scratch_writes_seen, scratch_reads_seen
           ));
 
-    foreach (accepted[a]) transcripts.push_back(accepted[a]);
+    // Records in slot order, with no slot left reserved
+    check(!reserve_held, $sformatf("%s: slot %0d reserved and never filled", name, reserved_slot));
+    foreach (accepted[slot]) begin
+      check(slot == work_count + 1 + transcripts.size(), $sformatf(
+            "%s: no record in slot %0d", name, work_count + 1 + transcripts.size()));
+      transcripts.push_back(accepted[slot]);
+    end
     transcript_check.check_records(transcripts, work_count + 1);
     note($sformatf(
          "%s: %0d records checked in %0d cycles, estimate %0d",
