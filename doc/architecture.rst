@@ -1010,8 +1010,8 @@ a rerun. When the walk needs a word below what the RAM holds, the pass is run
 again for the aligned window k that holds it (words 2,048k to 2,048k + 2,047)
 and writes only those words. For example, a band of 5,000 words leaves words
 2,952 to 4,999 in the RAM, and a walk that then needs word 2,900 reruns
-window 1, words 2,048 to 4,095. The cost grows with the square of the number of windows,
-but no pair is refused for its length.
+window 1, words 2,048 to 4,095. The cost grows with the square of the number
+of windows, but no pair is refused for its length.
 
 The walk spends two cycles on a step, one to read the word and one to decide.
 It keeps the word address in a register. Inside a strip a step back in the
