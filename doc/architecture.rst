@@ -1025,6 +1025,21 @@ room for a whole burst before its request goes out, and the order of issue
 tells whose data returns. Residues of a reverse pass and of the reverse strand
 are read in descending bursts, and each landed burst is read back to front.
 
+The scratch area is checked twice for each pair. The boundary rows (B, 8 x L
+bytes rounded up to 4 KB) are checked before the forward pass. Once the
+reverse pass has given the start cell, ``uv_traceback_seek`` steps through the
+strip geometry of the banded pass, one strip per cycle, and adds up the
+direction words of each strip (its fed columns plus the 66-advance drain).
+Every strip after the first whose words include a multiple of 2,048 is a
+checkpoint strip. The seek counts them (C) and adds R, the pages of one
+checkpoint row, for each one, so C x R needs no multiplier. R is
+floor(L / 1024) + 1 pages. If B + C x R exceeds ``SCR_SIZE``, the engine
+reports ``SPILL_OVERFLOW`` and the banded pass never starts. The seek is a
+three-stage pipeline with no RAM and takes the number of strips plus three
+cycles, 19 cycles for the 16 strips of the specification's 1000 x 1000
+example. The checkpoint slots start at the scratch base plus B, and the engine
+gives this base and R to the sweep, held for the whole pair.
+
 Cycles
 ~~~~~~
 

@@ -63,6 +63,11 @@ module uv_traceback
   localparam int unsigned StreamW = $clog2(Streams);
   localparam int unsigned ListChunk = 1 << (TbBeatCountW - 2);
   localparam logic [TbWordW-1:0] WordsAll = '1;
+  localparam int unsigned PageW = $clog2(PageBytes);
+  localparam int unsigned BoundPagesW = SeqLenW + 3 - PageW + 1;
+  localparam int unsigned CkptColShift = PageW - 2;
+  localparam int unsigned SeekPagesW = TbStripW + TbCkptPagesW;
+  localparam int unsigned NeedPagesW = SeekPagesW + 1;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -73,6 +78,8 @@ module uv_traceback
     StForwardWait,
     StReverse,
     StReverseWait,
+    StScratch,
+    StScratchWait,
     StBand,
     StBandWait,
     StCount,
@@ -300,6 +307,37 @@ module uv_traceback
   assign band_low = ((diag_start < diag_end) ? diag_start : diag_end) - TbBandW'(TbBandMargin);
   assign band_high = ((diag_start > diag_end) ? diag_start : diag_end) + TbBandW'(TbBandMargin);
 
+  logic [ BoundPagesW-1:0] bound_pages_q;
+  logic [TbCkptPagesW-1:0] ckpt_pages_q;
+  logic [       AddrW-1:0] ckpt_base_q;
+  logic                    seek_start_q;
+  logic                    seek_done;
+  logic                    seek_busy;
+  logic [    TbStripW-1:0] seek_ckpts;
+  logic [  SeekPagesW-1:0] seek_pages;
+  logic [    TbStripW-1:0] seek_strip;
+  logic [     TbWordW-1:0] seek_word;
+  logic [  NeedPagesW-1:0] need_pages;
+  logic                    ckpt_short;
+
+  // Checkpoint area of the pair, from the scratch base plus the boundary rows.
+  // A row of 4 x (L + 1) bytes takes floor(L / 1024) + 1 pages.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_pages_q <= '0;
+      ckpt_pages_q  <= '0;
+      ckpt_base_q   <= '0;
+    end else begin
+      if (state_q == StCheck) begin
+        bound_pages_q <= BoundPagesW'(scratch_need[AddrW-1:PageW]);
+        ckpt_pages_q  <= TbCkptPagesW'(pair_q.seq_len[SeqLenW-1:CkptColShift]) + 1'b1;
+      end
+      ckpt_base_q <= {
+        job_cfg_i.scratch_base[AddrW-1:PageW] + (AddrW - PageW)'(bound_pages_q), PageW'(0)
+      };
+    end
+  end
+
   // Pass set-up: forward over the pair, then backward from the end cell
   always_comb begin
     pass = '0;
@@ -426,6 +464,36 @@ module uv_traceback
       .idle_o          (sweep_idle)
   );
 
+  // Strip walk of the banded pass: its checkpoints before it starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seek_start_q <= 1'b0;
+    end else begin
+      seek_start_q <= !flush && (state_q == StScratch);
+    end
+  end
+
+  uv_traceback_seek u_seek (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .start_i     (seek_start_q && !flush),
+      .find_i      (1'b0),
+      .pass_i      (band_pass_q),
+      .target_i    ('0),
+      .pages_i     (ckpt_pages_q),
+      .done_o      (seek_done),
+      .busy_o      (seek_busy),
+      .ckpts_o     (seek_ckpts),
+      .ckpt_pages_o(seek_pages),
+      .strip_o     (seek_strip),
+      .word_o      (seek_word)
+  );
+
+  // Scratch need with the checkpoints of the banded pass, in pages
+  assign need_pages = NeedPagesW'(bound_pages_q) + NeedPagesW'(seek_pages);
+  assign ckpt_short = ((AddrW - PageW)'(need_pages) > job_cfg_i.scratch_size[AddrW-1:PageW]);
+
   // Reruns of the banded pass for the walk keep only their window
 
   always_comb begin
@@ -543,7 +611,8 @@ module uv_traceback
 
       // Errors are reported once per job and never after done
       if (!err_sent_q && state_q != StIdle && state_q != StStop && !flush) begin
-        if (read_err || sweep_wr_err || (state_q == StCheck && selected && scratch_short)) begin
+        if (read_err || sweep_wr_err || (state_q == StCheck && selected && scratch_short) ||
+            (state_q == StScratchWait && seek_done && ckpt_short)) begin
           err_sent_q   <= 1'b1;
           err_q.valid  <= 1'b1;
           err_q.code   <= (read_err || sweep_wr_err) ? ERR_BUS : ERR_SPILL_OVERFLOW;
@@ -637,14 +706,23 @@ module uv_traceback
             if (sweep_done) begin
               start_row_q <= end_row_q - best_row + 1'b1;
               start_col_q <= end_col_q - best_col + 1'b1;
-              state_q     <= StBand;
+              state_q     <= StScratch;
             end
           end
 
-          StBand: begin
+          // The scratch need with checkpoints is checked before the banded
+          // pass writes anything
+          StScratch: begin
             band_pass_q <= pass;
-            state_q     <= StBandWait;
+            state_q     <= StScratchWait;
           end
+          StScratchWait: begin
+            if (seek_done) begin
+              state_q <= ckpt_short ? StError : StBand;
+            end
+          end
+
+          StBand: state_q <= StBandWait;
           StBandWait: begin
             if (sweep_done) begin
               words_q <= words;
@@ -718,15 +796,18 @@ module uv_traceback
   assign done_o = done_q && !job_stop_i;
   assign err_o = err_q;
   assign busy_o = (state_q != StIdle);
-  assign idle_o = (state_q == StIdle) && sweep_idle && walk_idle && list_idle &&
+  assign idle_o = (state_q == StIdle) && sweep_idle && walk_idle && list_idle && !seek_busy &&
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant};
+  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant, seek_ckpts, seek_strip, seek_word,
+                    ckpt_base_q};
 
   `UV_ASSERT(RecordsApart, !(header_q && walk_rec_valid))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
+  `UV_ASSERT(SeekForScratch, seek_done |-> (state_q == StScratchWait))
+  `UV_ASSERT(BandPassHeld, (state_q == StScratchWait) |=> $stable(band_pass_q))
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)
