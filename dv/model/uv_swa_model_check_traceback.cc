@@ -22,7 +22,17 @@ int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_ro
                      int *score);
 int uv_model_traceback(int handle, int k, int *score, int *limit, int *band, int *start_row, int *start_col,
                        int *end_row, int *end_col);
+int uv_model_band_strips(int is, int js, int ie, int je);
+void uv_model_band_window(int is, int js, int ie, int je, int t, int *top, int *bottom, int *first_col,
+                          int *last_col);
+int uv_model_band_strip_word(int is, int js, int ie, int je, int t);
+int uv_model_band_checkpoint(int is, int js, int ie, int je, int t);
+int uv_model_band_checkpoints(int is, int js, int ie, int je);
+long long uv_model_scratch_bytes(int seq_len, int checkpoints);
+long long uv_model_scratch_need(int handle, int k);
 }
+
+bool uv_model_in_band(int is, int js, int ie, int je, int margin, int i, int j);
 
 namespace {
 
@@ -45,15 +55,82 @@ struct Counts {
   int pairs = 0, limits = 0, bands = 0, tied_starts = 0, gapped = 0, enumerated = 0, failures = 0;
 };
 
+// Column window of every row of the staircase band, walking its strips of 32
+// rows up from the end row. Rows outside the pair get an empty window.
+struct Staircase {
+  std::vector<int> lo, hi;
+
+  Staircase(int is, int js, int ie, int je) : lo(ie + 2, 1), hi(ie + 2, 0) {
+    const int dl = std::min(js - is, je - ie) - 16, dh = std::max(js - is, je - ie) + 16;
+    for (int bottom = ie; bottom >= is; bottom -= 32) {
+      const int top = std::max(is, bottom - 31);
+      for (int i = top; i <= bottom; i++) {
+        lo[i] = std::max(js, top + dl);
+        hi[i] = std::min(je, bottom + dh);
+      }
+    }
+  }
+  bool inside(int i, int j) const { return i >= 0 && i < int(lo.size()) && j >= lo[i] && j <= hi[i]; }
+};
+
+// Direction words of the banded pass, word by word: the strip of every word
+// and the checkpoint strips, from the staircase's rows
+struct Words {
+  std::vector<int> width, first, checkpoints;
+  int total = 0;
+
+  Words(int is, int js, int ie, int je) {
+    const Staircase band(is, js, ie, je);
+    for (int bottom = ie; bottom >= is; bottom -= 32) width.push_back(band.hi[bottom] - band.lo[bottom] + 1);
+    std::vector<int> owner;
+    for (int t = 0; t < int(width.size()); t++) {
+      first.push_back(owner.size());
+      for (int w = 0; w < width[t] + 67; w++) owner.push_back(t);
+    }
+    total = owner.size();
+    for (int w = 0; w < total; w += 2048)
+      if (owner[w] > 0 && (checkpoints.empty() || checkpoints.back() != owner[w])) checkpoints.push_back(owner[w]);
+  }
+};
+
+// Scratch bytes from the specification's rule, in pages of 4 KB
+long long scratch_bytes(long long seq_len, long long checkpoints) {
+  const long long b = (8 * seq_len + 4095) / 4096 * 4096, r = (4 * (seq_len + 1) + 4095) / 4096 * 4096;
+  return b + checkpoints * r;
+}
+
+// Model's strip geometry, words and checkpoints against Words; returns failures
+int check_words(int is, int js, int ie, int je) {
+  const Staircase band(is, js, ie, je);
+  const Words words(is, js, ie, je);
+  const int strips = uv_model_band_strips(is, js, ie, je);
+  bool same = strips == int(words.width.size()) &&
+              uv_model_band_strip_word(is, js, ie, je, strips) == words.total &&
+              uv_model_band_checkpoints(is, js, ie, je) == int(words.checkpoints.size());
+  for (int t = 0; same && t < strips; t++) {
+    int top, bottom, first_col, last_col;
+    uv_model_band_window(is, js, ie, je, t, &top, &bottom, &first_col, &last_col);
+    const int slot = std::find(words.checkpoints.begin(), words.checkpoints.end(), t) - words.checkpoints.begin();
+    same = bottom == ie - 32 * t && (top == is || top == bottom - 31) && top >= is && first_col == band.lo[top] &&
+           last_col == band.hi[bottom] && last_col - first_col + 1 == words.width[t] &&
+           uv_model_band_strip_word(is, js, ie, je, t) == words.first[t] &&
+           uv_model_band_checkpoint(is, js, ie, je, t) == (slot < int(words.checkpoints.size()) ? slot : -1);
+  }
+  if (same) return 0;
+  std::printf("%%Error: traceback: strip words of (%d, %d) to (%d, %d) differ from the word count\n", is, js, ie,
+              je);
+  return 1;
+}
+
 // Anchored alignment from an aligned pair at (is, js) to one at (ie, je), over
 // full matrices of the three states, optionally kept inside the band. Gives
 // the best score and, when runs is set, one alignment that reaches it.
 int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
                  std::vector<std::pair<int, int>> *runs) {
-  const int lo = std::min(js - is, je - ie) - 16, hi = std::max(js - is, je - ie) + 16;
+  const Staircase band(is, js, ie, je);
   const int rows = ie - is + 1, cols = je - js + 1;
   std::vector<std::vector<int64_t>> a(rows, std::vector<int64_t>(cols, kNone)), e = a, f = a;
-  auto ok = [&](int r, int q) { return !banded || (q + js - (r + is) >= lo && q + js - (r + is) <= hi); };
+  auto ok = [&](int r, int q) { return !banded || band.inside(r + is, q + js); };
   auto w = [&](int r, int q) { return int64_t(c.w[c.query[is + r - 1]][c.db[js + q - 1]]); };
   auto sub = [](int64_t v, int64_t cost) { return v == kNone ? kNone : v - cost; };
   for (int r = 0; r < rows; r++)
@@ -117,8 +194,7 @@ int64_t anchored(const Case &c, int is, int js, int ie, int je, bool banded,
 // Every alignment from (is, js) to (ie, je), for pairs of a few residues
 void enumerate(const Case &c, int i, int j, int last, int64_t score, bool in_band, int is, int js, int ie, int je,
                int64_t *best, int64_t *best_banded) {
-  const int lo = std::min(js - is, je - ie) - 16, hi = std::max(js - is, je - ie) + 16;
-  in_band = in_band && j - i >= lo && j - i <= hi;
+  in_band = in_band && Staircase(is, js, ie, je).inside(i, j);
   if (i == ie && j == je && last == 0) {
     *best = std::max(*best, score);
     if (in_band) *best_banded = std::max(*best_banded, score);
@@ -231,6 +307,15 @@ void compare(const char *what, int handle, int k, const Case &c, bool tiny, Coun
     return;
   }
 
+  // Scratch need from the reference header
+  const long long need = scratch_bytes(
+      c.db.size(), x.start_row ? Words(x.start_row, x.start_col, x.end_row, x.end_col).checkpoints.size() : 0);
+  if (uv_model_scratch_need(handle, k) != need) {
+    std::printf("%%Error: traceback %s: scratch need %lld, reference %lld\n", what, uv_model_scratch_need(handle, k),
+                need);
+    counts->failures++;
+  }
+
   // The reference transcript must rescore to S, and a changed one must not pass
   if (x.limit || x.score == 0 || x.band) return;
   bool gaps = false;
@@ -292,6 +377,63 @@ int check_traceback(int *checks) {
   std::mt19937 rng(31415926);
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   Counts counts;
+
+  // Band of the specification's example, (1, 1) to (40, 40), and the model's
+  // band against the staircase on random geometries
+  {
+    const Staircase band(1, 1, 40, 40);
+    const bool example = band.lo[9] == 1 && band.hi[9] == 40 && band.lo[40] == 1 && band.hi[40] == 40 &&
+                         band.lo[1] == 1 && band.hi[1] == 24 && band.lo[8] == 1 && band.hi[8] == 24;
+    if (!example) {
+      std::printf("%%Error: traceback: staircase of (1, 1) to (40, 40) differs from the example\n");
+      counts.failures++;
+    }
+  }
+  for (int trial = 0; trial < 2000; trial++) {
+    const int is = pick(1, 300), js = pick(1, 300);
+    const int ie = is + pick(0, trial % 2 ? 40 : 400), je = js + pick(0, trial % 3 ? 40 : 400);
+    const Staircase band(is, js, ie, je);
+    for (int probe = 0; probe < 200; probe++) {
+      const int i = pick(is - 2, ie + 2), j = pick(js - 40, je + 40);
+      if (uv_model_in_band(is, js, ie, je, 16, i, j) != band.inside(i, j)) {
+        std::printf("%%Error: traceback: band of (%d, %d) to (%d, %d) at cell (%d, %d): model %d, staircase %d\n",
+                    is, js, ie, je, i, j, uv_model_in_band(is, js, ie, je, 16, i, j), band.inside(i, j));
+        counts.failures++;
+        trial = 2000;
+        break;
+      }
+    }
+  }
+
+  // Direction words and scratch need of the specification's example, a
+  // 1000 x 1000 pair from (501, 1) to (1000, 1000), and of random geometries
+  {
+    const Words words(501, 1, 1000, 1000);
+    const int narrowest = *std::min_element(words.width.begin(), words.width.end());
+    const int widest = *std::max_element(words.width.begin(), words.width.end());
+    const long long need = uv_model_scratch_bytes(1000, uv_model_band_checkpoints(501, 1, 1000, 1000));
+    if (words.width.size() != 16 || narrowest != 536 || widest != 564 || words.total != 10052 ||
+        words.checkpoints != std::vector<int>{3, 6, 9, 13} || need != 24 * 1024 ||
+        scratch_bytes(1000, 4) != 24 * 1024) {
+      std::printf("%%Error: traceback: example from (501, 1) to (1000, 1000) gives %zu strips of %d to %d columns, "
+                  "%d words, %zu checkpoints, %lld bytes\n",
+                  words.width.size(), narrowest, widest, words.total, words.checkpoints.size(), need);
+      counts.failures++;
+    }
+    counts.failures += check_words(501, 1, 1000, 1000);
+    counts.failures += check_words(1, 1, 8192, 65535);
+  }
+  for (int trial = 0; trial < 400; trial++) {
+    const int is = pick(1, 2000), js = pick(1, 2000);
+    const int ie = is + pick(0, trial % 2 ? 200 : 3000), je = js + pick(0, trial % 3 ? 300 : 6000);
+    counts.failures += check_words(is, js, ie, je);
+    const int length = je + pick(0, 5000);
+    const int checkpoints = uv_model_band_checkpoints(is, js, ie, je);
+    if (uv_model_scratch_bytes(length, checkpoints) != scratch_bytes(length, checkpoints)) {
+      std::printf("%%Error: traceback: scratch bytes of length %d with %d checkpoints\n", length, checkpoints);
+      counts.failures++;
+    }
+  }
 
   // Review examples: ACGG against ATGG, and AA against A
   for (int e = 0; e <= 5; e++) {
@@ -388,6 +530,36 @@ int check_traceback(int *checks) {
     uv_model_free_job(handle);
   }
 
+  // Detours along the staircase's edge: a deletion of g, a short strong stretch
+  // on diagonal g and an insertion of g back, placed at random rows so that the
+  // detour crosses strip boundaries just inside or just outside the windows.
+  // Every other pair swaps query and sequence to take the detour below the diagonal.
+  const int bands_before_edge = counts.bands;
+  for (int trial = 0; trial < 240; trial++) {
+    Case c;
+    const int scores[3] = {5, -4, -1};
+    nucleotide_matrix(c.w, 5, -4, -1);
+    c.o = pick(2, 5);
+    c.e = 0;
+    const int g = pick(14, 34);
+    std::vector<int> p1(pick(8, 40)), p2(pick(6, 20)), p3(pick(4, 10)), gap_db(g), gap_query(g);
+    for (auto *v : {&p1, &p2, &p3, &gap_db, &gap_query})
+      for (int &r : *v) r = pick(0, 3);
+    c.query = p1;
+    c.db = p1;
+    c.db.insert(c.db.end(), gap_db.begin(), gap_db.end());
+    c.db.insert(c.db.end(), p2.begin(), p2.end());
+    c.query.insert(c.query.end(), p2.begin(), p2.end());
+    c.query.insert(c.query.end(), gap_query.begin(), gap_query.end());
+    c.query.insert(c.query.end(), p3.begin(), p3.end());
+    c.db.insert(c.db.end(), p3.begin(), p3.end());
+    if (trial % 2) std::swap(c.query, c.db);
+    const int handle = model_job(c, true, 0, scores);
+    compare("band edge", handle, 0, c, false, &counts);
+    uv_model_free_job(handle);
+  }
+  const int edge_exits = counts.bands - bands_before_edge;
+
   // Exact scores at the 16-bit limit: 1056 x 31 = 32736, 1057 x 31 = 32767
   for (int length : {1056, 1057, 1058}) {
     Case c;
@@ -415,6 +587,11 @@ int check_traceback(int *checks) {
   std::printf("model_check: traceback %d pairs, %d enumerated tiny, %d at the limit, %d band exits, %d tied "
               "starts, %d gapped transcripts\n",
               counts.pairs, 700, counts.limits, counts.bands, counts.tied_starts, counts.gapped);
+  std::printf("model_check: traceback band edge, %d of 240 detours leave the band\n", edge_exits);
+  if (edge_exits < 5 || edge_exits > 235) {
+    std::printf("%%Error: traceback: band edge detours are all inside or all outside the band\n");
+    counts.failures++;
+  }
   if (counts.bands < 10 || counts.tied_starts < 20 || counts.gapped < 20 || counts.limits < 1) {
     std::printf("%%Error: traceback: stimulus missed band exits, tied starts, gaps or the limit\n");
     counts.failures++;
