@@ -995,6 +995,14 @@ withdraw a request, and its beats are dropped as they land. The stream takes no
 new command until that request is accepted, which keeps the next pass from
 reading the old command's beats.
 
+A rerun for the window from word k x 2,048 starts at the strip that holds
+that word rather than at strip 0. The engine finds that strip with
+``uv_traceback_seek`` (see Scratch area and reads) in its find mode, and it is
+always strip 0 or a checkpoint strip. The rerun's pass takes the strip as
+``start_strip``, its first word as ``start_word`` and the number of checkpoint
+strips before it as ``start_ckpt``. The seek takes one cycle per strip it
+passes plus three.
+
 Scratch area and reads
 ~~~~~~~~~~~~~~~~~~~~~~
 

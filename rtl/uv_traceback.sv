@@ -319,6 +319,9 @@ module uv_traceback
   logic [     TbWordW-1:0] seek_word;
   logic [  NeedPagesW-1:0] need_pages;
   logic                    ckpt_short;
+  logic [     TbWordW-1:0] rerun_lo_q;
+  logic [     TbWordW-1:0] rerun_hi_q;
+  logic                    rerun_go;
 
   // Checkpoint area of the pair, from the scratch base plus the boundary rows.
   // A row of 4 x (L + 1) bytes takes floor(L / 1024) + 1 pages.
@@ -408,13 +411,13 @@ module uv_traceback
       sweep_start_q <= 1'b0;
     end else begin
       sweep_start_q <= !flush && ((state_q == StForward) || (state_q == StReverse) ||
-                                  (state_q == StBand) || rerun);
+                                  (state_q == StBand) || rerun_go);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == StForward) || (state_q == StReverse) || (state_q == StBand) || rerun) begin
-      sweep_pass_q <= rerun ? rerun_pass : pass;
+    if ((state_q == StForward) || (state_q == StReverse) || (state_q == StBand) || rerun_go) begin
+      sweep_pass_q <= rerun_go ? rerun_pass : pass;
     end
   end
 
@@ -464,23 +467,33 @@ module uv_traceback
       .idle_o          (sweep_idle)
   );
 
-  // Strip walk of the banded pass: its checkpoints before it starts
+  // Strip walk of the banded pass: its checkpoints before it starts, and the
+  // strip that holds the first word of a rerun
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seek_start_q <= 1'b0;
     end else begin
-      seek_start_q <= !flush && (state_q == StScratch);
+      seek_start_q <= !flush && ((state_q == StScratch) || rerun);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (rerun) begin
+      rerun_lo_q <= rerun_lo;
+      rerun_hi_q <= rerun_hi;
+    end
+  end
+
+  assign rerun_go = seek_done && rerun_busy_q;
 
   uv_traceback_seek u_seek (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .start_i     (seek_start_q && !flush),
-      .find_i      (1'b0),
+      .find_i      (rerun_busy_q),
       .pass_i      (band_pass_q),
-      .target_i    ('0),
+      .target_i    (rerun_lo_q),
       .pages_i     (ckpt_pages_q),
       .done_o      (seek_done),
       .busy_o      (seek_busy),
@@ -494,12 +507,16 @@ module uv_traceback
   assign need_pages = NeedPagesW'(bound_pages_q) + NeedPagesW'(seek_pages);
   assign ckpt_short = ((AddrW - PageW)'(need_pages) > job_cfg_i.scratch_size[AddrW-1:PageW]);
 
-  // Reruns of the banded pass for the walk keep only their window
+  // Reruns of the banded pass for the walk keep only their window and start
+  // at the strip that holds the window's first word
 
   always_comb begin
     rerun_pass = band_pass_q;
-    rerun_pass.win_lo = rerun_lo;
-    rerun_pass.win_hi = rerun_hi;
+    rerun_pass.win_lo = rerun_lo_q;
+    rerun_pass.win_hi = rerun_hi_q;
+    rerun_pass.start_strip = seek_strip;
+    rerun_pass.start_word = seek_word;
+    rerun_pass.start_ckpt = seek_ckpts;
   end
 
   // Direction bits
@@ -800,13 +817,13 @@ module uv_traceback
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant, seek_ckpts, seek_strip, seek_word,
-                    ckpt_base_q};
+  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant, ckpt_base_q};
 
   `UV_ASSERT(RecordsApart, !(header_q && walk_rec_valid))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
-  `UV_ASSERT(SeekForScratch, seek_done |-> (state_q == StScratchWait))
+  `UV_ASSERT(SeekForScratch, seek_done |-> (state_q == StScratchWait) || rerun_busy_q)
+  `UV_ASSERT(RerunOneAtATime, rerun |-> !rerun_busy_q)
   `UV_ASSERT(BandPassHeld, (state_q == StScratchWait) |=> $stable(band_pass_q))
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
