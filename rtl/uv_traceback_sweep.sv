@@ -65,7 +65,6 @@ module uv_traceback_sweep
 
   localparam bit IsNuc = (Build == BUILD_NUCLEOTIDE);
   localparam int unsigned RowBits = row_bits(Build);
-  localparam int unsigned LaneShift = IsNuc ? 5 : 4;
   localparam int unsigned DirAddrW = $clog2(TbDirDepth);
   localparam int unsigned StepW = ColW + 2;
   localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
@@ -87,25 +86,11 @@ module uv_traceback_sweep
   logic                       fetch_flush;
   uv_tb_pass_t                pass_q;
   logic        [TbStripW-1:0] strips;
+  logic        [TbStripW-1:0] strips_q;
   logic                       pass_new_q;
   logic                       row_on_chip_q;
   logic                       row_split_q;
   logic                       row_fits;
-
-  // Read command from an element range, upward or downward
-  function automatic uv_tb_read_cmd_t range_cmd(logic [AddrW-1:0] base, logic [ColW:0] first,
-                                                logic [ColW:0] count, logic down);
-    uv_tb_read_cmd_t cmd;
-    logic [ColW:0] low;
-    logic [ColW:0] high;
-    low = down ? first - count + 1'b1 : first;
-    high = down ? first : first + count - 1'b1;
-    cmd.beats = TbBeatCountW'((high >> LaneShift) - (low >> LaneShift) + 1'b1);
-    cmd.down = down;
-    cmd.addr = base + ((down ? AddrW'(high >> LaneShift) + 1'b1 : AddrW'(low >> LaneShift)) <<
-                       BeatOffW);
-    return cmd;
-  endfunction
 
   // Fetches run only while strips are being computed, and a rerun that has
   // passed its window drops the fetches it made ahead
@@ -113,17 +98,6 @@ module uv_traceback_sweep
   assign fetch_flush = flush_i || abandon_q;
 
   assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
-
-  // Stream commands are formed from registers over two cycles, the strip
-  // geometry in the first and the command in the second, so a stream may
-  // push only two cycles after its strip counter or the pass changed
-  logic [TbStripW-1:0] strips_q;
-  logic [         1:0] query_settle_q;
-  logic [         1:0] res_settle_q;
-  logic [         1:0] bound_settle_q;
-  logic                query_ahead;
-  logic                res_ahead;
-  logic                bound_ahead;
 
   // Strips at most RowCols wide keep their bottom row on chip. A band strip
   // spans the band and its 32 rows, and a full strip every column and the
@@ -150,340 +124,83 @@ module uv_traceback_sweep
     end
   end
 
-  // Query stream
+  // Read streams
 
-  logic              [TbStripW-1:0] query_strip_q;
-  uv_tb_strip_t                     query_geo_q;
-  uv_tb_read_cmd_t                  query_cmd_q;
-  uv_tb_unpack_cmd_t                query_unpack_q;
-  logic              [      ColW:0] query_first;
-  logic                             query_push;
-  uv_tb_read_cmd_t                  query_cmd;
-  uv_tb_unpack_cmd_t                query_unpack;
-  logic                             query_cmd_ready;
-  logic                             query_unpack_ready;
-  logic                             query_beat_valid;
-  logic                             query_beat_ready;
-  logic              [   DataW-1:0] query_beat;
-  logic                             query_code_valid;
-  logic                             query_code_ready;
-  logic              [    ResW-1:0] query_code;
-  logic                             query_idle;
-  logic                             query_unpack_valid;
-  logic                             query_unpack_take;
-  uv_tb_unpack_cmd_t                query_unpack_head;
-  logic              [         1:0] query_unpack_count;
+  logic                query_code_valid;
+  logic                query_code_ready;
+  logic [    ResW-1:0] query_code;
+  logic                res_code_valid;
+  logic                res_code_ready;
+  logic [    ResW-1:0] res_code;
+  logic                codes_idle;
+  logic                bound_beat_valid;
+  logic                bound_beat_ready;
+  logic [   DataW-1:0] bound_beat;
+  logic                bound_idle;
+  logic [TbStripW-1:0] strips_done;
+  logic [    ColW-3:0] acked_end;
 
-  // Protein rows go to the array last element first, so the strip's query is read reversed
-  logic              [      ColW:0] query_near;
-  logic                             query_down;
-
-  assign query_near = pass_q.query_down ?
-      (ColW + 1)'(pass_q.query_first) - (ColW + 1)'(query_geo_q.base_row) :
-      (ColW + 1)'(pass_q.query_first) + (ColW + 1)'(query_geo_q.base_row);
-  assign query_down = pass_q.query_down ^ !IsNuc;
-  always_comb begin
-    query_first = query_near;
-    if (!IsNuc) begin
-      query_first = pass_q.query_down ?
-          query_near - (ColW + 1)'(query_geo_q.rows) + 1'b1 :
-          query_near + (ColW + 1)'(query_geo_q.rows) - 1'b1;
-    end
-  end
-  assign query_cmd = range_cmd(
-      job_cfg_i.query_addr, query_first, (ColW + 1)'(query_geo_q.rows), query_down
-  );
-  assign query_unpack = '{
-          lane: TbLaneW'(query_first[LaneShift-1:0]),
-          count: TbBeatCountW'(query_geo_q.rows),
-          down: query_down,
-          complement: 1'b0
-      };
-  assign query_ahead = working && (query_strip_q < strips_q) && query_settle_q[1];
-  assign query_push = query_ahead && query_cmd_ready && query_unpack_ready;
-
-  always_ff @(posedge clk_i) begin
-    query_geo_q    <= tb_strip(pass_q, query_strip_q);
-    query_cmd_q    <= query_cmd;
-    query_unpack_q <= query_unpack;
-  end
-
-  uv_traceback_reader #(
-      .Depth(8)
-  ) u_query_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (query_push),
-      .cmd_ready_o (query_cmd_ready),
-      .cmd_i       (query_cmd_q),
-      .limit_en_i  (1'b0),
-      .limit_i     ('0),
-      .req_valid_o (rd_req_valid_o[QueryIdx]),
-      .req_ready_i (rd_req_ready_i[QueryIdx]),
-      .req_held_i  (rd_req_held_i[QueryIdx]),
-      .req_o       (rd_req_o[QueryIdx]),
-      .land_valid_i(land_valid_i[QueryIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(query_beat_valid),
-      .beat_ready_i(query_beat_ready),
-      .beat_o      (query_beat),
-      .idle_o      (query_idle)
-  );
-
-  // Commands of the next strips wait here, so their reads go out early
-  uv_fifo #(
-      .Width($bits(uv_tb_unpack_cmd_t)),
-      .Depth(2)
-  ) u_query_unpack_cmds (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (fetch_flush),
-      .in_valid_i (query_push),
-      .in_ready_o (query_unpack_ready),
-      .in_data_i  (query_unpack_q),
-      .out_valid_o(query_unpack_valid),
-      .out_ready_i(query_unpack_take),
-      .out_data_o (query_unpack_head),
-      .count_o    (query_unpack_count)
-  );
-
-  uv_traceback_unpack #(
+  uv_traceback_fetch #(
       .Build(Build)
-  ) u_query_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (query_unpack_valid),
-      .cmd_ready_o (query_unpack_take),
-      .cmd_i       (query_unpack_head),
-      .beat_valid_i(query_beat_valid),
-      .beat_ready_o(query_beat_ready),
-      .beat_i      (query_beat),
-      .code_valid_o(query_code_valid),
-      .code_ready_i(query_code_ready),
-      .code_o      (query_code)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (fetch_flush),
+      .start_i           (start_i),
+      .start_strip_i     (TbStripW'(0)),
+      .pass_i            (pass_q),
+      .working_i         (working),
+      .strips_i          (strips_q),
+      .query_addr_i      (job_cfg_i.query_addr),
+      .rd_req_valid_o    (rd_req_valid_o[ResIdx:QueryIdx]),
+      .rd_req_ready_i    (rd_req_ready_i[ResIdx:QueryIdx]),
+      .rd_req_held_i     (rd_req_held_i[ResIdx:QueryIdx]),
+      .rd_req_o          (rd_req_o[ResIdx:QueryIdx]),
+      .land_valid_i      (land_valid_i[ResIdx:QueryIdx]),
+      .land_data_i       (land_data_i),
+      .query_code_valid_o(query_code_valid),
+      .query_code_ready_i(query_code_ready),
+      .query_code_o      (query_code),
+      .res_code_valid_o  (res_code_valid),
+      .res_code_ready_i  (res_code_ready),
+      .res_code_o        (res_code),
+      .idle_o            (codes_idle)
   );
 
-  // Residue stream
-
-  logic              [TbStripW-1:0] res_strip_q;
-  uv_tb_strip_t                     res_geo_q;
-  uv_tb_read_cmd_t                  res_cmd_q;
-  uv_tb_unpack_cmd_t                res_unpack_q;
-  logic              [    ColW-1:0] res_first_col;
-  logic              [      ColW:0] res_count;
-  logic              [      ColW:0] res_first;
-  logic                             res_push;
-  uv_tb_read_cmd_t                  res_cmd;
-  uv_tb_unpack_cmd_t                res_unpack;
-  logic                             res_cmd_ready;
-  logic                             res_unpack_ready;
-  logic                             res_unpack_valid;
-  logic                             res_unpack_take;
-  uv_tb_unpack_cmd_t                res_unpack_head;
-  logic                             res_beat_valid;
-  logic                             res_beat_ready;
-  logic              [   DataW-1:0] res_beat;
-  logic                             res_code_valid;
-  logic                             res_code_ready;
-  logic              [    ResW-1:0] res_code;
-  logic                             res_idle;
-  logic              [         1:0] res_unpack_count;
-
-  // Column 0 is the left border and has no residue
-  assign res_first_col = (res_geo_q.first_col == '0) ? ColW'(1) : res_geo_q.first_col;
-  assign res_count = (ColW + 1)'(res_geo_q.last_col) - (ColW + 1)'(res_first_col) + 1'b1;
-  assign res_first = pass_q.seq_down ?
-      (ColW + 1)'(pass_q.seq_first) - (ColW + 1)'(res_first_col - 1'b1) :
-      (ColW + 1)'(pass_q.seq_first) + (ColW + 1)'(res_first_col - 1'b1);
-  assign res_cmd = range_cmd(pass_q.seq_base, res_first, res_count, pass_q.seq_down);
-  assign res_unpack = '{
-          lane: TbLaneW'(res_first[LaneShift-1:0]),
-          count: TbBeatCountW'(res_count),
-          down: pass_q.seq_down,
-          complement: pass_q.complement
-      };
-  assign res_ahead = working && (res_strip_q < strips_q) && res_settle_q[1];
-  assign res_push = res_ahead && res_cmd_ready && res_unpack_ready;
-
-  always_ff @(posedge clk_i) begin
-    res_geo_q    <= tb_strip(pass_q, res_strip_q);
-    res_cmd_q    <= res_cmd;
-    res_unpack_q <= res_unpack;
-  end
-
-  uv_traceback_reader #(
-      .Depth(32)
-  ) u_res_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (res_push),
-      .cmd_ready_o (res_cmd_ready),
-      .cmd_i       (res_cmd_q),
-      .limit_en_i  (1'b0),
-      .limit_i     ('0),
-      .req_valid_o (rd_req_valid_o[ResIdx]),
-      .req_ready_i (rd_req_ready_i[ResIdx]),
-      .req_held_i  (rd_req_held_i[ResIdx]),
-      .req_o       (rd_req_o[ResIdx]),
-      .land_valid_i(land_valid_i[ResIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(res_beat_valid),
-      .beat_ready_i(res_beat_ready),
-      .beat_o      (res_beat),
-      .idle_o      (res_idle)
-  );
-
-  uv_fifo #(
-      .Width($bits(uv_tb_unpack_cmd_t)),
-      .Depth(2)
-  ) u_res_unpack_cmds (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (fetch_flush),
-      .in_valid_i (res_push),
-      .in_ready_o (res_unpack_ready),
-      .in_data_i  (res_unpack_q),
-      .out_valid_o(res_unpack_valid),
-      .out_ready_i(res_unpack_take),
-      .out_data_o (res_unpack_head),
-      .count_o    (res_unpack_count)
-  );
-
-  uv_traceback_unpack #(
-      .Build(Build)
-  ) u_res_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (res_unpack_valid),
-      .cmd_ready_o (res_unpack_take),
-      .cmd_i       (res_unpack_head),
-      .beat_valid_i(res_beat_valid),
-      .beat_ready_o(res_beat_ready),
-      .beat_i      (res_beat),
-      .code_valid_o(res_code_valid),
-      .code_ready_i(res_code_ready),
-      .code_o      (res_code)
-  );
-
-  // Boundary stream, strips after the first
-
-  logic            [  TbStripW-1:0] bound_strip_q;
-  logic            [  TbStripW-1:0] bound_reading_q;
-  uv_tb_strip_t                     bound_geo_q;
-  uv_tb_read_cmd_t                  bound_cmd_q;
-  logic            [      ColW-1:0] bound_last;
-  logic            [TbRowBeatW-1:0] bound_first;
-  logic                             bound_push;
-  uv_tb_read_cmd_t                  bound_cmd;
-  logic                             bound_cmd_ready;
-  logic                             bound_limit_en_q;
-  logic            [     AddrW-1:0] bound_limit_q;
-  logic                             bound_beat_valid;
-  logic                             bound_beat_ready;
-  logic            [     DataW-1:0] bound_beat;
-  logic                             bound_idle;
-  logic            [  TbStripW-1:0] strips_done;
-  logic            [      ColW-3:0] acked_end;
-
-  assign bound_first = row_split_q ? TbRowBeatW'(TbRowBeats) : bound_geo_q.first_col[ColW-1:2];
-  assign bound_last = (bound_geo_q.last_col < bound_geo_q.prev_last_col) ? bound_geo_q.last_col :
-      bound_geo_q.prev_last_col;
-  always_comb begin
-    bound_cmd.down  = 1'b0;
-    bound_cmd.addr  = job_cfg_i.scratch_base + (AddrW'(bound_first) << BeatOffW);
-    bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) - TbBeatCountW'(bound_first) + 1'b1;
-  end
-  assign bound_ahead = working && !row_on_chip_q && !pass_new_q && (bound_strip_q < strips_q) &&
-      bound_settle_q[1];
-  assign bound_push = bound_ahead && bound_cmd_ready;
-
-  // The split mode is registered a cycle after the start, so it is settled
-  // before the command that reads it
-  always_ff @(posedge clk_i) begin
-    bound_geo_q <= tb_strip(pass_q, bound_strip_q);
-    bound_cmd_q <= bound_cmd;
-  end
-
-  // Reads of a strip follow the acknowledged writes of the strip above. The
-  // limit is registered, and lagging a cycle is safe because it only rises
-  // while a command is read and the reader checks a command's first burst
-  // two cycles after taking it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bound_limit_en_q <= 1'b0;
-      bound_limit_q    <= '0;
-    end else begin
-      bound_limit_en_q <= (strips_done < bound_reading_q);
-      bound_limit_q    <= (strips_done + 1'b1 == bound_reading_q) ?
-          job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
-    end
-  end
-
-  uv_traceback_reader #(
-      .Depth(64)
-  ) u_bound_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (bound_push),
-      .cmd_ready_o (bound_cmd_ready),
-      .cmd_i       (bound_cmd_q),
-      .limit_en_i  (bound_limit_en_q),
-      .limit_i     (bound_limit_q),
-      .req_valid_o (rd_req_valid_o[BoundIdx]),
-      .req_ready_i (rd_req_ready_i[BoundIdx]),
-      .req_held_i  (rd_req_held_i[BoundIdx]),
-      .req_o       (rd_req_o[BoundIdx]),
-      .land_valid_i(land_valid_i[BoundIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(bound_beat_valid),
-      .beat_ready_i(bound_beat_ready),
-      .beat_o      (bound_beat),
-      .idle_o      (bound_idle)
+  uv_traceback_boundary_fetch u_boundary_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (fetch_flush),
+      .start_i       (start_i),
+      .pass_new_i    (pass_new_q),
+      .pass_i        (pass_q),
+      .working_i     (working),
+      .strips_i      (strips_q),
+      .row_on_chip_i (row_on_chip_q),
+      .row_split_i   (row_split_q),
+      .scratch_base_i(job_cfg_i.scratch_base),
+      .strips_done_i (strips_done),
+      .acked_end_i   (acked_end),
+      .rd_req_valid_o(rd_req_valid_o[BoundIdx]),
+      .rd_req_ready_i(rd_req_ready_i[BoundIdx]),
+      .rd_req_held_i (rd_req_held_i[BoundIdx]),
+      .rd_req_o      (rd_req_o[BoundIdx]),
+      .land_valid_i  (land_valid_i[BoundIdx]),
+      .land_data_i   (land_data_i),
+      .beat_valid_o  (bound_beat_valid),
+      .beat_ready_i  (bound_beat_ready),
+      .beat_o        (bound_beat),
+      .idle_o        (bound_idle)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_strip_q   <= '0;
-      res_strip_q     <= '0;
-      bound_strip_q   <= '0;
-      bound_reading_q <= '0;
-    end else if (start_i) begin
-      query_strip_q   <= '0;
-      res_strip_q     <= '0;
-      bound_strip_q   <= TbStripW'(1);
-      bound_reading_q <= '0;
+      strips_q <= '0;
     end else begin
-      if (query_push) begin
-        query_strip_q <= query_strip_q + 1'b1;
-      end
-      if (res_push) begin
-        res_strip_q <= res_strip_q + 1'b1;
-      end
-      if (bound_push) begin
-        bound_strip_q   <= bound_strip_q + 1'b1;
-        bound_reading_q <= bound_strip_q;
-      end
+      strips_q <= strips;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strips_q       <= '0;
-      query_settle_q <= '0;
-      res_settle_q   <= '0;
-      bound_settle_q <= '0;
-    end else begin
-      strips_q       <= strips;
-      query_settle_q <= (start_i || query_push) ? 2'b00 : {query_settle_q[0], 1'b1};
-      res_settle_q   <= (start_i || res_push) ? 2'b00 : {res_settle_q[0], 1'b1};
-      bound_settle_q <= (start_i || bound_push) ? 2'b00 : {bound_settle_q[0], 1'b1};
-    end
-  end
 
   // Element chain
 
@@ -782,7 +499,7 @@ module uv_traceback_sweep
             end
           end
           StFinish: begin
-            if (spill_idle && query_idle && res_idle && bound_idle && row_idle) begin
+            if (spill_idle && codes_idle && bound_idle && row_idle) begin
               state_q <= StIdle;
               done_q  <= 1'b1;
             end
@@ -915,13 +632,10 @@ module uv_traceback_sweep
   assign best_col_o = best_col_q;
   assign best_row_o = best_row_q;
   assign words_o = word_base_q;
-  assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle &&
-      row_idle;
+  assign idle_o = (state_q == StIdle) && spill_idle && codes_idle && bound_idle && row_idle;
 
   logic unused;
-  assign unused = ^{job_cfg_i, query_geo_q, res_geo_q, bound_geo_q, bound_last[1:0], slot_out,
-                    load_active_q, row_last_col[1:0], feed_q, query_unpack_count,
-                    load_code_q, res_unpack_count};
+  assign unused = ^{job_cfg_i, slot_out, load_active_q, row_last_col[1:0], feed_q, load_code_q};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
@@ -943,7 +657,6 @@ module uv_traceback_sweep
                                pass_q, strip_q + 1'b1)))
   `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
   `UV_ASSERT(SpillColumnTaken, advance && spill_valid && !out_to_row |-> spill_ready)
-  `UV_ASSERT(OneBoundaryPath, !(row_on_chip_q && (bound_push || !bound_idle) && !pass_new_q))
   `UV_ASSERT(ModeSettled, (state_q != StIdle) && !pass_new_q |-> (row_on_chip_q == row_fits))
   `UV_ASSERT(SplitFullPassOnly, row_split_q |-> !row_on_chip_q && (geo_q.first_col == '0))
 
