@@ -41,6 +41,8 @@ uv_tb_pe.sv
 uv_traceback_array.sv
 uv_traceback_reader.sv
 uv_traceback_unpack.sv
+uv_traceback_plan.sv
+uv_traceback_row_load.sv
 uv_traceback_fetch.sv
 uv_traceback_boundary_fetch.sv
 uv_traceback_spill.sv

@@ -1,10 +1,13 @@
 // Traceback boundary stream
 `include "uv_assert.svh"
 
-// Reads the top rows of the strips after the first from the scratch area,
-// ahead of the element chain, on a strip counter of its own. A strip's reads
-// follow the acknowledged writes of the strip above, because AXI gives no
-// order between reads and writes.
+// Reads the top rows of the strips from the scratch area, ahead of the
+// element chain, on a strip counter of its own. A strip reads the columns
+// past its first TbRowBeats beats from the boundary area, and a checkpoint
+// strip, or the first strip of a rerun, reads its whole top row from its
+// checkpoint slot. Strips that need neither are stepped over. A read of a
+// row written in this pass follows the acknowledged writes, because AXI
+// gives no order between reads and writes.
 module uv_traceback_boundary_fetch
   import uv_pkg::*;
 (
@@ -13,13 +16,17 @@ module uv_traceback_boundary_fetch
     input logic flush_i,
 
     input logic                       start_i,
+    input logic        [TbStripW-1:0] start_strip_i,
+    input logic        [ TbWordW-1:0] start_word_i,
     input logic                       pass_new_i,
     input uv_tb_pass_t                pass_i,
     input logic                       working_i,
     input logic        [TbStripW-1:0] strips_i,
-    input logic                       row_on_chip_i,
-    input logic                       row_split_i,
     input logic        [   AddrW-1:0] scratch_base_i,
+
+    // Slot of the pass's first checkpoint strip, settled two cycles after the start
+    input logic [       AddrW-1:0] first_slot_i,
+    input logic [TbCkptPagesW-1:0] ckpt_pages_i,
 
     // Progress of the boundary writes
     input logic [TbStripW-1:0] strips_done_i,
@@ -39,45 +46,114 @@ module uv_traceback_boundary_fetch
     output logic idle_o
 );
 
-  logic            [  TbStripW-1:0] strip_q;
-  logic            [  TbStripW-1:0] reading_q;
-  logic            [           1:0] settle_q;
-  uv_tb_strip_t                     geo_q;
-  uv_tb_read_cmd_t                  cmd_q;
-  logic            [      ColW-1:0] last;
-  logic            [TbRowBeatW-1:0] first;
-  logic                             ahead;
-  logic                             push;
-  uv_tb_read_cmd_t                  cmd;
-  logic                             cmd_ready;
-  logic                             limit_en_q;
-  logic            [     AddrW-1:0] limit_q;
-  logic                             idle;
+  localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
+  localparam int unsigned PageOffW = $clog2(PageBytes);
+  localparam int unsigned BeatW = TbRowBeatW + 1;
 
-  assign first = row_split_i ? TbRowBeatW'(TbRowBeats) : geo_q.first_col[ColW-1:2];
-  assign last  = (geo_q.last_col < geo_q.prev_last_col) ? geo_q.last_col : geo_q.prev_last_col;
+  typedef enum logic [1:0] {
+    ReadNone,
+    ReadArea,
+    ReadSlot,
+    ReadStart
+  } read_e;
+
+  logic            [TbStripW-1:0] strip_q;
+  logic            [ TbWordW-1:0] word_q;
+  logic            [   AddrW-1:0] slot_q;
+  logic                           slot_started_q;
+  logic            [TbStripW-1:0] count_q;
+  logic            [TbStripW-1:0] reading_q;
+  logic            [   AddrW-1:0] reading_base_q;
+  logic            [         1:0] settle_q;
+
+  uv_tb_strip_t                   geo;
+  logic            [      ColW:0] cols;
+  logic                           ckpt;
+  logic            [   AddrW-1:0] slot;
+  logic            [    ColW-1:0] last;
+  logic            [   BeatW-1:0] first_beat;
+  logic            [   BeatW-1:0] split_beat;
+  logic            [   BeatW-1:0] last_beat;
+  logic            [   BeatW-1:0] read_beat;
+  logic            [   AddrW-1:0] read_base;
+  read_e                          kind;
+  uv_tb_read_cmd_t                cmd;
+
+  read_e                          kind_q;
+  logic                           ckpt_q;
+  uv_tb_read_cmd_t                cmd_q;
+  logic            [      ColW:0] cols_q;
+  logic            [   AddrW-1:0] read_base_q;
+
+  logic                           ahead;
+  logic                           step;
+  logic                           push;
+  logic                           cmd_ready;
+  logic                           limit_en_q;
+  logic            [   AddrW-1:0] limit_q;
+  logic                           idle;
+
+  uv_traceback_plan u_plan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pass_i (pass_i),
+      .strip_i(strip_q),
+      .word_i (word_q),
+      .geo_o  (geo),
+      .cols_o (cols),
+      .ckpt_o (ckpt)
+  );
+
+  // Which part of the top row comes from memory. The first strip of a pass
+  // starts from the anchor or the floor, and the first strip of a rerun from
+  // the checkpoint it starts at.
+  assign slot = slot_started_q ? slot_q : first_slot_i;
+  assign last = (geo.last_col < geo.prev_last_col) ? geo.last_col : geo.prev_last_col;
+  assign first_beat = BeatW'(geo.first_col[ColW-1:2]);
+  assign split_beat = first_beat + BeatW'(TbRowBeats);
+  assign last_beat = BeatW'(last[ColW-1:2]);
+
+  always_comb begin
+    kind = ReadNone;
+    if (geo.first) begin
+      kind = ReadNone;
+    end else if ((strip_q == start_strip_i) && (start_strip_i != '0)) begin
+      kind = ReadStart;
+    end else if (ckpt) begin
+      kind = ReadSlot;
+    end else if (last_beat >= split_beat) begin
+      kind = ReadArea;
+    end
+  end
+
+  assign read_beat = (kind == ReadArea) ? split_beat : first_beat;
+  assign read_base = (kind == ReadArea) ? scratch_base_i : slot;
   always_comb begin
     cmd.down  = 1'b0;
-    cmd.addr  = scratch_base_i + (AddrW'(first) << BeatOffW);
-    cmd.beats = TbBeatCountW'(last[ColW-1:2]) - TbBeatCountW'(first) + 1'b1;
+    cmd.addr  = read_base + (AddrW'(read_beat) << BeatOffW);
+    cmd.beats = TbBeatCountW'(last_beat) - TbBeatCountW'(read_beat) + 1'b1;
   end
-  assign ahead = working_i && !row_on_chip_i && !pass_new_i && (strip_q < strips_i) && settle_q[1];
-  assign push  = ahead && cmd_ready;
 
-  // The command is formed over two cycles, the strip geometry in the first
-  // and the command in the second, so the stream may push only two cycles
-  // after its strip counter or the pass changed. The split mode is
-  // registered a cycle after the start, so it is settled before the command
-  // that reads it.
+  // The command is formed over two cycles, the strip plan in the first and
+  // the command in the second, so the stream moves on at most every third
+  // cycle. A strip without reads is stepped over in that cycle.
   always_ff @(posedge clk_i) begin
-    geo_q <= tb_strip(pass_i, strip_q);
-    cmd_q <= cmd;
+    kind_q      <= kind;
+    ckpt_q      <= ckpt;
+    cmd_q       <= cmd;
+    cols_q      <= cols;
+    read_base_q <= read_base;
   end
 
-  // Reads of a strip follow the acknowledged writes of the strip above. The
-  // limit is registered, and lagging a cycle is safe because it only rises
-  // while a command is read and the reader checks a command's first burst
-  // two cycles after taking it.
+  assign ahead = working_i && !pass_new_i && (strip_q < strips_i) && settle_q[1];
+  assign push  = ahead && (kind_q != ReadNone) && cmd_ready;
+  assign step  = push || (ahead && (kind_q == ReadNone));
+
+  // Reads of a strip follow the acknowledged writes of the strip above, and
+  // the rows written in this pass are counted in the order they are read.
+  // The limit is registered, and lagging a cycle is safe because it only
+  // rises while a command is read and the reader checks a command's first
+  // burst two cycles after taking it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_en_q <= 1'b0;
@@ -85,7 +161,7 @@ module uv_traceback_boundary_fetch
     end else begin
       limit_en_q <= (strips_done_i < reading_q);
       limit_q    <= (strips_done_i + 1'b1 == reading_q) ?
-          scratch_base_i + (AddrW'(acked_end_i) << BeatOffW) : scratch_base_i;
+          reading_base_q + (AddrW'(acked_end_i) << BeatOffW) : reading_base_q;
     end
   end
 
@@ -112,29 +188,67 @@ module uv_traceback_boundary_fetch
       .idle_o      (idle)
   );
 
+  // Strip counter with the strip's first word and the next checkpoint slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      strip_q   <= '0;
-      reading_q <= '0;
-      settle_q  <= '0;
+      strip_q        <= '0;
+      word_q         <= '0;
+      slot_started_q <= 1'b0;
+      count_q        <= '0;
+      reading_q      <= '0;
+      settle_q       <= '0;
     end else begin
-      settle_q <= (start_i || push) ? 2'b00 : {settle_q[0], 1'b1};
+      settle_q <= (start_i || step) ? 2'b00 : {settle_q[0], 1'b1};
       if (start_i) begin
-        strip_q   <= TbStripW'(1);
-        reading_q <= '0;
-      end else if (push) begin
-        strip_q   <= strip_q + 1'b1;
-        reading_q <= strip_q;
+        strip_q        <= start_strip_i;
+        word_q         <= start_word_i;
+        slot_started_q <= 1'b0;
+        count_q        <= '0;
+        reading_q      <= '0;
+      end else if (step) begin
+        strip_q <= strip_q + 1'b1;
+        word_q  <= word_q + TbWordW'(cols_q) + TbWordW'(Drain);
+        if (kind_q == ReadSlot || kind_q == ReadStart) begin
+          slot_started_q <= 1'b1;
+        end
+        if (kind_q == ReadSlot || kind_q == ReadArea) begin
+          count_q   <= count_q + 1'b1;
+          reading_q <= count_q + 1'b1;
+        end else if (kind_q == ReadStart) begin
+          reading_q <= '0;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step && (kind_q == ReadSlot || kind_q == ReadStart)) begin
+      slot_q <= read_base_q + {(AddrW - PageOffW)'(ckpt_pages_i), PageOffW'(0)};
+    end
+    if (push) begin
+      reading_base_q <= read_base_q;
     end
   end
 
   assign idle_o = idle;
 
   logic unused;
-  assign unused = ^{geo_q, last[1:0]};
+  assign unused = ^{last[1:0], geo.base_row, geo.rows, geo.last};
 
-  `UV_ASSERT(OneBoundaryPath, !(row_on_chip_i && (push || !idle) && !pass_new_i))
-  `UV_ASSERT(WritesBehindReads, push |-> (strips_done_i < strip_q))
+  // A read of a row written in this pass never passes its acknowledged writes
+  logic             req_take;
+  logic [AddrW-1:0] req_end;
+
+  assign req_take = rd_req_valid_o && rd_req_ready_i;
+  assign req_end  = rd_req_o.addr + ((AddrW'(rd_req_o.len) + 1'b1) << BeatOffW);
+
+  `UV_ASSERT(
+      ReadsAfterWrites,
+      req_take && (strips_done_i < reading_q) |-> (strips_done_i + 1'b1 == reading_q) && (req_end <= reading_base_q + (AddrW'(acked_end_i) << BeatOffW)))
+  `UV_ASSERT(WritesBehindReads, push && (kind_q != ReadStart) |-> (strips_done_i <= count_q + 1'b1))
+  `UV_ASSERT(RerunStartsAtStart,
+             pass_new_i |-> (strip_q == pass_i.start_strip) && (word_q == pass_i.start_word))
+  `UV_ASSERT(RerunStartsAtCheckpoint, step && (kind_q == ReadStart) |-> ckpt_q)
+  `UV_ASSERT(SlotAligned, push && (kind_q != ReadArea) |-> (read_base_q[PageOffW-1:0] == '0))
 
 endmodule

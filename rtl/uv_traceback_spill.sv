@@ -2,10 +2,10 @@
 `include "uv_assert.svh"
 
 // Packs the bottom row H and F of each column, four columns to a beat, into
-// the scratch area at 4 bytes per column, and writes it in bursts that end on
-// 256-byte lines. The B responses come back in order, so the acknowledged end
-// of the current strip tells the boundary reader how far the next strip may
-// read. The DMA takes a request only once all its beats are staged and pairs
+// the scratch area at 4 bytes per column from the strip's base, and writes it
+// in bursts that end on 256-byte lines. The B responses come back in order,
+// so the acknowledged end of the current strip tells the boundary reader how
+// far the next strip may read. The DMA takes a request only once all its beats are staged and pairs
 // beats with requests in order, so only the burst at the head of the request
 // queue sends beats. A flush then keeps that burst, which is on offer, and
 // drops the bursts behind it with their beats.
@@ -17,7 +17,10 @@ module uv_traceback_spill
     input logic flush_i,
     input logic pass_start_i,
 
-    input logic [AddrW-1:0] scratch_base_i,
+    // Page-aligned base of the strip's writes, held while base_valid_i is
+    // high. Between strips base_valid_i is low.
+    input logic             base_valid_i,
+    input logic [AddrW-1:0] base_i,
 
     // One column per cycle while ready
     input  logic                       col_valid_i,
@@ -68,6 +71,7 @@ module uv_traceback_spill
   logic                                        burst_close;
   logic   [                         DataW-1:0] beat_data;
   logic                                        col_take;
+  logic                                        base_ok_q;
 
   logic                                        stage_ready;
   logic                                        stage_valid;
@@ -103,7 +107,7 @@ module uv_traceback_spill
 
   assign col_ready_o = !flush_i && (stage_count < ($clog2(
       StageDepth + 1
-  ))'(StageDepth - 1)) && burst_ready;
+  ))'(StageDepth - 1)) && burst_ready && base_ok_q;
   assign col_take = col_valid_i && col_ready_o;
 
   always_comb begin
@@ -174,25 +178,43 @@ module uv_traceback_spill
       .count_o    (req_count)
   );
 
-  // Write address. The scratch base is page aligned, so only the page bits
-  // that the beat index reaches are added per request, and a carry out of
-  // them takes the base's upper bits plus one from a register. The base is
-  // held for the whole job, so that register has long settled by the first
-  // write.
+  // Write address. The base is page aligned, so only the page bits that the
+  // beat index reaches are added per request, and a carry out of them takes
+  // the base's upper bits plus one from a register. Strips can have other
+  // bases (a checkpoint slot or the boundary area), so the base is taken
+  // with both registers before a strip's first column, once every request
+  // of the strip before has gone out.
   localparam int unsigned PageOffW = $clog2(PageBytes);
   localparam int unsigned LowW = BeatIdxW + BeatOffW;
   localparam int unsigned PageAddW = LowW - PageOffW;
 
-  logic [AddrW-LowW-1:0] base_high_next_q;
-  logic [      LowW-1:0] offset;
-  logic [    PageAddW:0] page_sum;
+  logic                      base_load;
+  logic [AddrW-PageOffW-1:0] base_q;
+  logic [    AddrW-LowW-1:0] base_high_next_q;
+  logic [          LowW-1:0] offset;
+  logic [        PageAddW:0] page_sum;
+
+  assign base_load = base_valid_i && !base_ok_q && !open_q && !req_pending && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_ok_q <= 1'b0;
+    end else if (flush_i || !base_valid_i) begin
+      base_ok_q <= 1'b0;
+    end else if (base_load) begin
+      base_ok_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    base_high_next_q <= scratch_base_i[AddrW-1:LowW] + 1'b1;
+    if (base_load) begin
+      base_q           <= base_i[AddrW-1:PageOffW];
+      base_high_next_q <= base_i[AddrW-1:LowW] + 1'b1;
+    end
   end
 
   assign offset = {req_burst.first, BeatOffW'(0)};
-  assign page_sum = (PageAddW + 1)'(scratch_base_i[LowW-1:PageOffW]) +
+  assign page_sum = (PageAddW + 1)'(base_q[LowW-PageOffW-1:0]) +
       (PageAddW + 1)'(offset[LowW-1:PageOffW]);
 
   // Under a flush only a request already on offer stays, and once it is taken
@@ -200,7 +222,7 @@ module uv_traceback_spill
   assign wr_req_valid_o = req_pending && (!flush_i || offered_q);
   assign drop = flush_i && !offered_q;
   assign wr_req_o.addr = {
-    page_sum[PageAddW] ? base_high_next_q : scratch_base_i[AddrW-1:LowW],
+    page_sum[PageAddW] ? base_high_next_q : base_q[AddrW-PageOffW-1:LowW-PageOffW],
     page_sum[PageAddW-1:0],
     offset[PageOffW-1:0]
   };
@@ -315,9 +337,10 @@ module uv_traceback_spill
   // verilator lint_on BLKSEQ
 `endif
 
-  `UV_ASSERT(ScratchPageAligned, wr_req_valid_o |-> (scratch_base_i[PageOffW-1:0] == '0))
+  `UV_ASSERT(BasePageAligned, base_load |-> (base_i[PageOffW-1:0] == '0))
   `UV_ASSERT(BaseSettled,
-             wr_req_valid_o |-> (base_high_next_q == scratch_base_i[AddrW-1:LowW] + 1'b1))
+             wr_req_valid_o |-> (base_high_next_q == base_q[AddrW-PageOffW-1:LowW-PageOffW] + 1'b1))
+  `UV_ASSERT(BaseHeldForStrip, col_take |-> (base_i[AddrW-1:PageOffW] == base_q))
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> resp_valid)
   // The DMA takes a request only with all its beats staged
   `UV_ASSERT(HeadBeatsSent, req_take |-> (head_sent_q == (BurstLenW + 1)'(req_burst.len) + 1'b1))

@@ -5,7 +5,8 @@
 // strip are shifted into the element chain, then every column of the strip
 // enters element 0 on one advance with its residue and the boundary row
 // above, and the chain drains before the next strip loads. Query, residue and
-// boundary fetches run ahead of the chain on strip counters of their own.
+// boundary fetches run ahead of the chain on strip counters of their own. A
+// rerun of the banded pass starts at its start strip from a checkpoint.
 module uv_traceback_sweep
   import uv_pkg::*;
 #(
@@ -20,6 +21,10 @@ module uv_traceback_sweep
     input  logic        start_i,
     input  uv_tb_pass_t pass_i,
     output logic        done_o,
+
+    // Checkpoint slots of the banded pass, held for the whole pair
+    input logic [       AddrW-1:0] ckpt_base_i,
+    input logic [TbCkptPagesW-1:0] ckpt_pages_i,
 
     // Largest diagonal term, lowest column first, then lowest row
     output logic signed [ TbScoreW-1:0] best_o,
@@ -88,9 +93,7 @@ module uv_traceback_sweep
   logic        [TbStripW-1:0] strips;
   logic        [TbStripW-1:0] strips_q;
   logic                       pass_new_q;
-  logic                       row_on_chip_q;
-  logic                       row_split_q;
-  logic                       row_fits;
+  logic                       pass_settled_q;
 
   // Fetches run only while strips are being computed, and a rerun that has
   // passed its window drops the fetches it made ahead
@@ -99,29 +102,32 @@ module uv_traceback_sweep
 
   assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
 
-  // Strips at most RowCols wide keep their bottom row on chip. A band strip
-  // spans the band and its 32 rows, and a full strip every column and the
-  // border. A wider full pass keeps its first SplitCols columns on chip and
-  // sends the rest through the scratch area, so the next strip starts on chip
-  // while its scratch reads are in flight. Wider band strips use only the
-  // scratch area.
-  localparam int unsigned SplitCols = 4 * TbRowBeats;
-  localparam int unsigned RowCols = SplitCols - 4;
-
-  assign row_fits = pass_q.band_en ?
-      ((TbBandW + 1)'(pass_q.band_width) + (TbBandW + 1)'(TbPes + 1) <= (TbBandW + 1)'(RowCols)) :
-      ((ColW + 1)'(pass_q.cols) < (ColW + 1)'(SplitCols));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_new_q    <= 1'b0;
-      row_on_chip_q <= 1'b0;
-      row_split_q   <= 1'b0;
+      pass_new_q     <= 1'b0;
+      pass_settled_q <= 1'b0;
     end else begin
-      pass_new_q    <= start_i;
-      row_on_chip_q <= row_fits;
-      row_split_q   <= !row_fits && !pass_q.band_en;
+      pass_new_q     <= start_i;
+      pass_settled_q <= pass_new_q;
     end
+  end
+
+  // Checkpoint slots. A rerun starts at slot start_ckpt, and the product of
+  // its number and the slot size is taken once per pass.
+  localparam int unsigned PageOffW = $clog2(PageBytes);
+  localparam int unsigned SlotOffW = TbStripW + TbCkptPagesW;
+
+  logic [SlotOffW-1:0] slot_offset_q;
+  logic [   AddrW-1:0] first_slot_q;
+  logic [   AddrW-1:0] slot_bytes;
+
+  assign slot_bytes = {(AddrW - PageOffW)'(ckpt_pages_i), PageOffW'(0)};
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      slot_offset_q <= SlotOffW'(pass_i.start_ckpt) * SlotOffW'(ckpt_pages_i);
+    end
+    first_slot_q <= ckpt_base_i + {(AddrW - PageOffW)'(slot_offset_q), PageOffW'(0)};
   end
 
   // Read streams
@@ -147,7 +153,7 @@ module uv_traceback_sweep
       .rst_ni            (rst_ni),
       .flush_i           (fetch_flush),
       .start_i           (start_i),
-      .start_strip_i     (TbStripW'(0)),
+      .start_strip_i     (pass_i.start_strip),
       .pass_i            (pass_q),
       .working_i         (working),
       .strips_i          (strips_q),
@@ -172,13 +178,15 @@ module uv_traceback_sweep
       .rst_ni        (rst_ni),
       .flush_i       (fetch_flush),
       .start_i       (start_i),
+      .start_strip_i (pass_i.start_strip),
+      .start_word_i  (pass_i.start_word),
       .pass_new_i    (pass_new_q),
       .pass_i        (pass_q),
       .working_i     (working),
       .strips_i      (strips_q),
-      .row_on_chip_i (row_on_chip_q),
-      .row_split_i   (row_split_q),
       .scratch_base_i(job_cfg_i.scratch_base),
+      .first_slot_i  (first_slot_q),
+      .ckpt_pages_i  (ckpt_pages_i),
       .strips_done_i (strips_done),
       .acked_end_i   (acked_end),
       .rd_req_valid_o(rd_req_valid_o[BoundIdx]),
@@ -205,7 +213,7 @@ module uv_traceback_sweep
   // Element chain
 
   uv_tb_strip_t                geo_q;
-  uv_tb_strip_t                next_geo_q;
+  uv_tb_strip_t                next_geo;
   logic                        row_idle;
   logic                        advance;
   logic                        row_shift;
@@ -285,24 +293,32 @@ module uv_traceback_sweep
   logic        [    StepW-1:0] cols_q;
   logic        [    StepW-1:0] end_step_q;
   logic        [     ColW-1:0] col_q;
-  logic        [   TbPeIdxW:0] load_q;
-  logic                        load_pending_q;
-  logic                        load_active_q;
-  logic        [     ResW-1:0] load_code_q;
   logic        [  TbWordW-1:0] word_base_q;
   logic                        strip_end;
   logic                        past_window;
-  logic                        load_take;
 
   logic signed [ TbScoreW-1:0] best_q;
   logic        [     ColW-1:0] best_col_q;
   logic        [QueryLenW-1:0] best_row_q;
   logic                        done_q;
 
-  // Geometry of the next strip, long settled when the strip ends
-  always_ff @(posedge clk_i) begin
-    next_geo_q <= tb_strip(pass_q, strip_q + 1'b1);
-  end
+  // Plan of the next strip, long settled when the strip ends
+  logic        [  TbWordW-1:0] next_word;
+  logic        [       ColW:0] next_cols;
+  logic                        next_ckpt;
+
+  assign next_word = word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+
+  uv_traceback_plan u_next_plan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pass_i (pass_q),
+      .strip_i(strip_q + 1'b1),
+      .word_i (next_word),
+      .geo_o  (next_geo),
+      .cols_o (next_cols),
+      .ckpt_o (next_ckpt)
+  );
 
   // Strip width a cycle behind the geometry, which is long settled when the
   // row load ends
@@ -316,61 +332,79 @@ module uv_traceback_sweep
     end
   end
 
-  assign strip_end = advance && (step_q == end_step_q);
-  assign past_window = pass_q.dir_en &&
-      ((word_base_q + TbWordW'(cols_q) + TbWordW'(Drain)) >= pass_q.win_hi);
+  assign strip_end   = advance && (step_q == end_step_q);
+  assign past_window = pass_q.dir_en && (next_word >= pass_q.win_hi);
 
-  // Row load, one row per cycle with rows past the end inactive. Nucleotide
-  // rows go down the engine's own chain element 0 first. Protein rows go to
-  // the profile loader element 31 first, and the strip starts once the array
-  // has shifted all 32.
-  logic              load_done;
-  logic              row_inactive;
-  logic [TbPeIdxW:0] shifted_q;
+  // Where the top and bottom rows go. A strip takes the top-row beats from
+  // its first up to TbRowBeats of them from the row buffer and the rest from
+  // the boundary area, and the strip above writes its bottom row to match.
+  // Before a checkpoint strip the whole row goes to the checkpoint slot
+  // instead, and the checkpoint strip reads it from there.
+  localparam int unsigned BeatW = TbRowBeatW + 1;
 
-  if (IsNuc) begin : g_nuc_row
-    uv_nuc_row_t nuc_row;
-
-    assign row_inactive = (load_q >= geo_q.rows);
-    assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
-        (row_inactive || query_code_valid);
-    assign query_code_ready = (state_q == StLoad) && (load_q < geo_q.rows);
-    assign row_shift = load_pending_q;
-    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && !load_pending_q;
-    assign nuc_row.active = load_active_q;
-    assign nuc_row.code = load_code_q[NucResW-1:0];
-    assign row = RowBits'(nuc_row);
-
-    assign tb_row_valid_o = 1'b0;
-    assign tb_row_code_o = '0;
-    assign tb_row_active_o = 1'b0;
-    assign tb_sel_o = 1'b0;
-
-    logic unused_row;
-    assign unused_row = ^{tb_row_ready_i, tb_row_shifted_i, shifted_q};
-  end else begin : g_prot_row
-    assign row_inactive = (load_q < (TbPeIdxW + 1)'(TbPes) - geo_q.rows);
-    assign tb_row_valid_o = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
-        (row_inactive || query_code_valid);
-    assign tb_row_code_o = row_inactive ? '0 : query_code;
-    assign tb_row_active_o = !row_inactive;
-    assign load_take = tb_row_valid_o && tb_row_ready_i;
-    assign query_code_ready = load_take && !row_inactive;
-    assign row_shift = 1'b0;
-    assign row = '0;
-    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && (shifted_q == (TbPeIdxW + 1)'(TbPes));
-    assign tb_sel_o = (state_q == StRun);
-  end
+  logic             next_ckpt_q;
+  logic             top_slot_q;
+  logic [BeatW-1:0] top_split_q;
+  logic [BeatW-1:0] out_split_q;
+  logic [AddrW-1:0] chain_slot_q;
+  logic [AddrW-1:0] spill_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shifted_q <= '0;
-    end else if (start_i || strip_end || flush_i) begin
-      shifted_q <= '0;
-    end else if (tb_row_shifted_i) begin
-      shifted_q <= shifted_q + 1'b1;
+      next_ckpt_q <= 1'b0;
+      top_slot_q  <= 1'b0;
+      top_split_q <= '0;
+      out_split_q <= '0;
+    end else begin
+      next_ckpt_q <= next_ckpt;
+      out_split_q <= BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats);
+      if (start_i) begin
+        top_slot_q  <= (pass_i.start_strip != '0);
+        top_split_q <= '0;
+      end else if (strip_end) begin
+        top_slot_q  <= next_ckpt_q;
+        top_split_q <= out_split_q;
+      end
     end
   end
+
+  // Slot of the next checkpoint strip, one past the start slot in a rerun
+  always_ff @(posedge clk_i) begin
+    if (pass_settled_q) begin
+      chain_slot_q <= first_slot_q + ((pass_q.start_strip != '0) ? slot_bytes : '0);
+    end else if (strip_end && next_ckpt_q) begin
+      chain_slot_q <= chain_slot_q + slot_bytes;
+    end
+    spill_base_q <= next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base;
+  end
+
+  // Row load
+  logic load_done;
+
+  uv_traceback_row_load #(
+      .Build(Build)
+  ) u_row_load (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .load_i            (state_q == StLoad),
+      .run_i             (state_q == StRun),
+      .clear_i           (start_i || strip_end),
+      .rows_i            (geo_q.rows),
+      .done_o            (load_done),
+      .query_code_valid_i(query_code_valid),
+      .query_code_ready_o(query_code_ready),
+      .query_code_i      (query_code),
+      .row_shift_o       (row_shift),
+      .row_o             (row),
+      .tb_row_valid_o    (tb_row_valid_o),
+      .tb_row_ready_i    (tb_row_ready_i),
+      .tb_row_code_o     (tb_row_code_o),
+      .tb_row_active_o   (tb_row_active_o),
+      .tb_row_shifted_i  (tb_row_shifted_i)
+  );
+
+  assign tb_sel_o = !IsNuc && (state_q == StRun);
 
   // Column slot into element 0
   logic             feeding;
@@ -399,12 +433,12 @@ module uv_traceback_sweep
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
-  assign top_from_row = row_on_chip_q || (row_split_q && (col < ColW'(SplitCols)));
+  assign top_from_row = !top_slot_q && (BeatW'(col[ColW-1:2]) < top_split_q);
   assign top_valid = top_from_row ? row_beat_valid : bound_beat_valid;
   assign top_beat = top_from_row ? row_beat : bound_beat;
   assign top_ok = !from_memory || top_valid;
   assign spill_valid = slot_out.valid && !geo_q.last;
-  assign out_to_row = row_on_chip_q || (row_split_q && (out_col < ColW'(SplitCols)));
+  assign out_to_row = !next_ckpt_q && (BeatW'(out_col[ColW-1:2]) < out_split_q);
   assign out_ok = !spill_valid || out_to_row || spill_ready;
   assign advance = (state_q == StRun) && (!feeding || (res_ok && top_ok)) && out_ok;
 
@@ -435,24 +469,21 @@ module uv_traceback_sweep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
-      pass_q         <= '0;
-      strip_q        <= '0;
-      geo_q          <= '0;
-      step_q         <= '0;
-      col_q          <= '0;
-      load_q         <= '0;
-      load_pending_q <= 1'b0;
-      word_base_q    <= '0;
-      best_q         <= TbScoreMin;
-      best_col_q     <= '0;
-      best_row_q     <= '0;
-      done_q         <= 1'b0;
-      abandon_q      <= 1'b0;
+      state_q     <= StIdle;
+      pass_q      <= '0;
+      strip_q     <= '0;
+      geo_q       <= '0;
+      step_q      <= '0;
+      col_q       <= '0;
+      word_base_q <= '0;
+      best_q      <= TbScoreMin;
+      best_col_q  <= '0;
+      best_row_q  <= '0;
+      done_q      <= 1'b0;
+      abandon_q   <= 1'b0;
     end else begin
-      done_q         <= 1'b0;
-      abandon_q      <= 1'b0;
-      load_pending_q <= load_take;
+      done_q    <= 1'b0;
+      abandon_q <= 1'b0;
       if (flush_i) begin
         state_q <= StIdle;
       end else begin
@@ -461,19 +492,15 @@ module uv_traceback_sweep
             if (start_i) begin
               state_q     <= StLoad;
               pass_q      <= pass_i;
-              strip_q     <= '0;
-              geo_q       <= tb_strip(pass_i, '0);
-              load_q      <= '0;
-              word_base_q <= '0;
+              strip_q     <= pass_i.start_strip;
+              geo_q       <= tb_strip(pass_i, pass_i.start_strip);
+              word_base_q <= pass_i.start_word;
               best_q      <= TbScoreMin;
               best_col_q  <= '0;
               best_row_q  <= '0;
             end
           end
           StLoad: begin
-            if (load_take) begin
-              load_q <= load_q + 1'b1;
-            end
             if (load_done) begin
               state_q <= StRun;
               step_q  <= '0;
@@ -486,10 +513,9 @@ module uv_traceback_sweep
               col_q  <= col_q + 1'b1;
             end
             if (strip_end) begin
-              word_base_q <= word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+              word_base_q <= next_word;
               strip_q     <= strip_q + 1'b1;
-              geo_q       <= next_geo_q;
-              load_q      <= '0;
+              geo_q       <= next_geo;
               if (geo_q.last || past_window) begin
                 state_q   <= StFinish;
                 abandon_q <= !geo_q.last;
@@ -516,13 +542,6 @@ module uv_traceback_sweep
           best_row_q <= geo_q.base_row + QueryLenW'(slot_out.best_row) + 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_take) begin
-      load_active_q <= !row_inactive;
-      load_code_q   <= query_code;
     end
   end
 
@@ -564,10 +583,9 @@ module uv_traceback_sweep
 
   assign row_last_col = (geo_q.last_col < geo_q.prev_last_col) ? geo_q.last_col :
       geo_q.prev_last_col;
-  assign row_cmd_valid = (state_q == StLoad) && (row_on_chip_q || row_split_q) && !geo_q.first &&
-      !row_cmd_sent_q;
-  assign row_last_beat = (row_split_q && (row_last_col[ColW-1:2] >= TbRowBeatW'(TbRowBeats))) ?
-      TbRowBeatW'(TbRowBeats - 1) : row_last_col[ColW-1:2];
+  assign row_cmd_valid = (state_q == StLoad) && !geo_q.first && !top_slot_q && !row_cmd_sent_q;
+  assign row_last_beat = (BeatW'(row_last_col[ColW-1:2]) >= top_split_q) ?
+      TbRowBeatW'(top_split_q - 1'b1) : row_last_col[ColW-1:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,14 +616,15 @@ module uv_traceback_sweep
       .idle_o      (row_idle)
   );
 
-  // Bottom row to the scratch area
+  // Bottom row to the boundary area or a checkpoint slot
 
   uv_traceback_spill u_spill (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .pass_start_i   (start_i),
-      .scratch_base_i (job_cfg_i.scratch_base),
+      .base_valid_i   (state_q == StRun),
+      .base_i         (spill_base_q),
       .col_valid_i    (advance && spill_valid && !out_to_row),
       .col_ready_o    (spill_ready),
       .col_i          (out_col),
@@ -635,29 +654,33 @@ module uv_traceback_sweep
   assign idle_o = (state_q == StIdle) && spill_idle && codes_idle && bound_idle && row_idle;
 
   logic unused;
-  assign unused = ^{job_cfg_i, slot_out, load_active_q, row_last_col[1:0], feed_q, load_code_q};
+  assign unused = ^{job_cfg_i, slot_out, row_last_col[1:0], feed_q, next_cols};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
-  `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
-  `UV_ASSERT(ShiftsCounted, shifted_q <= (TbPeIdxW + 1)'(TbPes))
-  `UV_ASSERT(ShiftsFollowRows,
-             tb_row_shifted_i |-> (shifted_q < load_q + (TbPeIdxW + 1)'(load_take)) || IsNuc)
-  // A row on offer may be withdrawn only by a job stop, which the profile
-  // loader sees in the same cycle
-  logic row_wait;
-
-  assign row_wait = tb_row_valid_o && !tb_row_ready_i && !flush_i;
-
-  `UV_ASSERT(RowHeld, row_wait |=> tb_row_valid_o || flush_i)
-  `UV_ASSERT(RowStable, row_wait |=> flush_i || $stable(tb_row_code_o) && $stable(tb_row_active_o))
   `UV_ASSERT(
       StripWidthSettled,
       (state_q == StRun) |-> (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
-  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo_q == tb_strip(
-                               pass_q, strip_q + 1'b1)))
+  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo == tb_strip(pass_q, strip_q + 1'b1
+                               )))
   `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
   `UV_ASSERT(SpillColumnTaken, advance && spill_valid && !out_to_row |-> spill_ready)
-  `UV_ASSERT(ModeSettled, (state_q != StIdle) && !pass_new_q |-> (row_on_chip_q == row_fits))
-  `UV_ASSERT(SplitFullPassOnly, row_split_q |-> !row_on_chip_q && (geo_q.first_col == '0))
+  `UV_ASSERT(
+      PlanSettled,
+      (state_q == StRun) |-> (next_ckpt_q == next_ckpt) && (out_split_q == BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats)) && (spill_base_q == (next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base)))
+  `UV_ASSERT(
+      TopSplitSettled,
+      (state_q != StIdle) && !top_slot_q && !geo_q.first |-> (top_split_q == BeatW'(geo_q.first_col[ColW-1:2]) + BeatW'(TbRowBeats)))
+  `UV_ASSERT(
+      RowReadInCommand,
+      top_take && top_from_row |-> (col[ColW-1:2] >= geo_q.first_col[ColW-1:2]) && (col[ColW-1:2] <= row_last_beat))
+  `UV_ASSERT(
+      RerunStart,
+      pass_new_q |-> (strip_q == pass_q.start_strip) && (word_base_q == pass_q.start_word) && (top_slot_q == (pass_q.start_strip != '0)))
+  `UV_ASSERT(
+      RerunOfBandedPass,
+      pass_new_q && (pass_q.start_strip != '0) |-> pass_q.band_en && pass_q.dir_en && !geo_q.first)
+  `UV_ASSERT(
+      SlotHoldsRow,
+      advance && spill_valid && next_ckpt_q |-> ((ColW + 1)'(out_col) < {(ColW + 1 - TbCkptPagesW)'(0), ckpt_pages_i} << (PageOffW - 2)))
 
 endmodule
