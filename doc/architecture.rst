@@ -975,13 +975,52 @@ Direction bits
 ~~~~~~~~~~~~~~
 
 Every advance of the banded pass writes one 128-bit word with the direction
-bits of all 32 elements into a RAM of 2,048 words, so element e of column j in
-a strip sits in word j - first column + 2e + 4 of that strip. The walk only
-ever moves to lower words. A band of more than 2,048 words is kept in
-windows: the first run of the pass leaves the top window in the RAM, and when
-the walk drops below the window, the pass is run again up to the next window
-down and stops there. The cost grows with the square of the number of windows,
-but no pair is refused for its length.
+bits of all 32 elements into a RAM of 2,048 words. Strip t takes a word for
+each of its fed columns (the window and the border column) and 66 for the
+drain, n(t) + 67 words for a window of n(t) columns, and the words are
+numbered from 0 at strip 0. Element e of column j in a strip therefore sits in
+word j - first column + 2e + 4 of that strip, and word w is kept at address
+w mod 2,048. A pass writes only the words from ``win_lo`` up to ``win_hi``.
+
+The walk only ever moves to lower words. The first run of the banded pass
+writes every word, so it leaves the last 2,048 words of the band in the RAM.
+When the walk needs a word below them, the pass is run again for the aligned
+window holding that word (words 2,048k to 2,048k + 2,047) and stops once it
+is past the window. A rerun does not start at strip 0. It starts at the strip
+that holds the window's first word, which is strip 0 or a checkpoint strip.
+
+Strip s (s of 1 or more) is a checkpoint strip when one of its words is a
+multiple of 2,048, and the checkpoint strips are numbered 0, 1, 2 and so on in
+strip order. For the 1000 x 1000 example of the interface specification
+(section Scratch area) strip 3 takes words 1,877 to 2,507 and is checkpoint 0.
+In every run, first run and reruns alike, the bottom row of the strip above a
+checkpoint strip goes to the checkpoint's slot in the scratch area rather
+than to the row buffer or the boundary area, and the checkpoint strip reads
+its top row back from there. The slot thus holds exactly the top row the chain
+took, including the H of the border column that feeds a diagonal, and a rerun
+computes the same words as the first run. The chain and the boundary stream
+each count the words of their own strips and tell a checkpoint strip from its
+first word W and width, by W mod 2,048 being 0 or W mod 2,048 + n + 67
+exceeding 2,048.
+
+A rerun is given its start in the pass, and the slots are given to the sweep
+for the whole pair.
+
+=================== =====================================================
+Pass field or port  Meaning
+=================== =====================================================
+``start_strip``     First strip of the run (0 in every pass but a rerun)
+``start_word``      Number of that strip's first word
+``start_ckpt``      Checkpoint number of that strip, whose slot holds its
+                    top row. Later checkpoint strips count on from it.
+``ckpt_base_i``     Slot 0, the scratch base plus B (page aligned)
+``ckpt_pages_i``    Size R of a slot in 4 KB pages
+=================== =====================================================
+
+The first strip of a rerun is not the pair's strip 0, so it starts from its
+checkpoint and not from the anchor. The slot address is the base plus the
+product of ``start_ckpt`` and R, formed once as the pass starts, and each
+later checkpoint adds R.
 
 The walk spends two cycles on a step, one to read the word and one to decide.
 It keeps the word address in a register. Inside a strip a step back in the
@@ -998,32 +1037,58 @@ reading the old command's beats.
 Scratch area and reads
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A strip's bottom row (H and F, 4 bytes per column) stays on chip when it fits,
-in a 1R1W buffer of 128 beats (512 columns, two ``fakeregfile_128x64``
-macros). Columns are packed four to a beat, at their beat index modulo 128.
-Every strip of the banded pass whose band is at most 475 diagonals wide fits,
-and so does every strip of a full pass over at most 511 columns. The next
-strip's beats are read ahead as soon as the strip above has drained, so such a
-strip switch costs the drain and the row load only, whatever the memory
-latency. A full pass over a longer sequence keeps its first 512 columns on chip
-and sends the rest through the scratch area. The next strip then starts from
-the buffer while its scratch reads are in flight, which hides the read latency
-behind 512 columns of work. A wider band goes entirely through the scratch area.
+A strip's top row is the bottom row of the strip above (H and F, 4 bytes per
+column), and it comes from one of three places.
 
-The scratch part of a row is written at offset 4j and read back as the top row
-of the next strip. A
-strip's reads may start before the previous strip has finished, but only up to
-the last of its writes that has its B response, because AXI gives no order
-between reads and writes. The scratch check uses the specification's 8 x L
-bytes rounded up to 4 KB for every traced pair, including those that need no
-scratch at all.
+* Its first 128 beats, counted from the beat of the strip's first column, come
+  from an on-chip 1R1W buffer of 128 beats (512 columns, two
+  ``fakeregfile_128x64`` macros). Columns are packed four to a beat, at their
+  beat index modulo 128.
+* The rest comes from the boundary area, the first B bytes of the scratch
+  area, with column j at offset 4j.
+* A checkpoint strip and the first strip of a rerun read the whole row from
+  their checkpoint slot, with column j at offset 4j of the slot.
+
+The strip above writes its bottom row to match, split at the same beat
+between the buffer and the boundary area, or wholly into the slot when the
+next strip is a checkpoint strip. Full and band strips are split alike, so a
+full pass over at most 511 columns and a band of at most 509 diagonals never
+touch the boundary area, and such a strip switch costs the drain and the row
+load only, whatever the memory latency. The buffer's read-ahead for the next
+strip starts as soon as the strip above has drained. A wider strip starts from
+the buffer while its reads of the boundary area are in flight, which hides the
+read latency behind about 510 columns of work. The widest band of a 1000 x
+1000 pair reads only the last 24 columns or so of each top row from the
+boundary area.
+
+A strip writes its bottom row into the buffer while it still reads its top
+row from it. A write never lands on a beat that is still to be read, because
+both rows start at or after the strip's first beat f and the strip reads no
+beat past f + 127, so the beat 128 above a written one is never read.
+
+The spill writes the scratch part of a row in bursts that end on 256-byte
+lines, from a base that it takes before the strip's first column, once every
+request of the strip before has gone out. Both bases are page aligned, so the
+address adds only the page bits that the beat index reaches. A strip's reads
+may start before the strip above has finished, but only up to the last of its
+writes that has its B response, because AXI gives no order between reads and
+writes. The spill counts the strips whose writes are all acknowledged, and the
+boundary stream counts the strips it reads that were written in this pass,
+so the two counts pair each read with its writes. The first strip of a rerun
+reads a slot written by an earlier run, whose writes all had their responses
+before that run finished.
+
+Tracing a pair needs B + C x R bytes (interface specification, Scratch area).
+The engine checks B before the pair's first pass and B + C x R before its
+banded pass.
 
 All reads use the traceback read client. The query rows, the residues and the
-boundary rows of the next strip are fetched ahead by three read streams with
+top rows of the next strips are fetched ahead by three read streams with
 landing RAMs, and a fourth stream reads the work list. Each stream reserves
 room for a whole burst before its request goes out, and the order of issue
 tells whose data returns. Residues of a reverse pass and of the reverse strand
 are read in descending bursts, and each landed burst is read back to front.
+The boundary stream steps over the strips that read nothing from memory.
 
 Cycles
 ~~~~~~
