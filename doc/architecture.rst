@@ -986,8 +986,8 @@ The walk only ever moves to lower words. The first run of the banded pass
 writes every word, so it leaves the last 2,048 words of the band in the RAM.
 When the walk needs a word below them, the pass is run again for the aligned
 window holding that word (words 2,048k to 2,048k + 2,047) and stops once it
-is past the window. A rerun does not start at strip 0. It starts at the strip
-that holds the window's first word, which is strip 0 or a checkpoint strip.
+is past the window. The rerun starts at the strip that holds the window's
+first word, which is strip 0 or a checkpoint strip.
 
 Strip s (s of 1 or more) is a checkpoint strip when one of its words is a
 multiple of 2,048, and the checkpoint strips are numbered 0, 1, 2 and so on in
@@ -1017,7 +1017,7 @@ Pass field or port  Meaning
 ``ckpt_pages_i``    Size R of a slot in 4 KB pages
 =================== =====================================================
 
-The first strip of a rerun is not the pair's strip 0, so it starts from its
+A rerun that starts past strip 0 takes its first strip's top row from the
 checkpoint and not from the anchor. The slot address is the base plus the
 product of ``start_ckpt`` and R, formed once as the pass starts, and each
 later checkpoint adds R.
