@@ -117,7 +117,7 @@ module uv_traceback_boundary_fetch
     kind = ReadNone;
     if (geo.first) begin
       kind = ReadNone;
-    end else if ((strip_q == start_strip_i) && (start_strip_i != '0)) begin
+    end else if ((strip_q == pass_i.start_strip) && (pass_i.start_strip != '0)) begin
       kind = ReadStart;
     end else if (ckpt) begin
       kind = ReadSlot;
@@ -237,14 +237,18 @@ module uv_traceback_boundary_fetch
 
   // A read of a row written in this pass never passes its acknowledged writes
   logic             req_take;
+  logic             row_unacked;
+  logic             row_acking;
   logic [AddrW-1:0] req_end;
+  logic [AddrW-1:0] acked_addr;
 
   assign req_take = rd_req_valid_o && rd_req_ready_i;
-  assign req_end  = rd_req_o.addr + ((AddrW'(rd_req_o.len) + 1'b1) << BeatOffW);
+  assign row_unacked = (strips_done_i < reading_q);
+  assign row_acking = (strips_done_i + 1'b1 == reading_q);
+  assign req_end = rd_req_o.addr + ((AddrW'(rd_req_o.len) + 1'b1) << BeatOffW);
+  assign acked_addr = reading_base_q + (AddrW'(acked_end_i) << BeatOffW);
 
-  `UV_ASSERT(
-      ReadsAfterWrites,
-      req_take && (strips_done_i < reading_q) |-> (strips_done_i + 1'b1 == reading_q) && (req_end <= reading_base_q + (AddrW'(acked_end_i) << BeatOffW)))
+  `UV_ASSERT(ReadsAfterWrites, req_take && row_unacked |-> row_acking && (req_end <= acked_addr))
   `UV_ASSERT(WritesBehindReads, push && (kind_q != ReadStart) |-> (strips_done_i <= count_q + 1'b1))
   `UV_ASSERT(RerunStartsAtStart,
              pass_new_i |-> (strip_q == pass_i.start_strip) && (word_q == pass_i.start_word))
