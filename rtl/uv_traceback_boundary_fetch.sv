@@ -137,9 +137,17 @@ module uv_traceback_boundary_fetch
   // The command is formed over two cycles, the strip plan in the first and
   // the command in the second, so the stream moves on at most every third
   // cycle. A strip without reads is stepped over in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q <= ReadNone;
+      ckpt_q <= 1'b0;
+    end else begin
+      kind_q <= kind;
+      ckpt_q <= ckpt;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    kind_q      <= kind;
-    ckpt_q      <= ckpt;
     cmd_q       <= cmd;
     cols_q      <= cols;
     read_base_q <= read_base;
