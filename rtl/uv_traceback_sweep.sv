@@ -5,7 +5,8 @@
 // strip are shifted into the element chain, then every column of the strip
 // enters element 0 on one advance with its residue and the boundary row
 // above, and the chain drains before the next strip loads. Query, residue and
-// boundary fetches run ahead of the chain on strip counters of their own.
+// boundary fetches run ahead of the chain on strip counters of their own. A
+// rerun of the banded pass starts at its start strip from a checkpoint.
 module uv_traceback_sweep
   import uv_pkg::*;
 #(
@@ -20,6 +21,10 @@ module uv_traceback_sweep
     input  logic        start_i,
     input  uv_tb_pass_t pass_i,
     output logic        done_o,
+
+    // Checkpoint slots of the banded pass, held for the whole pair
+    input logic [       AddrW-1:0] ckpt_base_i,
+    input logic [TbCkptPagesW-1:0] ckpt_pages_i,
 
     // Largest diagonal term, lowest column first, then lowest row
     output logic signed [ TbScoreW-1:0] best_o,
@@ -65,7 +70,6 @@ module uv_traceback_sweep
 
   localparam bit IsNuc = (Build == BUILD_NUCLEOTIDE);
   localparam int unsigned RowBits = row_bits(Build);
-  localparam int unsigned LaneShift = IsNuc ? 5 : 4;
   localparam int unsigned DirAddrW = $clog2(TbDirDepth);
   localparam int unsigned StepW = ColW + 2;
   localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
@@ -87,25 +91,9 @@ module uv_traceback_sweep
   logic                       fetch_flush;
   uv_tb_pass_t                pass_q;
   logic        [TbStripW-1:0] strips;
+  logic        [TbStripW-1:0] strips_q;
   logic                       pass_new_q;
-  logic                       row_on_chip_q;
-  logic                       row_split_q;
-  logic                       row_fits;
-
-  // Read command from an element range, upward or downward
-  function automatic uv_tb_read_cmd_t range_cmd(logic [AddrW-1:0] base, logic [ColW:0] first,
-                                                logic [ColW:0] count, logic down);
-    uv_tb_read_cmd_t cmd;
-    logic [ColW:0] low;
-    logic [ColW:0] high;
-    low = down ? first - count + 1'b1 : first;
-    high = down ? first : first + count - 1'b1;
-    cmd.beats = TbBeatCountW'((high >> LaneShift) - (low >> LaneShift) + 1'b1);
-    cmd.down = down;
-    cmd.addr = base + ((down ? AddrW'(high >> LaneShift) + 1'b1 : AddrW'(low >> LaneShift)) <<
-                       BeatOffW);
-    return cmd;
-  endfunction
+  logic                       pass_settled_q;
 
   // Fetches run only while strips are being computed, and a rerun that has
   // passed its window drops the fetches it made ahead
@@ -114,381 +102,118 @@ module uv_traceback_sweep
 
   assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
 
-  // Stream commands are formed from registers over two cycles, the strip
-  // geometry in the first and the command in the second, so a stream may
-  // push only two cycles after its strip counter or the pass changed
-  logic [TbStripW-1:0] strips_q;
-  logic [         1:0] query_settle_q;
-  logic [         1:0] res_settle_q;
-  logic [         1:0] bound_settle_q;
-  logic                query_ahead;
-  logic                res_ahead;
-  logic                bound_ahead;
-
-  // Strips at most RowCols wide keep their bottom row on chip. A band strip
-  // spans the band and its 32 rows, and a full strip every column and the
-  // border. A wider full pass keeps its first SplitCols columns on chip and
-  // sends the rest through the scratch area, so the next strip starts on chip
-  // while its scratch reads are in flight. Wider band strips use only the
-  // scratch area.
-  localparam int unsigned SplitCols = 4 * TbRowBeats;
-  localparam int unsigned RowCols = SplitCols - 4;
-
-  assign row_fits = pass_q.band_en ?
-      ((TbBandW + 1)'(pass_q.band_width) + (TbBandW + 1)'(TbPes + 1) <= (TbBandW + 1)'(RowCols)) :
-      ((ColW + 1)'(pass_q.cols) < (ColW + 1)'(SplitCols));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_new_q    <= 1'b0;
-      row_on_chip_q <= 1'b0;
-      row_split_q   <= 1'b0;
+      pass_new_q     <= 1'b0;
+      pass_settled_q <= 1'b0;
     end else begin
-      pass_new_q    <= start_i;
-      row_on_chip_q <= row_fits;
-      row_split_q   <= !row_fits && !pass_q.band_en;
+      pass_new_q     <= start_i;
+      pass_settled_q <= pass_new_q;
     end
   end
 
-  // Query stream
+  // Checkpoint slots. A rerun starts at slot start_ckpt, and the product of
+  // its number and the slot size is taken once per pass.
+  localparam int unsigned PageOffW = $clog2(PageBytes);
+  localparam int unsigned SlotOffW = TbStripW + TbCkptPagesW;
 
-  logic              [TbStripW-1:0] query_strip_q;
-  uv_tb_strip_t                     query_geo_q;
-  uv_tb_read_cmd_t                  query_cmd_q;
-  uv_tb_unpack_cmd_t                query_unpack_q;
-  logic              [      ColW:0] query_first;
-  logic                             query_push;
-  uv_tb_read_cmd_t                  query_cmd;
-  uv_tb_unpack_cmd_t                query_unpack;
-  logic                             query_cmd_ready;
-  logic                             query_unpack_ready;
-  logic                             query_beat_valid;
-  logic                             query_beat_ready;
-  logic              [   DataW-1:0] query_beat;
-  logic                             query_code_valid;
-  logic                             query_code_ready;
-  logic              [    ResW-1:0] query_code;
-  logic                             query_idle;
-  logic                             query_unpack_valid;
-  logic                             query_unpack_take;
-  uv_tb_unpack_cmd_t                query_unpack_head;
-  logic              [         1:0] query_unpack_count;
+  logic [SlotOffW-1:0] slot_offset_q;
+  logic [   AddrW-1:0] first_slot_q;
+  logic [   AddrW-1:0] slot_bytes;
 
-  // Protein rows go to the array last element first, so the strip's query is read reversed
-  logic              [      ColW:0] query_near;
-  logic                             query_down;
-
-  assign query_near = pass_q.query_down ?
-      (ColW + 1)'(pass_q.query_first) - (ColW + 1)'(query_geo_q.base_row) :
-      (ColW + 1)'(pass_q.query_first) + (ColW + 1)'(query_geo_q.base_row);
-  assign query_down = pass_q.query_down ^ !IsNuc;
-  always_comb begin
-    query_first = query_near;
-    if (!IsNuc) begin
-      query_first = pass_q.query_down ?
-          query_near - (ColW + 1)'(query_geo_q.rows) + 1'b1 :
-          query_near + (ColW + 1)'(query_geo_q.rows) - 1'b1;
-    end
-  end
-  assign query_cmd = range_cmd(
-      job_cfg_i.query_addr, query_first, (ColW + 1)'(query_geo_q.rows), query_down
-  );
-  assign query_unpack = '{
-          lane: TbLaneW'(query_first[LaneShift-1:0]),
-          count: TbBeatCountW'(query_geo_q.rows),
-          down: query_down,
-          complement: 1'b0
-      };
-  assign query_ahead = working && (query_strip_q < strips_q) && query_settle_q[1];
-  assign query_push = query_ahead && query_cmd_ready && query_unpack_ready;
+  assign slot_bytes = {(AddrW - PageOffW)'(ckpt_pages_i), PageOffW'(0)};
 
   always_ff @(posedge clk_i) begin
-    query_geo_q    <= tb_strip(pass_q, query_strip_q);
-    query_cmd_q    <= query_cmd;
-    query_unpack_q <= query_unpack;
+    if (start_i) begin
+      slot_offset_q <= SlotOffW'(pass_i.start_ckpt) * SlotOffW'(ckpt_pages_i);
+    end
+    first_slot_q <= ckpt_base_i + {(AddrW - PageOffW)'(slot_offset_q), PageOffW'(0)};
   end
 
-  uv_traceback_reader #(
-      .Depth(8)
-  ) u_query_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (query_push),
-      .cmd_ready_o (query_cmd_ready),
-      .cmd_i       (query_cmd_q),
-      .limit_en_i  (1'b0),
-      .limit_i     ('0),
-      .req_valid_o (rd_req_valid_o[QueryIdx]),
-      .req_ready_i (rd_req_ready_i[QueryIdx]),
-      .req_held_i  (rd_req_held_i[QueryIdx]),
-      .req_o       (rd_req_o[QueryIdx]),
-      .land_valid_i(land_valid_i[QueryIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(query_beat_valid),
-      .beat_ready_i(query_beat_ready),
-      .beat_o      (query_beat),
-      .idle_o      (query_idle)
-  );
+  // Read streams
 
-  // Commands of the next strips wait here, so their reads go out early
-  uv_fifo #(
-      .Width($bits(uv_tb_unpack_cmd_t)),
-      .Depth(2)
-  ) u_query_unpack_cmds (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (fetch_flush),
-      .in_valid_i (query_push),
-      .in_ready_o (query_unpack_ready),
-      .in_data_i  (query_unpack_q),
-      .out_valid_o(query_unpack_valid),
-      .out_ready_i(query_unpack_take),
-      .out_data_o (query_unpack_head),
-      .count_o    (query_unpack_count)
-  );
+  logic                query_code_valid;
+  logic                query_code_ready;
+  logic [    ResW-1:0] query_code;
+  logic                res_code_valid;
+  logic                res_code_ready;
+  logic [    ResW-1:0] res_code;
+  logic                codes_idle;
+  logic                bound_beat_valid;
+  logic                bound_beat_ready;
+  logic [   DataW-1:0] bound_beat;
+  logic                bound_idle;
+  logic [TbStripW-1:0] strips_done;
+  logic [    ColW-3:0] acked_end;
 
-  uv_traceback_unpack #(
+  uv_traceback_fetch #(
       .Build(Build)
-  ) u_query_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (query_unpack_valid),
-      .cmd_ready_o (query_unpack_take),
-      .cmd_i       (query_unpack_head),
-      .beat_valid_i(query_beat_valid),
-      .beat_ready_o(query_beat_ready),
-      .beat_i      (query_beat),
-      .code_valid_o(query_code_valid),
-      .code_ready_i(query_code_ready),
-      .code_o      (query_code)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (fetch_flush),
+      .start_i           (start_i),
+      .start_strip_i     (pass_i.start_strip),
+      .pass_i            (pass_q),
+      .working_i         (working),
+      .strips_i          (strips_q),
+      .query_addr_i      (job_cfg_i.query_addr),
+      .rd_req_valid_o    (rd_req_valid_o[ResIdx:QueryIdx]),
+      .rd_req_ready_i    (rd_req_ready_i[ResIdx:QueryIdx]),
+      .rd_req_held_i     (rd_req_held_i[ResIdx:QueryIdx]),
+      .rd_req_o          (rd_req_o[ResIdx:QueryIdx]),
+      .land_valid_i      (land_valid_i[ResIdx:QueryIdx]),
+      .land_data_i       (land_data_i),
+      .query_code_valid_o(query_code_valid),
+      .query_code_ready_i(query_code_ready),
+      .query_code_o      (query_code),
+      .res_code_valid_o  (res_code_valid),
+      .res_code_ready_i  (res_code_ready),
+      .res_code_o        (res_code),
+      .idle_o            (codes_idle)
   );
 
-  // Residue stream
-
-  logic              [TbStripW-1:0] res_strip_q;
-  uv_tb_strip_t                     res_geo_q;
-  uv_tb_read_cmd_t                  res_cmd_q;
-  uv_tb_unpack_cmd_t                res_unpack_q;
-  logic              [    ColW-1:0] res_first_col;
-  logic              [      ColW:0] res_count;
-  logic              [      ColW:0] res_first;
-  logic                             res_push;
-  uv_tb_read_cmd_t                  res_cmd;
-  uv_tb_unpack_cmd_t                res_unpack;
-  logic                             res_cmd_ready;
-  logic                             res_unpack_ready;
-  logic                             res_unpack_valid;
-  logic                             res_unpack_take;
-  uv_tb_unpack_cmd_t                res_unpack_head;
-  logic                             res_beat_valid;
-  logic                             res_beat_ready;
-  logic              [   DataW-1:0] res_beat;
-  logic                             res_code_valid;
-  logic                             res_code_ready;
-  logic              [    ResW-1:0] res_code;
-  logic                             res_idle;
-  logic              [         1:0] res_unpack_count;
-
-  // Column 0 is the left border and has no residue
-  assign res_first_col = (res_geo_q.first_col == '0) ? ColW'(1) : res_geo_q.first_col;
-  assign res_count = (ColW + 1)'(res_geo_q.last_col) - (ColW + 1)'(res_first_col) + 1'b1;
-  assign res_first = pass_q.seq_down ?
-      (ColW + 1)'(pass_q.seq_first) - (ColW + 1)'(res_first_col - 1'b1) :
-      (ColW + 1)'(pass_q.seq_first) + (ColW + 1)'(res_first_col - 1'b1);
-  assign res_cmd = range_cmd(pass_q.seq_base, res_first, res_count, pass_q.seq_down);
-  assign res_unpack = '{
-          lane: TbLaneW'(res_first[LaneShift-1:0]),
-          count: TbBeatCountW'(res_count),
-          down: pass_q.seq_down,
-          complement: pass_q.complement
-      };
-  assign res_ahead = working && (res_strip_q < strips_q) && res_settle_q[1];
-  assign res_push = res_ahead && res_cmd_ready && res_unpack_ready;
-
-  always_ff @(posedge clk_i) begin
-    res_geo_q    <= tb_strip(pass_q, res_strip_q);
-    res_cmd_q    <= res_cmd;
-    res_unpack_q <= res_unpack;
-  end
-
-  uv_traceback_reader #(
-      .Depth(32)
-  ) u_res_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (res_push),
-      .cmd_ready_o (res_cmd_ready),
-      .cmd_i       (res_cmd_q),
-      .limit_en_i  (1'b0),
-      .limit_i     ('0),
-      .req_valid_o (rd_req_valid_o[ResIdx]),
-      .req_ready_i (rd_req_ready_i[ResIdx]),
-      .req_held_i  (rd_req_held_i[ResIdx]),
-      .req_o       (rd_req_o[ResIdx]),
-      .land_valid_i(land_valid_i[ResIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(res_beat_valid),
-      .beat_ready_i(res_beat_ready),
-      .beat_o      (res_beat),
-      .idle_o      (res_idle)
-  );
-
-  uv_fifo #(
-      .Width($bits(uv_tb_unpack_cmd_t)),
-      .Depth(2)
-  ) u_res_unpack_cmds (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (fetch_flush),
-      .in_valid_i (res_push),
-      .in_ready_o (res_unpack_ready),
-      .in_data_i  (res_unpack_q),
-      .out_valid_o(res_unpack_valid),
-      .out_ready_i(res_unpack_take),
-      .out_data_o (res_unpack_head),
-      .count_o    (res_unpack_count)
-  );
-
-  uv_traceback_unpack #(
-      .Build(Build)
-  ) u_res_unpack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (res_unpack_valid),
-      .cmd_ready_o (res_unpack_take),
-      .cmd_i       (res_unpack_head),
-      .beat_valid_i(res_beat_valid),
-      .beat_ready_o(res_beat_ready),
-      .beat_i      (res_beat),
-      .code_valid_o(res_code_valid),
-      .code_ready_i(res_code_ready),
-      .code_o      (res_code)
-  );
-
-  // Boundary stream, strips after the first
-
-  logic            [  TbStripW-1:0] bound_strip_q;
-  logic            [  TbStripW-1:0] bound_reading_q;
-  uv_tb_strip_t                     bound_geo_q;
-  uv_tb_read_cmd_t                  bound_cmd_q;
-  logic            [      ColW-1:0] bound_last;
-  logic            [TbRowBeatW-1:0] bound_first;
-  logic                             bound_push;
-  uv_tb_read_cmd_t                  bound_cmd;
-  logic                             bound_cmd_ready;
-  logic                             bound_limit_en_q;
-  logic            [     AddrW-1:0] bound_limit_q;
-  logic                             bound_beat_valid;
-  logic                             bound_beat_ready;
-  logic            [     DataW-1:0] bound_beat;
-  logic                             bound_idle;
-  logic            [  TbStripW-1:0] strips_done;
-  logic            [      ColW-3:0] acked_end;
-
-  assign bound_first = row_split_q ? TbRowBeatW'(TbRowBeats) : bound_geo_q.first_col[ColW-1:2];
-  assign bound_last = (bound_geo_q.last_col < bound_geo_q.prev_last_col) ? bound_geo_q.last_col :
-      bound_geo_q.prev_last_col;
-  always_comb begin
-    bound_cmd.down  = 1'b0;
-    bound_cmd.addr  = job_cfg_i.scratch_base + (AddrW'(bound_first) << BeatOffW);
-    bound_cmd.beats = TbBeatCountW'(bound_last[ColW-1:2]) - TbBeatCountW'(bound_first) + 1'b1;
-  end
-  assign bound_ahead = working && !row_on_chip_q && !pass_new_q && (bound_strip_q < strips_q) &&
-      bound_settle_q[1];
-  assign bound_push = bound_ahead && bound_cmd_ready;
-
-  // The split mode is registered a cycle after the start, so it is settled
-  // before the command that reads it
-  always_ff @(posedge clk_i) begin
-    bound_geo_q <= tb_strip(pass_q, bound_strip_q);
-    bound_cmd_q <= bound_cmd;
-  end
-
-  // Reads of a strip follow the acknowledged writes of the strip above. The
-  // limit is registered, and lagging a cycle is safe because it only rises
-  // while a command is read and the reader checks a command's first burst
-  // two cycles after taking it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bound_limit_en_q <= 1'b0;
-      bound_limit_q    <= '0;
-    end else begin
-      bound_limit_en_q <= (strips_done < bound_reading_q);
-      bound_limit_q    <= (strips_done + 1'b1 == bound_reading_q) ?
-          job_cfg_i.scratch_base + (AddrW'(acked_end) << BeatOffW) : job_cfg_i.scratch_base;
-    end
-  end
-
-  uv_traceback_reader #(
-      .Depth(64)
-  ) u_bound_reader (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fetch_flush),
-      .cmd_valid_i (bound_push),
-      .cmd_ready_o (bound_cmd_ready),
-      .cmd_i       (bound_cmd_q),
-      .limit_en_i  (bound_limit_en_q),
-      .limit_i     (bound_limit_q),
-      .req_valid_o (rd_req_valid_o[BoundIdx]),
-      .req_ready_i (rd_req_ready_i[BoundIdx]),
-      .req_held_i  (rd_req_held_i[BoundIdx]),
-      .req_o       (rd_req_o[BoundIdx]),
-      .land_valid_i(land_valid_i[BoundIdx]),
-      .land_data_i (land_data_i),
-      .beat_valid_o(bound_beat_valid),
-      .beat_ready_i(bound_beat_ready),
-      .beat_o      (bound_beat),
-      .idle_o      (bound_idle)
+  uv_traceback_boundary_fetch u_boundary_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (fetch_flush),
+      .start_i       (start_i),
+      .start_strip_i (pass_i.start_strip),
+      .start_word_i  (pass_i.start_word),
+      .pass_new_i    (pass_new_q),
+      .pass_i        (pass_q),
+      .working_i     (working),
+      .strips_i      (strips_q),
+      .scratch_base_i(job_cfg_i.scratch_base),
+      .first_slot_i  (first_slot_q),
+      .ckpt_pages_i  (ckpt_pages_i),
+      .strips_done_i (strips_done),
+      .acked_end_i   (acked_end),
+      .rd_req_valid_o(rd_req_valid_o[BoundIdx]),
+      .rd_req_ready_i(rd_req_ready_i[BoundIdx]),
+      .rd_req_held_i (rd_req_held_i[BoundIdx]),
+      .rd_req_o      (rd_req_o[BoundIdx]),
+      .land_valid_i  (land_valid_i[BoundIdx]),
+      .land_data_i   (land_data_i),
+      .beat_valid_o  (bound_beat_valid),
+      .beat_ready_i  (bound_beat_ready),
+      .beat_o        (bound_beat),
+      .idle_o        (bound_idle)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_strip_q   <= '0;
-      res_strip_q     <= '0;
-      bound_strip_q   <= '0;
-      bound_reading_q <= '0;
-    end else if (start_i) begin
-      query_strip_q   <= '0;
-      res_strip_q     <= '0;
-      bound_strip_q   <= TbStripW'(1);
-      bound_reading_q <= '0;
+      strips_q <= '0;
     end else begin
-      if (query_push) begin
-        query_strip_q <= query_strip_q + 1'b1;
-      end
-      if (res_push) begin
-        res_strip_q <= res_strip_q + 1'b1;
-      end
-      if (bound_push) begin
-        bound_strip_q   <= bound_strip_q + 1'b1;
-        bound_reading_q <= bound_strip_q;
-      end
+      strips_q <= strips;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strips_q       <= '0;
-      query_settle_q <= '0;
-      res_settle_q   <= '0;
-      bound_settle_q <= '0;
-    end else begin
-      strips_q       <= strips;
-      query_settle_q <= (start_i || query_push) ? 2'b00 : {query_settle_q[0], 1'b1};
-      res_settle_q   <= (start_i || res_push) ? 2'b00 : {res_settle_q[0], 1'b1};
-      bound_settle_q <= (start_i || bound_push) ? 2'b00 : {bound_settle_q[0], 1'b1};
-    end
-  end
 
   // Element chain
 
   uv_tb_strip_t                geo_q;
-  uv_tb_strip_t                next_geo_q;
+  uv_tb_strip_t                next_geo;
   logic                        row_idle;
   logic                        advance;
   logic                        row_shift;
@@ -568,24 +293,32 @@ module uv_traceback_sweep
   logic        [    StepW-1:0] cols_q;
   logic        [    StepW-1:0] end_step_q;
   logic        [     ColW-1:0] col_q;
-  logic        [   TbPeIdxW:0] load_q;
-  logic                        load_pending_q;
-  logic                        load_active_q;
-  logic        [     ResW-1:0] load_code_q;
   logic        [  TbWordW-1:0] word_base_q;
   logic                        strip_end;
   logic                        past_window;
-  logic                        load_take;
 
   logic signed [ TbScoreW-1:0] best_q;
   logic        [     ColW-1:0] best_col_q;
   logic        [QueryLenW-1:0] best_row_q;
   logic                        done_q;
 
-  // Geometry of the next strip, long settled when the strip ends
-  always_ff @(posedge clk_i) begin
-    next_geo_q <= tb_strip(pass_q, strip_q + 1'b1);
-  end
+  // Plan of the next strip, long settled when the strip ends
+  logic        [  TbWordW-1:0] next_word;
+  logic        [       ColW:0] next_cols;
+  logic                        next_ckpt;
+
+  assign next_word = word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+
+  uv_traceback_plan u_next_plan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pass_i (pass_q),
+      .strip_i(strip_q + 1'b1),
+      .word_i (next_word),
+      .geo_o  (next_geo),
+      .cols_o (next_cols),
+      .ckpt_o (next_ckpt)
+  );
 
   // Strip width a cycle behind the geometry, which is long settled when the
   // row load ends
@@ -599,61 +332,79 @@ module uv_traceback_sweep
     end
   end
 
-  assign strip_end = advance && (step_q == end_step_q);
-  assign past_window = pass_q.dir_en &&
-      ((word_base_q + TbWordW'(cols_q) + TbWordW'(Drain)) >= pass_q.win_hi);
+  assign strip_end   = advance && (step_q == end_step_q);
+  assign past_window = pass_q.dir_en && (next_word >= pass_q.win_hi);
 
-  // Row load, one row per cycle with rows past the end inactive. Nucleotide
-  // rows go down the engine's own chain element 0 first. Protein rows go to
-  // the profile loader element 31 first, and the strip starts once the array
-  // has shifted all 32.
-  logic              load_done;
-  logic              row_inactive;
-  logic [TbPeIdxW:0] shifted_q;
+  // Where the top and bottom rows go. A strip takes the top-row beats from
+  // its first up to TbRowBeats of them from the row buffer and the rest from
+  // the boundary area, and the strip above writes its bottom row to match.
+  // Before a checkpoint strip the whole row goes to the checkpoint slot
+  // instead, and the checkpoint strip reads it from there.
+  localparam int unsigned BeatW = TbRowBeatW + 1;
 
-  if (IsNuc) begin : g_nuc_row
-    uv_nuc_row_t nuc_row;
-
-    assign row_inactive = (load_q >= geo_q.rows);
-    assign load_take = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
-        (row_inactive || query_code_valid);
-    assign query_code_ready = (state_q == StLoad) && (load_q < geo_q.rows);
-    assign row_shift = load_pending_q;
-    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && !load_pending_q;
-    assign nuc_row.active = load_active_q;
-    assign nuc_row.code = load_code_q[NucResW-1:0];
-    assign row = RowBits'(nuc_row);
-
-    assign tb_row_valid_o = 1'b0;
-    assign tb_row_code_o = '0;
-    assign tb_row_active_o = 1'b0;
-    assign tb_sel_o = 1'b0;
-
-    logic unused_row;
-    assign unused_row = ^{tb_row_ready_i, tb_row_shifted_i, shifted_q};
-  end else begin : g_prot_row
-    assign row_inactive = (load_q < (TbPeIdxW + 1)'(TbPes) - geo_q.rows);
-    assign tb_row_valid_o = (state_q == StLoad) && (load_q < (TbPeIdxW + 1)'(TbPes)) &&
-        (row_inactive || query_code_valid);
-    assign tb_row_code_o = row_inactive ? '0 : query_code;
-    assign tb_row_active_o = !row_inactive;
-    assign load_take = tb_row_valid_o && tb_row_ready_i;
-    assign query_code_ready = load_take && !row_inactive;
-    assign row_shift = 1'b0;
-    assign row = '0;
-    assign load_done = (load_q == (TbPeIdxW + 1)'(TbPes)) && (shifted_q == (TbPeIdxW + 1)'(TbPes));
-    assign tb_sel_o = (state_q == StRun);
-  end
+  logic             next_ckpt_q;
+  logic             top_slot_q;
+  logic [BeatW-1:0] top_split_q;
+  logic [BeatW-1:0] out_split_q;
+  logic [AddrW-1:0] chain_slot_q;
+  logic [AddrW-1:0] spill_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shifted_q <= '0;
-    end else if (start_i || strip_end || flush_i) begin
-      shifted_q <= '0;
-    end else if (tb_row_shifted_i) begin
-      shifted_q <= shifted_q + 1'b1;
+      next_ckpt_q <= 1'b0;
+      top_slot_q  <= 1'b0;
+      top_split_q <= '0;
+      out_split_q <= '0;
+    end else begin
+      next_ckpt_q <= next_ckpt;
+      out_split_q <= BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats);
+      if (start_i) begin
+        top_slot_q  <= (pass_i.start_strip != '0);
+        top_split_q <= '0;
+      end else if (strip_end) begin
+        top_slot_q  <= next_ckpt_q;
+        top_split_q <= out_split_q;
+      end
     end
   end
+
+  // Slot of the next checkpoint strip, one past the start slot in a rerun
+  always_ff @(posedge clk_i) begin
+    if (pass_settled_q) begin
+      chain_slot_q <= first_slot_q + ((pass_q.start_strip != '0) ? slot_bytes : '0);
+    end else if (strip_end && next_ckpt_q) begin
+      chain_slot_q <= chain_slot_q + slot_bytes;
+    end
+    spill_base_q <= next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base;
+  end
+
+  // Row load
+  logic load_done;
+
+  uv_traceback_row_load #(
+      .Build(Build)
+  ) u_row_load (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush_i),
+      .load_i            (state_q == StLoad),
+      .run_i             (state_q == StRun),
+      .clear_i           (start_i || strip_end),
+      .rows_i            (geo_q.rows),
+      .done_o            (load_done),
+      .query_code_valid_i(query_code_valid),
+      .query_code_ready_o(query_code_ready),
+      .query_code_i      (query_code),
+      .row_shift_o       (row_shift),
+      .row_o             (row),
+      .tb_row_valid_o    (tb_row_valid_o),
+      .tb_row_ready_i    (tb_row_ready_i),
+      .tb_row_code_o     (tb_row_code_o),
+      .tb_row_active_o   (tb_row_active_o),
+      .tb_row_shifted_i  (tb_row_shifted_i)
+  );
+
+  assign tb_sel_o = !IsNuc && (state_q == StRun);
 
   // Column slot into element 0
   logic             feeding;
@@ -682,12 +433,12 @@ module uv_traceback_sweep
   assign bound_lane = col[1:0];
   assign from_memory = !geo_q.first && (col <= geo_q.prev_last_col);
   assign res_ok = (col == '0) || res_code_valid;
-  assign top_from_row = row_on_chip_q || (row_split_q && (col < ColW'(SplitCols)));
+  assign top_from_row = !top_slot_q && (BeatW'(col[ColW-1:2]) < top_split_q);
   assign top_valid = top_from_row ? row_beat_valid : bound_beat_valid;
   assign top_beat = top_from_row ? row_beat : bound_beat;
   assign top_ok = !from_memory || top_valid;
   assign spill_valid = slot_out.valid && !geo_q.last;
-  assign out_to_row = row_on_chip_q || (row_split_q && (out_col < ColW'(SplitCols)));
+  assign out_to_row = !next_ckpt_q && (BeatW'(out_col[ColW-1:2]) < out_split_q);
   assign out_ok = !spill_valid || out_to_row || spill_ready;
   assign advance = (state_q == StRun) && (!feeding || (res_ok && top_ok)) && out_ok;
 
@@ -718,24 +469,21 @@ module uv_traceback_sweep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
-      pass_q         <= '0;
-      strip_q        <= '0;
-      geo_q          <= '0;
-      step_q         <= '0;
-      col_q          <= '0;
-      load_q         <= '0;
-      load_pending_q <= 1'b0;
-      word_base_q    <= '0;
-      best_q         <= TbScoreMin;
-      best_col_q     <= '0;
-      best_row_q     <= '0;
-      done_q         <= 1'b0;
-      abandon_q      <= 1'b0;
+      state_q     <= StIdle;
+      pass_q      <= '0;
+      strip_q     <= '0;
+      geo_q       <= '0;
+      step_q      <= '0;
+      col_q       <= '0;
+      word_base_q <= '0;
+      best_q      <= TbScoreMin;
+      best_col_q  <= '0;
+      best_row_q  <= '0;
+      done_q      <= 1'b0;
+      abandon_q   <= 1'b0;
     end else begin
-      done_q         <= 1'b0;
-      abandon_q      <= 1'b0;
-      load_pending_q <= load_take;
+      done_q    <= 1'b0;
+      abandon_q <= 1'b0;
       if (flush_i) begin
         state_q <= StIdle;
       end else begin
@@ -744,19 +492,15 @@ module uv_traceback_sweep
             if (start_i) begin
               state_q     <= StLoad;
               pass_q      <= pass_i;
-              strip_q     <= '0;
-              geo_q       <= tb_strip(pass_i, '0);
-              load_q      <= '0;
-              word_base_q <= '0;
+              strip_q     <= pass_i.start_strip;
+              geo_q       <= tb_strip(pass_i, pass_i.start_strip);
+              word_base_q <= pass_i.start_word;
               best_q      <= TbScoreMin;
               best_col_q  <= '0;
               best_row_q  <= '0;
             end
           end
           StLoad: begin
-            if (load_take) begin
-              load_q <= load_q + 1'b1;
-            end
             if (load_done) begin
               state_q <= StRun;
               step_q  <= '0;
@@ -769,10 +513,9 @@ module uv_traceback_sweep
               col_q  <= col_q + 1'b1;
             end
             if (strip_end) begin
-              word_base_q <= word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+              word_base_q <= next_word;
               strip_q     <= strip_q + 1'b1;
-              geo_q       <= next_geo_q;
-              load_q      <= '0;
+              geo_q       <= next_geo;
               if (geo_q.last || past_window) begin
                 state_q   <= StFinish;
                 abandon_q <= !geo_q.last;
@@ -782,7 +525,7 @@ module uv_traceback_sweep
             end
           end
           StFinish: begin
-            if (spill_idle && query_idle && res_idle && bound_idle && row_idle) begin
+            if (spill_idle && codes_idle && bound_idle && row_idle) begin
               state_q <= StIdle;
               done_q  <= 1'b1;
             end
@@ -799,13 +542,6 @@ module uv_traceback_sweep
           best_row_q <= geo_q.base_row + QueryLenW'(slot_out.best_row) + 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_take) begin
-      load_active_q <= !row_inactive;
-      load_code_q   <= query_code;
     end
   end
 
@@ -847,10 +583,9 @@ module uv_traceback_sweep
 
   assign row_last_col = (geo_q.last_col < geo_q.prev_last_col) ? geo_q.last_col :
       geo_q.prev_last_col;
-  assign row_cmd_valid = (state_q == StLoad) && (row_on_chip_q || row_split_q) && !geo_q.first &&
-      !row_cmd_sent_q;
-  assign row_last_beat = (row_split_q && (row_last_col[ColW-1:2] >= TbRowBeatW'(TbRowBeats))) ?
-      TbRowBeatW'(TbRowBeats - 1) : row_last_col[ColW-1:2];
+  assign row_cmd_valid = (state_q == StLoad) && !geo_q.first && !top_slot_q && !row_cmd_sent_q;
+  assign row_last_beat = (BeatW'(row_last_col[ColW-1:2]) >= top_split_q) ?
+      TbRowBeatW'(top_split_q - 1'b1) : row_last_col[ColW-1:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -881,14 +616,15 @@ module uv_traceback_sweep
       .idle_o      (row_idle)
   );
 
-  // Bottom row to the scratch area
+  // Bottom row to the boundary area or a checkpoint slot
 
   uv_traceback_spill u_spill (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
       .pass_start_i   (start_i),
-      .scratch_base_i (job_cfg_i.scratch_base),
+      .base_valid_i   (state_q == StRun),
+      .base_i         (spill_base_q),
       .col_valid_i    (advance && spill_valid && !out_to_row),
       .col_ready_o    (spill_ready),
       .col_i          (out_col),
@@ -915,36 +651,36 @@ module uv_traceback_sweep
   assign best_col_o = best_col_q;
   assign best_row_o = best_row_q;
   assign words_o = word_base_q;
-  assign idle_o = (state_q == StIdle) && spill_idle && query_idle && res_idle && bound_idle &&
-      row_idle;
+  assign idle_o = (state_q == StIdle) && spill_idle && codes_idle && bound_idle && row_idle;
 
   logic unused;
-  assign unused = ^{job_cfg_i, query_geo_q, res_geo_q, bound_geo_q, bound_last[1:0], slot_out,
-                    load_active_q, row_last_col[1:0], feed_q, query_unpack_count,
-                    load_code_q, res_unpack_count};
+  assign unused = ^{job_cfg_i, slot_out, row_last_col[1:0], feed_q, next_cols};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
-  `UV_ASSERT(RowsLoaded, (state_q == StRun) |-> !load_pending_q)
-  `UV_ASSERT(ShiftsCounted, shifted_q <= (TbPeIdxW + 1)'(TbPes))
-  `UV_ASSERT(ShiftsFollowRows,
-             tb_row_shifted_i |-> (shifted_q < load_q + (TbPeIdxW + 1)'(load_take)) || IsNuc)
-  // A row on offer may be withdrawn only by a job stop, which the profile
-  // loader sees in the same cycle
-  logic row_wait;
-
-  assign row_wait = tb_row_valid_o && !tb_row_ready_i && !flush_i;
-
-  `UV_ASSERT(RowHeld, row_wait |=> tb_row_valid_o || flush_i)
-  `UV_ASSERT(RowStable, row_wait |=> flush_i || $stable(tb_row_code_o) && $stable(tb_row_active_o))
   `UV_ASSERT(
       StripWidthSettled,
       (state_q == StRun) |-> (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
-  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo_q == tb_strip(
-                               pass_q, strip_q + 1'b1)))
+  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo == tb_strip(pass_q, strip_q + 1'b1
+                               )))
   `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
   `UV_ASSERT(SpillColumnTaken, advance && spill_valid && !out_to_row |-> spill_ready)
-  `UV_ASSERT(OneBoundaryPath, !(row_on_chip_q && (bound_push || !bound_idle) && !pass_new_q))
-  `UV_ASSERT(ModeSettled, (state_q != StIdle) && !pass_new_q |-> (row_on_chip_q == row_fits))
-  `UV_ASSERT(SplitFullPassOnly, row_split_q |-> !row_on_chip_q && (geo_q.first_col == '0))
+  `UV_ASSERT(
+      PlanSettled,
+      (state_q == StRun) |-> (next_ckpt_q == next_ckpt) && (out_split_q == BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats)) && (spill_base_q == (next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base)))
+  `UV_ASSERT(
+      TopSplitSettled,
+      (state_q != StIdle) && !top_slot_q && !geo_q.first |-> (top_split_q == BeatW'(geo_q.first_col[ColW-1:2]) + BeatW'(TbRowBeats)))
+  `UV_ASSERT(
+      RowReadInCommand,
+      top_take && top_from_row |-> (col[ColW-1:2] >= geo_q.first_col[ColW-1:2]) && (col[ColW-1:2] <= row_last_beat))
+  `UV_ASSERT(
+      RerunStart,
+      pass_new_q |-> (strip_q == pass_q.start_strip) && (word_base_q == pass_q.start_word) && (top_slot_q == (pass_q.start_strip != '0)))
+  `UV_ASSERT(
+      RerunOfBandedPass,
+      pass_new_q && (pass_q.start_strip != '0) |-> pass_q.band_en && pass_q.dir_en && !geo_q.first)
+  `UV_ASSERT(
+      SlotHoldsRow,
+      advance && spill_valid && next_ckpt_q |-> ((ColW + 1)'(out_col) < {(ColW + 1 - TbCkptPagesW)'(0), ckpt_pages_i} << (PageOffW - 2)))
 
 endmodule
