@@ -426,14 +426,6 @@ module uv_traceback
 
   assign sweep_start = sweep_start_q && !flush;
 
-  // Checkpoint slots until the engine places them: after the boundary area,
-  // 4 x (L + 1) bytes each in whole pages
-  logic [       AddrW-1:0] ckpt_base_placeholder;
-  logic [TbCkptPagesW-1:0] ckpt_pages_placeholder;
-
-  assign ckpt_base_placeholder = job_cfg_i.scratch_base + scratch_need;
-  assign ckpt_pages_placeholder = TbCkptPagesW'(((SeqLenW + 1)'(pair_q.seq_len) + (SeqLenW + 1)'(1024)) >> 10);
-
   uv_traceback_sweep #(
       .Build(Build)
   ) u_sweep (
@@ -444,8 +436,8 @@ module uv_traceback
       .start_i         (sweep_start),
       .pass_i          (sweep_pass_q),
       .done_o          (sweep_done),
-      .ckpt_base_i     (ckpt_base_placeholder),
-      .ckpt_pages_i    (ckpt_pages_placeholder),
+      .ckpt_base_i     (ckpt_base_q),
+      .ckpt_pages_i    (ckpt_pages_q),
       .best_o          (best),
       .best_col_o      (best_col),
       .best_row_o      (best_row),
@@ -833,7 +825,7 @@ module uv_traceback
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant, ckpt_base_q};
+  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant};
 
   `UV_ASSERT(RecordsApart, $onehot0({rec_reserve_o, walk_rec_valid, header_q}))
   `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
