@@ -52,6 +52,12 @@ TOP_REVIEW_TESTS := traceback_many
 TOP_TESTS_protein += $(TOP_REVIEW_TESTS)
 TOP_TESTS_nucleotide += $(TOP_REVIEW_TESTS)
 
+# Tests of the staircase band, its checkpoints and the scratch need
+TOP_CHECKPOINT_TESTS := traceback_staircase traceback_checkpoints traceback_checkpoint_abort \
+  traceback_checkpoint_errors traceback_scratch_need traceback_long_transcript
+TOP_TESTS_protein += $(TOP_CHECKPOINT_TESTS)
+TOP_TESTS_nucleotide += $(TOP_CHECKPOINT_TESTS)
+
 # Tests written for corners that coverage found unreached
 TOP_CLOSURE_TESTS := write_order
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)

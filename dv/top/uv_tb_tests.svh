@@ -1215,6 +1215,7 @@ function automatic void select_test(string name);
     test_base = name.substr(build.len(), name.len() - 1);
   foreach (tests[k]) if (tests[k] == test_base) return;
   if (traceback_test(test_base)) return;
+  if (checkpoint_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"
         ));
   test_finished = 1'b1;
@@ -1251,3 +1252,4 @@ endfunction
 `include "uv_tb_traceback_tests.svh"
 `include "uv_tb_closure_tests.svh"
 `include "uv_tb_review_tests.svh"
+`include "uv_tb_checkpoint_tests.svh"
