@@ -54,7 +54,8 @@ TOP_TESTS_nucleotide += $(TOP_REVIEW_TESTS)
 
 # Tests of the staircase band, its checkpoints and the scratch need
 TOP_CHECKPOINT_TESTS := traceback_staircase traceback_checkpoints traceback_checkpoint_abort \
-  traceback_checkpoint_errors traceback_scratch_need traceback_long_transcript
+  traceback_checkpoint_write_errors traceback_checkpoint_read_errors traceback_scratch_need \
+  traceback_long_transcript
 TOP_TESTS_protein += $(TOP_CHECKPOINT_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CHECKPOINT_TESTS)
 

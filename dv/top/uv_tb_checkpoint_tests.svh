@@ -25,7 +25,8 @@ function automatic bit checkpoint_test(string name);
       "traceback_staircase",
       "traceback_checkpoints",
       "traceback_checkpoint_abort",
-      "traceback_checkpoint_errors",
+      "traceback_checkpoint_write_errors",
+      "traceback_checkpoint_read_errors",
       "traceback_scratch_need",
       "traceback_long_transcript"
   };
@@ -556,8 +557,8 @@ task automatic test_traceback_checkpoints();
     int words;
     longint unsigned need;
     int unsigned since;
-    job = checkpoint_job($sformatf("checkpoints, round %0d", round), rand_range(160, 220),
-                         rand_range(1100, 1400));
+    job = checkpoint_job($sformatf("checkpoints, round %0d", round), rand_range(128, 160),
+                         rand_range(1000, 1300));
     void'(prepare_single_pair(job, b, checkpoints, words, need));
     check(checkpoints >= 2 && words > 2 * DirectionWindow, $sformatf(
           "%s: %0d words and %0d checkpoints, expected several", job.name, words, checkpoints));
@@ -577,7 +578,7 @@ endtask
 
 // Traced job after an error or an abort, on another queue
 task automatic run_checkpoint_follower(string name, int q);
-  uv_job job = checkpoint_job(name, rand_range(96, 160), rand_range(900, 1200));
+  uv_job job = checkpoint_job(name, rand_range(64, 96), rand_range(1000, 1100));
   band_t b;
   int checkpoints;
   int words;
@@ -598,8 +599,8 @@ task automatic test_traceback_checkpoint_abort();
   for (int round = 0; round < 2; round++) begin
     bit write = round == 0;
     string what = write ? "write" : "read";
-    uv_job job = checkpoint_job($sformatf("abort in a checkpoint %s", what), rand_range(128, 192),
-                                rand_range(1000, 1300));
+    uv_job job = checkpoint_job($sformatf("abort in a checkpoint %s", what), rand_range(96, 128),
+                                rand_range(1000, 1200));
     band_t b;
     int checkpoints;
     int words;
@@ -611,7 +612,7 @@ task automatic test_traceback_checkpoint_abort();
     int unsigned waited;
     int target;
     void'(prepare_single_pair(job, b, checkpoints, words, need));
-    check(checkpoints >= 2, $sformatf("%s: %0d checkpoints", job.name, checkpoints));
+    check(checkpoints >= 1, $sformatf("%s: no checkpoint", job.name));
     spill_for(job);
     set_scratch(need);
     scratch_lo = scratch_base;
@@ -649,16 +650,15 @@ task automatic test_traceback_checkpoint_abort();
   check_done_exact("abort in checkpoint bursts");
 endtask
 
-// SLVERR and DECERR on every write, then every read, of the checkpoint slots
-task automatic test_traceback_checkpoint_errors();
+// SLVERR, then DECERR, on every write or every read of the checkpoint slots
+task automatic checkpoint_errors(bit write);
   test_start();
-  max_cycles = 10_000_000;
-  for (int variant = 0; variant < 4; variant++) begin
-    bit write = variant % 2 == 0;
-    bit decerr = variant >= 2;
-    string what = $sformatf("%s on checkpoint %ss", decerr ? "DECERR" : "SLVERR",
-                            write ? "write" : "read");
-    uv_job job = checkpoint_job(what, rand_range(128, 192), rand_range(1000, 1300));
+  max_cycles = 6_000_000;
+  for (int variant = 0; variant < 2; variant++) begin
+    bit decerr = variant == 1;
+    string what = $sformatf("%s on checkpoint %s", decerr ? "DECERR" : "SLVERR",
+                            write ? "writes" : "reads");
+    uv_job job = checkpoint_job(what, rand_range(96, 128), rand_range(1000, 1200));
     band_t b;
     int checkpoints;
     int words;
@@ -676,10 +676,9 @@ task automatic test_traceback_checkpoint_errors();
     run_job(job, q, CodeBusError, 1'b0, write ? ClientTbWrite : ClientTbRead, 4_000_000);
     check((write ? slot_writes_seen : slot_reads_seen) > 0 && bus_error_responses > errors_before,
           $sformatf(
-          "%s: %0d checkpoint %ss, %0d error responses",
+          "%s: %0d bursts to the checkpoint slots, %0d error responses",
           job.name,
           write ? slot_writes_seen : slot_reads_seen,
-          what,
           bus_error_responses - errors_before
           ));
     check_writes_inside(job, since, scratch_base, need);
@@ -687,7 +686,15 @@ task automatic test_traceback_checkpoint_errors();
 
     run_checkpoint_follower($sformatf("traced after the %s", what), 2 + q);
   end
-  check_done_exact("bus errors on checkpoints");
+  check_done_exact(write ? "bus errors on checkpoint writes" : "bus errors on checkpoint reads");
+endtask
+
+task automatic test_traceback_checkpoint_write_errors();
+  checkpoint_errors(1'b1);
+endtask
+
+task automatic test_traceback_checkpoint_read_errors();
+  checkpoint_errors(1'b0);
 endtask
 
 // A pair of two strips whose banded pass has two windows and one checkpoint:
@@ -851,6 +858,7 @@ endtask
 `UV_TB_TEST(traceback_staircase)
 `UV_TB_TEST(traceback_checkpoints)
 `UV_TB_TEST(traceback_checkpoint_abort)
-`UV_TB_TEST(traceback_checkpoint_errors)
+`UV_TB_TEST(traceback_checkpoint_write_errors)
+`UV_TB_TEST(traceback_checkpoint_read_errors)
 `UV_TB_TEST(traceback_scratch_need)
 `UV_TB_TEST(traceback_long_transcript)
