@@ -434,6 +434,11 @@ function automatic int slot_bursts_open(bit write);
   return count;
 endfunction
 
+function automatic string channel_name(bit write);
+  if (write) return "write";
+  return "read";
+endfunction
+
 // Checkpoint slots of the pair now being placed, from the scratch base
 function automatic void watch_slots(uv_job job, int checkpoints);
   int len = job.seqs[0].len;
@@ -503,12 +508,18 @@ task automatic test_traceback_staircase();
           b.ie == job.qlen && b.je == job.qlen && diagonal < x.score &&
           (outside ? staircase < x.score && widened == x.score : staircase == x.score);
       if (found) begin
+        int edge_row = p < 2 ? job.qlen - 16 - gap + outside : job.qlen - 31;
+        int edge_col = p < 2 ? job.qlen - 16 + outside : job.qlen - 47 - outside;
         built[p] = job.seqs.size() - 1;
         note($sformatf(
-             "%s: %s, sequence %0d, gap %0d, score %0d, best %0d in the diagonal band, %0d in the staircase, %0d with a column more on each side",
+             "%s: %s, sequence %0d, (1, 1) to (%0d, %0d) through (%0d, %0d), gap %0d, score %0d, best %0d in the diagonal band, %0d in the staircase, %0d with a column more on each side",
              job.name,
              kinds[p],
              built[p],
+             job.qlen,
+             job.qlen,
+             edge_row,
+             edge_col,
              gap,
              x.score,
              diagonal,
@@ -598,7 +609,7 @@ task automatic test_traceback_checkpoint_abort();
   max_cycles = 8_000_000;
   for (int round = 0; round < 2; round++) begin
     bit write = round == 0;
-    string what = write ? "write" : "read";
+    string what = channel_name(write);
     uv_job job = checkpoint_job($sformatf("abort in a checkpoint %s", what), rand_range(96, 128),
                                 rand_range(1000, 1200));
     band_t b;
@@ -656,8 +667,7 @@ task automatic checkpoint_errors(bit write);
   max_cycles = 6_000_000;
   for (int variant = 0; variant < 2; variant++) begin
     bit decerr = variant == 1;
-    string what = $sformatf("%s on checkpoint %s", decerr ? "DECERR" : "SLVERR",
-                            write ? "writes" : "reads");
+    string what = {decerr ? "DECERR" : "SLVERR", " on checkpoint ", channel_name(write), "s"};
     uv_job job = checkpoint_job(what, rand_range(96, 128), rand_range(1000, 1200));
     band_t b;
     int checkpoints;
@@ -686,7 +696,7 @@ task automatic checkpoint_errors(bit write);
 
     run_checkpoint_follower($sformatf("traced after the %s", what), 2 + q);
   end
-  check_done_exact(write ? "bus errors on checkpoint writes" : "bus errors on checkpoint reads");
+  check_done_exact({"bus errors on checkpoint ", channel_name(write), "s"});
 endtask
 
 task automatic test_traceback_checkpoint_write_errors();
