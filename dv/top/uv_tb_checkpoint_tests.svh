@@ -461,7 +461,9 @@ function automatic uv_sequence add_sunk_copy(uv_job job, int row, int gap, int a
 endfunction
 
 // Band edges, with pairs of the query of N rows against copies of it whose
-// paths leave the diagonal band of (1, 1) to (N, N) by 18 to 30 diagonals.
+// paths leave the diagonal band of (1, 1) to (N, N) by 18 to 30 diagonals
+// (24 on the left, so that at least 9 aligned pairs on the far diagonal pay
+// for the two gaps and at least 10 rows after them keep the end at (N, N)).
 // Right edge: a deletion at the top row of strip 1 and an insertion after
 // 47 - gap more rows put the insertion on the last column of strip 1's window
 // (N - 16), and one more row puts it a column past. Left edge: an insertion
@@ -488,7 +490,7 @@ task automatic test_traceback_staircase();
     bit outside = p % 2;
     bit found = 1'b0;
     for (int attempt = 0; attempt < 20 && !found; attempt++) begin
-      int gap = rand_range(18, 30);
+      int gap = rand_range(18, p < 2 ? 30 : 24);
       int k;
       band_t b;
       expected_t x;
@@ -496,7 +498,7 @@ task automatic test_traceback_staircase();
       longint staircase;
       longint widened;
       if (p < 2) void'(add_shifted_copy(job, job.qlen - 63, gap, 47 + outside - gap));
-      else void'(add_sunk_copy(job, job.qlen - 47 - outside, gap, rand_range(4, 8)));
+      else void'(add_sunk_copy(job, job.qlen - 47 - outside, gap, rand_range(9, 37 - gap)));
       job.run_model();
       k = job.find_result(job.seqs.size() - 1, 0);
       x = model_header(job, k);
