@@ -448,14 +448,33 @@ function automatic void watch_slots(uv_job job, int checkpoints);
   slot_reads_seen = 0;
 endfunction
 
+// Residue against a gap of the query. In the nucleotide build it is N, scored
+// far below a mismatch, because random bases leave many paths that come close
+// to the built one and spoil the band property.
+function automatic byte unsigned filler_residue(uv_job job);
+  return Nucleotide ? 8'd4 : job.random_residue();
+endfunction
+
+// Copy of the query with a deletion of gap residues after row `row` and an
+// insertion of as many rows after aligned more rows, so its path runs gap
+// diagonals above the one of its start and end
+function automatic uv_sequence add_raised_copy(uv_job job, int row, int gap, int aligned);
+  byte unsigned residues[$];
+  for (int k = 0; k < row; k++) residues.push_back(job.query[k]);
+  repeat (gap) residues.push_back(filler_residue(job));
+  for (int k = row; k < row + aligned; k++) residues.push_back(job.query[k]);
+  for (int k = row + aligned + gap; k < job.qlen; k++) residues.push_back(job.query[k]);
+  return add_residues(job, residues);
+endfunction
+
 // Copy of the query with an insertion of gap rows after row `row`, then
-// aligned more rows, then a deletion of gap random residues, so its path runs
-// gap diagonals below the one of its start and end
+// aligned more rows, then a deletion of gap residues, so its path runs gap
+// diagonals below the one of its start and end
 function automatic uv_sequence add_sunk_copy(uv_job job, int row, int gap, int aligned);
   byte unsigned residues[$];
   for (int k = 0; k < row; k++) residues.push_back(job.query[k]);
   for (int k = row + gap; k < row + gap + aligned; k++) residues.push_back(job.query[k]);
-  repeat (gap) residues.push_back(job.random_residue());
+  repeat (gap) residues.push_back(filler_residue(job));
   for (int k = row + gap + aligned; k < job.qlen; k++) residues.push_back(job.query[k]);
   return add_residues(job, residues);
 endfunction
@@ -481,9 +500,10 @@ task automatic test_traceback_staircase();
   job = new_job("staircase band edges");
   plain_scores(job);
   plain_query(job, rand_range(80, 120));
-  job.gap_open = rand_range(4, 8);
+  job.gap_open = Nucleotide ? rand_range(10, 14) : rand_range(4, 8);
   job.gap_ext = 1;
   job.threshold = 100;
+  if (Nucleotide) job.nscore = -10;
   add_short_sequences(job, 2);
 
   foreach (kinds[p]) begin
@@ -497,7 +517,7 @@ task automatic test_traceback_staircase();
       longint diagonal;
       longint staircase;
       longint widened;
-      if (p < 2) void'(add_shifted_copy(job, job.qlen - 63, gap, 47 + outside - gap));
+      if (p < 2) void'(add_raised_copy(job, job.qlen - 63, gap, 47 + outside - gap));
       else void'(add_sunk_copy(job, job.qlen - 47 - outside, gap, rand_range(9, 37 - gap)));
       job.run_model();
       k = job.find_result(job.seqs.size() - 1, 0);
