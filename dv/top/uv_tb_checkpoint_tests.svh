@@ -228,7 +228,9 @@ function automatic longint best3(longint a, longint b, longint c);
 endfunction
 
 // Best alignment from the aligned pair at (is, js) to the aligned pair at
-// (ie, je) whose every cell lies in the band of the given kind
+// (ie, je) whose every cell lies in the band of the given kind. A database
+// residue b(j) against a gap after a(i) takes cell (i + 1, j), and a query
+// residue a(i) against a gap after b(j) takes cell (i, j + 1).
 function automatic longint banded_best(uv_job job, int k, band_t b, band_kind_e kind);
   byte unsigned db[];
   int width = b.je - b.js + 1;
@@ -252,19 +254,22 @@ function automatic longint banded_best(uv_job job, int k, band_t b, band_kind_e 
     end
     for (int j = b.js; j <= b.je; j++) begin
       int c = j - b.js + 1;
-      longint a;
-      if (!band_holds(b, kind, i, j)) continue;
-      if (i == b.is && j == b.js) begin
-        a = pair_score(job, job.query[i-1], db[j-1]);
-      end else begin
-        longint incoming = (c > 1 && i > b.is) ? best3(a_up[c-1], e_up[c-1], f_up[c-1]) : Unreached;
-        a = incoming <= Unreached ? Unreached : incoming + pair_score(job, job.query[i-1], db[j-1]);
+      longint a = Unreached;
+      if (band_holds(b, kind, i, j)) begin
+        if (i == b.is && j == b.js) begin
+          a = pair_score(job, job.query[i-1], db[j-1]);
+        end else begin
+          longint incoming = (c > 1 && i > b.is) ? best3(a_up[c-1], e_up[c-1], f_up[c-1]) : Unreached;
+          if (incoming > Unreached) a = incoming + pair_score(job, job.query[i-1], db[j-1]);
+        end
       end
       a_row[c] = a;
-      e_row[c] = best3(less(a_row[c-1], job.gap_open), less(e_row[c-1], job.gap_ext),
-                       less(f_row[c-1], job.gap_open));
-      f_row[c] = best3(less(a_up[c], job.gap_open), less(f_up[c], job.gap_ext),
-                       less(e_up[c], job.gap_open));
+      if (band_holds(b, kind, i + 1, j))
+        e_row[c] = best3(less(a_row[c-1], job.gap_open), less(e_row[c-1], job.gap_ext),
+                         less(f_row[c-1], job.gap_open));
+      if (band_holds(b, kind, i, j + 1))
+        f_row[c] = best3(less(a_up[c], job.gap_open), less(f_up[c], job.gap_ext),
+                         less(e_up[c], job.gap_open));
     end
     a_up = a_row;
     e_up = e_row;
@@ -484,10 +489,10 @@ endfunction
 // (24 on the left, so that at least 9 aligned pairs on the far diagonal pay
 // for the two gaps and at least 10 rows after them keep the end at (N, N)).
 // Right edge: a deletion at the top row of strip 1 and an insertion after
-// 47 - gap more rows put the insertion on the last column of strip 1's window
-// (N - 16), and one more row puts it a column past. Left edge: an insertion
-// from column N - 47 reaches strip 0, whose window starts there, and one from
-// column N - 48 takes a cell a column before it.
+// 46 - gap more rows put the insertion's cells on the last column of strip 1's
+// window (N - 16), and one more row puts them a column past. Left edge: an
+// insertion after column N - 48 takes cells of column N - 47 in strip 0, whose
+// window starts there, and one after column N - 49 takes cells a column before.
 task automatic test_traceback_staircase();
   uv_job job;
   string kinds[4] = '{"right edge inside", "right edge outside", "left edge inside",
@@ -517,8 +522,8 @@ task automatic test_traceback_staircase();
       longint diagonal;
       longint staircase;
       longint widened;
-      if (p < 2) void'(add_raised_copy(job, job.qlen - 63, gap, 47 + outside - gap));
-      else void'(add_sunk_copy(job, job.qlen - 47 - outside, gap, rand_range(9, 37 - gap)));
+      if (p < 2) void'(add_raised_copy(job, job.qlen - 63, gap, 46 + outside - gap));
+      else void'(add_sunk_copy(job, job.qlen - 48 - outside, gap, rand_range(9, 37 - gap)));
       job.run_model();
       k = job.find_result(job.seqs.size() - 1, 0);
       x = model_header(job, k);
