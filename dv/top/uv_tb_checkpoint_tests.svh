@@ -132,29 +132,30 @@ function automatic longint unsigned pair_need(uv_job job, int k, output band_t b
   end else begin
     checkpoints = band_checkpoints(b, words);
     own = boundary_bytes(len) + checkpoints * checkpoint_bytes(len);
-    check(
-        checkpoints == uv_model_band_checkpoints(b.is, b.js, b.ie, b.je) &&
-          words == uv_model_band_strip_word(b.is, b.js, b.ie, b.je, band_strips(b)), $sformatf(
-        "%s: pair (%0d, %0d) to (%0d, %0d) has %0d words and %0d checkpoints, the model %0d and %0d",
-        job.name,
-        b.is,
-        b.js,
-        b.ie,
-        b.je,
-        words,
-        checkpoints,
-        uv_model_band_strip_word(
-            b.is, b.js, b.ie, b.je, band_strips(b)
-        ),
-        uv_model_band_checkpoints(
-            b.is, b.js, b.ie, b.je
-        )
-        ));
+    check(checkpoints == uv_model_band_checkpoints(b.is, b.js, b.ie, b.je
+          ) && words == uv_model_band_strip_word(b.is, b.js, b.ie, b.je, band_strips(b)), $sformatf(
+          "%s: pair (%0d, %0d) to (%0d, %0d) has %0d words and %0d checkpoints, the model %0d and %0d",
+          job.name,
+          b.is,
+          b.js,
+          b.ie,
+          b.je,
+          words,
+          checkpoints,
+          uv_model_band_strip_word(
+              b.is, b.js, b.ie, b.je, band_strips(b)
+          ),
+          uv_model_band_checkpoints(
+              b.is, b.js, b.ie, b.je
+          )
+          ));
   end
   check(need == longint'(own), $sformatf(
         "%s: scratch need of index %0d is %0d, the model gives %0d",
         job.name,
-        job.result_field(k, "index"),
+        job.result_field(
+            k, "index"
+        ),
         own,
         need
         ));
@@ -164,7 +165,7 @@ endfunction
 // Largest need over the traced pairs of a job
 function automatic longint unsigned staircase_need(uv_job job);
   longint unsigned need = 4096;
-  uv_trace_check traced = new(job, job.tb_sel);
+  uv_trace_check   traced = new(job, job.tb_sel);
   foreach (traced.traced[k]) begin
     band_t b;
     int checkpoints;
@@ -187,21 +188,24 @@ function automatic void check_band_rules();
     if (n < narrowest) narrowest = n;
     if (n > widest) widest = n;
   end
-  check(b.dl == -516 && b.dh == 16 && band_strips(b) == 16 && narrowest == 536 && widest == 564 &&
-            words == 10052 && checkpoints == 4 &&
-            boundary_bytes(1000) + checkpoints * checkpoint_bytes(1000) == 24 * 1024, $sformatf(
+  check(b.dl == -516 && b.dh == 16 && band_strips(b
+        ) == 16 && narrowest == 536 && widest == 564 && words == 10052 && checkpoints == 4 &&
+            boundary_bytes(
+        1000) + checkpoints * checkpoint_bytes(1000) == 24 * 1024, $sformatf(
         "band rules: (501, 1) to (1000, 1000) gives dl %0d dh %0d, %0d strips of %0d to %0d columns, %0d words, %0d checkpoints",
         b.dl,
         b.dh,
-        band_strips(b),
+        band_strips(
+            b
+        ),
         narrowest,
         widest,
         words,
         checkpoints
         ));
   b = band_of(1, 1, 40, 40);
-  check(band_holds(b, BandStaircase, 9, 40) && !band_holds(b, BandDiagonal, 9, 40) &&
-            band_holds(b, BandStaircase, 8, 24) && !band_holds(b, BandStaircase, 8, 25),
+  check(band_holds(b, BandStaircase, 9, 40) && !band_holds(b, BandDiagonal, 9, 40) && band_holds(
+        b, BandStaircase, 8, 24) && !band_holds(b, BandStaircase, 8, 25),
         "band rules: the staircase of (1, 1) to (40, 40) does not hold (9, 40) and (8, 24) alone");
 endfunction
 
@@ -259,17 +263,28 @@ function automatic longint banded_best(uv_job job, int k, band_t b, band_kind_e 
         if (i == b.is && j == b.js) begin
           a = pair_score(job, job.query[i-1], db[j-1]);
         end else begin
-          longint incoming = (c > 1 && i > b.is) ? best3(a_up[c-1], e_up[c-1], f_up[c-1]) : Unreached;
+          longint incoming = (c > 1 && i > b.is) ? best3(
+              a_up[c-1], e_up[c-1], f_up[c-1]
+          ) : Unreached;
           if (incoming > Unreached) a = incoming + pair_score(job, job.query[i-1], db[j-1]);
         end
       end
       a_row[c] = a;
       if (band_holds(b, kind, i + 1, j))
-        e_row[c] = best3(less(a_row[c-1], job.gap_open), less(e_row[c-1], job.gap_ext),
-                         less(f_row[c-1], job.gap_open));
+        e_row[c] = best3(
+            less(
+                a_row[c-1], job.gap_open
+            ),
+            less(
+                e_row[c-1], job.gap_ext
+            ),
+            less(
+                f_row[c-1], job.gap_open)
+        );
       if (band_holds(b, kind, i, j + 1))
-        f_row[c] = best3(less(a_up[c], job.gap_open), less(f_up[c], job.gap_ext),
-                         less(e_up[c], job.gap_open));
+        f_row[c] = best3(
+            less(a_up[c], job.gap_open), less(f_up[c], job.gap_ext), less(e_up[c], job.gap_open)
+        );
     end
     a_up = a_row;
     e_up = e_row;
@@ -293,7 +308,8 @@ endfunction
 // Random query without N, so that every residue of a copy scores the match
 function automatic void plain_query(uv_job job, int len);
   job.random_query(len);
-  if (Nucleotide) foreach (job.query[k]) if (job.query[k] == 4) job.query[k] = 8'($urandom_range(3));
+  if (Nucleotide)
+    foreach (job.query[k]) if (job.query[k] == 4) job.query[k] = 8'($urandom_range(3));
 endfunction
 
 function automatic uv_sequence add_residues(uv_job job, byte unsigned residues[$]);
@@ -304,8 +320,7 @@ endfunction
 
 // Copy of the query with random flanks and gap random residues after its
 // first head residues, so its path has one long deletion
-function automatic uv_sequence add_deleted_copy(uv_job job, int lead, int head, int gap,
-                                                int trail);
+function automatic uv_sequence add_deleted_copy(uv_job job, int lead, int head, int gap, int trail);
   byte unsigned residues[$];
   repeat (lead) residues.push_back(job.random_residue());
   for (int k = 0; k < head; k++) residues.push_back(job.query[k]);
@@ -325,11 +340,12 @@ function automatic uv_job checkpoint_job(string name, int rows, int gap);
   uv_job job = new_job(name);
   plain_scores(job);
   plain_query(job, rows);
-  job.gap_open = rand_range(4, 10);
-  job.gap_ext = 0;
+  job.gap_open  = rand_range(4, 10);
+  job.gap_ext   = 0;
   job.threshold = 200;
-  void'(add_deleted_copy(job, rand_range(0, 40), rand_range(rows / 3, 2 * rows / 3), gap,
-                         rand_range(0, 40)));
+  void'(add_deleted_copy(
+      job, rand_range(0, 40), rand_range(rows / 3, 2 * rows / 3), gap, rand_range(0, 40)
+  ));
   add_short_sequences(job, 3);
   return job;
 endfunction
@@ -370,9 +386,11 @@ endtask
 
 // Writes of a job, up to its completion entry, that land outside its
 // scratch area, its ring and, for a query of several strips, the spill area
-function automatic void check_writes_inside(uv_job job, int unsigned since,
-                                            longint unsigned scratch_lo, longint unsigned scratch_bytes);
-  int unsigned last_cycle = aw_done_cycle.exists(job.ring_addr) ? aw_done_cycle[job.ring_addr] : cycle;
+function automatic void check_writes_inside(
+    uv_job job, int unsigned since, longint unsigned scratch_lo, longint unsigned scratch_bytes);
+  int unsigned last_cycle = aw_done_cycle.exists(
+      job.ring_addr
+  ) ? aw_done_cycle[job.ring_addr] : cycle;
   longint unsigned ring_hi = job.ring_addr + SlotBytes * job.ring_size;
   int outside = 0;
   foreach (aw_log[k]) begin
@@ -495,8 +513,12 @@ endfunction
 // window starts there, and one after column N - 49 takes cells a column before.
 task automatic test_traceback_staircase();
   uv_job job;
-  string kinds[4] = '{"right edge inside", "right edge outside", "left edge inside",
-                      "left edge outside"};
+  string kinds[4] = '{
+      "right edge inside",
+      "right edge outside",
+      "left edge inside",
+      "left edge outside"
+  };
   int built[4];
   int bands_before;
   int headers_before;
@@ -505,8 +527,8 @@ task automatic test_traceback_staircase();
   job = new_job("staircase band edges");
   plain_scores(job);
   plain_query(job, rand_range(80, 120));
-  job.gap_open = Nucleotide ? rand_range(10, 14) : rand_range(4, 8);
-  job.gap_ext = 1;
+  job.gap_open  = Nucleotide ? rand_range(10, 14) : rand_range(4, 8);
+  job.gap_ext   = 1;
   job.threshold = 100;
   if (Nucleotide) job.nscore = -10;
   add_short_sequences(job, 2);
@@ -566,16 +588,21 @@ task automatic test_traceback_staircase();
   foreach (kinds[p]) begin
     expected_t x = model_header(job, job.find_result(built[p], 0));
     check(x.band == p % 2, $sformatf(
-          "%s: the model gives BAND %0d to the %s pair (sequence %0d)", job.name, x.band, kinds[p],
-          built[p]));
+          "%s: the model gives BAND %0d to the %s pair (sequence %0d)",
+          job.name,
+          x.band,
+          kinds[p],
+          built[p]
+          ));
   end
   set_scratch(staircase_need(job));
   bands_before   = uv_trace_check::bands;
   headers_before = uv_trace_check::headers;
   run_traced_job(job, rand_range(0, 3));
-  check(uv_trace_check::headers - headers_before == 4, $sformatf(
-        "%s: %0d transcripts checked, expected 4", job.name, uv_trace_check::headers - headers_before
-        ));
+  check(
+      uv_trace_check::headers - headers_before == 4, $sformatf(
+      "%s: %0d transcripts checked, expected 4", job.name, uv_trace_check::headers - headers_before
+      ));
   check(uv_trace_check::bands - bands_before == 2, $sformatf(
         "%s: %0d band exits, expected 2", job.name, uv_trace_check::bands - bands_before));
   note($sformatf("traceback cover: %s", trace_cover()));
@@ -606,8 +633,11 @@ task automatic test_traceback_checkpoints();
     since = cycle;
     run_traced_job(job, round * 2, 6_000_000);
     check(slot_writes_seen > 0 && slot_reads_seen > 0, $sformatf(
-          "%s: %0d writes and %0d reads of the checkpoint slots", job.name, slot_writes_seen,
-          slot_reads_seen));
+          "%s: %0d writes and %0d reads of the checkpoint slots",
+          job.name,
+          slot_writes_seen,
+          slot_reads_seen
+          ));
     check_writes_inside(job, since, scratch_base, need + 4096 * round);
   end
   note($sformatf("traceback cover: %s", trace_cover()));
@@ -637,8 +667,9 @@ task automatic test_traceback_checkpoint_abort();
   for (int round = 0; round < 2; round++) begin
     bit write = round == 0;
     string what = channel_name(write);
-    uv_job job = checkpoint_job($sformatf("abort in a checkpoint %s", what), rand_range(96, 128),
-                                rand_range(1000, 1200));
+    uv_job job = checkpoint_job(
+        $sformatf("abort in a checkpoint %s", what), rand_range(96, 128), rand_range(1000, 1200)
+    );
     band_t b;
     int checkpoints;
     int words;
@@ -666,8 +697,10 @@ task automatic test_traceback_checkpoint_abort();
     waited = cycle;
     target = rand_range(1, 4);
     while ((write ? slot_writes_seen : slot_reads_seen) < target && cycle - waited < 4_000_000 &&
-           !aw_done_cycle.exists(job.ring_addr))
-      @(posedge clk);
+           !aw_done_cycle.exists(
+        job.ring_addr
+    ))
+    @(posedge clk);
     abort(q);
     open = slot_bursts_open(write);
     check(open > 0, $sformatf(
@@ -752,8 +785,9 @@ task automatic test_traceback_scratch_need();
     job = checkpoint_job("scratch a page short", 64, rand_range(1000, 1300));
     void'(prepare_single_pair(job, b, checkpoints, words, need));
     len = job.seqs[0].len;
-    check(band_strips(b) == 2 && checkpoints == 1 && words > DirectionWindow &&
-              words <= 2 * DirectionWindow, $sformatf(
+    check(band_strips(b
+          ) == 2 && checkpoints == 1 && words > DirectionWindow && words <= 2 * DirectionWindow,
+          $sformatf(
           "%s: %0d strips, %0d words, %0d checkpoints, expected 2 strips, 2 windows and one checkpoint",
           job.name,
           band_strips(
@@ -807,14 +841,16 @@ function automatic uv_sequence add_copy_along(uv_job job, int runs_op[$], int ru
   byte unsigned residues[$];
   int row = 0;
   for (int k = 1; k < job.qlen; k++)
-    while (job.query[k] == job.query[k-1]) job.query[k] = 8'($urandom_range(Nucleotide ? 3 : 19));
+  while (job.query[k] == job.query[k-1]) job.query[k] = 8'($urandom_range(Nucleotide ? 3 : 19));
   foreach (runs_op[r]) begin
     for (int step = 0; step < runs_len[r]; step++) begin
       if (runs_op[r] == 0) residues.push_back(job.query[row]);
       if (runs_op[r] == 2) begin
         byte unsigned other;
-        do other = job.random_residue();
-        while ((row > 0 && other == job.query[row-1]) || (row < job.qlen && other == job.query[row]));
+        do
+        other = job.random_residue();
+        while ((row > 0 && other == job.query[row-1]) ||
+               (row < job.qlen && other == job.query[row]));
         residues.push_back(other);
       end
       if (runs_op[r] != 2) row++;
@@ -841,8 +877,8 @@ task automatic test_traceback_long_transcript();
     expected_t x;
     job = new_job("transcript of more than 512 runs");
     plain_scores(job);
-    job.gap_open = Nucleotide ? 4 : 6;
-    job.gap_ext = 1;
+    job.gap_open  = Nucleotide ? 4 : 6;
+    job.gap_ext   = 1;
     job.threshold = 200;
     zigzag_runs(rand_range(270, 300), runs_op, runs_len);
     foreach (runs_op[r]) if (runs_op[r] != 2) rows += runs_len[r];
@@ -853,8 +889,8 @@ task automatic test_traceback_long_transcript();
     x = model_header(job, k);
     uv_model_clear_runs();
     foreach (runs_op[r]) uv_model_add_run(runs_op[r], runs_len[r]);
-    violations = uv_model_rescore(job.model, k, 1, 1, job.qlen, job.seqs[0].len, BandMargin,
-                                  rescored);
+    violations =
+        uv_model_rescore(job.model, k, 1, 1, job.qlen, job.seqs[0].len, BandMargin, rescored);
     found = x.status == 0 && !x.limit && !x.band && x.start_row == 1 && x.start_col == 1 &&
         x.end_row == job.qlen && x.end_col == job.seqs[0].len && violations == 0 &&
         rescored == x.score && runs_op.size() > 512;

@@ -901,10 +901,12 @@ module tb_traceback
   bit sweep_since_write;
 
   function automatic void dir_reset(expected_t x);
-    int strips = x.start_row == 0 ? 0 :
-        uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
-    int total = strips == 0 ? 0 :
-        uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips);
+    int strips = x.start_row == 0 ? 0 : uv_model_band_strips(
+        x.start_row, x.start_col, x.end_row, x.end_col
+    );
+    int total = strips == 0 ? 0 : uv_model_band_strip_word(
+        x.start_row, x.start_col, x.end_row, x.end_col, strips
+    );
     dir_strip_word.delete();
     dir_strip_width.delete();
     dir_strip_rows.delete();
@@ -915,8 +917,8 @@ module tb_traceback
       int last_col;
       uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, t, top, bottom,
                            first_col, last_col);
-      dir_strip_word.push_back(
-          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t));
+      dir_strip_word.push_back(uv_model_band_strip_word(
+                               x.start_row, x.start_col, x.end_row, x.end_col, t));
       dir_strip_width.push_back(last_col - first_col + 1);
       dir_strip_rows.push_back(bottom - top + 1);
     end
@@ -943,7 +945,10 @@ module tb_traceback
     dir_first_done = 1'b1;
     check(dir_first_writes == dir_total, $sformatf(
           "%s: the first banded run writes %0d direction words, the band has %0d",
-          current.name, dir_first_writes, dir_total));
+          current.name,
+          dir_first_writes,
+          dir_total
+          ));
   endfunction
 
   // Lanes of word w that hold cells of the band
@@ -1034,8 +1039,11 @@ module tb_traceback
       rerun_windows = windows;
       reruns[$].window = windows[0];
       reruns[$].candidates = windows.size();
-      reruns[$].cells += $countones(cell_lanes(windows[0] * DirWindowWords + addr)) /
-          $bits(uv_tb_dir_t);
+      reruns[$].cells += $countones(
+          cell_lanes(windows[0] * DirWindowWords + addr)
+      ) / $bits(
+          uv_tb_dir_t
+      );
       return;
     end
 
@@ -1051,7 +1059,9 @@ module tb_traceback
                word,
                data,
                word < dir_total ? first_words[word] : 'x,
-               word < dir_total ? cell_lanes(word) : '0
+               word < dir_total ? cell_lanes(
+                   word
+               ) : '0
                ));
     rerun_windows = '{rerun_windows[0]};
     reruns[$].window = rerun_windows[0];
@@ -1082,8 +1092,8 @@ module tb_traceback
   function automatic int strip_of_word(expected_t x, int word);
     int strips = uv_model_band_strips(x.start_row, x.start_col, x.end_row, x.end_col);
     for (int t = strips - 1; t > 0; t--)
-      if (uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t) <= word)
-        return t;
+    if (uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t) <= word)
+      return t;
     return 0;
   endfunction
 
@@ -1120,8 +1130,8 @@ module tb_traceback
           "%s: %0d direction writes out of order", job.name, dir_order_errors));
     if (dir_first_writes != dir_total) return 0;
     if (dir_total > DirWindowWords)
-      check(reruns.size() > 0, $sformatf(
-            "%s: %0d direction words and no rerun", job.name, dir_total));
+      check(reruns.size() > 0, $sformatf("%s: %0d direction words and no rerun", job.name, dir_total
+            ));
     foreach (reruns[r]) begin
       longint cycles = longint'(reruns[r].last_write - reruns[r].start + 1);
       longint bound = reruns[r].window < 0 ? 0 : rerun_bound(x, reruns[r].window);
@@ -1149,8 +1159,9 @@ module tb_traceback
                 ));
       end
     end
-    if (check_cycles) check(over == 0, $sformatf(
-          "%s: %0d of %0d reruns above their bound", job.name, over, reruns.size()));
+    if (check_cycles)
+      check(over == 0, $sformatf(
+            "%s: %0d of %0d reruns above their bound", job.name, over, reruns.size()));
     note($sformatf(
          "%s: %0d direction words in the first run, %0d reruns in %0d cycles, bound %0d, %0d cells compared",
          job.name,
@@ -1273,7 +1284,9 @@ module tb_traceback
   // the work list, the records and the first reads
   function automatic int unsigned cycle_limit(uv_job job, int tb_sel);
     uv_trace_check traced = new(job, tb_sel);
-    longint limit = 3 * trace_estimate(job, tb_sel, 1'b1) + 10_000 * (traced.expected_headers() + 2);
+    longint limit = 3 * trace_estimate(
+        job, tb_sel, 1'b1
+    ) + 10_000 * (traced.expected_headers() + 2);
     return limit > 64'(32'hF000_0000) ? 32'hF000_0000 : int'(limit);
   endfunction
 
@@ -2070,8 +2083,8 @@ module tb_traceback
                                    input int end_row, input int end_col);
     plan.start_row = start_row;
     plan.start_col = start_col;
-    plan.end_row = end_row;
-    plan.end_col = end_col;
+    plan.end_row   = end_row;
+    plan.end_col   = end_col;
     plan.ops.delete();
     plan.lens.delete();
   endfunction
@@ -2093,21 +2106,23 @@ module tb_traceback
     int violations;
     check(uv_model_num_results(job.model) == 1, $sformatf(
           "%s: %0d results, the bench plants one pair", job.name, uv_model_num_results(job.model)));
-    check(x.status == 0 && !x.limit && !x.band && x.start_row == plan.start_row &&
+    check(
+        x.status == 0 && !x.limit && !x.band && x.start_row == plan.start_row &&
             x.start_col == plan.start_col && x.end_row == plan.end_row &&
-            x.end_col == plan.end_col, $sformatf(
-          "%s: the model traces (%0d, %0d) to (%0d, %0d) with BAND %0d, planted (%0d, %0d) to (%0d, %0d)",
-          job.name,
-          x.start_row,
-          x.start_col,
-          x.end_row,
-          x.end_col,
-          x.band,
-          plan.start_row,
-          plan.start_col,
-          plan.end_row,
-          plan.end_col
-          ));
+            x.end_col == plan.end_col,
+        $sformatf(
+        "%s: the model traces (%0d, %0d) to (%0d, %0d) with BAND %0d, planted (%0d, %0d) to (%0d, %0d)",
+        job.name,
+        x.start_row,
+        x.start_col,
+        x.end_row,
+        x.end_col,
+        x.band,
+        plan.start_row,
+        plan.start_col,
+        plan.end_row,
+        plan.end_col
+        ));
     uv_model_clear_runs();
     foreach (plan.ops[r]) uv_model_add_run(plan.ops[r], plan.lens[r]);
     violations = uv_model_rescore(job.model, 0, x.start_row, x.start_col, x.end_row, x.end_col,
@@ -2187,7 +2202,7 @@ module tb_traceback
     job.gap_ext  = 1;
     set_ends(plan, 1, 1, 999, 1000);
     for (int unit = 0; unit < 200; unit++) begin
-      byte unsigned lead[2];
+      byte unsigned lead [2];
       byte unsigned trail[2];
       foreach (lead[k]) lead[k] = planted_residue();
       foreach (trail[k]) trail[k] = planted_residue();
@@ -2258,10 +2273,10 @@ module tb_traceback
     int total;
     strip_words.delete();
     for (int t = 0; t < strips; t++)
-      strip_words.push_back(
-          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t + 1) -
-          uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t));
-    total = uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips);
+    strip_words.push_back(
+        uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t + 1
+        ) - uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, t));
+    total   = uv_model_band_strip_word(x.start_row, x.start_col, x.end_row, x.end_col, strips);
     windows = (total + DirWindowWords - 1) / DirWindowWords;
   endfunction
 
@@ -2281,7 +2296,8 @@ module tb_traceback
 
   // OPS of the one transcript of the last run
   function automatic int last_ops();
-    foreach (accepted[a]) if (int'(accepted[a][7:0]) == TypeTranscript) return int'(accepted[a][159:128]);
+    foreach (accepted[a])
+    if (int'(accepted[a][7:0]) == TypeTranscript) return int'(accepted[a][159:128]);
     return -1;
   endfunction
 
@@ -2309,8 +2325,14 @@ module tb_traceback
       if (strip_words[t] < narrowest) narrowest = strip_words[t];
       if (strip_words[t] > widest) widest = strip_words[t];
     end
-    note($sformatf("%s: %0d strips of %0d to %0d words, %0d windows", job.name,
-                   strip_words.size(), narrowest, widest, windows));
+    note($sformatf(
+         "%s: %0d strips of %0d to %0d words, %0d windows",
+         job.name,
+         strip_words.size(),
+         narrowest,
+         widest,
+         windows
+         ));
     check(windows >= 16, $sformatf("%s: %0d windows, at least 16 wanted", job.name, windows));
     if (wide)
       check(narrowest > DirWindowWords, $sformatf(
@@ -2342,17 +2364,16 @@ module tb_traceback
       int last_col;
       int row;
       bit on_edge;
-      if (uv_model_band_checkpoint(x.start_row, x.start_col, x.end_row, x.end_col, s) < 0)
-        continue;
+      if (uv_model_band_checkpoint(x.start_row, x.start_col, x.end_row, x.end_col, s) < 0) continue;
       if (below) begin
         uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, s - 1, top, bottom,
                              first_col, last_col);
-        row  = top;
+        row = top;
         on_edge = first_col == top - 16;
       end else begin
         uv_model_band_window(x.start_row, x.start_col, x.end_row, x.end_col, s, top, bottom,
                              first_col, last_col);
-        row  = bottom;
+        row = bottom;
         on_edge = last_col == bottom + 16;
       end
       // The stretch on diagonal 16 takes rows 41 to 1540, on -16 rows 57 to 1556
@@ -2385,7 +2406,12 @@ module tb_traceback
     boundary_pages = int'((uv_model_scratch_bytes(job.seqs[0].len, 0) + PageSize - 1) / PageSize);
     check(windows == 2 && checkpoints == 1 && pages - 1 >= boundary_pages, $sformatf(
           "%s: %0d windows, %0d checkpoints, need %0d pages with %0d for the boundary rows",
-          job.name, windows, checkpoints, pages, boundary_pages));
+          job.name,
+          windows,
+          checkpoints,
+          pages,
+          boundary_pages
+          ));
     note($sformatf("%s: %0d pages, one short", job.name, pages));
     run_trace(job, 1, CodeSpillOverflow, -1, 0, pages - 1, cycles_unused);
     job.name = "scratch at the need";
@@ -2401,8 +2427,8 @@ module tb_traceback
     prepare(job);
     void'(check_planted(job, plan));
     run_trace(job, 1, -1, -1, 0, 0, cycles_unused);
-    check(last_ops() > 512, $sformatf("%s: OPS %0d, the pair needs more than 512", job.name,
-                                      last_ops()));
+    check(last_ops() > 512, $sformatf(
+          "%s: OPS %0d, the pair needs more than 512", job.name, last_ops()));
   endtask
 
   // Cycles of one 1000 x 1000 protein pair from its first sequence read to the
@@ -2421,13 +2447,13 @@ module tb_traceback
     int unsigned cycles;
     case (shape)
       ShapeWidestBand: job = widest_band_pair(name, plan);
-      ShapeManyRuns: job = many_runs_pair(name, plan);
+      ShapeManyRuns:   job = many_runs_pair(name, plan);
       default: begin
         job = new_job(name);
         job.alpha = 20;
         job.blosum_like_matrix();
         job.gap_open = 11;
-        job.gap_ext = 1;
+        job.gap_ext  = 1;
         job.random_query(1000);
         if (shape == ShapeLongGaps) begin
           // Diagonals 0, +120 and +200: two long deletions inside the band
@@ -2453,8 +2479,8 @@ module tb_traceback
     run_watched(job, 1'b1, cycles);
     breakdown_on = 1'b0;
     if (shape == ShapeManyRuns)
-      check(last_ops() > 512, $sformatf("%s: OPS %0d, the pair needs more than 512", name,
-                                        last_ops()));
+      check(last_ops() > 512, $sformatf(
+            "%s: OPS %0d, the pair needs more than 512", name, last_ops()));
     check(first_read_seen, $sformatf("%s: no traceback read after the work list", name));
     check(last_ring_b_cycle > first_read_cycle, $sformatf(
           "%s: no ring write after the first read", name));
@@ -2504,12 +2530,13 @@ module tb_traceback
 
   task automatic run_longest(int rows, int cols);
     planted_t plan;
-    uv_job job = deletion_pair($sformatf("longest %0d x %0d", rows, cols), rows, cols - rows, 3, plan);
+    uv_job job = deletion_pair(
+        $sformatf("longest %0d x %0d", rows, cols), rows, cols - rows, 3, plan
+    );
     longint bound;
     int unsigned cycles;
-    bound = longint'(real'(LongestCycles) *
-        (real'(rows) * cols + band_cells(rows, cols)) /
-        (real'(LongestRows) * LongestCols + band_cells(LongestRows, LongestCols)));
+    bound = longint'(real'(LongestCycles) * (real'(rows) * cols + band_cells(rows, cols)) /
+                     (real'(LongestRows) * LongestCols + band_cells(LongestRows, LongestCols)));
     prepare(job);
     void'(check_planted(job, plan));
     rec_ready_pct = 100;
@@ -2519,7 +2546,10 @@ module tb_traceback
     cycles = last_ring_b_cycle - first_read_cycle;
     note($sformatf(
          "traceback cycles %s: %0d from the first sequence read to the last record's B, bound %0d",
-         job.name, cycles, bound));
+         job.name,
+         cycles,
+         bound
+         ));
     check(cycles <= bound, $sformatf("%s: %0d cycles, above %0d", job.name, cycles, bound));
     rec_ready_pct = 70;
   endtask
