@@ -214,3 +214,53 @@ DR-18 major    Banded pass of a 1000 x 1000     The strip's bottom row stays on 
                                                                                  strips with every read at 200
                                                                                  cycles
 ===== ======== ================================ ================================ ==================================
+
+Review of the banded pass and the array share
+---------------------------------------------
+
+The traceback engine was revised again to take the band as a column window per
+strip, to rerun the banded pass from checkpoints, to walk once per pair and to
+meet the protein array share. The revised plan was reviewed in the same way.
+
+===== ======== ================================ ================================ ==================================
+Id    Severity Failing case                     Fix                              Checked by
+===== ======== ================================ ================================ ==================================
+DR-19 major    Protein build with 110 um^2      Budget the engine's control at   ``make element_area`` (the
+               traceback elements and the       about 1,500 um^2 and name its    element), ``make engine_timing``
+               engine's control of about 3,000  cuts by submodule, the other     (the engine by submodule) and
+               um^2: the engine is about 6,500  units at their budgets, and      ``make synth-protein
+               um^2, and the array share stays  shrink the macros that the       area-protein`` (the share before
+               near 61% even with every other   checkpoints and the single walk  placement). The share after
+               unit at its budget               allow                            placement is not measured yet,
+                                                                                 because this design has not been
+                                                                                 placed
+DR-20 major    L = 512, alignment from (1, 1)   Scratch need of B + C x R, with  Every seed of
+               to (502, 512): two windows, so   C the checkpoint strips, checked ``traceback_<build>`` (a 64 x
+               a checkpoint row goes to the     after the reverse pass and       1,114 pair of two windows with a
+               scratch area while the need was  before the first checkpoint      scratch area one page short of
+               stated as 8 x L, and the job     write                            the need and exactly at it),
+               ends with SPILL_OVERFLOW or                                       ``traceback_seek`` (the strip walk
+               writes past the area                                              that counts C, against the
+                                                                                 specification's formula) and
+                                                                                 ``top_<build>_traceback_scratch_need``
+DR-21 major    1000 x 1000 pair from (501, 1)   Band strips wider than the row   ``make traceback_cycles`` with the
+               to (1000, 1000): windows of      buffer use the full passes'      widest band of a 1000 x 1000
+               about 564 columns go wholly      split, the first 128 beats on    pair, read latency random up to
+               through the scratch area at 200  chip and the rest read ahead     200 cycles, failing above 100,000
+               to 400 cycles a strip switch,    from the boundary area
+               about 106,000 cycles in all
+DR-22 major    A transcript of more than 512    One walk per pair. Operation     ``make traceback_cycles`` with a
+               runs: a second walk recomputes   records go out as they fill, and 1000 x 1000 pair of 799 runs,
+               every window, 103,000 to         the header last into a slot      every seed of
+               112,000 cycles for a 1000 x      reserved for it ahead of them.   ``traceback_<build>`` (header and
+               1000 pair                        The run RAM goes                 every record of that pair) and
+                                                                                 ``top_<build>_traceback_long_transcript``
+DR-23 major    A rerun from a checkpoint that   The checkpoint is the whole      ``make traceback_windows``: bands
+               holds only the window's columns: bottom row of the strip above,   of 20 and 21 windows with strips
+               the cell at the window's edge    which the checkpoint strip takes narrower and wider than a window,
+               takes its diagonal from the      as its top row in every run      and two pairs whose path follows
+               column beyond it, which the                                       the band's edge across checkpoint
+               rerun sets to the floor, so the                                   strips. Every rerun write is
+               walk follows bits that do not                                     compared with the first run's
+               score S                                                           word for the same cells
+===== ======== ================================ ================================ ==================================

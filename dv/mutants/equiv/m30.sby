@@ -10,15 +10,13 @@ depth 2
 smtbmc
 
 [script]
-read_slang -D SYNTHESIS --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_ram_pkg.sv uv_ram_1r1w.sv uv_traceback_walk.sv uv_traceback_walk_m30.sv m30_miter.sv equiv_first_step_stub.sv --top m30_miter
+read_slang -D SYNTHESIS --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_traceback_walk.sv uv_traceback_walk_m30.sv m30_miter.sv equiv_first_step_stub.sv --top m30_miter
 read_verilog -formal -overwrite equiv_first_step.v
 prep -top m30_miter
 
 [files]
 $EQUIV_RTL/common/uv_assert.svh
 $EQUIV_RTL/uv_pkg.sv
-$EQUIV_RTL/common/uv_ram_pkg.sv
-$EQUIV_RTL/common/uv_ram_1r1w.sv
 $EQUIV_RTL/uv_traceback_walk.sv
 $EQUIV_MUTANT/uv_traceback_walk_m30.sv
 m30_miter.sv

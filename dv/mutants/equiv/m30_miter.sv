@@ -7,8 +7,6 @@ module m30_miter
     input logic flush_i,
 
     input logic                      start_i,
-    input logic                      emit_i,
-    input logic                      fresh_i,
     input uv_tb_pass_t               pass_i,
     input logic        [TbWordW-1:0] words_i,
     input logic                      rerun_done_i,
@@ -39,8 +37,6 @@ module m30_miter
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .start_i     (start_i),
-      .emit_i      (emit_i),
-      .fresh_i     (fresh_i),
       .pass_i      (pass_i),
       .words_i     (words_i),
       .done_o      (original.done),
@@ -63,8 +59,6 @@ module m30_miter
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .start_i     (start_i),
-      .emit_i      (emit_i),
-      .fresh_i     (fresh_i),
       .pass_i      (pass_i),
       .words_i     (words_i),
       .done_o      (mutant.done),
@@ -87,7 +81,6 @@ module m30_miter
   // Walk registers with reset
   `SAME(state, state_q)
   `SAME(cell_state, cell_q)
-  `SAME(emit, emit_q)
   `SAME(forced, forced_q)
   `SAME(pass, pass_q)
   `SAME(strip, strip_q)
@@ -103,45 +96,21 @@ module m30_miter
   `SAME(runs, runs_q)
   `SAME(slot, slot_q)
   `SAME(send, send_q)
-  `SAME(kept, kept_q)
-  `SAME(replay, replay_q)
 
   // Record being filled
   `START(ops, ops_q)
 
-  // The run RAM's ports are equal in both copies, and both copies use the
-  // same RAM module with equal power-up contents, so its read data is equal
-  // too. We assume that read data rather than compare all 512 words, because
-  // a hierarchical reference to the words turns the array into flops with a
-  // quadratic write decoder that the solver does not finish. This is sound.
-  // Up to the first cycle in which any assertion fails, the RAM inputs of the
-  // two copies have been equal in every earlier cycle, so two real RAMs give
-  // equal read data there and the failing trace satisfies the assumption.
-  `SAME(run_write, u_runs.wr_en_i)
-  `SAME(run_write_address, u_runs.wr_addr_i)
-  `SAME(run_write_data, u_runs.wr_data_i)
-  `SAME(run_read, u_runs.rd_en_i)
-  `SAME(run_read_address, u_runs.rd_addr_i)
-
-  always_comb begin
-    assume (u_original.u_runs.rd_data_o == u_mutant.u_runs.rd_data_o);
-  end
-
   `undef SAME
   `undef START
 
-  // The mutated register may differ only while the walk is idle and has kept
-  // no run count yet. kept_q resets to all ones, so the first start is never
-  // a replay and loads row_q in both copies, and nothing reads row_q in
-  // StIdle.
+  // The mutated register may differ only while the walk is idle, and every
+  // start loads it
   logic row_same;
-  logic idle_no_count;
 
   assign row_same = (u_original.row_q == u_mutant.row_q);
-  assign idle_no_count = u_original.idle_o && (u_original.kept_q == '1);
 
   always_comb begin
-    row : assert (row_same || idle_no_count);
+    row : assert (row_same || u_original.idle_o);
   end
 
 endmodule
