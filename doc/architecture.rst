@@ -235,28 +235,11 @@ two-stream scheme needs, and 26.5 um^2 of logic. The worst path is step two of t
 last element, whose own column maximum merge follows the three-way maximum.
 
 The same target maps one traceback element (``uv_tb_pe``) of each build and
-times a chain of four of them. A column slot carries only what the next element
-reads: the residue code, the band as the first element inside it and the one
-past the last, H, F and the column's best diagonal term with its element. The
-protein element holds no substitution row. It registers the score that array
-element e selects for it (see below), and the nucleotide element keeps its
-3-bit query code. The floor of the anchored passes is a mode bit rather than a
-16-bit operand. The datapath flops are clocked through an advance gate per
-element, as in the array.
-
-=============================== ============ ============
-Traceback element               Protein      Nucleotide
-=============================== ============ ============
-Area before placement           183.17 um^2  183.96 um^2
-Flops                           187          181
-Worst setup slack, register to  684.4 ps     708.5 ps
-register
-=============================== ============ ============
-
-The figures are from ``make element_area`` on this design. The element was
-299.66 um^2 (protein) and 211.19 um^2 (nucleotide) before the rows were
-borrowed and the floor became a mode, against the target of 110 um^2 in both
-builds.
+times a chain of four of them. Its arithmetic, link codings and figures are
+described with the traceback engine (Traceback engine, Element). In short, it
+is built on the same adder and majority cells as the array element and comes
+to 99.70 um^2 (protein) and 102.10 um^2 (nucleotide) before placement, against
+the target of 110 um^2.
 
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
 residue. A nucleotide row is just the 3-bit query code, and the score is picked

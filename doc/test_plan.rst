@@ -302,9 +302,9 @@ Traceback tests
 The top-level traceback tests run in both builds. Except for
 ``traceback_limit``, their queries have at most P residues, so they do not
 depend on strips. Each job sets the scratch registers
-to exactly the need of its longest traced sequence (8 bytes per residue rounded
-up to 4 KB), or one page more, and sizes its ring for the hits, the list and
-every transcript.
+to exactly the need of its largest traced pair (B + C x R of the interface
+specification, Scratch area, from the model), or one page more, and sizes its
+ring for the hits, the list and every transcript.
 
 ======================= ===========================================================
 Test                    Covers
@@ -364,6 +364,32 @@ Test                    Covers
                         random sequences, on both strands in the nucleotide
                         build. The ``HITS`` counter must equal the model's count,
                         and a small traced job on another queue then runs
+``traceback_staircase`` Four pairs built on the edges of the staircase band: a
+                        path through a cell of the window that lies outside the
+                        old diagonal band (traced), one column past the window's
+                        right edge (``BAND``), just inside its left edge (traced)
+                        and one column before it (``BAND``). Each pair is checked
+                        by the test's own band search and by the model first
+``traceback_``          Two pairs of 128 to 160 rows with 1,000 to 1,300 deleted
+``checkpoints``         residues (3 to 6 windows, 2 to 5 checkpoints), with the
+                        scratch area exactly at the need and one page over. The
+                        checkpoint slots must be written and read, and nothing
+                        may be written outside the job's areas
+``traceback_``          Abort while a checkpoint write burst is open, then while a
+``checkpoint_abort``    checkpoint read is in flight, with slow responses. The job
+                        ends with ``ABORTED``, no valid records and ``ERR_INFO``
+                        naming it, and a traced job on another queue follows
+``traceback_``          SLVERR, then DECERR, on a write or a read of a checkpoint
+``checkpoint_write_``   slot (SCR + B + c x R). The job ends with ``BUS_ERROR``
+``errors``, ``..._read_ and ``ERR_INFO`` client 9 or 6, and a traced job on
+``errors``              another queue follows
+``traceback_scratch_``  A 64-row pair of two windows and one checkpoint, with the
+``need``                scratch area one page short of B + R (``SPILL_OVERFLOW``,
+                        nothing written outside the area or into the slot), then
+                        exactly at it (traced)
+``traceback_long_``     About 1,100 rows of alternating single insertions and
+``transcript``          deletions, 541 to 601 runs, read latency of 1 to 200
+                        cycles. The transcript must have more than 512 runs
 ======================= ===========================================================
 
 Every traceback test checks each queue's ``Q_DONE`` again 2,000 cycles after its

@@ -32,12 +32,13 @@ task automatic set_scratch(longint unsigned bytes);
   reg_write(RegScrSize, 32'(bytes));
 endtask
 
+// Scratch need of the job's largest traced pair, with its checkpoints
 function automatic longint unsigned scratch_need(uv_job job);
   longint unsigned need = 4096;
   uv_trace_check   traced = new(job, job.tb_sel);
   foreach (traced.traced[k]) begin
-    longint unsigned len = job.seqs[job.result_field(k, "index")].len;
-    if ((8 * len + 4095) / 4096 * 4096 > need) need = (8 * len + 4095) / 4096 * 4096;
+    longint unsigned pair = longint'(uv_model_scratch_need(job.model, k));
+    if (pair > need) need = pair;
   end
   return need;
 endfunction

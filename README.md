@@ -57,16 +57,19 @@ What works today, and is exercised by `make test`:
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
   in both builds, with its unit bench and top-level tests in `make test`. In
-  the protein build it borrows the substitution rows of array elements 0 to 31,
-  and a strip's bottom row stays on chip when the sequence has at most 512
-  residues.
+  the protein build it borrows the substitution rows of array elements 0 to 31.
+  The band is a column window per strip of 32 rows. Reruns of the banded pass
+  start from checkpoints in the scratch area, whose need is checked before the
+  banded pass. The first 512 columns of every strip's bottom row stay on chip,
+  and each pair is walked once, with its header written last into a slot
+  reserved for it.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, `uv_protein.f` and `uv_nucleotide.f` file lists, `common/` shared blocks and cell wrappers |
-| `dv/` | Testbenches: `array/`, `dma/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
+| `dv/` | Testbenches: `array/`, `dma/`, `seek/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
 | `formal/` | SymbiYosys proofs and their harnesses |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `test_plan.rst` |
 | `syn/` | Elaboration checks, element area, synthesis, timing, area and layout reports for the OpenROAD flow, and the netlist simulation |
@@ -97,7 +100,9 @@ make layout-report-<build> layout-report-<build>-small  # figures of a finished 
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
-make traceback_cycles   # 1000 x 1000 protein traceback cycle count, in make test
+make traceback_cycles   # 1000 x 1000 protein traceback cycle counts, in make test
+make traceback_windows  # bands of many direction windows, reruns against the first run, in make test
+make traceback_longest  # 8,192 x 65,535 pair on the traceback bench (outside CI; LONGEST_ROWS, LONGEST_COLS)
 ```
 
 `.ci/run` installs what it needs, builds every simulator (`make simulators`)
