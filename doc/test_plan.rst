@@ -454,12 +454,17 @@ errors            SLVERR or DECERR on the work list, the query, a traced sequenc
                   scratch reads and scratch writes, each on a query of 96 to 256
                   residues, and a scratch area one page short
                   (``SPILL_OVERFLOW``). After each, ``job_stop_i`` and a clean idle
+scratch need      A 64 x 1,114 pair of two windows and one checkpoint, with the
+                  scratch area one page short of B + C x R (``SPILL_OVERFLOW``
+                  before the banded pass writes anything) and exactly at it
 stop              ``job_stop_i`` 200 to 3,000 cycles into a traceback, then a new run
 built pairs       Gap costs 10 and 1 and fixed scores: a pair whose best path
                   leaves the band, a pair that needs a deletion inside the band,
                   a pair of 670 residues that uses the scratch area and, in the
                   nucleotide build, a hit on the reverse strand. The model must
                   find each case before the run, or the run fails
+many runs         A 1000 x 1000 pair whose every best alignment has 799 runs.
+                  The header's ``OPS`` and every operation record are checked
 long pairs        A query and sequences of up to 2,000 residues
 limit             W against W at +31 per residue, 2,000 by 2,000 (seed alder) or
                   1,100 by 1,100, which must set ``LIMIT``, next to a pair of 1,056
@@ -480,8 +485,8 @@ AXI handshake for 100,000 cycles.
 ``traceback_wide_band`` runs one protein pair kept as a file
 (``dv/tests/cases/traceback_wide_band.txt``): a query of 752 residues whose best
 alignment runs corner to corner over 1,795 columns, so its band is 1,071
-diagonals wide, takes 14 windows of the direction RAM and two walks, and the run
-takes about 589,000 cycles.
+diagonals wide. Its 24 strips take 28,008 direction words, 14 windows with 13
+checkpoints, and its transcript has more than 512 runs.
 
 Protein jobs use random alphabets of 1 to 32 residues and either BLOSUM-like
 matrices or fully random signed 6-bit ones. Nucleotide jobs use random match,
@@ -491,24 +496,41 @@ stretches. A phase can be left out with ``+skip_<phase>`` to reach later ones.
 Traceback cycle figure
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make traceback_cycles`` runs one 1000 x 1000 protein pair twice in the unit
+``make traceback_cycles`` runs four 1000 x 1000 protein pairs in the unit
 testbench: a near-diagonal copy of the query (one residue in ten substituted),
-and a copy with two long deletions (120 and 80 residues, on diagonals 0, +120
-and +200, all inside the band). Reads have latency of 1 to 200 cycles, writes 1
-to 40, with no stalls, and the result writer stand-in is always ready. The
-figure counts from the first AR handshake on read ID 6 outside the work list
-(the first read of the pair's traceback) to the B response of the last record
-write on write ID 2. The target is 100,000 cycles, and the run fails above it.
+a copy with two long deletions (120 and 80 residues, on diagonals 0, +120 and
++200, all inside the band), the widest band a 1000 x 1000 pair can have (an
+alignment from (501, 1) to (1000, 1000)), and a pair built so that every best
+alignment has 799 runs. Reads have latency of 1 to 200 cycles, writes 1 to 40,
+with no stalls, and the result writer stand-in is always ready. The figure
+counts from the first AR handshake on read ID 6 outside the work list (the
+first read of the pair's traceback) to the B response of the last record write
+on write ID 2. The target is 100,000 cycles, and the run fails when any pair is
+above it.
 
 ===================== ====================
 Pair                  Cycles
 ===================== ====================
-Near-diagonal         87,497
-Two long deletions    99,343
+Near-diagonal         86,928
+Two long deletions    88,647
+Widest band           98,316
+799 runs              87,404
 ===================== ====================
 
-Both figures are from ``make traceback_cycles``, which prints the breakdown by
-phase and runs in ``make test``. The transcripts of both pairs are correct.
+The figures are from ``make traceback_cycles``, which prints the breakdown by
+phase and runs in ``make test``. The transcripts of all four pairs are correct.
+
+``make traceback_windows`` runs bands of many direction windows: a pair of
+800 x 2,250 whose strips are narrower than a window (20 windows), one of
+300 x 4,300 whose strips are wider (21 windows), and two pairs of 1,596 x 1,596
+whose paths run on the band's edge across checkpoint strips. The testbench
+logs the first banded run's direction words from the RAM's write port and
+compares every rerun write with the first run's word for the same band cells,
+and it bounds each rerun by its window, its first strip, 100 cycles per strip
+switch, one read latency and the checkpoint row. ``make traceback_longest``
+(outside CI) runs a pair from (1, 1) to (8,192, 65,535) against the
+specification's bound of about 3 x 10^8 cycles, or a smaller pair given by
+``LONGEST_ROWS`` and ``LONGEST_COLS`` against that bound scaled by its area.
 
 Cover points
 ------------
