@@ -73,18 +73,40 @@ module uv_traceback_array
 
   assign row[Pes] = row_i;
 
-  // Pass constants, odd bits inverted
-  logic [GapW-1:0] gap_open;
-  logic [GapW-1:0] gap_ext;
-  logic [SubW-1:0] match;
-  logic [SubW-1:0] mismatch;
-  logic [SubW-1:0] n_score;
+  // Pass constants, odd bits inverted. Each group of elements gets its own
+  // copy, because one register driving all 32 elements took about 800 ps
+  // before buffering. The constants hold for the whole pass, and the rows load
+  // for at least 33 cycles before its first column, so the cycle of delay never
+  // shows. The copies carry keep so that synthesis does not merge them again.
+  localparam int unsigned GroupPes = 4;
+  localparam int unsigned Groups = (Pes + GroupPes - 1) / GroupPes;
 
-  assign gap_open = gap_open_i ^ OddBits[GapW-1:0];
-  assign gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
-  assign match = match_i ^ OddBits[SubW-1:0];
-  assign mismatch = mismatch_i ^ OddBits[SubW-1:0];
-  assign n_score = n_score_i ^ OddBits[SubW-1:0];
+  typedef struct packed {
+    logic            anchored;
+    logic [GapW-1:0] gap_open;
+    logic [GapW-1:0] gap_ext;
+    logic [SubW-1:0] match;
+    logic [SubW-1:0] mismatch;
+    logic [SubW-1:0] n_score;
+  } pass_const_t;
+
+  pass_const_t pass_const;
+
+  assign pass_const.anchored = anchored_i;
+  assign pass_const.gap_open = gap_open_i ^ OddBits[GapW-1:0];
+  assign pass_const.gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
+  assign pass_const.match = match_i ^ OddBits[SubW-1:0];
+  assign pass_const.mismatch = mismatch_i ^ OddBits[SubW-1:0];
+  assign pass_const.n_score = n_score_i ^ OddBits[SubW-1:0];
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    (* keep *) pass_const_t const_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      const_q <= pass_const;
+    end
+  end
 
   // Slot into element 0
   logic [TbScoreW-1:0] h_open_in;
@@ -116,12 +138,12 @@ module uv_traceback_array
         .sub_i       (sub_i[e]),
         .rows_i      (rows_i),
         .sel_code_o  (next_code[e]),
-        .anchored_i  (anchored_i),
-        .gap_open_i  (gap_open),
-        .gap_ext_i   (gap_ext),
-        .match_i     (match),
-        .mismatch_i  (mismatch),
-        .n_score_i   (n_score),
+        .anchored_i  (g_group[e/GroupPes].const_q.anchored),
+        .gap_open_i  (g_group[e/GroupPes].const_q.gap_open),
+        .gap_ext_i   (g_group[e/GroupPes].const_q.gap_ext),
+        .match_i     (g_group[e/GroupPes].const_q.match),
+        .mismatch_i  (g_group[e/GroupPes].const_q.mismatch),
+        .n_score_i   (g_group[e/GroupPes].const_q.n_score),
         .valid_i     (valid[e]),
         .code_i      (code[e]),
         .border_i    (border[e]),
