@@ -1187,37 +1187,36 @@ gives this base and R to the sweep, held for the whole pair.
 Cycles
 ~~~~~~
 
-``make traceback_cycles`` runs two 1000 x 1000 protein pairs on the unit bench
+``make traceback_cycles`` runs four 1000 x 1000 protein pairs on the unit bench
 with read latency random up to 200 cycles and prints where the cycles go, from
 the first sequence read to the B response of the last record. It fails above
 100,000 cycles. The work list read is counted apart, from the moment the
 ring writes are in to the first sequence read.
 
-==================== ============= =========
-Phase                Near diagonal Long gaps
-==================== ============= =========
-Forward pass         36,282        36,096
-Reverse pass         36,032        28,271
-Banded pass          5,767         9,733
-Window reruns        3,306         16,298
-Walk                 2,074         2,064
-Transcript           9             17
-Set-up               3             3
-Ring writes          34            27
-Total                83,507        92,509
-Work list read       55            150
-==================== ============= =========
+==================== ============= ========= =========== ========
+Phase                Near diagonal Long gaps Widest band 799 runs
+==================== ============= ========= =========== ========
+Set-up               41            34        25          39
+Forward pass         36,282        36,096    36,067      36,102
+Reverse pass         36,032        28,271    36,057      36,168
+Banded pass          6,071         10,069    11,049      6,041
+Window reruns        6,391         12,091    13,037      6,536
+Walk                 2,076         2,066     2,048       2,474
+Transcript and ring  35            20        33          44
+writes
+Total                86,928        88,647    98,316      87,404
+Work list read       55            150       212         96
+==================== ============= ========= =========== ========
 
 A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),
 then the drain (2,112), the row load (about 50 cycles a strip with the bench's
-profile loader) and several hundred cycles of waits on boundary reads. The near
-diagonal pair's band takes three windows of the direction RAM, so its banded
-pass (5,767 cycles) is followed by reruns of 3,306 cycles in all. The long-gap
-pair's band is 232 diagonals wide and takes five windows, with reruns of 16,298
-cycles in all after the first run of 9,733. Every rerun starts from the first
-strip, which is why the banded pass and its reruns miss their budget of 12,000
-cycles in that case. The bench draws every read's latency at random, so the
-figures change whenever the engine issues its reads in other cycles.
+profile loader) and several hundred cycles of waits on boundary reads. Every
+rerun starts at the strip that holds its window's first word, so the reruns
+cost about one more banded pass in all. The widest band, from (501, 1) to
+(1000, 1000), has 16 strips of about 564 columns, 10,052 words in five windows
+and four checkpoints, and it is the shape that comes closest to the target.
+The bench draws every read's latency at random, so the figures change whenever
+the engine issues its reads in other cycles.
 
 Errors and stop
 ~~~~~~~~~~~~~~~

@@ -130,14 +130,16 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997 x P at lengths 100 and 400 (the nucleotide run at 1,000 was not run to the end) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
-| Nucleotide element area after placement | not measured (the placement did not finish) | at most 60 um^2 | `make place-nucleotide` |
+| Nucleotide element area after placement | 60.11 um^2 (own cells, averaged over the routed 64-element array); the full build is not placed | at most 60 um^2 | `make pnr-nucleotide-small` |
 | Array share of standard-cell area after placement | protein 44.0%, earlier design; nucleotide not measured | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 55.9%, nucleotide 67.6% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
-| Traceback element area before placement | 183.17 um^2 protein, 183.96 um^2 nucleotide | 110 um^2 | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 83,507 cycles near-diagonal, 92,509 with long gaps | within 100,000 cycles | `make traceback_cycles` |
+| Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
+| Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
+| 1000 x 1000 protein traceback, transcript written | 86,928 cycles near-diagonal, 88,647 with long gaps, 98,316 for the widest band, 87,404 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Standard-cell and macro area | protein 31,412 um^2 of standard cells (array 17,568, traceback engine 8,871) and 18,410 um^2 of macros (traceback engine 13,859); nucleotide 43,273 um^2 of standard cells (array 29,236, traceback engine 8,970) and 18,101 um^2 of macros (traceback engine 13,859) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Worst setup slack, slow corner, before placement | protein +162.6 ps, nucleotide +147.0 ps, no failing endpoint | at least 0 at 575 MHz | `make timing-<build>` |
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
@@ -150,16 +152,16 @@ are for this design unless the line says otherwise.
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
 
-| Phase | Near-diagonal | Long gaps |
-|---|---|---|
-| Forward pass | 36,282 | 36,096 |
-| Reverse pass | 36,032 | 28,271 |
-| Banded pass, first run | 5,767 | 9,733 |
-| Banded reruns of later windows | 3,306 | 16,298 |
-| Walk | 2,074 | 2,064 |
-| Transcript and ring writes | 43 | 44 |
-| Set-up | 3 | 3 |
-| Total | 83,507 | 92,509 |
+| Phase | Near-diagonal | Long gaps | Widest band | 799 runs |
+|---|---|---|---|---|
+| Work list and set-up | 41 | 34 | 25 | 39 |
+| Forward pass | 36,282 | 36,096 | 36,067 | 36,102 |
+| Reverse pass | 36,032 | 28,271 | 36,057 | 36,168 |
+| Banded pass, first run | 6,071 | 10,069 | 11,049 | 6,041 |
+| Banded reruns from checkpoints | 6,391 | 12,091 | 13,037 | 6,536 |
+| Walk | 2,076 | 2,066 | 2,048 | 2,474 |
+| Transcript and ring writes | 35 | 20 | 33 | 44 |
+| Total | 86,928 | 88,647 | 98,316 | 87,404 |
 
 The placed protein figures come from `make place-protein` on the design before
 the traceback redesign and the area work (2 hours 11 minutes, 3.6 GB peak),
@@ -200,13 +202,18 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   loading reset values synchronously would save about 130 um^2 in the
   registers, command processor, DMA and hit filter, but would break the rule of
   asynchronous reset, so it was not done.
-- The long-gap 1000 x 1000 pair's banded pass with reruns takes 26,031 cycles
-  against a budget of 12,000, and a strip switch costs about 116 cycles against
-  an aim of about 100.
-- The worst case of the longest pair (8,192 x 65,535) is estimated at about
-  16.8 million cycles per full pass, and the window reruns of a band that
-  covers the whole matrix at about 7 x 10^10 cycles, because there is no
-  checkpoint store. No make target runs it.
+- The banded pass with its reruns takes 22,160 cycles for the long-gap
+  1000 x 1000 pair and 24,086 for the widest band, against the architecture's
+  estimates of about 22,000 and 25,000, and a strip switch costs about 116
+  cycles against an aim of about 100 (`make traceback_cycles`). The widest band
+  leaves 1,684 cycles of the 100,000.
+- A checkpoint strip waits for the write responses of its slot and a read of
+  it in every run, first run and reruns alike, about 300 cycles per checkpoint.
+  Writing the row to the buffer as well as to the slot would avoid the wait in
+  the first run. It was not done.
+- The longest pair (8,192 x 65,535) with a band over most of the matrix has not
+  been run to the end (`make traceback_longest`), because it takes about 3 x 10^8
+  cycles, days of simulation here. LONGEST_RESULT
 - The profile loader reads the query as single-beat requests, so a strip
   switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
@@ -222,18 +229,22 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   `make place-nucleotide` stopped in global placement, whose overflow stayed at
   0.45 after 1,360 iterations (about 1 hour 40 minutes on a heavily loaded
   machine).
+- The routed 64-element nucleotide array (`make pnr-nucleotide-small`) has an
+  element area of 60.11 um^2 (own cells, averaged over the array), against at
+  most 60 um^2 after placement, and the full nucleotide build has not been
+  placed. Its timing and DRC figures pass (Measured results).
+- The traceback element's chain of four keeps +54.3 ps of setup slack with the
+  input and output budget in the protein build (`make element_area`), and the
+  mapping moves it by tens of picoseconds from run to run. Each element has
+  three clock gates, 96 in the chain, timed only with ideal clocks.
 - `make pnr-protein-small` reached clock-tree synthesis and was stopped in
   global routing. After clock-tree synthesis its worst setup slack at the slow
   corner is -107.6 ps, on the paths from `tb_sel_i` through the array to
   `tb_sub_o`, which the SDC gives a third of the period at each port, and its
   worst hold slack at the fast corner is +0.01 ps. The clock-gate trees were
-  built. `make pnr-nucleotide-small` (64 elements, 28,816 cells) on this
-  design passed global routing with a worst setup slack of +138.3 ps at the
-  slow corner and a worst hold slack of +1.1 ps at the fast corner, and was
-  stopped in the second iteration of detailed routing (4,119 open violations
-  at 40%) after about three hours, so it has no routed figures. The whole design at reduced
-  size is about 220,000 cells, too large to route here, so the routed reduced
-  build is the array alone.
+  built. It was not run again on this design. The whole design at reduced size
+  is about 220,000 cells, too large to route here, so the routed reduced
+  builds are the array alone.
 - `make coverage` has not run to the end over `make test`. Its one run, on
   the design before the traceback timing registers and the traceback bench's
   own random stream, was stopped after 150 of 169 runs on a shared machine:
@@ -250,9 +261,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   The DMA proof covers outstanding limits and W and B completion, not read
   data.
 - Mutants m30 and m31 survive every test and are proved equivalent by sby
-  miters (test plan, Equivalence proofs). The m30 miter assumes equal read
-  data of the walk's run RAM instead of comparing its words, and it asserts
-  that the RAM's inputs are equal in both copies.
+  miters (test plan, Equivalence proofs).
 - `.ci/run` took 47 minutes 38 seconds on 8 cores against the aim of 30
   minutes, on a shared machine with a load of 10 to 25, and it has not been
   timed on a quiet machine. The mutants end last. A top-level mutant whose
