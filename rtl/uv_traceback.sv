@@ -63,7 +63,6 @@ module uv_traceback
 
   localparam int unsigned Streams = 4;
   localparam int unsigned ListIdx = 3;
-  localparam int unsigned StreamW = $clog2(Streams);
   localparam int unsigned ListChunk = 1 << (TbBeatCountW - 2);
   localparam logic [TbWordW-1:0] WordsAll = '1;
   localparam int unsigned PageW = $clog2(PageBytes);
@@ -118,69 +117,29 @@ module uv_traceback
   logic        [                      Streams-1:0] stream_req_held;
   uv_dma_req_t [                      Streams-1:0] stream_req;
   logic        [                      Streams-1:0] stream_land;
-  logic        [                      Streams-1:0] grant;
-  logic        [                      StreamW-1:0] grant_idx;
-  logic                                            grant_valid;
-  logic                                            tag_ready;
-  logic                                            tag_valid;
-  logic        [                      StreamW-1:0] tag;
-  logic                                            rd_take;
-  logic                                            beat_take;
   logic        [$clog2(MaxReadsOutstanding+1)-1:0] tag_count;
-  logic                                            lock_q;
-  logic        [                      StreamW-1:0] lock_idx_q;
-  logic        [                      StreamW-1:0] pick;
+  logic                                            beat_take;
 
-  uv_arbiter #(
-      .N(Streams)
-  ) u_read_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (stream_req_valid),
-      .take_i     (rd_take && (pick == grant_idx)),
-      .gnt_o      (grant),
-      .gnt_idx_o  (grant_idx),
-      .gnt_valid_o(grant_valid)
+  uv_traceback_read_mux #(
+      .Streams(Streams)
+  ) u_read_mux (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .stream_req_valid_i(stream_req_valid),
+      .stream_req_ready_o(stream_req_ready),
+      .stream_req_held_o (stream_req_held),
+      .stream_req_i      (stream_req),
+      .stream_land_o     (stream_land),
+      .outstanding_o     (tag_count),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_req_o          (rd_req_o),
+      .rd_data_valid_i   (rd_data_valid_i),
+      .rd_data_ready_o   (rd_data_ready_o),
+      .rd_data_last_i    (rd_data_i.last)
   );
 
-  // A request that waits keeps its grant, so the payload holds until taken
-  assign pick = (lock_q && stream_req_valid[lock_idx_q]) ? lock_idx_q : grant_idx;
-  assign rd_req_valid_o = grant_valid && tag_ready;
-  assign rd_req_o = stream_req[pick];
-  assign rd_take = rd_req_valid_o && rd_req_ready_i;
-  assign stream_req_ready = rd_take ? (Streams'(1) << pick) : '0;
-  assign stream_req_held = lock_q ? (Streams'(1) << lock_idx_q) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_idx_q <= '0;
-    end else begin
-      lock_q     <= rd_req_valid_o && !rd_req_ready_i;
-      lock_idx_q <= pick;
-    end
-  end
-
-  uv_fifo #(
-      .Width(StreamW),
-      .Depth(MaxReadsOutstanding)
-  ) u_tags (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rd_take),
-      .in_ready_o (tag_ready),
-      .in_data_i  (pick),
-      .out_valid_o(tag_valid),
-      .out_ready_i(beat_take && rd_data_i.last),
-      .out_data_o (tag),
-      .count_o    (tag_count)
-  );
-
-  // Landing space is reserved before a request goes out
-  assign rd_data_ready_o = 1'b1;
   assign beat_take = rd_data_valid_i;
-  assign stream_land = beat_take ? (Streams'(1) << tag) : '0;
 
   // Work list
 
@@ -825,10 +784,9 @@ module uv_traceback
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{tag_valid, job_cfg_i, pair_q, grant};
+  assign unused = ^{job_cfg_i, pair_q};
 
   `UV_ASSERT(RecordsApart, $onehot0({rec_reserve_o, walk_rec_valid, header_q}))
-  `UV_ASSERT(BeatExpected, rd_data_valid_i |-> tag_valid)
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(SeekForScratch, seek_done |-> (state_q == StScratchWait) || rerun_busy_q)
   `UV_ASSERT(RerunOneAtATime, rerun |-> !rerun_busy_q)
@@ -837,6 +795,5 @@ module uv_traceback
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o && !job_stop_i, rec_ready_i || job_stop_i, rec_o)
-  `UV_ASSERT_HANDSHAKE(ReadHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
 
 endmodule
