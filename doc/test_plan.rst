@@ -947,22 +947,16 @@ before anything reads it:
 ======= ================================= ============================= ==========
 Row     Lemma on the mutated register     Induction                     Time
 ======= ================================= ============================= ==========
-``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            88 to 91 s
-        with ``kept_q`` still all ones
+``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            31 s
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 25 to 27 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
 ======= ================================= ============================= ==========
 
-The times are what sby reported for three runs of each miter, each on one core
-of the loaded machine. An earlier miter of the whole db_stream walk without
-lemmas was still undecided after 30 minutes of PDR. The ``m30`` miter does not
-compare the 512 words of the walk's run RAM, because a hierarchical reference to
-the words turns the array into flops with a quadratic write decoder. That design
-took five minutes to prepare, and the solver had not finished four minutes
-later. The miter asserts instead that every input of the RAM is equal in both
-copies and assumes that its read data is equal. This is sound, because up to the
-first failing cycle the two RAMs have seen the same writes and reads.
+The ``m31`` times are what sby reported for three runs, each on one core of the
+loaded machine, and the ``m30`` time is from one run on the design with the
+single walk, which has no run RAM. An earlier miter of the whole db_stream walk
+without lemmas was still undecided after 30 minutes of PDR.
 
 We checked that each miter can fail on planted differences, applied to a
 scratch copy of the mutant and never committed:
@@ -977,9 +971,8 @@ scratch copy of the mutant and never committed:
 * ``m30`` with an idle output that shows ``row_q``. The port assertion failed
   from reset.
 * ``m30`` with a row loaded one short at a walk start. The induction failed,
-  and a 6-step bounded check failed the lemma at step 2.
-* ``m30`` with inverted run RAM write data. A 12-step bounded check failed
-  the RAM input lemma.
+  and a 6-step bounded check failed the lemma at step 2. This check was run
+  again on the single walk and failed again.
 
 A copy of the ``m31`` row with its line set to the second clear alone also
 ran through the runner's ``prove_equivalent``, which reported that sby did not
