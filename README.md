@@ -267,8 +267,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   timed on a quiet machine. The mutants end last. A top-level mutant whose
   fault changes its model's class header compiles the whole model again
   (815 s for `m12` there).
-- The review table marks four rows as not checked yet in whole or in part
-  (DR-10, DR-11, DR-17 and DR-18 in part), each with its reason, in
+- The review table marks five rows as not checked yet in whole or in part
+  (DR-10, DR-11, DR-17, DR-18 and DR-19 in part), each with its reason, in
   `doc/design_review.rst`.
 - `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
   and `syn/engine_timing.tcl` repeats the mapping set-up of
