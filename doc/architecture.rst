@@ -1286,6 +1286,44 @@ the worst path from an input ran from the gap extension cost into the
 elements, and the worst to an output from the scratch base to the spill's
 write address.
 
+Area
+~~~~
+
+``make engine_timing`` maps the engine alone twice, flat for its total and
+with its modules kept apart for the split below. The protein engine has
+8,003.78 um^2 of standard cells flat. Kept apart, its modules add up to about
+9,340 um^2, because no logic is shared or simplified across their edges, so
+the split shows where the area sits rather than exact shares.
+
+================================== ========= ===========================================
+Submodule                          um^2      Contents
+================================== ========= ===========================================
+32 elements with their cells       3,174     chain of ``uv_tb_pe`` and the adder,
+                                             majority and clock-gate cells inside them
+Read streams' readers (4)          774       burst queues and landing control
+FIFOs (9)                          703       burst and tag queues, the spill's request
+                                             and response queues, unpack commands
+Query landing buffer               686       ``uv_ram_1r1w`` in flops, below the macro
+                                             threshold
+``uv_traceback``                   797       pair, pass and checkpoint registers, the
+                                             state machine, the scratch checks and the
+                                             timing registers
+``uv_traceback_sweep``             780       strip control, feed, direction writes, row
+                                             routing
+``uv_traceback_walk``              581       walk, runs and operation records
+Fetch, boundary fetch, plan        860       stream commands, strip geometry and the
+                                             checkpoint rule (two copies of the plan)
+``uv_traceback_seek``              243       strip walk for the scratch need and reruns
+Row buffer, spill, unpack,         742       row buffer control, spill packing and
+RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
+                                             the array's constant copies
+================================== ========= ===========================================
+
+Without the elements the engine's control is about 4,800 um^2 of the flat
+figure, against a budget of about 1,500. It has not been cut yet. The
+checkpoints, the seek and the split of wide strips added to it, and the single
+walk removed the run RAM (four ``fakeregfile_128x64``).
+
 Reset
 -----
 

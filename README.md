@@ -132,7 +132,7 @@ are for this design unless the line says otherwise.
 | Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 60.11 um^2 (own cells, averaged over the routed 64-element array); the full build is not placed | at most 60 um^2 | `make pnr-nucleotide-small` |
 | Array share of standard-cell area after placement | protein 44.0%, earlier design; nucleotide not measured | at least 65% | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 55.9%, nucleotide 67.6% | | `make area-<build>` |
+| Array share of standard-cell area before placement | protein 57.7%, nucleotide 68.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -140,8 +140,9 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,928 cycles near-diagonal, 88,647 with long gaps, 98,316 for the widest band, 87,404 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
-| Standard-cell and macro area | protein 31,412 um^2 of standard cells (array 17,568, traceback engine 8,871) and 18,410 um^2 of macros (traceback engine 13,859); nucleotide 43,273 um^2 of standard cells (array 29,236, traceback engine 8,970) and 18,101 um^2 of macros (traceback engine 13,859) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Worst setup slack, slow corner, before placement | protein +162.6 ps, nucleotide +147.0 ps, no failing endpoint | at least 0 at 575 MHz | `make timing-<build>` |
+| Standard-cell and macro area | protein 30,466 um^2 of standard cells (array 17,568, traceback engine 7,946) and 17,310 um^2 of macros (traceback engine 12,758); nucleotide 42,450 um^2 of standard cells (array 29,225, traceback engine 8,130) and 17,001 um^2 of macros (traceback engine 12,758) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Traceback engine alone, by submodule | 8,003.78 um^2 of standard cells in the protein build, of which the 32 elements take about 3,174 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Worst setup slack, slow corner, before placement | protein +107.0 ps, no failing endpoint; nucleotide -58.8 ps on 4 endpoints (total -157.2 ps), on the job-stop net from the command processor through the boundary manager and the hit filter, and +113.4 ps in the traceback engine | at least 0 at 575 MHz | `make timing-<build>` |
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
@@ -178,27 +179,43 @@ interrupt while a job runs) is 3,068 cycles, against the progress watchdog's
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- The traceback engine misses its budgets: 8,871 um^2 (protein) and 8,970 um^2
-  (nucleotide) of standard cells against 5,000, and 13,859 um^2 of macros
-  against 8,000 (`make area-<build>`), and its element is 183 um^2 against 110
-  (`make element_area`). The direction RAM stays at 2,048 words, because
-  halving it roughly doubles the window reruns and would take the long-gap pair
-  past 100,000 cycles. The band as a column window per strip, which would drop
-  the band fields from the element, is not built. About 450 to 500 um^2 of the
-  engine are the registers that bring it to 575 MHz.
+- The traceback engine misses its budgets: 7,946 um^2 (protein) and 8,130 um^2
+  (nucleotide) of standard cells against 5,000, and 12,758 um^2 of macros
+  against 8,000 (`make area-<build>`). Its element meets its target (99.70 and
+  102.10 um^2 against 110, `make element_area`), so the miss is the control,
+  about 4,800 um^2 against about 1,500 (`make engine_timing`, by submodule in
+  the architecture document). The control has not been cut yet, and the
+  checkpoints, the seek and the wide-strip split added to it. The largest
+  parts are the read streams' readers and FIFOs, the query reader's landing
+  buffer in flops (686 um^2), the engine's own pair and pass registers, the
+  sweep and the walk. The direction RAM stays at 2,048 words, and the trade of
+  a smaller one against the cycle target was not measured.
+- The nucleotide build misses timing before placement by 58.8 ps on 4
+  endpoints (`make timing-nucleotide`). The paths start at the command
+  processor's state register, whose decode of the stop state drives 36 loads
+  unbuffered (341 ps), and run through the boundary manager and the hit filter
+  into the boundary manager's result FIFO. None of the units on these paths
+  changed with the traceback work, and every path passed in the synthesis
+  before it.
+  The stop net also reaches the traceback engine and the result writer, which
+  did change. Driving `job_stop_o` from a flop of its own, set with the stop
+  state, would remove the decode. It was not done.
+  The protein build passes with +107.0 ps (`make timing-protein`).
 - Timing is met only before placement, with ideal clocks and no wire load
-  (`make timing-<build>`). No placed or routed figure of this design exists.
-- The array share before placement is 55.9% in the protein build
-  (`make area-protein`) and 67.6% in the nucleotide build
+  (`make timing-<build>`). Only the 64-element nucleotide array has been
+  routed (`make pnr-nucleotide-small`).
+- The array share before placement is 57.7% in the protein build
+  (`make area-protein`) and 68.8% in the nucleotide build
   (`make area-nucleotide`), against 65% after placement. These units miss
   their standard-cell budgets (protein and nucleotide figures against the
-  budget, in um^2): the traceback engine (8,871 and 8,970 against 5,000), the
-  database streamer (1,067 against 950 and 1,218 against 1,200), the DMA (1,094
-  and 1,090 against 850), the registers (741 and 737 against 450), the command
-  processor (432 and 409 against 350), the hit filter (234 and 238 against 200)
-  and the result writer (151 and 155 against 150). The boundary manager (1,123
-  and 1,127) and the profile loader (126 and 88) are within theirs. Storing
-  registers inverted (the library's flops have only an inverted output) and
+  budget, in um^2): the traceback engine (7,946 and 8,130 against 5,000), the
+  database streamer (1,050 against 950 and 1,211 against 1,200), the DMA (1,102
+  and 1,090 against 850), the registers (737 and 741 against 450), the command
+  processor (419 and 411 against 350), the hit filter (235 and 241 against 200)
+  and the result writer (174 and 174 against 150, with the header slot's
+  reservation added). The boundary manager (1,107 and 1,133) and the profile
+  loader (124 and 89) are within theirs. The units other than the engine
+  have not been reworked for their budgets yet. Storing registers inverted (the library's flops have only an inverted output) and
   loading reset values synchronously would save about 130 um^2 in the
   registers, command processor, DMA and hit filter, but would break the rule of
   asynchronous reset, so it was not done.
@@ -213,7 +230,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the first run. It was not done.
 - The longest pair (8,192 x 65,535) with a band over most of the matrix has not
   been run to the end (`make traceback_longest`), because it takes about 3 x 10^8
-  cycles, days of simulation here. LONGEST_RESULT
+  cycles, hours of simulation here. The largest pair run to the end is
+  2,048 x 16,384: 5,443,819 cycles against the bound scaled to its size,
+  18,779,301, with a correct transcript, in 216 s of simulation. A run of
+  4,096 x 32,768 failed in the testbench before the engine started, because
+  the pair the bench builds has a run longer than 16,383, which its own check
+  of the planted alignment rejects. The bench's construction needs that run
+  split.
 - The profile loader reads the query as single-beat requests, so a strip
   switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
