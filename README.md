@@ -146,9 +146,9 @@ are for this design unless the line says otherwise.
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 47 minutes 38 seconds (183 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with a layout run, a coverage build and a long simulation | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 48 minutes 29 seconds (228 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two syntheses and a long traceback simulation; the simulators took 14 minutes, `make test` 20 and the mutants 34, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -172,7 +172,7 @@ before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
 read latency random up to 200 cycles and count `CELLS / BUSY`. The longest
 quiet stretch of any run of `make test` (no AXI handshake, APB write or
-interrupt while a job runs) is 3,068 cycles, against the progress watchdog's
+interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 100,000.
 
 ## Known issues
@@ -285,9 +285,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   data.
 - Mutants m30 and m31 survive every test and are proved equivalent by sby
   miters (test plan, Equivalence proofs).
-- `.ci/run` took 47 minutes 38 seconds on 8 cores against the aim of 30
-  minutes, on a shared machine with a load of 10 to 25, and it has not been
-  timed on a quiet machine. The mutants end last. A top-level mutant whose
+- `.ci/run` took 48 minutes 29 seconds on 8 cores against the aim of 30
+  minutes, on a machine shared with two syntheses, and it has not been timed
+  on a quiet machine. The mutants end last. A top-level mutant whose
   fault changes its model's class header compiles the whole model again
   (815 s for `m12` there).
 - The review table marks five rows as not checked yet in whole or in part
