@@ -293,6 +293,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The review table marks five rows as not checked yet in whole or in part
   (DR-10, DR-11, DR-17, DR-18 and DR-19 in part), each with its reason, in
   `doc/design_review.rst`.
+- `rtl/uv_traceback.sv` has about 670 lines of logic, past the style rule's
+  split at about 600. Its read client already went into a module of its own;
+  the work-list read and the pair's state machine share registers and were not
+  split yet.
 - `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
   and `syn/engine_timing.tcl` repeats the mapping set-up of
   `syn/element_area.tcl`. Neither has been folded into its twin yet.
