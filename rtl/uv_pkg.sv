@@ -94,7 +94,6 @@ package uv_pkg;
   localparam int unsigned TbBandW = 20;
   localparam int unsigned TbDirW = 4;
   localparam int unsigned TbDirDepth = 2048;
-  localparam int unsigned TbRunDepth = 512;
   localparam int unsigned TbRowBeats = 128;
   localparam int unsigned TbRowBeatW = ColW - 2;
   localparam int unsigned TbFeedStages = 2;
