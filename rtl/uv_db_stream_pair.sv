@@ -53,16 +53,17 @@ module uv_db_stream_pair
     PAIR_DONE
   } pair_state_e;
 
-  // Full-width sum as two carry-selected halves, for timing
-  function automatic logic [BeatAddrW-1:0] add_beats(logic [BeatAddrW-1:0] a,
-                                                     logic [BeatAddrW-1:0] b);
-    logic [HalfW:0] low;
-    logic [BeatAddrW-HalfW-1:0] high;
-    logic [BeatAddrW-HalfW-1:0] high_carry;
-    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
-    high = a[BeatAddrW-1:HalfW] + b[BeatAddrW-1:HalfW];
-    high_carry = a[BeatAddrW-1:HalfW] + b[BeatAddrW-1:HalfW] + 1'b1;
-    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+  // Pointer plus half the spill size, the upper part only incremented
+  function automatic logic [BeatAddrW-1:0] add_half(logic [BeatAddrW-1:0] a,
+                                                    logic [SpillBeatW-1:0] half);
+    logic [SpillBeatW:0] low;
+    logic [BeatAddrW-SpillBeatW-1:0] high;
+    low  = {1'b0, a[SpillBeatW-1:0]} + {1'b0, half};
+    high = a[BeatAddrW-1:SpillBeatW];
+    if (low[SpillBeatW]) begin
+      high = high + 1'b1;
+    end
+    return {high, low[SpillBeatW-1:0]};
   endfunction
 
   // Pointer plus a region size, the upper half only incremented
@@ -88,8 +89,6 @@ module uv_db_stream_pair
   logic                         rev_only;
   logic                         spill_check;
 
-  logic        [ BeatAddrW-1:0] spill_base;
-  logic        [SpillBeatW-1:0] spill_beats;
   logic        [SpillBeatW-1:0] spill_half;
 
   logic        [  DbIndexW-1:0] db_index_q;
@@ -99,11 +98,13 @@ module uv_db_stream_pair
   logic        [   RegionW-1:0] region_q;
   logic                         region_clk;
 
-  // Region pointers and beats left. Index 0 serves the forward or only strand,
-  // index 1 the reverse strand when both are scored. The spill size is under
-  // 4 GB, so the beats left need no more than 28 bits.
-  logic        [ BeatAddrW-1:0] ptr_q       [2];
-  logic        [SpillBeatW-1:0] room_q      [2];
+  // Region pointer and beats left of the forward or only strand. With both
+  // strands, a sequence's reverse region lies half the spill size above its
+  // forward one and its half has at least as many beats left, so one pointer
+  // and one check serve both. The spill size is under 4 GB, so the beats left
+  // need no more than 28 bits.
+  logic        [ BeatAddrW-1:0] ptr_q;
+  logic        [SpillBeatW-1:0] room_q;
   logic                         region_load;
   logic                         pointer_clk;
   logic                         overflow;
@@ -114,19 +115,13 @@ module uv_db_stream_pair
   assign rev_only = Nucleotide && strand_rev_i && !strand_fwd_i;
   assign spill_check = (num_strips_i > StripW'(1));
 
-  assign spill_base = spill_base_i;
-  assign spill_beats = spill_beats_i;
   assign spill_half = {1'b0, spill_beats_i[SpillBeatW-1:1]};
 
   // The record is looked at in the wait state and taken once it is handed out
   assign take = (state_q == PAIR_WAIT) && rec_valid_i;
   assign rec_ready_o = pushed;
 
-  assign overflow = spill_check && (no_room(
-      room_q[0], region_q
-  ) || (both && no_room(
-      room_q[1], region_q
-  )));
+  assign overflow = spill_check && no_room(room_q, region_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,15 +201,11 @@ module uv_db_stream_pair
 
   always_ff @(posedge pointer_clk) begin
     if (state_q == PAIR_INIT) begin
-      ptr_q[0]  <= spill_base;
-      ptr_q[1]  <= add_beats(spill_base, BeatAddrW'(spill_half));
-      room_q[0] <= both ? spill_half : spill_beats;
-      room_q[1] <= spill_half + SpillBeatW'(spill_beats[0]);
+      ptr_q  <= spill_base_i;
+      room_q <= both ? spill_half : spill_beats_i;
     end else begin
-      for (int s = 0; s < 2; s++) begin
-        ptr_q[s]  <= add_region(ptr_q[s], region_q);
-        room_q[s] <= room_q[s] - SpillBeatW'(region_q);
-      end
+      ptr_q  <= add_region(ptr_q, region_q);
+      room_q <= room_q - SpillBeatW'(region_q);
     end
   end
 
@@ -237,11 +228,11 @@ module uv_db_stream_pair
       info_o[s].seq_len = rec_len_i;
       info_o[s].seq_addr = {rec_beat_i, BeatOffW'(0)};
       info_o[s].strand = rev_only ? STRAND_REV : STRAND_FWD;
-      info_o[s].spill_addr = {ptr_q[0], BeatOffW'(0)};
+      info_o[s].spill_addr = {ptr_q, BeatOffW'(0)};
     end
     if (both) begin
       info_o[1].strand = STRAND_REV;
-      info_o[1].spill_addr = {ptr_q[1], BeatOffW'(0)};
+      info_o[1].spill_addr = {add_half(ptr_q, spill_half), BeatOffW'(0)};
     end
   end
 

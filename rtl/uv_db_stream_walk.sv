@@ -109,18 +109,17 @@ module uv_db_stream_walk
     return {page, page_beat[PageBeatW-1:0]};
   endfunction
 
-  // Segment base plus offset, split into carry-selected halves for timing
-  function automatic logic [BeatAddrW-1:0] add_offset(logic [BeatAddrW-1:0] base,
-                                                      logic [SegBeatW-1:0] offset);
-    logic [BeatAddrW-1:0] wide;
+  // Beat address plus a record's beats, the upper part only incremented
+  function automatic logic [BeatAddrW-1:0] add_beats(logic [BeatAddrW-1:0] addr,
+                                                     logic [RecBeatW-1:0] beats);
     logic [HalfW:0] low;
     logic [BeatAddrW-HalfW-1:0] high;
-    logic [BeatAddrW-HalfW-1:0] high_carry;
-    wide = BeatAddrW'(offset);
-    low = {1'b0, base[HalfW-1:0]} + {1'b0, wide[HalfW-1:0]};
-    high = base[BeatAddrW-1:HalfW] + wide[BeatAddrW-1:HalfW];
-    high_carry = base[BeatAddrW-1:HalfW] + wide[BeatAddrW-1:HalfW] + 1'b1;
-    return {low[HalfW] ? high_carry : high, low[HalfW-1:0]};
+    low  = {1'b0, addr[HalfW-1:0]} + (HalfW + 1)'(beats);
+    high = addr[BeatAddrW-1:HalfW];
+    if (low[HalfW]) begin
+      high = high + 1'b1;
+    end
+    return {high, low[HalfW-1:0]};
   endfunction
 
   // Pass state
@@ -137,7 +136,6 @@ module uv_db_stream_walk
   // Segment data requests
   logic                        seg_active_q;
   logic        [BeatAddrW-1:0] req_addr_q;
-  logic        [ SegBeatW-1:0] req_offset_q;
   logic        [ SegBeatW-1:0] req_left_q;
   logic        [  SerialW-1:0] req_serial_q;
   logic                        jumped_q;
@@ -159,13 +157,12 @@ module uv_db_stream_walk
 
   // Parser
   logic        [  SerialW-1:0] parse_serial_q;
-  logic        [BeatAddrW-1:0] parse_base_q;
-  logic        [ SegBeatW-1:0] parse_next_q;
+  logic        [BeatAddrW-1:0] parse_next_q;
   logic        [ SegBeatW-1:0] parse_left_q;
   logic                        beat_first_q;
-  logic        [ SegBeatW-1:0] beat_offset_q;
-  logic                        offset_load;
-  logic                        offset_clk;
+  logic        [ RecBeatW-1:0] gap_q;
+  logic                        gap_load;
+  logic                        gap_clk;
   logic                        hdr_busy_q;
   logic        [  SeqLenW-1:0] hdr_len_q;
   logic        [ RecBeatW-1:0] hdr_beats_q;
@@ -174,10 +171,8 @@ module uv_db_stream_walk
   logic                        rec_valid_q;
   logic        [BeatAddrW-1:0] rec_beat_q;
   logic                        header_take;
-  logic                        base_load;
   logic                        next_load;
   logic                        header_clk;
-  logic                        base_clk;
   logic                        next_clk;
   logic                        record_clk;
 
@@ -203,7 +198,6 @@ module uv_db_stream_walk
   logic                        seg_flush;
 
   // Beat decode
-  logic        [ SegBeatW-1:0] beat_offset;
   logic                        is_list;
   logic                        switch_seg;
   logic                        is_header;
@@ -243,12 +237,14 @@ module uv_db_stream_walk
   // Parsed segment entries waiting for the request side. Both segment FIFOs
   // drain themselves when the walk stops rather than being flushed, so their
   // valid never drops without a pop.
-  uv_db_stream_fifo #(
-      .Width($bits(seg_t)),
-      .Depth(SegDepth)
+  uv_fifo #(
+      .Width     ($bits(seg_t)),
+      .Depth     (SegDepth),
+      .GatedLoads(1'b1)
   ) u_seg_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (seg_push),
       .in_ready_o (seg_ready),
       .in_data_i  (seg_in),
@@ -259,12 +255,14 @@ module uv_db_stream_walk
   );
 
   // Segments being requested, waiting for the parser to reach them
-  uv_db_stream_fifo #(
-      .Width($bits(seg_t)),
-      .Depth(2)
+  uv_fifo #(
+      .Width     ($bits(seg_t)),
+      .Depth     (2),
+      .GatedLoads(1'b1)
   ) u_parse_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (seg_take),
       .in_ready_o (parse_ready),
       .in_data_i  (seg_head),
@@ -279,9 +277,11 @@ module uv_db_stream_walk
   assign can_issue = live_q && !halt_i && !stop_i && req_free && tag_ready;
   assign list_credit = SegCntW'(SegDepth) - seg_count - list_pending_q;
 
-  // Jump past residue beats once the parser knows where the next record starts
+  // Jump past residue beats once the parser knows where the next record starts.
+  // Both sides count down to the same segment end, so the parser is ahead when
+  // it has fewer beats left.
   assign jump = live_q && seg_active_q && req_free && (parse_serial_q == req_serial_q) &&
-      (parse_next_q > req_offset_q);
+      (parse_left_q < req_left_q);
 
   always_comb begin
     list_size = burst_size(list_addr_q[PageBeatW-1:0], SegBeatW'(list_left_q), SizeW'(list_credit));
@@ -383,34 +383,25 @@ module uv_db_stream_walk
 
   always_ff @(posedge position_clk) begin
     if (seg_take) begin
-      req_addr_q   <= seg_head.base;
-      req_offset_q <= '0;
-      req_left_q   <= seg_head.beats;
+      req_addr_q <= seg_head.base;
+      req_left_q <= seg_head.beats;
     end else if (jump) begin
-      req_addr_q   <= add_offset(parse_base_q, parse_next_q);
-      req_offset_q <= parse_next_q;
-      req_left_q   <= parse_left_q;
+      req_addr_q <= parse_next_q;
+      req_left_q <= parse_left_q;
     end else begin
-      req_addr_q   <= step_beat(req_addr_q, data_size);
-      req_offset_q <= req_offset_q + SegBeatW'(data_size);
-      req_left_q   <= req_left_q - SegBeatW'(data_size);
+      req_addr_q <= step_beat(req_addr_q, data_size);
+      req_left_q <= req_left_q - SegBeatW'(data_size);
     end
   end
 
-  // Beat decode. The header at the jump target is not requested before the
-  // jump, so the parser's next record is still there when the burst arrives.
+  // Beat decode. A segment's first beat and the first beat after a jump are
+  // headers, and otherwise the gap counts the residue beats up to the next
+  // one. The header at the jump target is not requested before the jump, so
+  // the parser's next record is still there when the burst arrives.
   assign is_list = (tag.kind == TAG_LIST);
   assign switch_seg = !is_list && (tag.serial != parse_serial_q);
-  always_comb begin
-    beat_offset = beat_offset_q + 1'b1;
-    if (beat_first_q && switch_seg) begin
-      beat_offset = '0;
-    end else if (beat_first_q && tag.jump) begin
-      beat_offset = parse_next_q;
-    end
-  end
   assign is_header = live_q && !is_list &&
-      (switch_seg || ((parse_left_q != '0) && (beat_offset == parse_next_q)));
+      (switch_seg || ((parse_left_q != '0) && ((beat_first_q && tag.jump) || (gap_q == '0))));
 
   // A header waits for the record register. The beat after a header waits a
   // cycle, so that it meets the updated position of the next record.
@@ -431,17 +422,23 @@ module uv_db_stream_walk
     end
   end
 
-  assign offset_load = beat_take && !is_list;
+  // Residue beats before the next header. A header never needs its own
+  // count, because the cycle after it reloads the gap.
+  assign gap_load = hdr_busy_q || (beat_take && !is_list && !is_header);
 
-  uv_clock_gate u_offset_gate (
+  uv_clock_gate u_gap_gate (
       .clk_i    (clk_i),
-      .en_i     (offset_load),
+      .en_i     (gap_load),
       .test_en_i(1'b0),
-      .clk_o    (offset_clk)
+      .clk_o    (gap_clk)
   );
 
-  always_ff @(posedge offset_clk) begin
-    beat_offset_q <= beat_offset;
+  always_ff @(posedge gap_clk) begin
+    if (hdr_busy_q) begin
+      gap_q <= hdr_beats_q - 1'b1;
+    end else begin
+      gap_q <= gap_q - 1'b1;
+    end
   end
 
   // Header length check and record
@@ -478,25 +475,17 @@ module uv_db_stream_walk
     end
   end
 
-  // Header fields, the segment base and the next record's offset. A header is
-  // taken only while the record register is empty, so the record's length is
-  // read straight from the header register.
+  // Header fields and the next record's beat address. A header is taken only
+  // while the record register is empty, so the record's length is read
+  // straight from the header register.
   assign header_take = beat_take && is_header;
-  assign base_load   = header_take && switch_seg;
-  assign next_load   = hdr_busy_q || base_load;
+  assign next_load   = hdr_busy_q || (header_take && switch_seg);
 
   uv_clock_gate u_header_gate (
       .clk_i    (clk_i),
       .en_i     (header_take),
       .test_en_i(1'b0),
       .clk_o    (header_clk)
-  );
-
-  uv_clock_gate u_base_gate (
-      .clk_i    (clk_i),
-      .en_i     (base_load),
-      .test_en_i(1'b0),
-      .clk_o    (base_clk)
   );
 
   uv_clock_gate u_next_gate (
@@ -520,20 +509,16 @@ module uv_db_stream_walk
         (SeqLenW + 1)'((2 << ResPerBeatW) - 1)) >> ResPerBeatW);
   end
 
-  always_ff @(posedge base_clk) begin
-    parse_base_q <= parse_head.base;
-  end
-
   always_ff @(posedge next_clk) begin
     if (hdr_busy_q) begin
-      parse_next_q <= parse_next_q + SegBeatW'(hdr_beats_q);
+      parse_next_q <= add_beats(parse_next_q, hdr_beats_q);
     end else begin
-      parse_next_q <= '0;
+      parse_next_q <= parse_head.base;
     end
   end
 
   always_ff @(posedge record_clk) begin
-    rec_beat_q <= add_offset(parse_base_q, parse_next_q);
+    rec_beat_q <= parse_next_q;
   end
 
   assign rec_valid_o = rec_valid_q;
@@ -593,14 +578,14 @@ module uv_db_stream_walk
   `UV_ASSERT(SegHasRoom, seg_push |-> seg_ready)
   `UV_ASSERT(SerialDistance, live_q |-> (req_serial_q - parse_serial_q) == SerialW'(parse_count))
   `UV_ASSERT(SwitchHasSegment, live_q && beat_take && switch_seg |-> parse_valid)
-  `UV_ASSERT(SwitchAtStart, live_q && beat_take && switch_seg |-> (beat_offset == '0))
+  `UV_ASSERT(SwitchAtStart, live_q && beat_take && switch_seg |-> beat_first_q)
+  `UV_ASSERT(JumpAtHeader,
+             live_q && beat_take && beat_first_q && tag.jump && !is_list |-> is_header)
   `UV_ASSERT(ListPendingSane, live_q && beat_take && is_list |-> (list_pending_q != '0))
-  `UV_ASSERT(
-      DataInsideSegment,
-      live_q && beat_take && !is_list && !switch_seg |-> (parse_left_q == '0) || (beat_offset <= parse_next_q))
+  `UV_ASSERT(DataInsideSegment, live_q && beat_take && !is_list && !is_header |-> (gap_q != '0))
   `UV_ASSERT(
       SameSegmentEnd,
-      live_q && seg_active_q && (parse_serial_q == req_serial_q) |-> (req_offset_q + req_left_q) == (parse_next_q + parse_left_q))
+      live_q && seg_active_q && (parse_serial_q == req_serial_q) |-> (req_addr_q + BeatAddrW'(req_left_q)) == (parse_next_q + BeatAddrW'(parse_left_q)))
   `UV_ASSERT_KNOWN(ReqValidKnown, hd_req_valid_o)
   `UV_ASSERT_KNOWN(DataReadyKnown, hd_data_ready_o)
 

@@ -40,8 +40,9 @@ module uv_dma_outbuf #(
     assign head_d = tail_valid ? tail_data : in_data_i;
 
     uv_fifo #(
-        .Width(Width),
-        .Depth(Depth - 1)
+        .Width     (Width),
+        .Depth     (Depth - 1),
+        .GatedLoads(1'b1)
     ) u_tail (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

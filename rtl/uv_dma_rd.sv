@@ -143,7 +143,7 @@ module uv_dma_rd
   logic          [   LandAddrW-1:0]                read_addr_q;
   logic                                            fetch_valid_q;
   logic          [     ClientW-1:0]                fetch_client_q;
-  logic          [   LandAddrW-1:0]                fetch_addr_q;
+  logic          [    LandTagW-1:0]                fetch_tag_q;
   logic          [NumRdClients-1:0]                out_empty;
   uv_dma_rdata_t                                   fetch_data;
 
@@ -287,16 +287,16 @@ module uv_dma_rd
       .rd_data_o(land_rd_data)
   );
 
-  // The last and err tags stay in flops, read in the cycle after the data RAM
-  // read from the registered address, so their 256-to-1 read mux starts from
-  // a register.
+  // The last and err tags stay in flops. They are read beside the data RAM
+  // from the same registered address and held in a register of their own, so
+  // their 256-to-1 read mux starts from a register.
   always_ff @(posedge clk_i) begin
     if (land_wr_en) begin
       land_tag_q[land_wr_addr] <= {axi_rlast_i, r_err};
     end
   end
 
-  assign land_rd_tag = land_tag_q[fetch_addr_q];
+  assign land_rd_tag = fetch_tag_q;
 
   // Drain: one landed beat per cycle to a client whose output buffer has room
   uv_arbiter #(
@@ -333,7 +333,7 @@ module uv_dma_rd
       read_addr_q <= rd_addr[drain_idx];
     end
     if (read_valid_q) begin
-      fetch_addr_q <= read_addr_q;
+      fetch_tag_q <= land_tag_q[read_addr_q];
     end
   end
 
@@ -351,41 +351,55 @@ module uv_dma_rd
     localparam int unsigned OutDepth = out_depth(k);
 
     logic [RoomW-1:0] room_q;
-    logic [RoomW-1:0] landed_q;
     logic [ OffW-1:0] wr_off_q;
     logic [ OffW-1:0] rd_off_q;
+    logic             wr_lap_q;
+    logic             rd_lap_q;
+    logic             landed_any;
     logic [RoomW-1:0] take_beats;
     logic             has_credit;
 
     assign take_beats = offer_q[k] ? RoomW'(want_len_q[k]) + 1'b1 : '0;
 
+    // Each pointer flips a lap bit as it wraps, so equal pointers on the same
+    // lap mean that no landed beat waits
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         room_q   <= RoomW'(Size);
-        landed_q <= '0;
         wr_off_q <= '0;
         rd_off_q <= '0;
+        wr_lap_q <= 1'b0;
+        rd_lap_q <= 1'b0;
       end else begin
-        room_q   <= room_q - take_beats + RoomW'(drain_gnt[k]);
-        landed_q <= landed_q + RoomW'(r_hit[k]) - RoomW'(drain_gnt[k]);
+        room_q <= room_q - take_beats + RoomW'(drain_gnt[k]);
         if (r_hit[k]) begin
           wr_off_q <= (wr_off_q == OffW'(Size - 1)) ? '0 : wr_off_q + 1'b1;
+          wr_lap_q <= wr_lap_q ^ (wr_off_q == OffW'(Size - 1));
         end
         if (drain_gnt[k]) begin
           rd_off_q <= (rd_off_q == OffW'(Size - 1)) ? '0 : rd_off_q + 1'b1;
+          rd_lap_q <= rd_lap_q ^ (rd_off_q == OffW'(Size - 1));
         end
       end
     end
 
+    assign landed_any = (wr_off_q != rd_off_q) || (wr_lap_q != rd_lap_q);
     assign wr_addr[k] = LandAddrW'(Base) | LandAddrW'(wr_off_q);
     assign rd_addr[k] = LandAddrW'(Base) | LandAddrW'(rd_off_q);
     assign req_fits[k] = want_q[k] && (room_q > RoomW'(want_len_q[k]));
-    assign drain_req[k] = (landed_q != '0) && has_credit;
+    assign drain_req[k] = landed_any && has_credit;
     assign region_free[k] = (room_q == RoomW'(Size));
 
     if ((Base % (1 << OffW)) != 0 || Base + Size > LandDepth) begin : gen_misplaced
       $error("landing region of client %0d is misplaced", k);
     end
+
+`ifndef SYNTHESIS
+    // Landed beats from the pointers, for the checks only
+    int unsigned landed;
+
+    assign landed = int'(wr_off_q) - int'(rd_off_q) + ((wr_lap_q != rd_lap_q) ? Size : 0);
+`endif
 
     if (AlwaysReady[k]) begin : gen_direct
       assign has_credit = 1'b1;
@@ -438,7 +452,7 @@ module uv_dma_rd
     `UV_ASSERT(ReqWithinRegion, rd_req_valid_i[k] |-> (32'(rd_req_i[k].len) < Size))
     `UV_ASSERT(OfferLenSeen, offer_q[k] |-> (want_len_q[k] == rd_req_i[k].len))
     `UV_ASSERT(RoomInRange, room_q <= RoomW'(Size))
-    `UV_ASSERT(LandedInRoom, landed_q <= RoomW'(Size) - room_q)
+    `UV_ASSERT(LandedInRoom, landed <= Size - 32'(room_q))
     `UV_ASSERT_KNOWN(ReqValidKnown, rd_req_valid_i[k])
     `UV_ASSERT_KNOWN(DataReadyKnown, rd_data_ready_i[k])
   end

@@ -22,7 +22,6 @@ uv_dma_wr.sv
 uv_dma_outbuf.sv
 uv_dma.sv
 uv_profile.sv
-uv_db_stream_fifo.sv
 uv_db_stream_walk.sv
 uv_db_stream_reader.sv
 uv_db_stream_pair.sv

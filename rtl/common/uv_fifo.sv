@@ -1,12 +1,15 @@
 // Flop-based FIFO with valid/ready on both sides.
 // Small FIFOs only: anything from about 1 kbit up goes through a RAM wrapper
-// instead. Data registers carry no reset.
+// instead. Data registers carry no reset. With GatedLoads each entry loads
+// through a clock gate of its own instead of an enable per flop, which pays
+// off for wide entries.
 `include "uv_assert.svh"
 
 module uv_fifo #(
-    parameter  int unsigned Width  = 8,
-    parameter  int unsigned Depth  = 4,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width      = 8,
+    parameter  int unsigned Depth      = 4,
+    parameter  bit          GatedLoads = 1'b0,
+    localparam int unsigned CountW     = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -66,9 +69,32 @@ module uv_fifo #(
   end
 
   // Storage
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      mem_q[wr_ptr_q] <= in_data_i;
+  if (GatedLoads) begin : gen_gated
+    for (genvar k = 0; k < Depth; k++) begin : gen_entry
+      logic             load;
+      logic             entry_clk;
+      logic [Width-1:0] entry_q;
+
+      assign load = push && (wr_ptr_q == PtrW'(k));
+
+      uv_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     (load),
+          .test_en_i(1'b0),
+          .clk_o    (entry_clk)
+      );
+
+      always_ff @(posedge entry_clk) begin
+        entry_q <= in_data_i;
+      end
+
+      assign mem_q[k] = entry_q;
+    end
+  end else begin : gen_enabled
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        mem_q[wr_ptr_q] <= in_data_i;
+      end
     end
   end
 

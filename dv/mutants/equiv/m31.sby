@@ -12,8 +12,8 @@ depth 4
 smtbmc
 
 [script]
-protein: read_slang -D SYNTHESIS --blackboxed-module uv_formal_clock --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_clock_gate.sv uv_fifo.sv uv_db_stream_fifo.sv uv_db_stream_walk.sv uv_db_stream_walk_m31.sv m31_miter.sv uv_formal_clock_stub.sv equiv_first_step_stub.sv --top m31_miter -G Build=BUILD_PROTEIN
-nucleotide: read_slang -D SYNTHESIS --blackboxed-module uv_formal_clock --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_clock_gate.sv uv_fifo.sv uv_db_stream_fifo.sv uv_db_stream_walk.sv uv_db_stream_walk_m31.sv m31_miter.sv uv_formal_clock_stub.sv equiv_first_step_stub.sv --top m31_miter -G Build=BUILD_NUCLEOTIDE
+protein: read_slang -D SYNTHESIS --blackboxed-module uv_formal_clock --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_clock_gate.sv uv_fifo.sv uv_db_stream_walk.sv uv_db_stream_walk_m31.sv m31_miter.sv uv_formal_clock_stub.sv equiv_first_step_stub.sv --top m31_miter -G Build=BUILD_PROTEIN
+nucleotide: read_slang -D SYNTHESIS --blackboxed-module uv_formal_clock --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_clock_gate.sv uv_fifo.sv uv_db_stream_walk.sv uv_db_stream_walk_m31.sv m31_miter.sv uv_formal_clock_stub.sv equiv_first_step_stub.sv --top m31_miter -G Build=BUILD_NUCLEOTIDE
 read_verilog -formal -overwrite uv_formal_clock.v equiv_first_step.v
 prep -top m31_miter
 memory_map
@@ -25,7 +25,6 @@ $EQUIV_RTL/common/uv_assert.svh
 $EQUIV_RTL/uv_pkg.sv
 $EQUIV_RTL/common/uv_clock_gate.sv
 $EQUIV_RTL/common/uv_fifo.sv
-$EQUIV_RTL/uv_db_stream_fifo.sv
 $EQUIV_RTL/uv_db_stream_walk.sv
 $EQUIV_MUTANT/uv_db_stream_walk_m31.sv
 m31_miter.sv
