@@ -70,7 +70,9 @@ Traceback engine    ``uv_traceback``,     Work list read-back, three passes per 
 Shared types live in ``uv_pkg``: widths, codes, the memory layouts as packed
 structs, and one struct per inter-unit bundle. Small FIFOs use ``uv_fifo``,
 RAMs go through ``uv_ram_1p`` and ``uv_ram_1r1w``, and every clock gate is a
-``uv_clock_gate``. Every inter-unit handshake is valid/ready unless it is a
+``uv_clock_gate``. A FIFO with wide entries can load each entry through a
+clock gate of its own (parameter ``GatedLoads``) instead of an enable on every
+flop. Every inter-unit handshake is valid/ready unless it is a
 one-cycle start or done pulse, and every handshake carries the stability
 assertions of ``uv_assert.svh``.
 
@@ -403,6 +405,15 @@ jump. The parser then knows the position of the burst's first beat without an
 offset in the tag, because the record that the jump aims at cannot arrive
 before the burst that fetches it.
 
+The parser keeps the beat address of the next record and a count of the
+residue beats still to come before it. The first beat of a segment and the
+first beat after a jump are headers, and any other beat is a header once the
+count has run out. For example, a header of a 40-residue protein sequence
+sets the count to 3, and the fourth beat after it is the next header. The
+request side and the parser each count the beats left to the same segment
+end, so the request side jumps whenever the parser has fewer beats left than
+it has, and neither keeps an offset into the segment.
+
 A reader queues only the length of each sequence, four deep, and its request
 side runs up to four sequences ahead of the unpacker. The index, address and
 spill address are held for the newest sequence only. The pairing stage offers
@@ -442,22 +453,25 @@ Segment entries      2 + 2   list entries waiting for the request side,
 
 The pairing stage reads the record from the walker's record register, which
 holds it until both infos have been handed out, and the walker gives the
-header register's length as the record's length. The spill size register
-holds at most 4 GB, so the pairing stage keeps the beats left in each spill
-half in 28 bits. Registers that load only now and then (the residue store,
-the queued lengths, the newest info, the request walk position, the segment
-FIFO entries and the walker's request, position and header registers, and
-the pairing stage's region pointers) load through clock gates instead of an
-enable mux per flop. The enables come from streamer registers and the DMA's
-registered valids and readies. The worst path of the streamer alone keeps
-761.9 ps (protein) and 680.5 ps (nucleotide) of slack at the slow corner, with
-ideal clocks and a fifth of the period for each port.
+header register's length as the record's length. The pairing stage keeps
+one region pointer and one count of beats left. When both strands are
+scored, the reverse region of a sequence lies exactly half the spill size
+above its forward region, and the reverse half never has fewer beats left
+than the forward half, so the forward check covers both and the reverse
+address is the pointer plus half the spill size. The spill size register
+holds at most 4 GB, so the beats left fit in 28 bits. Registers that load
+only now and then (the residue store, the queued lengths, the newest info,
+the request walk position, the segment FIFO entries and the walker's
+request, position and header registers, and the pairing stage's region
+pointer) load through clock gates instead of an enable mux per flop. The
+enables come from streamer registers and the DMA's registered valids and
+readies.
 
 Flops by register group, from Yosys with the flow's settings on the streamer
 alone. Before is the design ahead of the residue store, the one-beat reverse
-bursts, the clock gates and the record read from the walker. The groups are
-counted from the register widths, and the totals are the netlist's flop
-counts.
+bursts, the clock gates, the record read from the walker, the parser's gap
+count and the single region pointer. The groups are counted from the register
+widths, and the totals are the netlist's flop counts.
 
 =============================== ========= ========= ========== ==========
 Register group                  Protein   Protein   Nucleotide Nucleotide
@@ -468,10 +482,10 @@ Reader lengths and newest infos 368       368       368        368
 Reader request and unpack state 208       208       206        208
 Walker segment FIFOs            296       296       296        296
 Walker burst tags               23        23        23         23
-Other walker registers          440       424       439        423
-Pairing stage                   221       145       309        217
+Other walker registers          440       353       439        351
+Pairing stage                   221       145       309        145
 Rest                            8         8         8          8
-Total                           1,820     1,664     2,425      1,735
+Total                           1,820     1,593     2,425      1,591
 =============================== ========= ========= ========== ==========
 
 Standard-cell area in um^2, measured the same way. Each part is synthesized on
@@ -483,19 +497,34 @@ Part                Protein   Protein   Nucleotide Nucleotide Budget
                     before    after     before     after
 =================== ========= ========= ========== ========== ==========
 One reader          354       283       475        291
-Walker              565       494       571        490
-Pairing stage       189       138       349        258
-Streamer            1,328     1,055     1,794      1,255      950 and
+Walker              565       420       571        413
+Pairing stage       189       142       349        180
+Streamer            1,328     994       1,794      1,140      950 and
                                                               1,200
 =================== ========= ========= ========== ========== ==========
 
 The flow's figures for the streamer before these changes are 1,318 um^2
-(protein) and 1,732 um^2 (nucleotide). The streamer has no macros. It still
-misses its budget in both builds, by about 105 um^2 in the protein build and
-about 55 um^2 in the nucleotide build on these figures. The largest groups
-left are the walker's segment entries and addresses (its list, request,
-parse and record positions are each a full 44-bit beat address), the
-newest sequence infos and the residue stores, which every stream needs.
+(protein) and 1,732 um^2 (nucleotide). The streamer has no macros. Just
+before the gap count and the single region pointer the same mapping gave
+1,057 um^2 (protein) and 1,272 um^2 (nucleotide), with the walker at 500 and
+484 um^2 and the pairing stage at 142 and 249 um^2. The walker lost its
+carry-selected address adders with the segment base, the next record's
+offset and the beat offset, and the nucleotide pairing stage lost the reverse
+strand's pointer, its count and the adder that set it up. The streamer now
+meets the nucleotide budget and misses the protein one by about 44 um^2. The
+largest groups left are the walker's segment entries and addresses (its
+list, request, next record and record positions are each a full 44-bit beat
+address), the newest sequence infos and the residue stores, which every
+stream needs.
+
+In these mappings, adders cost more than the flops they replace. Keeping the
+spill regions as 28-bit offsets from the base would have saved 44 flops in
+the protein pairing stage, but the adders that put the base back made it
+larger, and so did sharing one address stepper between the walker's list and
+data requests. The streamer alone keeps 901.6 ps (protein) and 919.2 ps
+(nucleotide) of slack from register to register at the slow corner with
+ideal clocks, against 862.2 ps and 845.7 ps before, and 408.4 ps and 186.8 ps
+on its port paths with a third of the period for each port.
 
 Strips
 ------
@@ -740,30 +769,45 @@ W order FIFO         8        one entry per write outstanding
 Response FIFOs       8 each   one response per write outstanding
 ==================== ======== ===================================================
 
+Each read client's two pointers into its landing region carry a lap bit that
+flips whenever the pointer wraps, so equal pointers on the same lap mean that
+no landed beat waits, and no count of landed beats is kept. The tags are read
+beside the data RAM from the same registered address into a two-bit register.
+The refill client's second output entry loads through a clock gate.
+
 The figures below come from synthesizing ``uv_dma`` alone with Yosys and the
 flow's settings (defines, slow-corner ASAP7 Liberty, dont-use list, area
-mapping), before and after these changes. The full synthesis gives a little
-less for the same code, because it carries constants across unit ports.
+mapping), the same mapping as ``make engine_timing`` with ``uv_dma`` as the
+top, before and after the lap bits, the tag register and the clock-gated
+refill entry. The groups are counted from the register names, and the totals
+are the netlist's flop counts. The design before the registered readies, the
+landing RAM's read register and the W output from the staging RAM had 2,764
+flops and 1,694 um^2. The full synthesis gives a little less for the same
+code, because it carries constants across unit ports. A change of names alone
+in the netlist moves ABC's result by up to about 1.5%.
 
-============================== =========== ==========
-Flops                          Before      After
-============================== =========== ==========
-Read output buffers            1,048       655
-Landing tags                   520         520
-R register                     135         0
-W output buffer                396         2
-Pointers, room and credits     308         234
-AR and AW addresses            96          96
-W order and response FIFOs     100         100
-Requests, arbiters, control    161         161
-Total                          2,764       1,768
-Standard-cell area (um^2)      1,694       1,076
-============================== =========== ==========
+=============================== ======= =======
+Flops                           Before  After
+=============================== ======= =======
+Read output registers           781     781
+Landing tags and their read     528     515
+W output register               2       2
+Read pointers, room and credits 166     138
+Write counters and pointers     70      70
+AR and AW addresses             96      96
+W order and response FIFOs      112     112
+Requests, arbiters, control     146     146
+Total                           1,901   1,860
+Standard-cell area (um^2)       1,117.6 1,077.1
+=============================== ======= =======
 
-The DMA stays above its budget of 850 um^2. Most of what is left is the four
-buffered output registers (520 flops) and the landing tags (512 flops and their
-256-way read select). The tags would need a third column of macros to move into
-the RAM, which costs more area than the flops.
+The DMA stays above its budget of 850 um^2. Most of what is left is the output
+registers of the five buffered clients (781 flops, with the refill client's
+second entry) and the landing tags (512 flops and their 256-way read select),
+about 1,300 of the 1,860 flops. The tags would need a third column of macros
+to move into the RAM, which costs more area than the flops. The DMA alone keeps
+883.3 ps of slack from register to register at the slow corner (832.0 ps
+before), with ideal clocks.
 
 Command processor and registers
 -------------------------------

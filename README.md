@@ -214,7 +214,14 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   processor (419 and 411 against 350), the hit filter (235 and 241 against 200)
   and the result writer (174 and 174 against 150, with the header slot's
   reservation added). The boundary manager (1,107 and 1,133) and the profile
-  loader (124 and 89) are within theirs. The units other than the engine
+  loader (124 and 89) are within theirs. These figures come from the
+  synthesis before the rework of the streamer's parser and pairing stage and
+  of the DMA's landing pointers, and `make synth` has not been run since.
+  Mapped alone with the settings of `make engine_timing`, that rework took the
+  streamer from 1,057 to 994 um^2 (protein) and from 1,272 to 1,140 um^2
+  (nucleotide), and the DMA from 1,118 to 1,077 um^2 (architecture, Database
+  streamer and DMA), so the protein streamer and the DMA still miss their
+  budgets. The registers, command processor, hit filter and result writer
   have not been reworked for their budgets yet. Storing registers inverted (the library's flops have only an inverted output) and
   loading reset values synchronously would save about 130 um^2 in the
   registers, command processor, DMA and hit filter, but would break the rule of
@@ -297,9 +304,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   split at about 600. Its read client already went into a module of its own;
   the work-list read and the pair's state machine share registers and were not
   split yet.
-- `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
-  and `syn/engine_timing.tcl` repeats the mapping set-up of
-  `syn/element_area.tcl`. Neither has been folded into its twin yet.
+- `syn/engine_timing.tcl` repeats the mapping set-up of
+  `syn/element_area.tcl` and has not been folded into it yet.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
