@@ -811,6 +811,21 @@ synthesis already removed those across the port. The nucleotide build gives
 stay above their budgets (350 and 450 um^2). The register file's flops alone take 420 um^2,
 because every register and counter there is required and reset.
 
+A second pass removed more state. The job configuration takes its queue and
+descriptor index from the active queue and its head, which hold the same values
+for the whole job. The low address bits of the descriptor are checked as their
+beat arrives and only the three flags are kept, since a job with a misaligned
+address never starts a unit. Completion codes are all below 8, so the command
+processor, the registers and the result writer keep only their three low bits.
+One compare against the active queue's abort index serves all four queues. The
+job start and stop pulses come from flops of their own, set and cleared with
+the start and stop states, because the stop net reaches every unit and its
+state decode was on the slowest path of the nucleotide build.
+
+In the register file the read mux is an AND-OR of one-hot word selects, and a
+tail write is checked against the size of the selected queue by one compare
+instead of one per queue.
+
 Hit filter and result writer
 ----------------------------
 
@@ -868,10 +883,17 @@ Standard-cell area (um^2)       547         231        192         172
 =============================== =========== ========== =========== ==========
 
 The walk entry and child registers load through clock gates. Both units stay
-above their budgets (200 and 150 um^2). The table predates the slot
+above their budgets (200 and 150 um^2). In a second pass the walk dropped
+the four low bits of the header address, which are zero because headers are
+16-byte aligned, and the saturation flag, which is ``score == 1023``. It
+keeps one bit for the child that won instead of the child's index, and the
+rank of a list record is the heap size left after the pop, which holds still
+until the record is taken. The result writer counts the slots already taken,
+so the record address needs no decrement, and its beat data is an AND-OR over
+the two halves of its three sources. The table predates the slot
 reservation, which adds 26 flops to the result writer (the reserved slot and
 two flags). What is left in the hit filter is the
-two 124-bit entries and the two 59-bit key compares of the walk, and in the
+two 122-bit entries and the two 59-bit key compares of the walk, and in the
 result writer the record select and the 24-bit slot and hit counts.
 
 Traceback engine
@@ -1451,3 +1473,20 @@ The measures below aim at what placement adds, long wires and buffer trees:
 Keeping the units apart costs about 2% against a flat synthesis (27,309 um^2
 flat for the protein build before these changes, 27,879 um^2 with the units
 kept).
+
+The control units were reworked after the figures above. To compare them we
+map each unit on its own, as ``make engine_timing`` maps the traceback engine
+(the same Yosys script and ASAP7 slow-corner libraries, with the unit as the
+top). This mapping is not a make target. Its figures differ a little from
+``make area-<build>``, which optimizes across the unit ports, and the full
+synthesis has not been run on the reworked units. Standard-cell area in um^2,
+protein and nucleotide build (one figure where the two agree):
+
+================== ================ ================ ==========
+Unit               Before           After            Budget
+================== ================ ================ ==========
+Registers          733 and 731      707 and 705      450
+Command processor  424 and 429      399 and 396      350
+Hit filter         234              215              200
+Result writer      194              159              150
+================== ================ ================ ==========

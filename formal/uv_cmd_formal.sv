@@ -157,8 +157,10 @@ module uv_cmd_formal
         end
       end
     end
+    // Units report codes below 8 and never the abort code
     for (int k = 0; k < NumUnits; k++) begin
-      assume (!unit_err_i[k].valid || unit_err_i[k].code != ERR_ABORTED);
+      assume (!unit_err_i[k].valid ||
+              (unit_err_i[k].code != ERR_ABORTED && unit_err_i[k].code < 8'd8));
     end
   end
 
@@ -285,9 +287,6 @@ module uv_cmd_formal
       assert (!job_end_valid || (busy && job_end.queue == active_queue));
       assert (!job_end_valid || job_end.desc_index == queue_state[active_queue].head);
       assert (!job_end_q || !busy);
-
-      // Induction lemma: the fetched index stays the head until the job ends
-      assert (u_cmd.state_q <= 4'd1 || u_cmd.fetch_q.desc_index == queue_state[active_queue].head);
     end
 
     // Abort capture
@@ -326,6 +325,14 @@ module uv_cmd_formal
               u_cmd.reg_only_q);
       assert (state != 4'd14 || u_cmd.stopped_q);
       assert (!(state >= 4'd7 && state <= 4'd11) || !u_cmd.stopped_q);
+    end
+  end
+
+  // The start and stop flops are high in exactly the start and stop states
+  always_ff @(posedge clk_i) begin
+    if (!first_q) begin
+      assert (job_start == (state == 4'd7));
+      assert (job_stop == (state == 4'd14));
     end
   end
 

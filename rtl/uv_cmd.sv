@@ -66,6 +66,8 @@ module uv_cmd
   localparam int unsigned BeatW = $clog2(DescBeats);
   localparam int unsigned PageOffW = 12;
   localparam int unsigned AreaHiW = AddrW - 32;
+  localparam int unsigned CodeW = 3;
+  localparam int unsigned ErrW = $bits(uv_err_e);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -107,17 +109,14 @@ module uv_cmd
   logic       [   StripW-1:0]                strip_q;
   logic       [    BeatW-1:0]                beat_q;
   logic                                      read_err_q;
+  logic                                      job_start_q;
+  logic                                      job_stop_q;
   logic                                      prof_start_q;
   logic                                      pass_start_q;
   logic                                      list_start_q;
   logic                                      tb_start_q;
 
   // Fetch address, job configuration and descriptor checks, written before use
-  typedef struct packed {
-    logic [QueueW-1:0]    queue;
-    logic [QueueIdxW-1:0] desc_index;
-  } fetch_t;
-
   typedef struct packed {
     uv_tb_sel_e            tb_sel;
     logic                  strand_fwd;
@@ -134,14 +133,14 @@ module uv_cmd
   } scoring_t;
 
   typedef struct packed {
-    logic [AddrW-1:0]     query_addr;
-    logic [AddrW-1:0]     seg_addr;
-    logic [SegCountW-1:0] seg_count;
+    logic [AddrW-1:BeatOffW] query_addr;
+    logic [AddrW-1:BeatOffW] seg_addr;
+    logic [SegCountW-1:0]    seg_count;
   } database_t;
 
   typedef struct packed {
-    logic [AddrW-1:0] matrix_addr;
-    logic [AddrW-1:0] ring_base;
+    logic [AddrW-1:BeatOffW] matrix_addr;
+    logic [AddrW-1:RecOffW]  ring_base;
   } tables_t;
 
   typedef struct packed {
@@ -152,7 +151,6 @@ module uv_cmd
   } areas_t;
 
   logic        [   AddrLowW:0] addr_low_q;
-  fetch_t                      fetch_q;
   scoring_t                    scoring_q;
   database_t                   database_q;
   tables_t                     tables_q;
@@ -160,6 +158,9 @@ module uv_cmd
   logic        [   StripW-1:0] num_strips_q;
   areas_t                      areas_q;
   uv_job_cfg_t                 job_cfg;
+  logic                        database_misaligned_q;
+  logic                        matrix_misaligned_q;
+  logic                        ring_misaligned_q;
   logic                        bad_desc_q;
   logic                        bad_len_q;
   logic                        bad_ring_q;
@@ -213,9 +214,7 @@ module uv_cmd
       !(job_cfg.strand_fwd || job_cfg.strand_rev);
   assign alpha_bad = (Build == BUILD_PROTEIN)
                   && (job_cfg.alpha_size == '0 || job_cfg.alpha_size > AlphaSizeW'(AlphaMax));
-  assign addr_misaligned = |{job_cfg.query_addr[BeatOffW-1:0],
-                             job_cfg.seg_addr[BeatOffW-1:0],
-                             job_cfg.matrix_addr[BeatOffW-1:0]};
+  assign addr_misaligned = database_misaligned_q || matrix_misaligned_q;
   assign bad_desc = (job_cfg.tb_sel == TB_INVALID) || strand_bad || alpha_bad
                  || (job_cfg.gap_ext > job_cfg.gap_open) || addr_misaligned
                  || (job_cfg.seg_count == '0);
@@ -233,11 +232,12 @@ module uv_cmd
   logic               ring_bad;
 
   assign ring_sum = {1'b0, job_cfg.ring_base[RecOffW+:RingSizeW]} + {1'b0, job_cfg.ring_size};
-  assign ring_bad = (job_cfg.ring_size == '0) || (job_cfg.ring_base[RecOffW-1:0] != '0)
+  assign ring_bad = (job_cfg.ring_size == '0) || ring_misaligned_q
                  || (&job_cfg.ring_base[AddrW-1-:RingTopW] && ring_sum[RingSizeW]
                      && (ring_sum[RingSizeW-1:0] != '0));
 
-  // First unit error, lowest unit first
+  // First unit error, lowest unit first. Every code is below 8, so only its
+  // low bits are taken, and the code and halt registers keep no more.
   logic       err_any;
   uv_err_e    err_code;
   uv_client_e err_client;
@@ -249,7 +249,7 @@ module uv_cmd
     for (int k = NumUnits - 1; k >= 0; k--) begin
       if (unit_err_i[k].valid) begin
         err_any = 1'b1;
-        err_code = unit_err_i[k].code;
+        err_code = uv_err_e'(ErrW'(unit_err_i[k].code[CodeW-1:0]));
         err_client = unit_err_i[k].client;
       end
     end
@@ -278,11 +278,14 @@ module uv_cmd
       strip_q <= '0;
       beat_q <= '0;
       read_err_q <= 1'b0;
+      job_start_q <= 1'b0;
+      job_stop_q <= 1'b0;
       prof_start_q <= 1'b0;
       pass_start_q <= 1'b0;
       list_start_q <= 1'b0;
       tb_start_q <= 1'b0;
     end else begin
+      job_start_q  <= 1'b0;
       prof_start_q <= 1'b0;
       pass_start_q <= 1'b0;
       list_start_q <= 1'b0;
@@ -290,6 +293,7 @@ module uv_cmd
 
       if (stop) begin
         state_q <= ST_STOP;
+        job_stop_q <= 1'b1;
         code_q <= abort_now ? ERR_ABORTED : err_code;
         client_q <= abort_now ? CLIENT_CMD : err_client;
         stopped_q <= 1'b1;
@@ -341,6 +345,7 @@ module uv_cmd
               state_q <= ST_END;
             end else begin
               reg_only_q <= 1'b0;
+              job_start_q <= 1'b1;
               state_q <= ST_START;
               if (abort_pending_q[active_q] || abort_now) begin
                 code_q <= ERR_ABORTED;
@@ -421,6 +426,7 @@ module uv_cmd
           ST_STOP: begin
             stop_settled_q <= 1'b1;
             if (stop_settled_q && &unit_idle_i) begin
+              job_stop_q <= 1'b0;
               state_q <= ST_CMPL;
             end
           end
@@ -477,11 +483,9 @@ module uv_cmd
     );
   end
 
-  // Fetch address and queue slot
+  // Fetch address
   always_ff @(posedge load_clk[LoadFetch]) begin
     addr_low_q <= {1'b0, active_cfg.base[DescOffW+:AddrLowW]} + {1'b0, active_head};
-    fetch_q.queue <= active_q;
-    fetch_q.desc_index <= active_head;
   end
 
   // Descriptor beats
@@ -500,15 +504,22 @@ module uv_cmd
     scoring_q.tag <= beat_desc.tag;
   end
 
+  // The low address bits are checked as the beat arrives and only their
+  // flags are kept, so the configuration carries aligned addresses. A job
+  // with a misaligned address never starts a unit.
   always_ff @(posedge load_clk[1]) begin
-    database_q.query_addr <= beat_desc.query_addr;
-    database_q.seg_addr   <= beat_desc.seg_addr;
-    database_q.seg_count  <= beat_desc.seg_count;
+    database_q.query_addr <= beat_desc.query_addr[AddrW-1:BeatOffW];
+    database_q.seg_addr <= beat_desc.seg_addr[AddrW-1:BeatOffW];
+    database_q.seg_count <= beat_desc.seg_count;
+    database_misaligned_q <= |{beat_desc.query_addr[BeatOffW-1:0],
+                               beat_desc.seg_addr[BeatOffW-1:0]};
   end
 
   always_ff @(posedge load_clk[2]) begin
-    tables_q.matrix_addr <= beat_desc.matrix_addr;
-    tables_q.ring_base   <= beat_desc.ring_base;
+    tables_q.matrix_addr <= beat_desc.matrix_addr[AddrW-1:BeatOffW];
+    tables_q.ring_base <= beat_desc.ring_base[AddrW-1:RecOffW];
+    matrix_misaligned_q <= (beat_desc.matrix_addr[BeatOffW-1:0] != '0);
+    ring_misaligned_q <= (beat_desc.ring_base[RecOffW-1:0] != '0);
   end
 
   always_ff @(posedge load_clk[3]) begin
@@ -532,8 +543,8 @@ module uv_cmd
   end
 
   always_comb begin
-    job_cfg.queue        = fetch_q.queue;
-    job_cfg.desc_index   = fetch_q.desc_index;
+    job_cfg.queue        = active_q;
+    job_cfg.desc_index   = active_head;
     job_cfg.tb_sel       = scoring_q.tb_sel;
     job_cfg.strand_fwd   = scoring_q.strand_fwd;
     job_cfg.strand_rev   = scoring_q.strand_rev;
@@ -547,11 +558,11 @@ module uv_cmd
     job_cfg.mismatch     = scoring_q.mismatch;
     job_cfg.n_score      = scoring_q.n_score;
     job_cfg.tag          = scoring_q.tag;
-    job_cfg.query_addr   = database_q.query_addr;
-    job_cfg.seg_addr     = database_q.seg_addr;
+    job_cfg.query_addr   = {database_q.query_addr, BeatOffW'(0)};
+    job_cfg.seg_addr     = {database_q.seg_addr, BeatOffW'(0)};
     job_cfg.seg_count    = database_q.seg_count;
-    job_cfg.matrix_addr  = tables_q.matrix_addr;
-    job_cfg.ring_base    = tables_q.ring_base;
+    job_cfg.matrix_addr  = {tables_q.matrix_addr, BeatOffW'(0)};
+    job_cfg.ring_base    = {tables_q.ring_base, RecOffW'(0)};
     job_cfg.ring_size    = ring_size_q;
     job_cfg.spill_base   = areas_q.spill_base;
     job_cfg.spill_size   = areas_q.spill_size;
@@ -569,6 +580,11 @@ module uv_cmd
     assign end_here[q] = (state_q == ST_END) && (active_q == QueueW'(q));
     assign head_d[q]   = queue_ring_reset_i[q] ? '0 : end_here[q] ? next_head : head[q];
   end
+
+  // Only the active queue ends a job, so one compare serves every abort range
+  logic range_done;
+
+  assign range_done = (next_head == abort_index[active_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -591,7 +607,7 @@ module uv_cmd
           abort_pending_q[q] <= 1'b0;
         end else if (queue_abort_i[q]) begin
           abort_pending_q[q] <= (head_d[q] != queue_cfg_i[q].tail);
-        end else if (end_here[q] && next_head == abort_index[q]) begin
+        end else if (end_here[q] && range_done) begin
           abort_pending_q[q] <= 1'b0;
         end
       end
@@ -678,8 +694,11 @@ module uv_cmd
   assign job_end_o.client = client_q;
   assign job_end_o.desc_index = job_cfg.desc_index;
   assign job_end_o.reg_only = reg_only_q;
-  assign job_start_o = (state_q == ST_START);
-  assign job_stop_o = (state_q == ST_STOP);
+  // The start and stop pulses have flops of their own, set and cleared with
+  // their states, because the stop net reaches every unit and a state decode
+  // in front of it missed timing.
+  assign job_start_o = job_start_q;
+  assign job_stop_o = job_stop_q;
   assign prof_start_o = prof_start_q;
   assign prof_strip_o = strip_q;
   assign pass_start_o = pass_start_q;
@@ -740,6 +759,10 @@ module uv_cmd
 
   `UV_ASSERT(AreasInPages, area_zero_bits == '0)
 
+  for (genvar k = 0; k < NumUnits; k++) begin : g_code_check
+    `UV_ASSERT(UnitCodeFits, unit_err_i[k].valid |-> unit_err_i[k].code < ErrW'(1 << CodeW))
+  end
+
   // Handshakes and pulses
   `UV_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `UV_ASSERT(CmplHeld, cmpl_valid_o && !cmpl_ready_i |=> cmpl_valid_o || job_stop_o)
@@ -764,6 +787,8 @@ module uv_cmd
   `UV_ASSERT(ListStartOneCycle, list_start_o |=> !list_start_o)
   `UV_ASSERT(TbStartOneCycle, tb_start_o |=> !tb_start_o)
   `UV_ASSERT_MUTEX(StartNotStop, job_start_o, job_stop_o)
+  `UV_ASSERT(StartFlopMatchesState, job_start_o == (state_q == ST_START))
+  `UV_ASSERT(StopFlopMatchesState, job_stop_o == (state_q == ST_STOP))
   `UV_ASSERT(StripInRange, prof_start_o || pass_start_o |-> strip_q < job_cfg.num_strips)
   `UV_ASSERT(QueueBusyOneHot, $onehot0(queue_busy_o))
   `UV_ASSERT_KNOWN(StateKnown, state_q)

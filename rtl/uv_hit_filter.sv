@@ -54,13 +54,12 @@ module uv_hit_filter
   heap_e                   state_d;
   logic       [ SizeW-1:0] size_q;
   logic       [  IdxW-1:0] hole_q;
-  logic       [  IdxW-1:0] child_idx_q;
+  logic                    child_right_q;
   logic                    move_q;
   logic                    list_pending_q;
   logic                    drain_q;
   logic                    rec_pending_q;
   logic                    rec_list_q;
-  logic       [ RankW-1:0] rank_q;
   logic                    list_done_q;
   logic                    perf_hit_q;
   uv_result_t              x_q;
@@ -79,6 +78,7 @@ module uv_hit_filter
   logic       [  IdxW-1:0] parent;
   logic       [ChildW-1:0] left;
   logic       [ChildW-1:0] right;
+  logic       [  IdxW-1:0] child_idx;
   logic                    has_left;
   logic                    has_right;
   logic                    take_hit;
@@ -119,6 +119,7 @@ module uv_hit_filter
   assign right = left + 1'b1;
   assign has_left = (SizeW'(left) < size_q);
   assign has_right = (SizeW'(right) < size_q);
+  assign child_idx = child_right_q ? IdxW'(right) : IdxW'(left);
 
   assign take_hit = (state_q == HeapIdle) && hit_waiting && !rec_pending_q && !job_stop_i;
   assign start_drain = (state_q == HeapIdle) && list_pending_q && !hit_waiting &&
@@ -263,13 +264,12 @@ module uv_hit_filter
       state_q        <= HeapIdle;
       size_q         <= '0;
       hole_q         <= '0;
-      child_idx_q    <= '0;
+      child_right_q  <= 1'b0;
       move_q         <= 1'b0;
       list_pending_q <= 1'b0;
       drain_q        <= 1'b0;
       rec_pending_q  <= 1'b0;
       rec_list_q     <= 1'b0;
-      rank_q         <= '0;
       list_done_q    <= 1'b0;
       perf_hit_q     <= 1'b0;
     end else begin
@@ -321,18 +321,18 @@ module uv_hit_filter
             hole_q <= '0;
           end
           HeapDownRight: begin
-            move_q      <= rdata_below_x;
-            child_idx_q <= IdxW'(left);
+            move_q        <= rdata_below_x;
+            child_right_q <= 1'b0;
           end
           HeapDownPick: begin
             if (rdata_below_child) begin
-              move_q      <= rdata_below_x;
-              child_idx_q <= IdxW'(right);
+              move_q        <= rdata_below_x;
+              child_right_q <= 1'b1;
             end
           end
           HeapDownMove: begin
             if (move_q) begin
-              hole_q <= child_idx_q;
+              hole_q <= child_idx;
             end
           end
           HeapPopRoot: begin
@@ -344,7 +344,6 @@ module uv_hit_filter
           HeapPopLast: begin
             rec_pending_q <= 1'b1;
             rec_list_q    <= 1'b1;
-            rank_q        <= RankW'(size_q - 1'b1);
             size_q        <= size_q - 1'b1;
           end
           HeapPopHold: begin
@@ -381,12 +380,22 @@ module uv_hit_filter
       .clk_o    (child_clk)
   );
 
+  // Sequence headers are 16-byte aligned and the saturation flag follows
+  // from the score, so neither the low address bits nor the flag are kept
+  function automatic uv_result_t stored(uv_result_t entry);
+    uv_result_t result;
+    result = entry;
+    result.seq_addr[BeatOffW-1:0] = '0;
+    result.saturated = 1'b0;
+    return result;
+  endfunction
+
   always_ff @(posedge x_clk) begin
-    x_q <= take_hit ? result_i : ram_rdata;
+    x_q <= stored(take_hit ? result_i : ram_rdata);
   end
 
   always_ff @(posedge child_clk) begin
-    child_q <= ram_rdata;
+    child_q <= stored(ram_rdata);
   end
 
   // Hit and list records
@@ -399,12 +408,12 @@ module uv_hit_filter
     rec_fields           = '0;
     rec_fields.rec_type  = rec_list_q ? REC_LIST : REC_HIT;
     rec_fields.strand    = rec_src.strand;
-    rec_fields.saturated = rec_src.saturated;
+    rec_fields.saturated = (rec_src.score == ScoreMax);
     rec_fields.score     = rec_src.score;
     rec_fields.db_index  = rec_src.db_index;
     rec_fields.end_col   = rec_src.end_col;
     rec_fields.seq_len   = rec_src.seq_len;
-    rec_fields.rank      = rec_list_q ? 8'(rank_q) : '0;
+    rec_fields.rank      = rec_list_q ? 8'(size_q) : '0;
     rec_fields.seq_addr  = rec_src.seq_addr;
     rec_fields.tag       = job_cfg_i.tag;
   end
@@ -416,7 +425,7 @@ module uv_hit_filter
   assign idle_o = (state_q == HeapIdle) && !rec_pending_q && !list_pending_q;
 
   logic unused;
-  assign unused = ^{job_cfg_i};
+  assign unused = ^{job_cfg_i, rec_src.saturated};
 
   logic walking;
   assign walking = state_q inside {HeapUpRead, HeapUpMove, HeapDownLeft, HeapDownMove};
@@ -432,7 +441,9 @@ module uv_hit_filter
   `UV_ASSERT(AccessInHeap, ram_req |-> (SizeW'(ram_addr) < size_q))
   `UV_ASSERT(HoleInHeap, walking |-> (SizeW'(hole_q) < size_q))
   `UV_ASSERT(UpWalkMoves, (state_q == HeapUpMove) && move_q |-> (hole_q != '0))
-  `UV_ASSERT(ChildBelowHole, (state_q == HeapDownMove) && move_q |-> (child_idx_q > hole_q))
+  `UV_ASSERT(ChildBelowHole, (state_q == HeapDownMove) && move_q |-> (child_idx > hole_q))
+  `UV_ASSERT(HitAddrAligned, result_valid_i |-> result_i.seq_addr[BeatOffW-1:0] == '0)
+  `UV_ASSERT(SaturatedAtMax, result_valid_i |-> result_i.saturated == (result_i.score == ScoreMax))
   `UV_ASSERT(ListStartOnce, list_start_i |-> !list_pending_q && !drain_q)
   `UV_ASSERT(DrainAfterInput, drain_q && !job_stop_i |-> !hit_waiting)
 

@@ -49,6 +49,8 @@ module uv_regs
   localparam int unsigned AreaHiW = AddrW - 32;
   localparam int unsigned RingOffW = $clog2(DescBytes);
   localparam int unsigned CellsW = $bits(perf_i.cells);
+  localparam int unsigned CodeW = 3;
+  localparam int unsigned ErrW = $bits(uv_err_e);
 
   // Word index in the global window
   localparam logic [3:0] GlbId = 4'h0;
@@ -165,61 +167,72 @@ module uv_regs
     assign queue_idle[q] = !pending[q] && !queue_busy_i[q];
   end
 
-  // Read mux
+  // Read words, zero where unmapped or write-only
+  localparam int unsigned NumWindowWords = 16;
+  localparam int unsigned NumQueueWords = 8;
+
+  logic [NumWindowWords-1:0][ApbDataW-1:0] glb_word;
+  logic [NumWindowWords-1:0][ApbDataW-1:0] perf_word;
+  logic [NumQueues-1:0][NumQueueWords-1:0][ApbDataW-1:0] queue_word;
+
+  always_comb begin
+    glb_word = '0;
+    glb_word[GlbId][7:0] = Version;
+    glb_word[GlbId][8] = (Build == BUILD_NUCLEOTIDE);
+    glb_word[GlbId][31:16] = 16'(Pes);
+    glb_word[GlbCtrl][0] = enable_q;
+    glb_word[GlbStatus][0] = busy_i;
+    glb_word[GlbStatus][2:1] = busy_i ? active_queue_i : '0;
+    glb_word[GlbStatus][7:4] = halted;
+    glb_word[GlbStatus][11:8] = pending;
+    glb_word[GlbIrqStatus][IrqW-1:0] = irq_status_q;
+    glb_word[GlbIrqEnable][IrqW-1:0] = irq_enable_q;
+    glb_word[GlbErrInfo][7:0] = err_code_q;
+    glb_word[GlbErrInfo][9:8] = err_queue_q;
+    glb_word[GlbErrInfo][15:12] = err_client_q;
+    glb_word[GlbErrInfo][31:16] = err_index_q;
+    glb_word[GlbSpillLo][31:PageOffW] = spill_lo_q;
+    glb_word[GlbSpillHi][AreaHiW-1:0] = spill_hi_q;
+    glb_word[GlbSpillSize][31:PageOffW] = spill_size_q;
+    glb_word[GlbScrLo][31:PageOffW] = scratch_lo_q;
+    glb_word[GlbScrHi][AreaHiW-1:0] = scratch_hi_q;
+    glb_word[GlbScrSize][31:PageOffW] = scratch_size_q;
+
+    queue_word = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_word[q][QBaseLo][31:RingOffW] = ring_base_lo[q];
+      queue_word[q][QBaseHi][AreaHiW-1:0] = ring_base_hi[q];
+      queue_word[q][QSize][QueueIdxW-1:0] = ring_size[q];
+      queue_word[q][QTail][QueueIdxW-1:0] = tail_q[q];
+      queue_word[q][QHead][QueueIdxW-1:0] = queue_state_i[q].head;
+      queue_word[q][QStatus][7:0] = queue_state_i[q].halt_code;
+      queue_word[q][QStatus][8] = queue_state_i[q].halted;
+      queue_word[q][QStatus][31:16] = queue_state_i[q].halt_index;
+      queue_word[q][QDone] = done_count[q];
+    end
+
+    perf_word = '0;
+    for (int i = 0; i < NumWide; i++) begin
+      perf_word[int'(PerfBusyLo)+2*i]   = wide_lo_q[i];
+      perf_word[int'(PerfBusyLo)+2*i+1] = captured[i];
+    end
+    for (int i = 0; i < NumNarrow; i++) begin
+      perf_word[int'(PerfStallIn)+i] = narrow_q[i];
+    end
+  end
+
+  // Read mux, an AND-OR of one-hot word selects
   logic [ApbDataW-1:0] rdata;
 
   always_comb begin
     rdata = '0;
-    if (in_global) begin
-      unique case (glb_index)
-        GlbId: begin
-          rdata[7:0] = Version;
-          rdata[8] = (Build == BUILD_NUCLEOTIDE);
-          rdata[31:16] = 16'(Pes);
-        end
-        GlbCtrl: rdata[0] = enable_q;
-        GlbStatus: begin
-          rdata[0] = busy_i;
-          rdata[2:1] = busy_i ? active_queue_i : '0;
-          rdata[7:4] = halted;
-          rdata[11:8] = pending;
-        end
-        GlbIrqStatus: rdata[IrqW-1:0] = irq_status_q;
-        GlbIrqEnable: rdata[IrqW-1:0] = irq_enable_q;
-        GlbErrInfo: begin
-          rdata[7:0]   = err_code_q;
-          rdata[9:8]   = err_queue_q;
-          rdata[15:12] = err_client_q;
-          rdata[31:16] = err_index_q;
-        end
-        GlbSpillLo: rdata[31:PageOffW] = spill_lo_q;
-        GlbSpillHi: rdata[AreaHiW-1:0] = spill_hi_q;
-        GlbSpillSize: rdata[31:PageOffW] = spill_size_q;
-        GlbScrLo: rdata[31:PageOffW] = scratch_lo_q;
-        GlbScrHi: rdata[AreaHiW-1:0] = scratch_hi_q;
-        GlbScrSize: rdata[31:PageOffW] = scratch_size_q;
-        default: rdata = '0;
-      endcase
-    end else if (in_queue) begin
-      unique case (q_reg)
-        QBaseLo: rdata[31:RingOffW] = ring_base_lo[q_sel];
-        QBaseHi: rdata[AreaHiW-1:0] = ring_base_hi[q_sel];
-        QSize:   rdata[QueueIdxW-1:0] = ring_size[q_sel];
-        QTail:   rdata[QueueIdxW-1:0] = tail_q[q_sel];
-        QHead:   rdata[QueueIdxW-1:0] = queue_state_i[q_sel].head;
-        QStatus: begin
-          rdata[7:0] = queue_state_i[q_sel].halt_code;
-          rdata[8] = queue_state_i[q_sel].halted;
-          rdata[31:16] = queue_state_i[q_sel].halt_index;
-        end
-        QDone:   rdata = done_count[q_sel];
-        default: rdata = '0;
-      endcase
-    end else if (in_perf) begin
-      if (perf_index < PerfStallIn) begin
-        rdata = perf_index[0] ? captured[perf_index[2:1]] : wide_lo_q[perf_index[2:1]];
-      end else if (perf_index < PerfCtrl) begin
-        rdata = narrow_q[perf_index-PerfStallIn];
+    for (int i = 0; i < NumWindowWords; i++) begin
+      rdata |= {ApbDataW{in_global && glb_index == 4'(i)}} & glb_word[i];
+      rdata |= {ApbDataW{in_perf && perf_index == 4'(i)}} & perf_word[i];
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int r = 0; r < NumQueueWords; r++) begin
+        rdata |= {ApbDataW{in_queue && q_sel == QueueW'(q) && q_reg == 3'(r)}} & queue_word[q][r];
       end
     end
   end
@@ -245,23 +258,16 @@ module uv_regs
   assign wdata_strobed = pwdata_i & strobe_mask;
   assign wdata_merged  = (rdata & ~strobe_mask) | wdata_strobed;
 
-  // The new tail is merged from each queue's own tail register and checked
-  // against its size before the queue select, to keep the read mux and the
-  // select out of the error path
-  logic [NumQueues-1:0][QueueIdxW-1:0] tail_merged_all;
-  logic [NumQueues-1:0]                tail_fits;
-  logic [QueueIdxW-1:0]                tail_merged;
+  // The new tail is merged from the selected queue's tail and checked
+  // against its size by one shared compare
+  logic [QueueIdxW-1:0] tail_merged;
+  logic                 tail_fits;
 
-  for (genvar q = 0; q < NumQueues; q++) begin : g_tail_merge
-    assign tail_merged_all[q] = (tail_q[q] & ~strobe_mask[QueueIdxW-1:0])
-                              | wdata_strobed[QueueIdxW-1:0];
-    assign tail_fits[q] = (tail_merged_all[q] < ring_size[q]);
-  end
-
-  assign tail_merged = tail_merged_all[q_sel];
+  assign tail_merged = (tail_q[q_sel] & ~strobe_mask[QueueIdxW-1:0]) | wdata_strobed[QueueIdxW-1:0];
+  assign tail_fits = (tail_merged < ring_size[q_sel]);
   assign ring_write = in_queue && (q_reg == QBaseLo || q_reg == QBaseHi || q_reg == QSize);
   assign tail_write = in_queue && (q_reg == QTail);
-  assign write_refused = (ring_write && !queue_idle[q_sel]) || (tail_write && !tail_fits[q_sel]);
+  assign write_refused = (ring_write && !queue_idle[q_sel]) || (tail_write && !tail_fits);
   assign access_error = !aligned || !mapped || (pwrite_i && write_refused);
 
   // Ready follows the internal reset, so an access started in reset waits for its release
@@ -282,7 +288,7 @@ module uv_regs
   assign read_ok = access && !pwrite_i && aligned;
   assign glb_write = write_access && in_global;
   assign ring_accept = write_access && ring_write && queue_idle[q_sel];
-  assign tail_accept = write_access && tail_write && tail_fits[q_sel];
+  assign tail_accept = write_access && tail_write && tail_fits;
   assign ctrl_write = write_access && in_queue && q_reg == QCtrl;
   assign perf_clear = write_access && in_perf && perf_index == PerfCtrl && wdata_strobed[0];
 
@@ -397,7 +403,8 @@ module uv_regs
   assign scratch_base_o = {scratch_hi_q, scratch_lo_q, {PageOffW{1'b0}}};
   assign scratch_size_o = {{AreaHiW{1'b0}}, scratch_size_q, {PageOffW{1'b0}}};
 
-  // Error capture, the client is kept for bus errors only
+  // Error capture, the client is kept for bus errors only. Every code is
+  // below 8, so only its low bits are stored.
   logic err_clk;
 
   uv_clock_gate u_err_gate (
@@ -414,7 +421,7 @@ module uv_regs
       err_client_q <= CLIENT_CMD;
       err_index_q  <= '0;
     end else begin
-      err_code_q   <= job_end_i.code;
+      err_code_q   <= uv_err_e'(ErrW'(job_end_i.code[CodeW-1:0]));
       err_queue_q  <= job_end_i.queue;
       err_client_q <= (job_end_i.code == ERR_BUS) ? job_end_i.client : CLIENT_CMD;
       err_index_q  <= job_end_i.desc_index;
@@ -712,6 +719,7 @@ module uv_regs
   `UV_ASSERT_KNOWN(IrqKnown, irq_o)
   `UV_ASSERT_KNOWN(PulsesKnown, {queue_abort_o, queue_resume_o, queue_ring_reset_o})
   `UV_ASSERT_KNOWN(JobEndValidKnown, job_end_valid_i)
+  `UV_ASSERT(JobEndCodeFits, job_end_valid_i |-> job_end_i.code < ErrW'(1 << CodeW))
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_tail_check
     `UV_ASSERT(TailBelowSize,

@@ -47,6 +47,8 @@ module uv_result_writer
   localparam int unsigned RecOffW = $clog2(RecBytes);
   localparam int unsigned SlotAddrW = AddrW - RecOffW;
   localparam int unsigned SlotHighW = SlotAddrW - RingSizeW;
+  localparam int unsigned CodeW = 3;
+  localparam int unsigned ErrW = $bits(uv_err_e);
 
   typedef enum logic [1:0] {
     BurstIdle,
@@ -61,22 +63,29 @@ module uv_result_writer
     CmplWait
   } cmpl_e;
 
+  typedef enum logic {
+    SrcFilter,
+    SrcEngine
+  } rec_src_e;
+
   burst_e                          burst_q;
   burst_e                          burst_d;
   cmpl_e                           cmpl_q;
   cmpl_e                           cmpl_d;
   uv_err_e                         cmpl_code_q;
-  logic         [   RingSizeW-1:0] slot_q;
+  logic         [   RingSizeW-1:0] written_q;
   logic         [   RingSizeW-1:0] reserved_q;
   logic                            held_q;
   logic                            fill_q;
   logic         [   RingSizeW-1:0] hit_count_q;
   logic         [OutstandingW-1:0] outstanding_q;
   logic                            err_sent_q;
-  uv_unit_err_t                    err_q;
+  logic                            err_valid_q;
+  logic                            err_overflow_q;
   logic                            cmpl_done_q;
   logic                            cmpl_err_q;
 
+  logic         [   RingSizeW-1:0] next_slot;
   logic                            ring_full;
   logic                            offer;
   logic         [             1:0] tb_flags;
@@ -95,24 +104,25 @@ module uv_result_writer
   logic                            report_overflow;
   logic                            report_bus;
   uv_cmpl_rec_t                    cmpl_rec;
-  uv_rec_t                         burst_data;
   uv_rec_type_e                    rec_type;
 
   // Records of the hit filter and of the traceback engine. The engine starts
   // only after the list is written, so the two never offer a record together.
   logic                            any_rec_valid;
-  uv_rec_t                         any_rec;
+  rec_src_e                        rec_src;
   logic                            any_rec_ready;
 
   assign any_rec_valid = rec_valid_i || tb_rec_valid_i;
-  assign any_rec = tb_rec_valid_i ? tb_rec_i : rec_i;
+  assign rec_src = tb_rec_valid_i ? SrcEngine : SrcFilter;
   assign rec_ready_o = any_rec_ready && !tb_rec_valid_i;
   assign tb_rec_ready_o = any_rec_ready && tb_rec_valid_i;
 
-  assign rec_type = uv_rec_type_e'(any_rec[7:0]);
+  assign rec_type = uv_rec_type_e'((rec_src == SrcEngine) ? tb_rec_i[7:0] : rec_i[7:0]);
 
-  // Ring occupancy
-  assign ring_full = (slot_q >= job_cfg_i.ring_size);
+  // Ring occupancy. The count holds the slots taken so far, and the next
+  // record takes the slot after them.
+  assign next_slot = written_q + 1'b1;
+  assign ring_full = (next_slot >= job_cfg_i.ring_size);
 
   // A record starts its burst unless the job is stopping or the ring is full.
   // The slot count restarts with job_start, so records wait for it.
@@ -193,21 +203,36 @@ module uv_result_writer
   // requests in order. What such a burst writes under job stop does not matter.
   assign wr_data_valid_o = (burst_q == BurstLow) || (burst_q == BurstHigh) ||
       ((burst_q == BurstIdle) && (cmpl_q == CmplSend || rec_start));
-  assign burst_data = (cmpl_q != CmplNone) ? uv_rec_t'(cmpl_rec) : any_rec;
-  assign wr_data_o.data = (burst_q == BurstHigh) ? burst_data[RecW-1:DataW] : burst_data[DataW-1:0];
-  assign wr_data_o.last = (burst_q == BurstHigh);
+  // Beat data, an AND-OR over the two halves of the three sources
+  logic    beat_high;
+  logic    from_cmpl;
+  logic    from_engine;
+  logic    from_filter;
+  uv_rec_t cmpl_data;
 
-  // Address of the record's slot: the ring base plus the records written
-  // before it, with the carry of the low bits into the high ones. The request
-  // goes out after the last beat, when the slot count has already moved on.
-  // The ring base holds still for the whole job.
-  logic [RingSizeW-1:0] written;
+  assign beat_high = (burst_q == BurstHigh);
+  assign from_cmpl = (cmpl_q != CmplNone);
+  assign from_engine = !from_cmpl && (rec_src == SrcEngine);
+  assign from_filter = !from_cmpl && (rec_src == SrcFilter);
+  assign cmpl_data = uv_rec_t'(cmpl_rec);
+
+  assign wr_data_o.data = ({DataW{from_filter && !beat_high}} & rec_i[DataW-1:0])
+                        | ({DataW{from_filter && beat_high}} & rec_i[RecW-1:DataW])
+                        | ({DataW{from_engine && !beat_high}} & tb_rec_i[DataW-1:0])
+                        | ({DataW{from_engine && beat_high}} & tb_rec_i[RecW-1:DataW])
+                        | ({DataW{from_cmpl && !beat_high}} & cmpl_data[DataW-1:0])
+                        | ({DataW{from_cmpl && beat_high}} & cmpl_data[RecW-1:DataW]);
+  assign wr_data_o.last = beat_high;
+
+  // Address of the record's slot: the ring base plus the slot, with the carry
+  // of the low bits into the high ones. The request goes out after the last
+  // beat, when the count already includes the record. The ring base holds
+  // still for the whole job.
   logic [RingSizeW-1:0] target;
   logic [  RingSizeW:0] slot_low_sum;
   logic [SlotAddrW-1:0] slot_addr;
 
-  assign written = slot_q - 1'b1;
-  assign target = fill_q ? reserved_q : written;
+  assign target = fill_q ? reserved_q : written_q;
   assign slot_low_sum = {1'b0, job_cfg_i.ring_base[RecOffW+:RingSizeW]} + {1'b0, target};
   assign slot_addr = {
     job_cfg_i.ring_base[AddrW-1-:SlotHighW] + SlotHighW'(slot_low_sum[RingSizeW]),
@@ -233,14 +258,14 @@ module uv_result_writer
     cmpl_rec.tag = job_cfg_i.tag;
     cmpl_rec.desc_index = job_cfg_i.desc_index;
     if (cmpl_code_q == ERR_NONE) begin
-      cmpl_rec.rec_count = 32'(written);
+      cmpl_rec.rec_count = 32'(written_q);
       cmpl_rec.hit_count = 32'(hit_count_q);
     end
   end
 
   // An error reported in this cycle must stop the job before it can commit
   assign cmpl_ready_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) &&
-      (outstanding_q == '0) && !any_rec_valid && !job_stop_i && !err_q.valid;
+      (outstanding_q == '0) && !any_rec_valid && !job_stop_i && !err_valid_q;
 
   // Errors, the first one per job
   assign report_overflow = rec_drop && !err_sent_q;
@@ -248,34 +273,36 @@ module uv_result_writer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_q       <= BurstIdle;
-      cmpl_q        <= CmplNone;
-      cmpl_code_q   <= ERR_NONE;
-      slot_q        <= RingSizeW'(1);
-      reserved_q    <= '0;
-      held_q        <= 1'b0;
-      fill_q        <= 1'b0;
-      hit_count_q   <= '0;
-      outstanding_q <= '0;
-      err_sent_q    <= 1'b0;
-      err_q         <= '0;
-      cmpl_done_q   <= 1'b0;
-      cmpl_err_q    <= 1'b0;
+      burst_q        <= BurstIdle;
+      cmpl_q         <= CmplNone;
+      cmpl_code_q    <= ERR_NONE;
+      written_q      <= '0;
+      reserved_q     <= '0;
+      held_q         <= 1'b0;
+      fill_q         <= 1'b0;
+      hit_count_q    <= '0;
+      outstanding_q  <= '0;
+      err_sent_q     <= 1'b0;
+      err_valid_q    <= 1'b0;
+      err_overflow_q <= 1'b0;
+      cmpl_done_q    <= 1'b0;
+      cmpl_err_q     <= 1'b0;
     end else begin
       burst_q <= burst_d;
       cmpl_q  <= cmpl_d;
 
+      // Every code is below 8, so only its low bits are kept
       if (cmpl_take) begin
-        cmpl_code_q <= cmpl_i.code;
+        cmpl_code_q <= uv_err_e'(ErrW'(cmpl_i.code[CodeW-1:0]));
       end
 
       // Slot and hit counts
       if (job_start_i) begin
-        slot_q      <= RingSizeW'(1);
+        written_q   <= '0;
         hit_count_q <= '0;
       end else begin
         if (rec_reserve || (rec_written && !fill_q)) begin
-          slot_q <= slot_q + 1'b1;
+          written_q <= next_slot;
         end
         if (rec_written && (rec_type == REC_HIT)) begin
           hit_count_q <= hit_count_q + 1'b1;
@@ -284,7 +311,7 @@ module uv_result_writer
 
       // Reserved slot, and whether the burst fills it
       if (rec_reserve) begin
-        reserved_q <= slot_q;
+        reserved_q <= next_slot;
       end
       if (job_start_i) begin
         held_q <= 1'b0;
@@ -309,9 +336,8 @@ module uv_result_writer
       end else if (report_overflow || report_bus) begin
         err_sent_q <= 1'b1;
       end
-      err_q.valid  <= report_overflow || report_bus;
-      err_q.code   <= report_overflow ? ERR_RING_OVERFLOW : ERR_BUS;
-      err_q.client <= CLIENT_RESULT;
+      err_valid_q    <= report_overflow || report_bus;
+      err_overflow_q <= report_overflow;
 
       cmpl_done_q  <= cmpl_resp;
       cmpl_err_q   <= cmpl_resp && wr_resp_i.err;
@@ -320,9 +346,11 @@ module uv_result_writer
 
   assign cmpl_done_o = cmpl_done_q;
   assign cmpl_err_o = cmpl_err_q;
-  assign err_o = err_q;
+  assign err_o.valid = err_valid_q;
+  assign err_o.code = err_overflow_q ? ERR_RING_OVERFLOW : ERR_BUS;
+  assign err_o.client = CLIENT_RESULT;
   assign idle_o = (burst_q == BurstIdle) && (cmpl_q == CmplNone) && (outstanding_q == '0);
-  assign rec_count_o = written;
+  assign rec_count_o = written_q;
   assign rec_idle_o = (burst_q == BurstIdle) && (outstanding_q == '0);
 
   logic unused;
@@ -352,9 +380,11 @@ module uv_result_writer
   `UV_ASSERT(OutstandingBound, outstanding_q <= OutstandingW'(MaxWritesOutstanding))
   `UV_ASSERT(RespExpected, wr_resp_valid_i |-> (outstanding_q != '0))
   `UV_ASSERT(CmplRespAlone, wr_resp_valid_i && (cmpl_q == CmplWait) |-> (outstanding_q == 1))
-  `UV_ASSERT(SlotNonZero, slot_q != '0)
-  `UV_ASSERT(SlotInRing, (rec_written && !fill_q) || rec_reserve |-> (slot_q < job_cfg_i.ring_size))
-  `UV_ASSERT(FillReserved, rec_written && fill_q |-> held_q && (reserved_q < slot_q))
+  `UV_ASSERT(NextSlotNonZero, next_slot != '0)
+  `UV_ASSERT(SlotInRing,
+             (rec_written && !fill_q) || rec_reserve |-> (next_slot < job_cfg_i.ring_size))
+  `UV_ASSERT(FillReserved, rec_written && fill_q |-> held_q && (reserved_q <= written_q))
+  `UV_ASSERT(CmplCodeFits, cmpl_take |-> cmpl_i.code < ErrW'(1 << CodeW))
   `UV_ASSERT(StartWhenIdle, job_start_i |-> idle_o)
   `UV_ASSERT(NoRecordDuringCompletion, (cmpl_q != CmplNone) |-> !rec_written)
   `UV_ASSERT_KNOWN(ControlKnown, {wr_req_valid_o, wr_data_valid_o, rec_ready_o, cmpl_ready_o,

@@ -190,16 +190,15 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   buffer in flops (686 um^2), the engine's own pair and pass registers, the
   sweep and the walk. The direction RAM stays at 2,048 words, and the trade of
   a smaller one against the cycle target was not measured.
-- The nucleotide build misses timing before placement by 58.8 ps on 4
-  endpoints (`make timing-nucleotide`). The paths start at the command
-  processor's state register, whose decode of the stop state drives 36 loads
-  unbuffered (341 ps), and run through the boundary manager and the hit filter
-  into the boundary manager's result FIFO. None of the units on these paths
-  changed with the traceback work, and every path passed in the synthesis
-  before it.
-  The stop net also reaches the traceback engine and the result writer, which
-  did change. Driving `job_stop_o` from a flop of its own, set with the stop
-  state, would remove the decode. It was not done.
+- The nucleotide build missed timing before placement by 58.8 ps on 4
+  endpoints (`make timing-nucleotide`). The paths started at the command
+  processor's state register, whose decode of the stop state drove 36 loads
+  unbuffered (341 ps), and ran through the boundary manager and the hit filter
+  into the boundary manager's result FIFO. `job_stop_o` and `job_start_o` now
+  come from flops of their own, which the command processor's proof shows to
+  be high in exactly the stop and start states. The synthesis and
+  `make timing-nucleotide` have not been run again since, so the new slack is
+  not known.
   The protein build passes with +107.0 ps (`make timing-protein`).
 - Timing is met only before placement, with ideal clocks and no wire load
   (`make timing-<build>`). Only the 64-element nucleotide array has been
@@ -214,8 +213,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   processor (419 and 411 against 350), the hit filter (235 and 241 against 200)
   and the result writer (174 and 174 against 150, with the header slot's
   reservation added). The boundary manager (1,107 and 1,133) and the profile
-  loader (124 and 89) are within theirs. The units other than the engine
-  have not been reworked for their budgets yet. Storing registers inverted (the library's flops have only an inverted output) and
+  loader (124 and 89) are within theirs. The registers, command processor,
+  hit filter and result writer had a second pass, which takes them, each
+  mapped alone (architecture document, Measured area and timing), from
+  733, 424, 234 and 194 um^2 to 707, 399, 215 and 159 um^2 in the protein
+  build, still above their budgets. The synthesis has not been run on them
+  since. The streamer and the DMA have not been reworked yet. Storing registers inverted (the library's flops have only an inverted output) and
   loading reset values synchronously would save about 130 um^2 in the
   registers, command processor, DMA and hit filter, but would break the rule of
   asynchronous reset, so it was not done.
