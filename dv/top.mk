@@ -60,7 +60,7 @@ TOP_TESTS_protein += $(TOP_CHECKPOINT_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CHECKPOINT_TESTS)
 
 # Tests written for corners that coverage found unreached
-TOP_CLOSURE_TESTS := write_order
+TOP_CLOSURE_TESTS := write_order address_carry
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CLOSURE_TESTS)
 

@@ -1206,6 +1206,7 @@ function automatic void select_test(string name);
       "strips_errors",
       "limits",
       "write_order",
+      "address_carry",
       "traceback_many",
       "bus_error_clients",
       "completion_codes"
