@@ -239,6 +239,15 @@ Test                  Builds      Covers
                                   error on the first profile read, a query of two strips with
                                   no spill area, a ring one slot short, and an abort written
                                   right after the doorbell
+``address_carry``     both        The query, the residues of one sequence and the result ring
+                                  each straddle a 64 MB boundary of the address space (slot 0
+                                  below it, the records above). Then a query of two strips
+                                  with a spill area whose first region straddles such a
+                                  boundary, and with a region across 256 KB from the area's
+                                  base, reached by a database of more than 256 KB of regions
+                                  (protein) or by the reverse half of an area of 504 KB
+                                  (nucleotide). Every record, ``CELLS``, ``SEQS`` and the
+                                  spilled rows are checked against the model
 ===================== =========== ================================================================
 
 The strip tests give the spill area 4 MB unless the test sizes it. A strip is
@@ -1122,35 +1131,53 @@ Covergroup             Bins                                      Sampled on
                        by ARID, write clients by AWID
 ====================== ========================================= ==============================
 
-The flow was run once over ``make test`` of this design, before the traceback
-engine's timing registers and the traceback bench's own random stream, and was
-stopped after 150 of 169 runs because the machine was shared with other long
-runs. The runs that did not start were ``top_nucleotide_traceback_then_search``,
-``top_nucleotide_traceback_abort_search``, ``top_nucleotide_traceback_bus_error``,
-``top_nucleotide_traceback_band_latency`` and ``top_<build>_initial_state``
-(18 seeds in all). One run failed: seed cedar of ``traceback_protein``, whose
-long pair overran the bench's limit of that time (see below). On those runs
-every RTL file is at 90% or more of its lines and of its branch arms. Most
-files are at 100%, and these are not:
+The flow has not yet run to the end on one tree. The latest attempt ran
+``make coverage -j3`` over ``make test`` of this design on a machine shared
+with other builds and simulations, at a load of 15 to 44 on eight cores. The
+simulators took 49 minutes to build with coverage points. Two hours after the
+start, 170 of the 224 runs had passed and none had failed, and the figures
+below were taken then. The runs still to come were the nucleotide traceback
+tests from ``traceback_list`` to ``traceback_long_transcript``,
+``top_nucleotide_write_order`` and ``top_nucleotide_initial_state`` (54 runs),
+whose protein counterparts had all passed. The figures are the report of the
+data of those 170 runs merged with the three protein runs of
+``address_carry``, made with the commands of the make target and the same
+exclusions. ``top_nucleotide_address_carry`` has not been run yet.
+
+On that data every RTL file is at 90% or more of its lines and of its branch
+arms, and every bin that is not waived is hit. Most files are at 100%, and
+these are not:
 
 ============================== ================ ================
 Unit                           Lines            Branch arms
 ============================== ================ ================
-``uv_boundary_refill.sv``      66/67            37/38
+``uv_boundary_refill.sv``      66/67            38/38
 ``uv_cmd.sv``                  129/130          68/68
-``uv_db_stream_pair.sv``       59/59            27/28
 ``uv_db_stream_reader.sv``     96/97            57/58
 ``uv_hit_filter.sv``           82/83            54/54
-``uv_result_writer.sv``        28/30 (93.3%)    37/40 (92.5%)
-``uv_traceback.sv``            73/77 (94.8%)    74/76
-``uv_traceback_sweep.sv``      84/85            93/94
-``uv_traceback_walk.sv``       90/91            48/50 (96.0%)
+``uv_result_writer.sv``        29/31 (93.5%)    50/52 (96.2%)
+``uv_traceback.sv``            95/99 (96.0%)    80/82 (97.6%)
+``uv_traceback_sweep.sv``      54/55            60/60
+``uv_traceback_walk.sv``       73/74            30/30
 ============================== ================ ================
 
-The 23 points not hit are mostly the default arms of state machines, and a
-few branches of the result writer, the traceback engine and its walk. The
-lines that the DMA files miss are all in the constant functions that size and
-place the landing and staging regions (17 in ``uv_dma_rd.sv``, 7 in
+Nine of the 17 points not hit are the default arms of state machines whose
+every state is named. Two are branches of the result writer that would need
+the DMA to take a record's first beat in the cycle it is offered, or to hold
+back its second beat, and no run did either. Four are in the traceback
+engine. Its branch for a best score of 0 after the forward pass cannot be
+reached, because only hits are traced and a hit scores above 0. The other
+three are its stop state while the flush is low, a transcript header that
+must wait for the one before it to be written, and the end of a job that must
+wait for its last header or for the sweep and walk to go idle. The last point is the carry
+of the stream reader's first residue address into the upper half of the
+address, which needs a sequence header in the last 16 bytes below a 64 MB
+boundary. ``address_carry`` places the residues of a sequence across such a
+boundary but not its header, so it reaches the carries of the spill and
+refill addresses and not this one.
+
+The lines that the DMA files miss are all in the constant functions that size
+and place the landing and staging regions (17 in ``uv_dma_rd.sv``, 7 in
 ``uv_dma_wr.sv``), which run only at elaboration and are excluded with that
 reason. ``make coverage`` writes every missed line and branch arm with its
 source text to ``missed.txt`` beside the report, and fails when a chosen test
@@ -1161,14 +1188,9 @@ Four bins are waived: ready held low by the block on R and on B, a query of
 ``RREADY`` and ``BREADY`` be low in reset and that every beat and response be
 taken, and the DMA holds both high after reset (its assertions ``RReadyHigh``
 and ``BReadyHigh``). The two longest lengths run only in
-``top_<build>_limits``, which is outside ``make test``. The only other bin
-that the stopped run did not hit was a write response overtaking an older one.
-``top_<build>_write_order`` traces pairs that use the scratch area while write
-responses take up to 4,000 cycles and return out of order between IDs, and
-fails if no write response overtook an older one. Its coverage runs on every
-seed of both builds hit that bin (6 to 21 times a run), and merged with the
-150 runs above they leave every file's figure unchanged and every bin that is
-not waived hit.
+``top_<build>_limits``, which is outside ``make test``. A write response
+overtaking an older one is hit by ``top_<build>_write_order``, which fails if
+no write response overtook an older one.
 
 Known failures
 --------------
