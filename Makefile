@@ -44,12 +44,22 @@ VL_TEST_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
 # to 0.6 GB each). Without a job server it has SIM_BUILD_JOBS of its own.
 # ccache needs the sloppiness settings to cache the precompiled headers, and
 # its depend mode spares a preprocessor run on every miss.
-#   $(call sim_cxx,<folder>,<prefix>,<make variables>)
+# A generated file that holds a coroutine longer than the given number of lines
+# is compiled like the run-once code, without optimization and with that
+# code's precompiled header.
+#   $(call sim_cxx,<folder>,<prefix>,<make variables>[,<lines>])
 SIM_BUILD_JOBS ?= 4
 SIM_CCACHE ?= $(shell command -v ccache 2> /dev/null)
-sim_cxx = CCACHE_DEPEND=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
+sim_cxx = $(if $(4),$(call sim_cold,$(1),$(2),$(4)) &&) \
+  CCACHE_DEPEND=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime \
   $(MAKE) $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(SIM_BUILD_JOBS)) -C $(1) -f $(2).mk \
-  $(if $(SIM_CCACHE),OBJCACHE=ccache) $(3)
+  $(if $(4),-f cold.mk) $(if $(SIM_CCACHE),OBJCACHE=ccache) $(3)
+sim_cold = awk '/^VlCoroutine .*\{$$/ { start = FNR } /^}$$/ && start { if (FNR - start > $(3)) print FILENAME; start = 0 }' \
+  $$(ls $(1)$(2)*.cpp | grep -v __Slow) | sort -u | while read -r file; do \
+  object=$$(basename $${file%.cpp}).o; \
+  printf '%s: override OPT_FAST := $$(OPT_SLOW)\n%s: VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)\n%s: %s\n' \
+    $$object $$object $$object $(2)__pch.h.slow.gch; \
+  done > $(1)cold.mk
 
 # Every simulator binary that make test runs, longest build first
 SIMULATORS :=

@@ -5,6 +5,11 @@ TRACEBACK_SRCS := $(DV)/env/uv_apb_if.sv $(DV)/env/uv_tb_pkg.sv $(DV)/env/uv_tb_
   $(DV)/env/uv_axi_checker.sv $(DV)/env/uv_axi_mem.sv $(TRACEBACK_DV_DIR)/tb_traceback.sv
 TRACEBACK_MODEL := $(DV)/model/uv_swa_model.cc $(DV)/model/uv_swa_model_traceback.cc
 
+# The bench's initial block is one coroutine of about 130,000 lines, which
+# takes g++ over ten minutes at -O1 and under one without optimization, so
+# its file is compiled like the run-once code
+TRACEBACK_COLD_LINES := 20000
+
 # The engine's sources come from the build's file list once it is there
 traceback_rtl = $(if $(shell grep -s -l '^uv_traceback' $(RTL)/uv_$(1).f),,\
   $(sort $(wildcard $(RTL)/uv_tb_pe*.sv $(RTL)/uv_traceback*.sv)))
@@ -18,7 +23,7 @@ $(BUILD_DIR)/traceback_%/Vtb_traceback: $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) $(R
 	  -GNucleotide=$(BUILD_NUM_$*) -F $(RTL)/uv_$*.f $(call traceback_rtl,$*) -I$(DV)/env \
 	  $(TRACEBACK_SRCS) $(TRACEBACK_MODEL) --Mdir $(dir $@) -o Vtb_traceback $(VL_LAST_FLAGS) \
 	  > $(dir $@)build.log 2>&1 \
-	  && $(call sim_cxx,$(dir $@),Vtb_traceback,OPT_FAST=-O1 OPT_GLOBAL=-O1) >> $(dir $@)build.log 2>&1 \
+	  && $(call sim_cxx,$(dir $@),Vtb_traceback,OPT_FAST=-O1 OPT_GLOBAL=-O1,$(TRACEBACK_COLD_LINES)) >> $(dir $@)build.log 2>&1 \
 	  || { tail -n 30 $(dir $@)build.log; exit 1; }
 
 SIMULATORS += $(BUILDS:%=$(BUILD_DIR)/traceback_%/Vtb_traceback)
