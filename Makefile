@@ -110,7 +110,7 @@ ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 
 help:
 	@echo "targets: lint elab simulators test format-check clean"
-	@echo "  mutants-draw, mutants-follow, mutants, mutants-known, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
+	@echo "  mutants-follow, mutants, mutants-known, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
 	@echo "  mutant_equiv_<id> for the equivalence proof of one surviving mutant of: $(EQUIV_IDS)"
 	@echo "  formal, formal_<proof> for one proof of: $(FORMAL_PROOFS)"
 	@echo "  coverage (COVERAGE_TESTS to choose the tests)"
@@ -174,15 +174,13 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 # folder under $(RESULTS), and a marker shows that the target completed. A
 # target that records no run counts as one run, passed only if it completed.
 # A target that fails without recording a failed run counts one failure more.
-# The list of tests and the end marker let the mutant runner take these runs as
-# its baselines while they come in. The markers of the tests in TEST_FIRST are
-# goals right after them, so each is written as soon as its seeds end.
+# The mutant runner takes these runs as its baselines while they come in, from
+# the list of tests, each run's log and result and the end marker.
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
 	@echo $(ALL_TESTS) > $(RESULTS)/tests
-	@$(MAKE) -k $(TEST_FIRST) $(addprefix done-,$(filter $(ALL_TESTS),$(TEST_FIRST))) \
-	  $(call reverse,$(ALL_TESTS:%=done-%)) || true
+	@$(MAKE) -k $(TEST_FIRST) $(call reverse,$(ALL_TESTS:%=done-%)) || true
 	@touch $(RESULTS)/finished
 	@pass=0; fail=0; \
 	for t in $(ALL_TESTS); do \

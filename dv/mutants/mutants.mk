@@ -1,8 +1,6 @@
-# Mutant draw and run
+# Mutant runs
 MUTANTS_DIR := $(DV)/mutants
 MUTANT_TABLE ?= $(MUTANTS_DIR)/mutants.tsv
-MUTANT_REMOVED ?= $(MUTANTS_DIR)/removed.tsv
-MUTANT_SEED := ulva-mutants
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 MUTANT_WORK ?= $(BUILD_DIR)/mutants
 MUTANT_UNITS ?=
@@ -16,10 +14,7 @@ MUTANTS := python3 -B $(MUTANTS_DIR)/mutants.py --root $(ROOT) --table $(MUTANT_
 MUTANT_VL_FLAGS ?=
 VL_LAST_FLAGS = $(MUTANT_VL_FLAGS)
 
-.PHONY: mutants mutants-known mutants-draw mutants-follow $(MUTANT_UNIT_NAMES:%=mutants-%)
-
-mutants-draw:
-	@$(MUTANTS) draw --removed $(MUTANT_REMOVED) --units $(MUTANTS_DIR)/units.tsv --seed $(MUTANT_SEED)
+.PHONY: mutants mutants-known mutants-follow $(MUTANT_UNIT_NAMES:%=mutants-%)
 
 # Rows whose line moved get their new line number
 mutants-follow:
