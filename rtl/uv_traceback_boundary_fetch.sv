@@ -3,11 +3,11 @@
 
 // Reads the top rows of the strips from the scratch area, ahead of the
 // element chain, on a strip counter of its own. A strip reads the columns
-// past its first TbRowBeats beats from the boundary area, and a checkpoint
-// strip, or the first strip of a rerun, reads its whole top row from its
-// checkpoint slot. Strips that need neither are stepped over. A read of a
-// row written in this pass follows the acknowledged writes, because AXI
-// gives no order between reads and writes.
+// past its first TbRowBeats beats from the boundary area, or from its
+// checkpoint slot if it is a checkpoint strip, and the first strip of a rerun
+// reads its whole top row from its slot. Strips that need none of this are
+// stepped over. A read of a row written in this pass follows the
+// acknowledged writes, because AXI gives no order between reads and writes.
 module uv_traceback_boundary_fetch
   import uv_pkg::*;
 (
@@ -15,18 +15,28 @@ module uv_traceback_boundary_fetch
     input logic rst_ni,
     input logic flush_i,
 
-    input logic                       start_i,
-    input logic        [TbStripW-1:0] start_strip_i,
-    input logic        [ TbWordW-1:0] start_word_i,
-    input logic                       pass_new_i,
-    input uv_tb_pass_t                pass_i,
-    input logic                       working_i,
-    input logic        [TbStripW-1:0] strips_i,
-    input logic        [   AddrW-1:0] scratch_base_i,
+    input logic                start_i,
+    input logic [TbStripW-1:0] start_strip_i,
+    input logic [ TbWordW-1:0] start_word_i,
+    input logic                pass_new_i,
 
-    // Slot of the pass's first checkpoint strip, settled two cycles after the start
-    input logic [       AddrW-1:0] first_slot_i,
-    input logic [TbCkptPagesW-1:0] ckpt_pages_i,
+    // Strip plan shared with the chain, which takes it while plan_busy_i is high
+    input  logic                        plan_busy_i,
+    output logic         [TbStripW-1:0] plan_strip_o,
+    output logic         [ TbWordW-1:0] plan_word_o,
+    input  uv_tb_strip_t                geo_i,
+    input  logic         [      ColW:0] cols_i,
+    input  logic                        ckpt_i,
+
+    input logic                working_i,
+    input logic [TbStripW-1:0] strips_i,
+    input logic [   AddrW-1:0] scratch_base_i,
+
+    // Checkpoint slots from their page-aligned base, and the pages past it of
+    // the pass's first slot, settled a cycle after the start
+    input logic [                AddrW-1:0] ckpt_base_i,
+    input logic [TbStripW+TbCkptPagesW-1:0] first_slot_i,
+    input logic [         TbCkptPagesW-1:0] ckpt_pages_i,
 
     // Progress of the boundary writes
     input logic [TbStripW-1:0] strips_done_i,
@@ -48,6 +58,7 @@ module uv_traceback_boundary_fetch
 
   localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
   localparam int unsigned PageOffW = $clog2(PageBytes);
+  localparam int unsigned SlotOffW = TbStripW + TbCkptPagesW;
   localparam int unsigned BeatW = TbRowBeatW + 1;
 
   typedef enum logic [1:0] {
@@ -59,7 +70,7 @@ module uv_traceback_boundary_fetch
 
   logic            [TbStripW-1:0] strip_q;
   logic            [ TbWordW-1:0] word_q;
-  logic            [   AddrW-1:0] slot_q;
+  logic            [SlotOffW-1:0] slot_q;
   logic                           slot_started_q;
   logic            [TbStripW-1:0] count_q;
   logic            [TbStripW-1:0] reading_q;
@@ -69,7 +80,7 @@ module uv_traceback_boundary_fetch
   uv_tb_strip_t                   geo;
   logic            [      ColW:0] cols;
   logic                           ckpt;
-  logic            [   AddrW-1:0] slot;
+  logic            [SlotOffW-1:0] slot;
   logic            [    ColW-1:0] last;
   logic            [   BeatW-1:0] first_beat;
   logic            [   BeatW-1:0] split_beat;
@@ -84,6 +95,7 @@ module uv_traceback_boundary_fetch
   uv_tb_read_cmd_t                cmd_q;
   logic            [      ColW:0] cols_q;
   logic            [   AddrW-1:0] read_base_q;
+  logic            [SlotOffW-1:0] slot_used_q;
 
   logic                           ahead;
   logic                           step;
@@ -93,16 +105,11 @@ module uv_traceback_boundary_fetch
   logic            [   AddrW-1:0] limit_q;
   logic                           idle;
 
-  uv_traceback_plan u_plan (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .pass_i (pass_i),
-      .strip_i(strip_q),
-      .word_i (word_q),
-      .geo_o  (geo),
-      .cols_o (cols),
-      .ckpt_o (ckpt)
-  );
+  assign plan_strip_o = strip_q;
+  assign plan_word_o = word_q;
+  assign geo = geo_i;
+  assign cols = cols_i;
+  assign ckpt = ckpt_i;
 
   // Which part of the top row comes from memory. The first strip of a pass
   // starts from the anchor or the floor, and the first strip of a rerun from
@@ -117,17 +124,16 @@ module uv_traceback_boundary_fetch
     kind = ReadNone;
     if (geo.first) begin
       kind = ReadNone;
-    end else if ((strip_q == pass_i.start_strip) && (pass_i.start_strip != '0)) begin
+    end else if ((strip_q == start_strip_i) && (start_strip_i != '0)) begin
       kind = ReadStart;
-    end else if (ckpt) begin
-      kind = ReadSlot;
     end else if (last_beat >= split_beat) begin
-      kind = ReadArea;
+      kind = ckpt ? ReadSlot : ReadArea;
     end
   end
 
-  assign read_beat = (kind == ReadArea) ? split_beat : first_beat;
-  assign read_base = (kind == ReadArea) ? scratch_base_i : slot;
+  assign read_beat = (kind == ReadStart) ? first_beat : split_beat;
+  assign read_base = (kind == ReadArea) ? scratch_base_i :
+      {ckpt_base_i[AddrW-1:PageOffW] + (AddrW - PageOffW)'(slot), PageOffW'(0)};
   always_comb begin
     cmd.down  = 1'b0;
     cmd.addr  = read_base + (AddrW'(read_beat) << BeatOffW);
@@ -136,7 +142,8 @@ module uv_traceback_boundary_fetch
 
   // The command is formed over two cycles, the strip plan in the first and
   // the command in the second, so the stream moves on at most every third
-  // cycle. A strip without reads is stepped over in that cycle.
+  // cycle. A strip without reads is stepped over in that cycle. A cycle in
+  // which the chain takes the plan starts the count again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q <= ReadNone;
@@ -151,6 +158,7 @@ module uv_traceback_boundary_fetch
     cmd_q       <= cmd;
     cols_q      <= cols;
     read_base_q <= read_base;
+    slot_used_q <= slot;
   end
 
   assign ahead = working_i && !pass_new_i && (strip_q < strips_i) && settle_q[1];
@@ -206,7 +214,7 @@ module uv_traceback_boundary_fetch
       reading_q      <= '0;
       settle_q       <= '0;
     end else begin
-      settle_q <= (start_i || step) ? 2'b00 : {settle_q[0], 1'b1};
+      settle_q <= (start_i || step || plan_busy_i) ? 2'b00 : {settle_q[0], 1'b1};
       if (start_i) begin
         strip_q        <= start_strip_i;
         word_q         <= start_word_i;
@@ -216,11 +224,15 @@ module uv_traceback_boundary_fetch
       end else if (step) begin
         strip_q <= strip_q + 1'b1;
         word_q  <= word_q + TbWordW'(cols_q) + TbWordW'(Drain);
-        if (kind_q == ReadSlot || kind_q == ReadStart) begin
+        if (ckpt_q) begin
           slot_started_q <= 1'b1;
         end
+        // Every checkpoint strip counts, since the strip above writes its
+        // slot, but only a strip that reads moves the limit on
+        if ((ckpt_q && kind_q != ReadStart) || kind_q == ReadArea) begin
+          count_q <= count_q + 1'b1;
+        end
         if (kind_q == ReadSlot || kind_q == ReadArea) begin
-          count_q   <= count_q + 1'b1;
           reading_q <= count_q + 1'b1;
         end else if (kind_q == ReadStart) begin
           reading_q <= '0;
@@ -230,8 +242,8 @@ module uv_traceback_boundary_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (step && (kind_q == ReadSlot || kind_q == ReadStart)) begin
-      slot_q <= read_base_q + {(AddrW - PageOffW)'(ckpt_pages_i), PageOffW'(0)};
+    if (step && ckpt_q) begin
+      slot_q <= slot_used_q + SlotOffW'(ckpt_pages_i);
     end
     if (push) begin
       reading_base_q <= read_base_q;
@@ -241,7 +253,7 @@ module uv_traceback_boundary_fetch
   assign idle_o = idle;
 
   logic unused;
-  assign unused = ^{last[1:0], geo.base_row, geo.rows, geo.last};
+  assign unused = ^{last[1:0], geo.base_row, geo.rows, geo.last, ckpt_base_i[PageOffW-1:0]};
 
   // A read of a row written in this pass never passes its acknowledged writes
   logic             req_take;
@@ -259,8 +271,8 @@ module uv_traceback_boundary_fetch
   `UV_ASSERT(ReadsAfterWrites, req_take && row_unacked |-> row_acking && (req_end <= acked_addr))
   `UV_ASSERT(WritesBehindReads, push && (kind_q != ReadStart) |-> (strips_done_i <= count_q + 1'b1))
   `UV_ASSERT(RerunStartsAtStart,
-             pass_new_i |-> (strip_q == pass_i.start_strip) && (word_q == pass_i.start_word))
+             pass_new_i |-> (strip_q == start_strip_i) && (word_q == start_word_i))
   `UV_ASSERT(RerunStartsAtCheckpoint, step && (kind_q == ReadStart) |-> ckpt_q)
-  `UV_ASSERT(SlotAligned, push && (kind_q != ReadArea) |-> (read_base_q[PageOffW-1:0] == '0))
+  `UV_ASSERT(SlotAligned, push && (kind_q != ReadArea) |-> (ckpt_base_i[PageOffW-1:0] == '0))
 
 endmodule

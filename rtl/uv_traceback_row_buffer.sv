@@ -33,9 +33,11 @@ module uv_traceback_row_buffer
 );
 
   localparam int unsigned RamAddrW = $clog2(TbRowBeats);
+  localparam int unsigned LaneW = 2 * TbScoreW;
+  localparam int unsigned PackW = DataW - LaneW;
 
-  // Beat being packed
-  logic [     DataW-1:0] pack_q;
+  // Beat being packed. The last lane closes the beat, so it is never kept.
+  logic [     PackW-1:0] pack_q;
   logic [TbRowBeatW-1:0] beat_index;
   logic [           1:0] lane;
   logic                  beat_close;
@@ -46,13 +48,13 @@ module uv_traceback_row_buffer
   assign beat_close = (lane == 2'd3) || col_last_i;
 
   always_comb begin
-    beat_data = pack_q;
-    beat_data[lane*32+:32] = {f_i, h_i};
+    beat_data = {{f_i, h_i}, pack_q};
+    beat_data[lane*LaneW+:LaneW] = {f_i, h_i};
   end
 
   always_ff @(posedge clk_i) begin
     if (col_valid_i) begin
-      pack_q <= beat_data;
+      pack_q <= beat_data[PackW-1:0];
     end
   end
 
@@ -69,19 +71,18 @@ module uv_traceback_row_buffer
     end
   end
 
+  // Address and data are used only with the registered enable
   always_ff @(posedge clk_i) begin
-    if (col_valid_i && beat_close) begin
-      wr_addr_q <= beat_index[RamAddrW-1:0];
-      wr_data_q <= beat_data;
-    end
+    wr_addr_q <= beat_index[RamAddrW-1:0];
+    wr_data_q <= beat_data;
   end
 
   // Read-ahead, one beat held at the RAM output
-  logic                  reading_q;
-  logic [TbRowBeatW-1:0] next_q;
-  logic [TbRowBeatW-1:0] last_q;
-  logic                  held_q;
-  logic                  rd_en;
+  logic                reading_q;
+  logic [RamAddrW-1:0] next_q;
+  logic [RamAddrW-1:0] left_q;
+  logic                held_q;
+  logic                rd_en;
 
   assign cmd_ready_o = !reading_q && !wr_en_q && !flush_i;
   assign rd_en = reading_q && (!held_q || beat_ready_i) && !flush_i;
@@ -90,7 +91,7 @@ module uv_traceback_row_buffer
     if (!rst_ni) begin
       reading_q <= 1'b0;
       next_q    <= '0;
-      last_q    <= '0;
+      left_q    <= '0;
       held_q    <= 1'b0;
     end else if (flush_i) begin
       reading_q <= 1'b0;
@@ -98,11 +99,12 @@ module uv_traceback_row_buffer
     end else begin
       if (cmd_valid_i && cmd_ready_o) begin
         reading_q <= 1'b1;
-        next_q    <= first_beat_i;
-        last_q    <= last_beat_i;
+        next_q    <= first_beat_i[RamAddrW-1:0];
+        left_q    <= RamAddrW'(last_beat_i - first_beat_i);
       end else if (rd_en) begin
         next_q    <= next_q + 1'b1;
-        reading_q <= (next_q != last_q);
+        left_q    <= left_q - 1'b1;
+        reading_q <= (left_q != '0);
       end
       if (rd_en) begin
         held_q <= 1'b1;
@@ -121,7 +123,7 @@ module uv_traceback_row_buffer
       .wr_addr_i(wr_addr_q),
       .wr_data_i(wr_data_q),
       .rd_en_i  (rd_en),
-      .rd_addr_i(next_q[RamAddrW-1:0]),
+      .rd_addr_i(next_q),
       .rd_data_o(beat_o)
   );
 
@@ -129,13 +131,13 @@ module uv_traceback_row_buffer
   assign idle_o = !reading_q && !held_q && !wr_en_q;
 
   logic unused;
-  assign unused = ^beat_index[TbRowBeatW-1:RamAddrW];
+  assign unused = ^{beat_index[TbRowBeatW-1:RamAddrW], first_beat_i[TbRowBeatW-1:RamAddrW]};
 
   `UV_ASSERT(CommandInOrder, cmd_valid_i && cmd_ready_o |-> (last_beat_i >= first_beat_i))
   `UV_ASSERT(CommandFits,
              cmd_valid_i && cmd_ready_o |-> (last_beat_i - first_beat_i < TbRowBeatW'(TbRowBeats)))
   `UV_ASSERT(TakenWhenHeld, beat_ready_i |-> held_q)
   // A read and a write of one address in a cycle means the strip wrapped the RAM
-  `UV_ASSERT(NoWrapAround, !(rd_en && wr_en_q && (next_q[RamAddrW-1:0] == wr_addr_q)))
+  `UV_ASSERT(NoWrapAround, !(rd_en && wr_en_q && (next_q == wr_addr_q)))
 
 endmodule

@@ -52,6 +52,10 @@ module uv_traceback_spill
   localparam int unsigned BeatIdxW = ColW - 2;
   localparam int unsigned LineBeats = BurstMax;
   localparam int unsigned ClosedW = $clog2(StageDepth + 1);
+  localparam int unsigned LaneW = 2 * TbScoreW;
+  localparam int unsigned PackW = DataW - LaneW;
+
+  localparam int unsigned LineW = BeatIdxW - BurstLenW;
 
   typedef struct packed {
     logic [BeatIdxW-1:0]  first;
@@ -59,8 +63,14 @@ module uv_traceback_spill
     logic                 last;
   } burst_t;
 
-  // Beat being packed
-  logic   [                         DataW-1:0] pack_q;
+  // Every burst but a strip's last ends on a line, so its end is kept in lines
+  typedef struct packed {
+    logic [LineW-1:0] end_line;
+    logic             last;
+  } ack_t;
+
+  // Beat being packed. The last lane closes the beat, so it is never kept.
+  logic   [                         PackW-1:0] pack_q;
   logic                                        open_q;
   logic   [                      BeatIdxW-1:0] open_first_q;
   logic   [                       BurstLenW:0] open_beats_q;
@@ -95,7 +105,9 @@ module uv_traceback_spill
   logic                                        resp_room;
   logic   [                               2:0] req_count;
   logic   [$clog2(MaxWritesOutstanding+1)-1:0] resp_count;
-  burst_t                                      resp_burst;
+  ack_t                                        req_ack;
+  ack_t                                        resp_ack;
+  logic   [                      BeatIdxW-1:0] req_end;
   logic   [                      TbStripW-1:0] strips_done_q;
   logic   [                      BeatIdxW-1:0] acked_end_q;
   logic                                        err_q;
@@ -111,13 +123,13 @@ module uv_traceback_spill
   assign col_take = col_valid_i && col_ready_o;
 
   always_comb begin
-    beat_data = pack_q;
-    beat_data[lane*32+:32] = {f_i, h_i};
+    beat_data = {{f_i, h_i}, pack_q};
+    beat_data[lane*LaneW+:LaneW] = {f_i, h_i};
   end
 
   always_ff @(posedge clk_i) begin
     if (col_take) begin
-      pack_q <= beat_data;
+      pack_q <= beat_data[PackW-1:0];
     end
   end
 
@@ -255,8 +267,12 @@ module uv_traceback_spill
   end
 
   // Responses in request order
+  assign req_end = req_burst.first + BeatIdxW'(req_burst.len) + 1'b1;
+  assign req_ack.end_line = req_end[BeatIdxW-1:BurstLenW];
+  assign req_ack.last = req_burst.last;
+
   uv_fifo #(
-      .Width($bits(burst_t)),
+      .Width($bits(ack_t)),
       .Depth(MaxWritesOutstanding)
   ) u_responses (
       .clk_i      (clk_i),
@@ -264,10 +280,10 @@ module uv_traceback_spill
       .flush_i    (1'b0),
       .in_valid_i (req_take),
       .in_ready_o (resp_room),
-      .in_data_i  (req_burst),
+      .in_data_i  (req_ack),
       .out_valid_o(resp_valid),
       .out_ready_i(resp_take),
-      .out_data_o (resp_burst),
+      .out_data_o (resp_ack),
       .count_o    (resp_count)
   );
 
@@ -284,11 +300,11 @@ module uv_traceback_spill
         strips_done_q <= '0;
         acked_end_q   <= '0;
       end else if (resp_take) begin
-        if (resp_burst.last) begin
+        if (resp_ack.last) begin
           strips_done_q <= strips_done_q + 1'b1;
           acked_end_q   <= '0;
         end else begin
-          acked_end_q <= resp_burst.first + BeatIdxW'(resp_burst.len) + 1'b1;
+          acked_end_q <= {resp_ack.end_line, BurstLenW'(0)};
         end
       end
       err_q <= resp_take && wr_resp_i.err;
@@ -301,7 +317,7 @@ module uv_traceback_spill
   assign idle_o = !open_q && !req_pending && (closed_q == '0) && !resp_valid;
 
   logic unused;
-  assign unused = ^{stage_ready, req_count, resp_count};
+  assign unused = ^{stage_ready, req_count, resp_count, req_end[BurstLenW-1:0]};
 
 `ifndef SYNTHESIS
   // Beats sent against the closed bursts, in order
@@ -346,6 +362,7 @@ module uv_traceback_spill
   `UV_ASSERT(HeadBeatsSent, req_take |-> (head_sent_q == (BurstLenW + 1)'(req_burst.len) + 1'b1))
   `UV_ASSERT(NoCloseInFlush, flush_i |-> !col_take)
   `UV_ASSERT(RespRoom, req_take |-> resp_room)
+  `UV_ASSERT(BurstEndsOnLine, req_take && !req_burst.last |-> (req_end[BurstLenW-1:0] == '0))
   `UV_ASSERT(StageRoom, col_take && beat_close |-> stage_ready)
   `UV_ASSERT_HANDSHAKE(ReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `UV_ASSERT_HANDSHAKE(DataHandshake, wr_data_valid_o, wr_data_ready_i, wr_data_o)

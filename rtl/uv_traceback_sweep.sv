@@ -78,29 +78,29 @@ module uv_traceback_sweep
   localparam int unsigned ResIdx = 1;
   localparam int unsigned BoundIdx = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
+    StPlan,
     StLoad,
     StRun,
     StFinish
   } state_e;
 
-  state_e                     state_q;
-  logic                       working;
-  logic                       abandon_q;
-  logic                       fetch_flush;
-  uv_tb_pass_t                pass_q;
-  logic        [TbStripW-1:0] strips;
-  logic        [TbStripW-1:0] strips_q;
-  logic                       pass_new_q;
-  logic                       pass_settled_q;
+  state_e                state_q;
+  logic                  working;
+  logic                  abandon_q;
+  logic                  fetch_flush;
+  logic   [TbStripW-1:0] strips;
+  logic   [TbStripW-1:0] strips_q;
+  logic                  pass_new_q;
+  logic                  pass_settled_q;
 
   // Fetches run only while strips are being computed, and a rerun that has
   // passed its window drops the fetches it made ahead
   assign working = (state_q == StLoad) || (state_q == StRun);
   assign fetch_flush = flush_i || abandon_q;
 
-  assign strips = TbStripW'((pass_q.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
+  assign strips = TbStripW'((pass_i.rows + QueryLenW'(TbPes - 1)) >> TbPeIdxW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,39 +112,46 @@ module uv_traceback_sweep
     end
   end
 
-  // Checkpoint slots. A rerun starts at slot start_ckpt, and the product of
-  // its number and the slot size is taken once per pass.
+  // Checkpoint slots, kept as pages past the first slot. A rerun starts at
+  // slot start_ckpt, and the product of its number and the slot size is
+  // taken once per pass.
   localparam int unsigned PageOffW = $clog2(PageBytes);
   localparam int unsigned SlotOffW = TbStripW + TbCkptPagesW;
 
   logic [SlotOffW-1:0] slot_offset_q;
-  logic [   AddrW-1:0] first_slot_q;
-  logic [   AddrW-1:0] slot_bytes;
-
-  assign slot_bytes = {(AddrW - PageOffW)'(ckpt_pages_i), PageOffW'(0)};
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       slot_offset_q <= SlotOffW'(pass_i.start_ckpt) * SlotOffW'(ckpt_pages_i);
     end
-    first_slot_q <= ckpt_base_i + {(AddrW - PageOffW)'(slot_offset_q), PageOffW'(0)};
   end
 
   // Read streams
 
-  logic                query_code_valid;
-  logic                query_code_ready;
-  logic [    ResW-1:0] query_code;
-  logic                res_code_valid;
-  logic                res_code_ready;
-  logic [    ResW-1:0] res_code;
-  logic                codes_idle;
-  logic                bound_beat_valid;
-  logic                bound_beat_ready;
-  logic [   DataW-1:0] bound_beat;
-  logic                bound_idle;
-  logic [TbStripW-1:0] strips_done;
-  logic [    ColW-3:0] acked_end;
+  logic                        query_code_valid;
+  logic                        query_code_ready;
+  logic         [    ResW-1:0] query_code;
+  logic                        res_code_valid;
+  logic                        res_code_ready;
+  logic         [    ResW-1:0] res_code;
+  logic                        codes_idle;
+  logic                        bound_beat_valid;
+  logic                        bound_beat_ready;
+  logic         [   DataW-1:0] bound_beat;
+  logic                        bound_idle;
+  logic         [TbStripW-1:0] strips_done;
+  logic         [    ColW-3:0] acked_end;
+
+  // One strip plan serves the chain and the boundary stream. The chain takes
+  // it for a cycle after each strip switch, and the stream waits meanwhile.
+  uv_tb_strip_t                plan_geo;
+  logic         [      ColW:0] plan_cols;
+  logic                        plan_ckpt;
+  logic                        plan_chain;
+  logic         [TbStripW-1:0] plan_strip;
+  logic         [ TbWordW-1:0] plan_word;
+  logic         [TbStripW-1:0] bound_strip;
+  logic         [ TbWordW-1:0] bound_word;
 
   uv_traceback_fetch #(
       .Build(Build)
@@ -154,7 +161,7 @@ module uv_traceback_sweep
       .flush_i           (fetch_flush),
       .start_i           (start_i),
       .start_strip_i     (pass_i.start_strip),
-      .pass_i            (pass_q),
+      .pass_i            (pass_i),
       .working_i         (working),
       .strips_i          (strips_q),
       .query_addr_i      (job_cfg_i.query_addr),
@@ -181,11 +188,17 @@ module uv_traceback_sweep
       .start_strip_i (pass_i.start_strip),
       .start_word_i  (pass_i.start_word),
       .pass_new_i    (pass_new_q),
-      .pass_i        (pass_q),
+      .plan_busy_i   (plan_chain),
+      .plan_strip_o  (bound_strip),
+      .plan_word_o   (bound_word),
+      .geo_i         (plan_geo),
+      .cols_i        (plan_cols),
+      .ckpt_i        (plan_ckpt),
       .working_i     (working),
       .strips_i      (strips_q),
       .scratch_base_i(job_cfg_i.scratch_base),
-      .first_slot_i  (first_slot_q),
+      .ckpt_base_i   (ckpt_base_i),
+      .first_slot_i  (slot_offset_q),
       .ckpt_pages_i  (ckpt_pages_i),
       .strips_done_i (strips_done),
       .acked_end_i   (acked_end),
@@ -225,7 +238,7 @@ module uv_traceback_sweep
   uv_tb_slot_t                 slot_out;
   uv_tb_dir_t   [   TbPes-1:0] dirs;
 
-  assign floor_value = pass_q.anchored ? TbFloor : '0;
+  assign floor_value = pass_i.anchored ? TbFloor : '0;
 
   // Two feed registers ahead of element 0, so the array can select element
   // 0's score by a registered code. A stop can leave columns in the chain, and
@@ -275,7 +288,7 @@ module uv_traceback_sweep
       .feed_code_i(feed_q.code),
       .sel_code_o (tb_sel_code_o),
       .sub_i      (tb_sub_i),
-      .anchored_i (pass_q.anchored),
+      .anchored_i (pass_i.anchored),
       .gap_open_i (job_cfg_i.gap_open),
       .gap_ext_i  (job_cfg_i.gap_ext),
       .match_i    (job_cfg_i.match),
@@ -296,29 +309,59 @@ module uv_traceback_sweep
   logic        [  TbWordW-1:0] word_base_q;
   logic                        strip_end;
   logic                        past_window;
+  logic                        window_end;
+  logic        [  TbWordW-1:0] word;
 
   logic signed [ TbScoreW-1:0] best_q;
   logic        [     ColW-1:0] best_col_q;
   logic        [QueryLenW-1:0] best_row_q;
   logic                        done_q;
 
-  // Plan of the next strip, long settled when the strip ends
+  // Plan of the next strip, long settled when the strip ends. The chain
+  // asks for its first strip as the pass starts, and for the next strip two
+  // cycles after each switch, once the strip width has settled.
   logic        [  TbWordW-1:0] next_word;
-  logic        [       ColW:0] next_cols;
-  logic                        next_ckpt;
+  logic        [          1:0] plan_wait_q;
+  logic                        plan_take_q;
+  logic                        next_ckpt_q;
+  logic                        plan_busy;
 
-  assign next_word = word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+  assign next_word  = word_base_q + TbWordW'(cols_q) + TbWordW'(Drain);
+  assign plan_chain = start_i || plan_wait_q[1];
+  assign plan_strip = start_i ? pass_i.start_strip : (plan_chain ? strip_q + 1'b1 : bound_strip);
+  assign plan_word  = start_i ? pass_i.start_word : (plan_chain ? next_word : bound_word);
+  assign plan_busy  = (|plan_wait_q) || plan_take_q;
 
-  uv_traceback_plan u_next_plan (
+  uv_traceback_plan u_plan (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .pass_i (pass_q),
-      .strip_i(strip_q + 1'b1),
-      .word_i (next_word),
-      .geo_o  (next_geo),
-      .cols_o (next_cols),
-      .ckpt_o (next_ckpt)
+      .pass_i (pass_i),
+      .strip_i(plan_strip),
+      .word_i (plan_word),
+      .geo_o  (plan_geo),
+      .cols_o (plan_cols),
+      .ckpt_o (plan_ckpt)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_wait_q <= '0;
+      plan_take_q <= 1'b0;
+      next_ckpt_q <= 1'b0;
+    end else begin
+      plan_wait_q <= {plan_wait_q[0], (state_q == StPlan) || strip_end};
+      plan_take_q <= plan_wait_q[1];
+      if (plan_take_q) begin
+        next_ckpt_q <= plan_ckpt;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_take_q) begin
+      next_geo <= plan_geo;
+    end
+  end
 
   // Strip width a cycle behind the geometry, which is long settled when the
   // row load ends
@@ -332,37 +375,42 @@ module uv_traceback_sweep
     end
   end
 
-  assign strip_end   = advance && (step_q == end_step_q);
-  assign past_window = pass_q.dir_en && (next_word >= pass_q.win_hi);
+  // A rerun ends in the strip that holds its window's last word, as soon as
+  // that word is written. Its bottom row is never needed, since the slot of a
+  // checkpoint strip below it already holds the same row from the first run,
+  // so the strip writes none and can stop short.
+  assign past_window = pass_i.dir_en && (next_word >= pass_i.win_hi);
+  assign window_end = past_window && (word[DirAddrW-1:0] == '1) &&
+      (word[TbWordW-1:DirAddrW] == pass_i.win_lo[TbWordW-1:DirAddrW]);
+  assign strip_end = advance && ((step_q == end_step_q) || window_end);
 
   // Where the top and bottom rows go. A strip takes the top-row beats from
   // its first up to TbRowBeats of them from the row buffer and the rest from
   // the boundary area, and the strip above writes its bottom row to match.
-  // Before a checkpoint strip the whole row goes to the checkpoint slot
-  // instead, and the checkpoint strip reads it from there.
+  // Before a checkpoint strip the whole row also goes to the checkpoint slot,
+  // which takes the place of the boundary area. Only the first strip of a
+  // rerun reads its whole top row from the slot, since its row buffer holds
+  // nothing of it.
   localparam int unsigned BeatW = TbRowBeatW + 1;
 
-  logic             next_ckpt_q;
-  logic             top_slot_q;
-  logic [BeatW-1:0] top_split_q;
-  logic [BeatW-1:0] out_split_q;
-  logic [AddrW-1:0] chain_slot_q;
-  logic [AddrW-1:0] spill_base_q;
+  logic                top_slot_q;
+  logic [   BeatW-1:0] top_split_q;
+  logic [   BeatW-1:0] out_split_q;
+  logic [SlotOffW-1:0] chain_slot_q;
+  logic [   AddrW-1:0] spill_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_ckpt_q <= 1'b0;
       top_slot_q  <= 1'b0;
       top_split_q <= '0;
       out_split_q <= '0;
     end else begin
-      next_ckpt_q <= next_ckpt;
       out_split_q <= BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats);
       if (start_i) begin
         top_slot_q  <= (pass_i.start_strip != '0);
         top_split_q <= '0;
       end else if (strip_end) begin
-        top_slot_q  <= next_ckpt_q;
+        top_slot_q  <= 1'b0;
         top_split_q <= out_split_q;
       end
     end
@@ -371,12 +419,15 @@ module uv_traceback_sweep
   // Slot of the next checkpoint strip, one past the start slot in a rerun
   always_ff @(posedge clk_i) begin
     if (pass_settled_q) begin
-      chain_slot_q <= first_slot_q + ((pass_q.start_strip != '0) ? slot_bytes : '0);
+      chain_slot_q <= slot_offset_q + ((pass_i.start_strip != '0) ? SlotOffW'(ckpt_pages_i) : '0);
     end else if (strip_end && next_ckpt_q) begin
-      chain_slot_q <= chain_slot_q + slot_bytes;
+      chain_slot_q <= chain_slot_q + SlotOffW'(ckpt_pages_i);
     end
-    spill_base_q <= next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base;
   end
+
+  assign spill_base = next_ckpt_q ?
+      {ckpt_base_i[AddrW-1:PageOffW] + (AddrW - PageOffW)'(chain_slot_q), PageOffW'(0)} :
+      job_cfg_i.scratch_base;
 
   // Row load
   logic load_done;
@@ -423,6 +474,7 @@ module uv_traceback_sweep
   logic             top_take;
   logic             top_from_row;
   logic             out_to_row;
+  logic             out_to_spill;
   logic             row_beat_valid;
   logic             row_beat_ready;
   logic [DataW-1:0] row_beat;
@@ -437,9 +489,10 @@ module uv_traceback_sweep
   assign top_valid = top_from_row ? row_beat_valid : bound_beat_valid;
   assign top_beat = top_from_row ? row_beat : bound_beat;
   assign top_ok = !from_memory || top_valid;
-  assign spill_valid = slot_out.valid && !geo_q.last;
-  assign out_to_row = !next_ckpt_q && (BeatW'(out_col[ColW-1:2]) < out_split_q);
-  assign out_ok = !spill_valid || out_to_row || spill_ready;
+  assign spill_valid = slot_out.valid && !geo_q.last && !past_window;
+  assign out_to_row = (BeatW'(out_col[ColW-1:2]) < out_split_q);
+  assign out_to_spill = !out_to_row || next_ckpt_q;
+  assign out_ok = !spill_valid || !out_to_spill || spill_ready;
   assign advance = (state_q == StRun) && (!feeding || (res_ok && top_ok)) && out_ok;
 
   assign res_code_ready = advance && feeding && (col != '0);
@@ -470,7 +523,6 @@ module uv_traceback_sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= StIdle;
-      pass_q      <= '0;
       strip_q     <= '0;
       geo_q       <= '0;
       step_q      <= '0;
@@ -490,18 +542,20 @@ module uv_traceback_sweep
         unique case (state_q)
           StIdle: begin
             if (start_i) begin
-              state_q     <= StLoad;
-              pass_q      <= pass_i;
+              state_q     <= StPlan;
               strip_q     <= pass_i.start_strip;
-              geo_q       <= tb_strip(pass_i, pass_i.start_strip);
               word_base_q <= pass_i.start_word;
               best_q      <= TbScoreMin;
               best_col_q  <= '0;
               best_row_q  <= '0;
             end
           end
+          StPlan: begin
+            state_q <= StLoad;
+            geo_q   <= plan_geo;
+          end
           StLoad: begin
-            if (load_done) begin
+            if (load_done && !plan_busy) begin
               state_q <= StRun;
               step_q  <= '0;
               col_q   <= geo_q.first_col;
@@ -518,7 +572,7 @@ module uv_traceback_sweep
               geo_q       <= next_geo;
               if (geo_q.last || past_window) begin
                 state_q   <= StFinish;
-                abandon_q <= !geo_q.last;
+                abandon_q <= !geo_q.last || past_window;
               end else begin
                 state_q <= StLoad;
               end
@@ -550,7 +604,6 @@ module uv_traceback_sweep
   logic                      dir_we_q;
   logic       [DirAddrW-1:0] dir_addr_q;
   uv_tb_dir_t [   TbPes-1:0] dir_data_q;
-  logic       [ TbWordW-1:0] word;
 
   assign word = word_base_q + TbWordW'(step_q);
 
@@ -558,15 +611,14 @@ module uv_traceback_sweep
     if (!rst_ni) begin
       dir_we_q <= 1'b0;
     end else begin
-      dir_we_q <= advance && pass_q.dir_en && (word >= pass_q.win_lo) && (word < pass_q.win_hi);
+      dir_we_q <= advance && pass_i.dir_en && (word >= pass_i.win_lo) && (word < pass_i.win_hi);
     end
   end
 
+  // Address and data are taken every cycle and used only after an advance
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      dir_addr_q <= word[DirAddrW-1:0];
-      dir_data_q <= dirs;
-    end
+    dir_addr_q <= word[DirAddrW-1:0];
+    dir_data_q <= dirs;
   end
 
   assign dir_we_o   = dir_we_q;
@@ -624,8 +676,8 @@ module uv_traceback_sweep
       .flush_i        (flush_i),
       .pass_start_i   (start_i),
       .base_valid_i   (state_q == StRun),
-      .base_i         (spill_base_q),
-      .col_valid_i    (advance && spill_valid && !out_to_row),
+      .base_i         (spill_base),
+      .col_valid_i    (advance && spill_valid && out_to_spill),
       .col_ready_o    (spill_ready),
       .col_i          (out_col),
       .col_last_i     (out_col == geo_q.last_col),
@@ -654,31 +706,37 @@ module uv_traceback_sweep
   assign idle_o = (state_q == StIdle) && spill_idle && codes_idle && bound_idle && row_idle;
 
   logic unused;
-  assign unused = ^{job_cfg_i, slot_out, row_last_col[1:0], feed_q, next_cols};
+  assign unused = ^{job_cfg_i, slot_out, row_last_col[1:0], feed_q, plan_cols};
 
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(
       StripWidthSettled,
       (state_q == StRun) |-> (cols_q == StepW'(geo_q.last_col) - StepW'(geo_q.first_col) + 1'b1))
-  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo == tb_strip(pass_q, strip_q + 1'b1
+  `UV_ASSERT(NextStripSettled, (state_q == StRun) |-> (next_geo == tb_strip(pass_i, strip_q + 1'b1
                                )))
   `UV_ASSERT(ColumnTracksStep, (state_q == StRun) |-> (col_q == geo_q.first_col + ColW'(step_q)))
-  `UV_ASSERT(SpillColumnTaken, advance && spill_valid && !out_to_row |-> spill_ready)
+  `UV_ASSERT(SpillColumnTaken, advance && spill_valid && out_to_spill |-> spill_ready)
   `UV_ASSERT(
       PlanSettled,
-      (state_q == StRun) |-> (next_ckpt_q == next_ckpt) && (out_split_q == BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats)) && (spill_base_q == (next_ckpt_q ? chain_slot_q : job_cfg_i.scratch_base)))
+      (state_q == StRun) |-> (out_split_q == BeatW'(next_geo.first_col[ColW-1:2]) + BeatW'(TbRowBeats)))
   `UV_ASSERT(
       TopSplitSettled,
-      (state_q != StIdle) && !top_slot_q && !geo_q.first |-> (top_split_q == BeatW'(geo_q.first_col[ColW-1:2]) + BeatW'(TbRowBeats)))
+      (state_q != StIdle) && (state_q != StPlan) && !top_slot_q && !geo_q.first |-> (top_split_q == BeatW'(geo_q.first_col[ColW-1:2]) + BeatW'(TbRowBeats)))
   `UV_ASSERT(
       RowReadInCommand,
       top_take && top_from_row |-> (col[ColW-1:2] >= geo_q.first_col[ColW-1:2]) && (col[ColW-1:2] <= row_last_beat))
   `UV_ASSERT(
       RerunStart,
-      pass_new_q |-> (strip_q == pass_q.start_strip) && (word_base_q == pass_q.start_word) && (top_slot_q == (pass_q.start_strip != '0)))
+      pass_new_q |-> (strip_q == pass_i.start_strip) && (word_base_q == pass_i.start_word) && (top_slot_q == (pass_i.start_strip != '0)))
   `UV_ASSERT(
       RerunOfBandedPass,
-      pass_new_q && (pass_q.start_strip != '0) |-> pass_q.band_en && pass_q.dir_en && !geo_q.first)
+      pass_settled_q && (pass_i.start_strip != '0) |-> pass_i.band_en && pass_i.dir_en && !geo_q.first)
+  // Only a rerun ends short of the pass, and its window is one RAM depth from an aligned word
+  `UV_ASSERT(
+      RerunWindow,
+      pass_settled_q && pass_i.dir_en && (pass_i.win_hi != '1) |-> (pass_i.win_lo[DirAddrW-1:0] == '0) && (pass_i.win_hi == pass_i.win_lo + TbWordW'(TbDirDepth)))
+  // The engine holds the pass from its start to its done
+  `UV_ASSERT(PassHeld, (state_q != StIdle) |-> $stable(pass_i))
   `UV_ASSERT(
       SlotHoldsRow,
       advance && spill_valid && next_ckpt_q |-> ((ColW + 1)'(out_col) < {(ColW + 1 - TbCkptPagesW)'(0), ckpt_pages_i} << (PageOffW - 2)))
