@@ -241,8 +241,8 @@ module uv_traceback_sweep
   assign floor_value = pass_i.anchored ? TbFloor : '0;
 
   // Two feed registers ahead of element 0, so the array can select element
-  // 0's score by a registered code. A stop can leave columns in the chain, and
-  // they must not reach the next pass.
+  // 0's score by a registered code. A stop or a rerun that ends mid-strip can
+  // leave columns in the chain, and they must not reach the next pass.
   logic feed_valid_q;
   logic chain_valid_q;
   uv_tb_slot_t feed_data_q;
@@ -252,7 +252,7 @@ module uv_traceback_sweep
     if (!rst_ni) begin
       feed_valid_q  <= 1'b0;
       chain_valid_q <= 1'b0;
-    end else if (flush_i || start_i) begin
+    end else if (flush_i || start_i || abandon_q) begin
       feed_valid_q  <= 1'b0;
       chain_valid_q <= 1'b0;
     end else if (advance) begin
@@ -281,7 +281,7 @@ module uv_traceback_sweep
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .advance_i  (advance),
-      .clear_i    (flush_i || start_i),
+      .clear_i    (flush_i || start_i || abandon_q),
       .row_shift_i(row_shift),
       .row_i      (row),
       .rows_i     (geo_q.rows),
