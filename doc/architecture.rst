@@ -1064,15 +1064,24 @@ Strip s (s of 1 or more) is a checkpoint strip when one of its words is a
 multiple of 2,048, and the checkpoint strips are numbered 0, 1, 2 and so on in
 strip order. For the 1000 x 1000 example of the interface specification
 (section Scratch area) strip 3 takes words 1,877 to 2,507 and is checkpoint 0.
-In every run, first run and reruns alike, the bottom row of the strip above a
-checkpoint strip goes to the checkpoint's slot in the scratch area rather
-than to the row buffer or the boundary area, and the checkpoint strip reads
-its top row back from there. The slot thus holds exactly the top row the chain
-took, including the H of the border column that feeds a diagonal, and a rerun
-computes the same words as the first run. The chain and the boundary stream
-each count the words of their own strips and tell a checkpoint strip from its
-first word W and width, by W mod 2,048 being 0 or W mod 2,048 + n + 67
-exceeding 2,048.
+In every run, first run and reruns alike, the whole bottom row of the strip
+above a checkpoint strip goes to the checkpoint's slot in the scratch area,
+and its first beats also go to the row buffer as for any other strip. The
+slot stands in for the boundary area, so the checkpoint strip reads its top
+row from the buffer and the slot and waits no longer than any other strip.
+Only the first strip of a rerun reads its whole top row from the slot. The
+slot thus holds exactly the top row the chain took, including the H of the
+border column that feeds a diagonal, and a rerun computes the same words as
+the first run. The chain and the boundary stream each count the words of
+their own strips, and one strip plan, which they take turns to use, tells a
+checkpoint strip from its first word W and width, by W mod 2,048 being 0 or
+W mod 2,048 + n + 67 exceeding 2,048. The chain takes the plan for one cycle
+after each strip switch and keeps the next strip's geometry in a register.
+
+A rerun ends as soon as the last word of its window is written, which is
+usually in the middle of a strip. That strip writes no bottom row, because no
+run reads it. The next strip is either past the window or a checkpoint strip
+whose slot already holds the same row from the first run.
 
 A rerun is given its start in the pass, and the slots are given to the sweep
 for the whole pair.
@@ -1089,9 +1098,12 @@ Pass field or port  Meaning
 =================== =====================================================
 
 A rerun that starts past strip 0 takes its first strip's top row from the
-checkpoint and not from the anchor. The slot address is the base plus the
-product of ``start_ckpt`` and R, formed once as the pass starts, and each
-later checkpoint adds R.
+checkpoint and not from the anchor. The sweep and the boundary stream keep a
+slot as its number of pages past slot 0. The product of ``start_ckpt`` and R
+is formed once as the pass starts, each later checkpoint adds R, and the base
+is added only where a read or write address is formed. The sweep takes the
+pass from the engine's register, which holds it until the pass is done, and
+keeps no copy of it.
 
 The walk spends two cycles on a step, one to read the word and one to decide.
 It keeps the word address in a register. Inside a strip a step back in the
@@ -1125,12 +1137,14 @@ column), and it comes from one of three places.
   beat index modulo 128.
 * The rest comes from the boundary area, the first B bytes of the scratch
   area, with column j at offset 4j.
-* A checkpoint strip and the first strip of a rerun read the whole row from
-  their checkpoint slot, with column j at offset 4j of the slot.
+* A checkpoint strip reads the rest from its checkpoint slot instead of the
+  boundary area, with column j at offset 4j of the slot. The first strip of a
+  rerun reads its whole top row from its slot.
 
 The strip above writes its bottom row to match, split at the same beat
-between the buffer and the boundary area, or wholly into the slot when the
-next strip is a checkpoint strip. Full and band strips are split alike, so a
+between the buffer and the boundary area. When the next strip is a
+checkpoint strip it writes the whole row to the slot and its first beats to
+the buffer as well. Full and band strips are split alike, so a
 full pass over at most 511 columns and a band of at most 509 diagonals never
 touch the boundary area, and such a strip switch costs the drain and the row
 load only, whatever the memory latency. The buffer's read-ahead for the next
@@ -1152,8 +1166,11 @@ address adds only the page bits that the beat index reaches. A strip's reads
 may start before the strip above has finished, but only up to the last of its
 writes that has its B response, because AXI gives no order between reads and
 writes. The spill counts the strips whose writes are all acknowledged, and the
-boundary stream counts the strips it reads that were written in this pass,
-so the two counts pair each read with its writes. The first strip of a rerun
+boundary stream counts the strips whose top row was written in this pass,
+every checkpoint strip among them even when it reads nothing from memory, so
+the two counts pair each read with its writes. A burst other than the last
+of a row ends on a 256-byte line, so the spill keeps only the line of each
+burst's end for its acknowledged end. The first strip of a rerun
 reads a slot written by an earlier run, whose writes all had their responses
 before that run finished.
 
@@ -1199,12 +1216,12 @@ Phase                Near diagonal Long gaps Widest band 799 runs
 Set-up               41            34        25          39
 Forward pass         36,282        36,096    36,067      36,102
 Reverse pass         36,032        28,271    36,057      36,168
-Banded pass          6,071         10,069    11,049      6,041
-Window reruns        6,391         12,091    13,037      6,536
+Banded pass          5,740         9,832     10,981      5,731
+Window reruns        6,178         10,865    11,197      6,121
 Walk                 2,076         2,066     2,048       2,474
-Transcript and ring  35            20        33          44
+Transcript and ring  39            41        38          37
 writes
-Total                86,928        88,647    98,316      87,404
+Total                86,388        87,205    96,413      86,672
 Work list read       55            150       212         96
 ==================== ============= ========= =========== ========
 
@@ -1217,6 +1234,28 @@ cost about one more banded pass in all. The widest band, from (501, 1) to
 and four checkpoints, and it is the shape that comes closest to the target.
 The bench draws every read's latency at random, so the figures change whenever
 the engine issues its reads in other cycles.
+
+A direction RAM of 1,024 words would take four ``fakeram_256x128`` macros
+(5,616 um^2 against 11,172 for four ``fakeram7_256x256``) and bring the
+engine's macros to about 7,200 um^2, within their budget. It doubles the
+windows and the checkpoints, though, and the reruns then decide the count. We
+ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
+after the checkpoint rows went to the row buffer and the reruns learned to end
+mid-strip. The 799-run pair was not reached in the run at 1,024 words after the
+change, which stopped on an assertion that has since been fixed.
+
+======================== ======== ======== ======= ======= =========== ========
+Direction RAM            Windows  Near     Long    Widest  799 runs    Macros
+                         (widest) diagonal gaps    band                (um^2)
+======================== ======== ======== ======= ======= =========== ========
+2,048 words, before      5        86,928   88,647  98,316  87,404      11,172
+1,024 words, before      10       88,452   91,736  104,884 88,780      5,616
+1,024 words, after       10       87,241   89,080  100,610 not reached 5,616
+2,048 words, after       5        86,388   87,205  96,413  86,672      11,172
+======================== ======== ======== ======= ======= =========== ========
+
+At 1,024 words the widest band still misses the target by 610 cycles, so the
+RAM stays at 2,048 words.
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -1291,38 +1330,43 @@ Area
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-8,003.78 um^2 of standard cells flat. Kept apart, its modules add up to about
-9,340 um^2, because no logic is shared or simplified across their edges, so
-the split shows where the area sits rather than exact shares.
+7,656.24 um^2 of standard cells flat, with +41.0 ps of setup slack. Kept
+apart, its modules add up to about 8,940 um^2, because no logic is shared or
+simplified across their edges, so the split shows where the area sits rather
+than exact shares.
 
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
-32 elements with their cells       3,174     chain of ``uv_tb_pe`` and the adder,
+32 elements with their cells       3,187     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
 Read streams' readers (4)          774       burst queues and landing control
-FIFOs (9)                          703       burst and tag queues, the spill's request
+FIFOs (9)                          667       burst and tag queues, the spill's request
                                              and response queues, unpack commands
 Query landing buffer               686       ``uv_ram_1r1w`` in flops, below the macro
                                              threshold
-``uv_traceback``                   797       pair, pass and checkpoint registers, the
+``uv_traceback``                   790       pair, pass and checkpoint registers, the
                                              state machine, the scratch checks and the
                                              timing registers
-``uv_traceback_sweep``             780       strip control, feed, direction writes, row
+``uv_traceback_sweep``             603       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              581       walk, runs and operation records
-Fetch, boundary fetch, plan        860       stream commands, strip geometry and the
-                                             checkpoint rule (two copies of the plan)
+``uv_traceback_walk``              579       walk, runs and operation records
+Fetch, boundary fetch, plan        733       stream commands, strip geometry and the
+                                             checkpoint rule (one plan, shared)
 ``uv_traceback_seek``              243       strip walk for the scratch need and reruns
-Row buffer, spill, unpack,         742       row buffer control, spill packing and
+Row buffer, spill, unpack,         682       row buffer control, spill packing and
 RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 4,800 um^2 of the flat
-figure, against a budget of about 1,500. It has not been cut yet. The
-checkpoints, the seek and the split of wide strips added to it, and the single
-walk removed the run RAM (four ``fakeregfile_128x64``).
+Without the elements the engine's control is about 4,470 um^2 of the flat
+figure, against a budget of about 1,500. The checkpoints, the seek and the
+split of wide strips added to it, and the single walk removed the run RAM
+(four ``fakeregfile_128x64``). The first cut took about 350 um^2 out of the
+sweep and the modules below it. The chain and the boundary stream share one
+strip plan, the sweep keeps no copy of the pass, the checkpoint slots are page
+offsets from one base, and data registers that are read only under a
+registered valid load without an enable.
 
 Reset
 -----

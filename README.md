@@ -138,10 +138,10 @@ are for this design unless the line says otherwise.
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 86,928 cycles near-diagonal, 88,647 with long gaps, 98,316 for the widest band, 87,404 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| 1000 x 1000 protein traceback, transcript written | 86,388 cycles near-diagonal, 87,205 with long gaps, 96,413 for the widest band, 86,672 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Standard-cell and macro area | protein 30,466 um^2 of standard cells (array 17,568, traceback engine 7,946) and 17,310 um^2 of macros (traceback engine 12,758); nucleotide 42,450 um^2 of standard cells (array 29,225, traceback engine 8,130) and 17,001 um^2 of macros (traceback engine 12,758) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 8,003.78 um^2 of standard cells in the protein build, of which the 32 elements take about 3,174 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Traceback engine alone, by submodule | 7,656.24 um^2 of standard cells in the protein build, +41.0 ps of setup slack, of which the 32 elements take about 3,187 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +107.0 ps, no failing endpoint; nucleotide -58.8 ps on 4 endpoints (total -157.2 ps), on the job-stop net from the command processor through the boundary manager and the hit filter, and +113.4 ps in the traceback engine | at least 0 at 575 MHz | `make timing-<build>` |
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
@@ -158,11 +158,11 @@ first sequence read to the B response of the last record.
 | Work list and set-up | 41 | 34 | 25 | 39 |
 | Forward pass | 36,282 | 36,096 | 36,067 | 36,102 |
 | Reverse pass | 36,032 | 28,271 | 36,057 | 36,168 |
-| Banded pass, first run | 6,071 | 10,069 | 11,049 | 6,041 |
-| Banded reruns from checkpoints | 6,391 | 12,091 | 13,037 | 6,536 |
+| Banded pass, first run | 5,740 | 9,832 | 10,981 | 5,731 |
+| Banded reruns from checkpoints | 6,178 | 10,865 | 11,197 | 6,121 |
 | Walk | 2,076 | 2,066 | 2,048 | 2,474 |
-| Transcript and ring writes | 35 | 20 | 33 | 44 |
-| Total | 86,928 | 88,647 | 98,316 | 87,404 |
+| Transcript and ring writes | 39 | 41 | 38 | 37 |
+| Total | 86,388 | 87,205 | 96,413 | 86,672 |
 
 The placed protein figures come from `make place-protein` on the design before
 the traceback redesign and the area work (2 hours 11 minutes, 3.6 GB peak),
@@ -183,13 +183,19 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   (nucleotide) of standard cells against 5,000, and 12,758 um^2 of macros
   against 8,000 (`make area-<build>`). Its element meets its target (99.70 and
   102.10 um^2 against 110, `make element_area`), so the miss is the control,
-  about 4,800 um^2 against about 1,500 (`make engine_timing`, by submodule in
-  the architecture document). The control has not been cut yet, and the
-  checkpoints, the seek and the wide-strip split added to it. The largest
+  about 4,470 um^2 against about 1,500 (`make engine_timing`, by submodule in
+  the architecture document). The area figures of `make area-<build>` are
+  from before the first cut of the control, which took about 350 um^2 out of
+  the sweep and the modules below it (`make engine_timing`). The rest of the
+  control has not been cut yet, and the checkpoints, the seek and the
+  wide-strip split added to it. The largest
   parts are the read streams' readers and FIFOs, the query reader's landing
   buffer in flops (686 um^2), the engine's own pair and pass registers, the
-  sweep and the walk. The direction RAM stays at 2,048 words, and the trade of
-  a smaller one against the cycle target was not measured.
+  sweep and the walk. The direction RAM stays at 2,048 words. At 1,024 words
+  the macros would meet their budget (about 7,200 um^2), but the widest
+  1000 x 1000 band then takes 100,610 cycles (`make traceback_cycles` with
+  `TbDirDepth` at 1,024), above the target. The trade is tabled in the
+  architecture document, Traceback engine, Cycles.
 - The nucleotide build misses timing before placement by 58.8 ps on 4
   endpoints (`make timing-nucleotide`). The paths start at the command
   processor's state register, whose decode of the stop state drives 36 loads
@@ -219,15 +225,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   loading reset values synchronously would save about 130 um^2 in the
   registers, command processor, DMA and hit filter, but would break the rule of
   asynchronous reset, so it was not done.
-- The banded pass with its reruns takes 22,160 cycles for the long-gap
-  1000 x 1000 pair and 24,086 for the widest band, against the architecture's
-  estimates of about 22,000 and 25,000, and a strip switch costs about 116
-  cycles against an aim of about 100 (`make traceback_cycles`). The widest band
-  leaves 1,684 cycles of the 100,000.
-- A checkpoint strip waits for the write responses of its slot and a read of
-  it in every run, first run and reruns alike, about 300 cycles per checkpoint.
-  Writing the row to the buffer as well as to the slot would avoid the wait in
-  the first run. It was not done.
+- The banded pass with its reruns takes 20,697 cycles for the long-gap
+  1000 x 1000 pair and 22,178 for the widest band, and a strip switch costs
+  about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
+  widest band leaves 3,587 cycles of the 100,000.
+- The first strip of a rerun waits for a read of its checkpoint slot, up to
+  the memory latency, because its top row is nowhere on chip.
 - The longest pair (8,192 x 65,535) with a band over most of the matrix has not
   been run to the end (`make traceback_longest`), because it takes about 3 x 10^8
   cycles, hours of simulation here. The largest pair run to the end is
