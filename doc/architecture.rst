@@ -1241,16 +1241,15 @@ engine's macros to about 7,200 um^2, within their budget. It doubles the
 windows and the checkpoints, though, and the reruns then decide the count. We
 ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
 after the checkpoint rows went to the row buffer and the reruns learned to end
-mid-strip. The 799-run pair was not reached in the run at 1,024 words after the
-change, which stopped on an assertion that has since been fixed.
+mid-strip. The first row is the measurement from before that change.
 
 ======================== ======== ======== ======= ======= =========== ========
-Direction RAM            Windows  Near     Long    Widest  799 runs    Macros
+Direction RAM            Windows  Near     Long    Widest  799 runs    RAM
                          (widest) diagonal gaps    band                (um^2)
 ======================== ======== ======== ======= ======= =========== ========
 2,048 words, before      5        86,928   88,647  98,316  87,404      11,172
 1,024 words, before      10       88,452   91,736  104,884 88,780      5,616
-1,024 words, after       10       87,241   89,080  100,610 not reached 5,616
+1,024 words, after       10       87,241   89,080  100,610 87,532      5,616
 2,048 words, after       5        86,388   87,205  96,413  86,672      11,172
 ======================== ======== ======== ======= ======= =========== ========
 
