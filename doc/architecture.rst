@@ -1241,7 +1241,8 @@ engine's macros to about 7,200 um^2, within their budget. It doubles the
 windows and the checkpoints, though, and the reruns then decide the count. We
 ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
 after the checkpoint rows went to the row buffer and the reruns learned to end
-mid-strip. The first row is the measurement from before that change.
+mid-strip. The first row is the earlier figure of the design, and the other
+rows were run for this comparison.
 
 ======================== ======== ======== ======= ======= =========== ========
 Direction RAM            Windows  Near     Long    Widest  799 runs    RAM
