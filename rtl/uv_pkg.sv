@@ -343,6 +343,15 @@ package uv_pkg;
     logic                    down;
   } uv_tb_read_cmd_t;
 
+  // Traced pair, from a hit or list record of the work list
+  typedef struct packed {
+    logic                selected;
+    uv_strand_e          strand;
+    logic [SeqLenW-1:0]  seq_len;
+    logic [DbIndexW-1:0] db_index;
+    logic [AddrW-1:0]    seq_addr;
+  } uv_tb_pair_t;
+
   // Traceback residue unpacking of one read stream command
   localparam int unsigned TbLaneW = 5;
 

@@ -63,7 +63,6 @@ module uv_traceback
 
   localparam int unsigned Streams = 4;
   localparam int unsigned ListIdx = 3;
-  localparam int unsigned ListChunk = 1 << (TbBeatCountW - 2);
   localparam logic [TbWordW-1:0] WordsAll = '1;
   localparam int unsigned PageW = $clog2(PageBytes);
   localparam int unsigned BoundPagesW = SeqLenW + 3 - PageW + 1;
@@ -73,7 +72,6 @@ module uv_traceback
 
   typedef enum logic [4:0] {
     StIdle,
-    StWaitRing,
     StNext,
     StCheck,
     StForward,
@@ -141,68 +139,38 @@ module uv_traceback
 
   assign beat_take = rd_data_valid_i;
 
-  // Work list
+  // Work list and the pair being traced
 
-  logic                            list_push;
-  uv_tb_read_cmd_t                 list_cmd;
-  logic                            list_cmd_ready;
-  logic                            list_beat_valid;
-  logic                            list_beat_ready;
-  logic            [    DataW-1:0] list_beat;
-  logic                            list_idle;
-  logic            [RingSizeW-1:0] list_left_q;
-  logic            [    AddrW-1:0] list_addr_q;
-  logic            [RingSizeW-1:0] records_q;
-  logic            [RingSizeW-1:0] seen_q;
-  logic                            half_q;
-  logic            [    DataW-1:0] low_q;
-  logic                            rec_in_valid;
-  uv_hit_rec_t                     rec_in;
-  logic                            rec_in_take;
-  logic            [RingSizeW-1:0] list_records;
+  logic        list_start;
+  logic        pair_next;
+  logic        pair_taken;
+  logic        list_empty;
+  logic        list_idle;
+  uv_tb_pair_t pair;
 
-  assign list_records = (list_left_q > RingSizeW'(ListChunk)) ? RingSizeW'(ListChunk) : list_left_q;
-  assign list_cmd = '{addr: list_addr_q, beats: TbBeatCountW'(list_records) << 1, down: 1'b0};
-
-  uv_traceback_reader #(
-      .Depth(32)
-  ) u_list_reader (
+  uv_traceback_list u_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .cmd_valid_i (list_push),
-      .cmd_ready_o (list_cmd_ready),
-      .cmd_i       (list_cmd),
-      .limit_en_i  (1'b0),
-      .limit_i     ('0),
+      .start_i     (list_start),
+      .rec_count_i (rec_count_i),
+      .rec_idle_i  (rec_idle_i),
+      .ring_base_i (job_cfg_i.ring_base),
+      .tb_sel_i    (job_cfg_i.tb_sel),
+      .next_i      (pair_next),
+      .taken_o     (pair_taken),
+      .empty_o     (list_empty),
+      .pair_o      (pair),
       .req_valid_o (stream_req_valid[ListIdx]),
       .req_ready_i (stream_req_ready[ListIdx]),
       .req_held_i  (stream_req_held[ListIdx]),
       .req_o       (stream_req[ListIdx]),
       .land_valid_i(stream_land[ListIdx]),
       .land_data_i (rd_data_i.data),
-      .beat_valid_o(list_beat_valid),
-      .beat_ready_i(list_beat_ready),
-      .beat_o      (list_beat),
       .idle_o      (list_idle)
   );
 
-  assign rec_in_valid = list_beat_valid && half_q;
-  assign rec_in = uv_hit_rec_t'({list_beat, low_q});
-  assign list_beat_ready = !half_q || rec_in_take;
-
-  always_ff @(posedge clk_i) begin
-    if (list_beat_valid && !half_q) begin
-      low_q <= list_beat;
-    end
-  end
-
-  // Pair being traced
-
   state_e                               state_q;
-  uv_hit_rec_t                          pair_q;
-  uv_tb_pass_t                          pass;
-  uv_tb_pass_t                          band_pass_q;
   logic                                 sweep_start;
   logic                                 sweep_done;
   logic signed [          TbScoreW-1:0] best;
@@ -215,12 +183,8 @@ module uv_traceback
   logic signed [          TbScoreW-1:0] score_q;
   logic        [         QueryLenW-1:0] end_row_q;
   logic        [              ColW-1:0] end_col_q;
-  logic        [         QueryLenW-1:0] start_row_q;
-  logic        [              ColW-1:0] start_col_q;
   logic                                 limit_q;
   logic                                 band_q;
-  logic        [           TbWordW-1:0] words_q;
-  logic        [                  31:0] runs_q;
 
   logic                                 walk_start;
   logic                                 walk_done;
@@ -237,16 +201,12 @@ module uv_traceback
   logic                                 header_q;
   logic                                 fill_q;
   uv_tx_rec_t                           header;
+  logic                                 scored;
+  logic                                 walked;
   logic                                 scratch_short;
   logic        [             AddrW-1:0] scratch_need;
   logic                                 reverse;
-  logic                                 selected;
-  logic signed [           TbBandW-1:0] diag_start;
-  logic signed [           TbBandW-1:0] diag_end;
-  logic signed [           TbBandW-1:0] band_low;
-  logic signed [           TbBandW-1:0] band_high;
 
-  uv_tb_pass_t                          rerun_pass;
   logic                                 dir_we;
   logic        [$clog2(TbDirDepth)-1:0] dir_wr_addr;
   uv_tb_dir_t  [             TbPes-1:0] dir_wr_data;
@@ -254,22 +214,16 @@ module uv_traceback
   logic        [$clog2(TbDirDepth)-1:0] dir_rd_addr;
   uv_tb_dir_t  [             TbPes-1:0] dir_rd_data;
 
-  assign reverse = (Build == BUILD_NUCLEOTIDE) && (pair_q.strand == STRAND_REV);
-  assign selected = (job_cfg_i.tb_sel == TB_HITS && pair_q.rec_type == REC_HIT) ||
-      (job_cfg_i.tb_sel == TB_TOPLIST && pair_q.rec_type == REC_LIST);
+  assign reverse = (Build == BUILD_NUCLEOTIDE) && (pair.strand == STRAND_REV);
+  assign list_start = (state_q == StIdle) && start_i && !flush;
+  assign pair_next = (state_q == StNext) && !header_q && !flush;
 
   // Scratch need of the pair: 8 bytes per residue, whole 4 KB pages
-  assign scratch_need = ((AddrW'(pair_q.seq_len) << 3) + AddrW'(PageBytes - 1)) &
+  assign scratch_need = ((AddrW'(pair.seq_len) << 3) + AddrW'(PageBytes - 1)) &
       ~AddrW'(PageBytes - 1);
   assign scratch_short = (scratch_need > job_cfg_i.scratch_size);
 
-  // Band edges in diagonals j - i of the original matrix
-  assign diag_start = $signed(TbBandW'(start_col_q)) - $signed(TbBandW'(start_row_q));
-  assign diag_end = $signed(TbBandW'(end_col_q)) - $signed(TbBandW'(end_row_q));
-  assign band_low = ((diag_start < diag_end) ? diag_start : diag_end) - TbBandW'(TbBandMargin);
-  assign band_high = ((diag_start > diag_end) ? diag_start : diag_end) + TbBandW'(TbBandMargin);
-
-  logic [ BoundPagesW-1:0] bound_pages_q;
+  logic [ BoundPagesW-1:0] bound_pages;
   logic [TbCkptPagesW-1:0] ckpt_pages_q;
   logic [       AddrW-1:0] ckpt_base_q;
   logic                    seek_start_q;
@@ -281,92 +235,120 @@ module uv_traceback
   logic [     TbWordW-1:0] seek_word;
   logic [  NeedPagesW-1:0] need_pages;
   logic                    ckpt_short;
-  logic [     TbWordW-1:0] rerun_lo_q;
-  logic [     TbWordW-1:0] rerun_hi_q;
   logic                    rerun_go;
 
   // Checkpoint area of the pair, from the scratch base plus the boundary rows.
   // A row of 4 x (L + 1) bytes takes floor(L / 1024) + 1 pages.
+  assign bound_pages = BoundPagesW'(scratch_need[AddrW-1:PageW]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bound_pages_q <= '0;
-      ckpt_pages_q  <= '0;
-      ckpt_base_q   <= '0;
+      ckpt_pages_q <= '0;
+      ckpt_base_q  <= '0;
     end else begin
       if (state_q == StCheck) begin
-        bound_pages_q <= BoundPagesW'(scratch_need[AddrW-1:PageW]);
-        ckpt_pages_q  <= TbCkptPagesW'(pair_q.seq_len[SeqLenW-1:CkptColShift]) + 1'b1;
+        ckpt_pages_q <= TbCkptPagesW'(pair.seq_len[SeqLenW-1:CkptColShift]) + 1'b1;
       end
       ckpt_base_q <= {
-        job_cfg_i.scratch_base[AddrW-1:PageW] + (AddrW - PageW)'(bound_pages_q), PageW'(0)
+        job_cfg_i.scratch_base[AddrW-1:PageW] + (AddrW - PageW)'(bound_pages), PageW'(0)
       };
     end
   end
 
-  // Pass set-up: forward over the pair, then backward from the end cell
-  always_comb begin
-    pass = '0;
-    pass.seq_base = pair_q.seq_addr + AddrW'(BeatBytes);
-    pass.win_hi = WordsAll;
-    unique case (state_q)
-      StForward: begin
-        pass.rows = job_cfg_i.query_len;
-        pass.cols = pair_q.seq_len;
-        pass.seq_first = reverse ? pair_q.seq_len - 1'b1 : '0;
-        pass.seq_down = reverse;
-        pass.complement = reverse;
-      end
-      default: begin
-        pass.anchored = 1'b1;
-        pass.query_first = end_row_q - 1'b1;
-        pass.query_down = 1'b1;
-        pass.seq_first = reverse ? pair_q.seq_len - end_col_q : end_col_q - 1'b1;
-        pass.seq_down = !reverse;
-        pass.complement = reverse;
-        if (state_q == StReverse) begin
-          pass.rows = end_row_q;
-          pass.cols = end_col_q;
-        end else begin
-          pass.rows = end_row_q - start_row_q + 1'b1;
-          pass.cols = end_col_q - start_col_q + 1'b1;
-          pass.band_en = 1'b1;
-          pass.band_lo = diag_end - band_high;
-          pass.band_width = TbBandW'(band_high - band_low);
-          pass.dir_en = 1'b1;
-        end
-      end
-    endcase
-  end
+  // Pass rectangle. The band pass covers the rows and columns that the
+  // reverse pass counted back to the start cell, so its band follows from
+  // their difference, the change of diagonal between start and end.
+  logic                        pass_anchored_q;
+  logic                        pass_band_q;
+  logic        [QueryLenW-1:0] pass_rows_q;
+  logic        [     ColW-1:0] pass_cols_q;
+  logic signed [  TbBandW-1:0] band_lo_q;
+  logic        [  TbBandW-1:0] band_width_q;
+  logic signed [  TbBandW-1:0] diag_change;
+  logic                        pass_load;
+  uv_tb_pass_t                 pass;
+  uv_tb_pass_t                 sweep_pass;
 
-  // Scoring constants fan out to every element, so the sweep takes them from
-  // registers of our own. The job configuration holds for the whole job.
-  uv_job_cfg_t sweep_cfg;
-  logic [GapW-1:0] gap_open_q;
-  logic [GapW-1:0] gap_ext_q;
-  logic [SubW-1:0] match_q;
-  logic [SubW-1:0] mismatch_q;
-  logic [SubW-1:0] n_score_q;
+  assign diag_change = $signed(TbBandW'(best_col)) - $signed(TbBandW'(best_row));
+  assign pass_load   = (state_q == StForward) || (state_q == StReverse) || (state_q == StScratch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_anchored_q <= 1'b0;
+      pass_band_q     <= 1'b0;
+      pass_rows_q     <= '0;
+      pass_cols_q     <= '0;
+    end else if (pass_load) begin
+      pass_anchored_q <= (state_q != StForward);
+      pass_band_q     <= (state_q == StScratch);
+      unique case (state_q)
+        StForward: begin
+          pass_rows_q <= job_cfg_i.query_len;
+          pass_cols_q <= pair.seq_len;
+        end
+        StReverse: begin
+          pass_rows_q <= end_row_q;
+          pass_cols_q <= end_col_q;
+        end
+        default: begin
+          pass_rows_q <= best_row;
+          pass_cols_q <= best_col;
+        end
+      endcase
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    gap_open_q <= job_cfg_i.gap_open;
-    gap_ext_q  <= job_cfg_i.gap_ext;
-    match_q    <= job_cfg_i.match;
-    mismatch_q <= job_cfg_i.mismatch;
-    n_score_q  <= job_cfg_i.n_score;
+    if (state_q == StScratch) begin
+      band_lo_q <= ((diag_change < 0) ? diag_change : '0) - TbBandW'(TbBandMargin);
+      band_width_q <= TbBandW'((diag_change < 0) ? -diag_change : diag_change) +
+          TbBandW'(2 * TbBandMargin);
+    end
   end
 
+  // Forward over the pair, then backward from the end cell
   always_comb begin
-    sweep_cfg          = job_cfg_i;
-    sweep_cfg.gap_open = gap_open_q;
-    sweep_cfg.gap_ext  = gap_ext_q;
-    sweep_cfg.match    = match_q;
-    sweep_cfg.mismatch = mismatch_q;
-    sweep_cfg.n_score  = n_score_q;
+    pass = '0;
+    pass.anchored = pass_anchored_q;
+    pass.rows = pass_rows_q;
+    pass.cols = pass_cols_q;
+    pass.band_lo = band_lo_q;
+    pass.band_width = band_width_q;
+    pass.seq_base = pair.seq_addr + AddrW'(BeatBytes);
+    pass.complement = reverse;
+    pass.win_hi = WordsAll;
+    if (pass_anchored_q) begin
+      pass.query_first = end_row_q - 1'b1;
+      pass.query_down = 1'b1;
+      pass.seq_first = reverse ? pair.seq_len - end_col_q : end_col_q - 1'b1;
+      pass.seq_down = !reverse;
+    end else begin
+      pass.seq_first = reverse ? pair.seq_len - 1'b1 : '0;
+      pass.seq_down  = reverse;
+    end
+    if (pass_band_q) begin
+      pass.band_en = 1'b1;
+      pass.dir_en  = 1'b1;
+    end
   end
 
-  // The pass goes to the sweep from a register, a cycle after its state
-  logic        sweep_start_q;
-  uv_tb_pass_t sweep_pass_q;
+  // A rerun of the banded pass keeps only its window and starts at the strip
+  // that holds the window's first word. The sweep takes the pass at its start
+  // only, so the fields come straight from the seek and the walk.
+  always_comb begin
+    sweep_pass = pass;
+    if (rerun_busy_q) begin
+      sweep_pass.win_lo = rerun_lo;
+      sweep_pass.win_hi = rerun_hi;
+      sweep_pass.start_strip = seek_strip;
+      sweep_pass.start_word = seek_word;
+      sweep_pass.start_ckpt = seek_ckpts;
+    end
+  end
+
+  // The pass starts a cycle after its state, from the registers above, so
+  // the first strip's geometry no longer starts at the end row
+  logic sweep_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,23 +359,19 @@ module uv_traceback
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if ((state_q == StForward) || (state_q == StReverse) || (state_q == StBand) || rerun_go) begin
-      sweep_pass_q <= rerun_go ? rerun_pass : pass;
-    end
-  end
-
   assign sweep_start = sweep_start_q && !flush;
 
+  // The array keeps its own copies of the scoring constants, one register
+  // per group of elements, so the job configuration goes in as it is
   uv_traceback_sweep #(
       .Build(Build)
   ) u_sweep (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
-      .job_cfg_i       (sweep_cfg),
+      .job_cfg_i       (job_cfg_i),
       .start_i         (sweep_start),
-      .pass_i          (sweep_pass_q),
+      .pass_i          (sweep_pass),
       .done_o          (sweep_done),
       .ckpt_base_i     (ckpt_base_q),
       .ckpt_pages_i    (ckpt_pages_q),
@@ -441,13 +419,6 @@ module uv_traceback
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rerun) begin
-      rerun_lo_q <= rerun_lo;
-      rerun_hi_q <= rerun_hi;
-    end
-  end
-
   assign rerun_go = seek_done && rerun_busy_q;
 
   uv_traceback_seek u_seek (
@@ -456,8 +427,8 @@ module uv_traceback
       .flush_i     (flush),
       .start_i     (seek_start_q && !flush),
       .find_i      (rerun_busy_q),
-      .pass_i      (band_pass_q),
-      .target_i    (rerun_lo_q),
+      .pass_i      (pass),
+      .target_i    (rerun_lo),
       .pages_i     (ckpt_pages_q),
       .done_o      (seek_done),
       .busy_o      (seek_busy),
@@ -468,20 +439,8 @@ module uv_traceback
   );
 
   // Scratch need with the checkpoints of the banded pass, in pages
-  assign need_pages = NeedPagesW'(bound_pages_q) + NeedPagesW'(seek_pages);
+  assign need_pages = NeedPagesW'(bound_pages) + NeedPagesW'(seek_pages);
   assign ckpt_short = ((AddrW - PageW)'(need_pages) > job_cfg_i.scratch_size[AddrW-1:PageW]);
-
-  // Reruns of the banded pass for the walk keep only their window and start
-  // at the strip that holds the window's first word
-
-  always_comb begin
-    rerun_pass = band_pass_q;
-    rerun_pass.win_lo = rerun_lo_q;
-    rerun_pass.win_hi = rerun_hi_q;
-    rerun_pass.start_strip = seek_strip;
-    rerun_pass.start_word = seek_word;
-    rerun_pass.start_ckpt = seek_ckpts;
-  end
 
   // Direction bits
 
@@ -497,13 +456,14 @@ module uv_traceback
       .rdata_o(dir_rd_data)
   );
 
+  // The sweep's word count and the pass hold until the walk's first rerun
   uv_traceback_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .start_i     (walk_start),
-      .pass_i      (band_pass_q),
-      .words_i     (words_q),
+      .pass_i      (pass),
+      .words_i     (words),
       .done_o      (walk_done),
       .runs_o      (walk_runs),
       .rerun_o     (rerun),
@@ -521,23 +481,27 @@ module uv_traceback
 
   assign walk_start = !flush && (state_q == StWalk);
 
-  // Transcript header
+  // Transcript header. Only a pair that scored and stayed in the band was
+  // walked, and the walk keeps its run count until the next walk.
+  assign scored = !limit_q && (score_q > 0);
+  assign walked = scored && !band_q;
+
   always_comb begin
     header = '0;
     header.rec_type = REC_TRANSCRIPT;
-    header.strand = pair_q.strand;
-    header.db_index = pair_q.db_index;
+    header.strand = pair.strand;
+    header.db_index = pair.db_index;
     header.tag = job_cfg_i.tag;
     header.score_limit = limit_q;
     header.band_exit = band_q;
-    header.op_count = runs_q;
+    header.op_count = walked ? walk_runs : '0;
     if (limit_q) begin
       header.score = TbScoreLimit;
-    end else if (score_q > 0) begin
+    end else if (scored) begin
       header.score = score_q;
-      header.start_col = start_col_q;
+      header.start_col = end_col_q - pass_cols_q + 1'b1;
       header.end_col = end_col_q;
-      header.start_row = start_row_q;
+      header.start_row = end_row_q - pass_rows_q + 1'b1;
       header.end_row = end_row_q;
     end
   end
@@ -550,10 +514,6 @@ module uv_traceback
   assign rec_fill_o = header_q && fill_q;
   assign rec_o = walk_rec_valid ? walk_rec : uv_rec_t'(header);
 
-  assign rec_in_take = (state_q == StNext) && !header_q && (seen_q != records_q) && rec_in_valid;
-  assign list_push = (state_q != StIdle) && (state_q != StWaitRing) && (state_q != StStop) &&
-      !flush && (list_left_q != '0) && list_cmd_ready;
-
   // Errors, the first of a job
   logic         err_sent_q;
   uv_unit_err_t err_q;
@@ -565,22 +525,11 @@ module uv_traceback
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
-      pair_q       <= '0;
-      band_pass_q  <= '0;
-      records_q    <= '0;
-      seen_q       <= '0;
-      list_left_q  <= '0;
-      list_addr_q  <= '0;
-      half_q       <= 1'b0;
       score_q      <= '0;
       end_row_q    <= '0;
       end_col_q    <= '0;
-      start_row_q  <= '0;
-      start_col_q  <= '0;
       limit_q      <= 1'b0;
       band_q       <= 1'b0;
-      words_q      <= '0;
-      runs_q       <= '0;
       header_q     <= 1'b0;
       fill_q       <= 1'b0;
       rerun_busy_q <= 1'b0;
@@ -595,7 +544,7 @@ module uv_traceback
 
       // Errors are reported once per job and never after done
       if (!err_sent_q && state_q != StIdle && state_q != StStop && !flush) begin
-        if (read_err || sweep_wr_err || (state_q == StCheck && selected && scratch_short) ||
+        if (read_err || sweep_wr_err || (state_q == StCheck && pair.selected && scratch_short) ||
             (state_q == StScratchWait && seek_done && ckpt_short)) begin
           err_sent_q   <= 1'b1;
           err_q.valid  <= 1'b1;
@@ -604,18 +553,9 @@ module uv_traceback
         end
       end
 
-      if (list_push) begin
-        list_left_q <= list_left_q - list_records;
-        list_addr_q <= list_addr_q + (AddrW'(list_records) << 5);
-      end
-      if (list_beat_valid && list_beat_ready) begin
-        half_q <= !half_q;
-      end
-
       if (flush) begin
         header_q <= 1'b0;
         fill_q   <= 1'b0;
-        half_q   <= 1'b0;
         if (state_q != StIdle) begin
           state_q <= StStop;
         end
@@ -628,40 +568,23 @@ module uv_traceback
         unique case (state_q)
           StIdle: begin
             if (start_i) begin
-              state_q     <= StWaitRing;
-              records_q   <= rec_count_i;
-              seen_q      <= '0;
-              half_q      <= 1'b0;
-              err_sent_q  <= 1'b0;
-              list_addr_q <= job_cfg_i.ring_base;
-            end
-          end
-
-          // The list starts at slot 1. The base was taken at the start, so the
-          // ring base port reaches no adder.
-          StWaitRing: begin
-            if (rec_idle_i) begin
-              list_left_q <= records_q;
-              list_addr_q <= list_addr_q + AddrW'(RecBytes);
-              state_q     <= StNext;
+              state_q    <= StNext;
+              err_sent_q <= 1'b0;
             end
           end
 
           // The header is built from the pair, so it goes out before the next one
           StNext: begin
-            if (!header_q && seen_q == records_q) begin
+            if (!header_q && list_empty) begin
               state_q <= StFinish;
-            end else if (rec_in_take) begin
-              seen_q  <= seen_q + 1'b1;
-              pair_q  <= rec_in;
+            end else if (pair_taken) begin
               state_q <= StCheck;
             end
           end
           StCheck: begin
             limit_q <= 1'b0;
             band_q  <= 1'b0;
-            runs_q  <= '0;
-            if (!selected) begin
+            if (!pair.selected) begin
               state_q <= StNext;
             end else if (scratch_short) begin
               state_q <= StError;
@@ -687,21 +610,18 @@ module uv_traceback
             end
           end
 
+          // The reverse pass's best cell gives the start, and the banded
+          // pass takes its rows and columns in StScratch
           StReverse: state_q <= StReverseWait;
           StReverseWait: begin
             if (sweep_done) begin
-              start_row_q <= end_row_q - best_row + 1'b1;
-              start_col_q <= end_col_q - best_col + 1'b1;
-              state_q     <= StScratch;
+              state_q <= StScratch;
             end
           end
 
           // The scratch need with checkpoints is checked before the banded
           // pass writes anything
-          StScratch: begin
-            band_pass_q <= pass;
-            state_q     <= StScratchWait;
-          end
+          StScratch: state_q <= StScratchWait;
           StScratchWait: begin
             if (seek_done) begin
               state_q <= ckpt_short ? StError : StBand;
@@ -711,7 +631,6 @@ module uv_traceback
           StBand: state_q <= StBandWait;
           StBandWait: begin
             if (sweep_done) begin
-              words_q <= words;
               if (best != score_q) begin
                 band_q  <= 1'b1;
                 state_q <= StHeader;
@@ -732,7 +651,6 @@ module uv_traceback
           StWalk: state_q <= StWalkWait;
           StWalkWait: begin
             if (walk_done) begin
-              runs_q  <= walk_runs;
               state_q <= StHeader;
             end
           end
@@ -784,13 +702,18 @@ module uv_traceback
       (tag_count == '0) && !header_q;
 
   logic unused;
-  assign unused = ^{job_cfg_i, pair_q};
+  assign unused = ^{job_cfg_i, pair};
 
   `UV_ASSERT(RecordsApart, $onehot0({rec_reserve_o, walk_rec_valid, header_q}))
   `UV_ASSERT(StartWhenIdle, start_i |-> (state_q == StIdle))
   `UV_ASSERT(SeekForScratch, seek_done |-> (state_q == StScratchWait) || rerun_busy_q)
   `UV_ASSERT(RerunOneAtATime, rerun |-> !rerun_busy_q)
-  `UV_ASSERT(BandPassHeld, (state_q == StScratchWait) |=> $stable(band_pass_q))
+  // The seek and the walk read the band pass from these registers
+  `UV_ASSERT(
+      BandPassHeld,
+      (state_q inside {StScratchWait, StBand, StBandWait, StReserve, StWalk, StWalkWait}) |=> $stable
+      (pass))
+  `UV_ASSERT(PairHeld, (state_q != StIdle) && (state_q != StNext) |=> $stable(pair))
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)

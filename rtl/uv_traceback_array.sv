@@ -78,6 +78,8 @@ module uv_traceback_array
   // before buffering. The constants hold for the whole pass, and the rows load
   // for at least 33 cycles before its first column, so the cycle of delay never
   // shows. The copies carry keep so that synthesis does not merge them again.
+  // They are the only registers between the job configuration and the chain,
+  // so the slot into element 0 takes the gap open cost from the first copy.
   localparam int unsigned GroupPes = 4;
   localparam int unsigned Groups = (Pes + GroupPes - 1) / GroupPes;
 
@@ -109,9 +111,11 @@ module uv_traceback_array
   end
 
   // Slot into element 0
+  logic [    GapW-1:0] gap_open;
   logic [TbScoreW-1:0] h_open_in;
 
-  assign h_open_in = (slot_i.h ^ SignBit) - TbScoreW'(gap_open_i);
+  assign gap_open = g_group[0].const_q.gap_open ^ OddBits[GapW-1:0];
+  assign h_open_in = (slot_i.h ^ SignBit) - TbScoreW'(gap_open);
   assign valid[0] = slot_i.valid;
   assign code[0] = ~slot_i.code;
   assign border[0] = slot_i.border;
@@ -194,7 +198,7 @@ module uv_traceback_array
   for (genvar e = 1; e < Pes; e++) begin : g_link_checks
     `UV_ASSERT(HOpenLink,
                valid[e] |-> ((h_open[e] ^ OddBits) ==
-                                         (h[e] ^ EvenBits) - TbScoreW'(gap_open_i)) &&
+                                         (h[e] ^ EvenBits) - TbScoreW'(gap_open)) &&
                                         (h_open_inv[e] == ~h_open[e]))
   end
 

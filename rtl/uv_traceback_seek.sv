@@ -33,11 +33,12 @@ module uv_traceback_seek
   localparam int unsigned DirAddrW = $clog2(TbDirDepth);
   localparam int unsigned SpanW = ColW + 1;
   localparam int unsigned PagesW = TbStripW + TbCkptPagesW;
+  localparam int unsigned WindowW = TbWordW - DirAddrW;
 
   // Walk control
   logic                            busy_q;
   logic                            find_q;
-  logic         [     TbWordW-1:0] target_q;
+  logic         [     WindowW-1:0] target_q;
   logic         [TbCkptPagesW-1:0] pages_q;
   logic         [    TbStripW-1:0] issue_q;
   logic                            finish;
@@ -45,16 +46,15 @@ module uv_traceback_seek
   // Geometry of the issued strip
   uv_tb_strip_t                    geometry;
   logic                            geo_valid_q;
-  logic         [    TbStripW-1:0] geo_strip_q;
   logic         [        ColW-1:0] geo_first_col_q;
   logic         [        ColW-1:0] geo_last_col_q;
   logic                            geo_last_q;
 
-  // Words of the strip, as the offset of its last word and as a count
+  // Words of the strip, as the offset of its last word. The strip of the
+  // span stage is two behind the one issued.
   logic                            span_valid_q;
-  logic         [    TbStripW-1:0] span_strip_q;
+  logic         [    TbStripW-1:0] span_strip;
   logic         [       SpanW-1:0] span_q;
-  logic         [       SpanW-1:0] width_q;
   logic                            span_last_q;
 
   // Sums up to the strip in the span stage
@@ -69,14 +69,15 @@ module uv_traceback_seek
   logic                            done_q;
 
   assign geometry = tb_strip(pass_i, issue_q);
+  assign span_strip = issue_q - TbStripW'(2);
 
   // Strip s holds a multiple of the RAM depth among its words when its first
   // word is one, or when its last word lies in a later window
   assign stop_word = word_q + TbWordW'(span_q);
   assign holds_multiple = (word_q[DirAddrW-1:0] == '0) ||
       (stop_word[TbWordW-1:DirAddrW] != word_q[TbWordW-1:DirAddrW]);
-  assign checkpoint = holds_multiple && (span_strip_q != '0);
-  assign found = find_q && (target_q <= stop_word);
+  assign checkpoint = holds_multiple && (span_strip != '0);
+  assign found = find_q && (target_q <= stop_word[TbWordW-1:DirAddrW]);
   assign finish = span_valid_q && (found || span_last_q);
 
   // Control
@@ -103,7 +104,7 @@ module uv_traceback_seek
       end else if (start_i) begin
         busy_q       <= 1'b1;
         find_q       <= find_i;
-        target_q     <= target_i;
+        target_q     <= target_i[TbWordW-1:DirAddrW];
         pages_q      <= pages_i;
         issue_q      <= '0;
         geo_valid_q  <= 1'b0;
@@ -118,7 +119,7 @@ module uv_traceback_seek
 
         // Sums
         if (span_valid_q && !found) begin
-          word_q <= word_q + TbWordW'(width_q);
+          word_q <= word_q + TbWordW'(span_q) + 1'b1;
           if (checkpoint) begin
             ckpts_q      <= ckpts_q + 1'b1;
             ckpt_pages_q <= ckpt_pages_q + PagesW'(pages_q);
@@ -126,7 +127,7 @@ module uv_traceback_seek
         end
         if (finish) begin
           busy_q  <= 1'b0;
-          strip_q <= span_strip_q;
+          strip_q <= span_strip;
           done_q  <= 1'b1;
         end
       end
@@ -135,14 +136,11 @@ module uv_traceback_seek
 
   // Geometry and span stages
   always_ff @(posedge clk_i) begin
-    geo_strip_q     <= issue_q;
     geo_first_col_q <= geometry.first_col;
     geo_last_col_q  <= geometry.last_col;
     geo_last_q      <= geometry.last;
 
-    span_strip_q    <= geo_strip_q;
     span_q          <= SpanW'(geo_last_col_q) - SpanW'(geo_first_col_q) + SpanW'(Drain);
-    width_q         <= SpanW'(geo_last_col_q) - SpanW'(geo_first_col_q) + SpanW'(Drain + 1);
     span_last_q     <= geo_last_q;
   end
 
@@ -159,13 +157,12 @@ module uv_traceback_seek
   `UV_ASSERT(StartWhenIdle, start_i |-> !busy_q)
   `UV_ASSERT(PassHeld, busy_q |-> $stable(pass_i))
   `UV_ASSERT(AlignedTarget, start_i && find_i |-> (target_i[DirAddrW-1:0] == '0))
-  `UV_ASSERT(StripsInOrder, span_valid_q && geo_valid_q |-> (geo_strip_q == span_strip_q + 1'b1))
   `UV_ASSERT(NoWordOverflow, span_valid_q |-> (stop_word >= word_q))
   // A target past the last word would leave the sweep nothing to rerun
   `UV_ASSERT(TargetInPass, span_valid_q && find_q && span_last_q |-> found)
   // The strip that holds an aligned word is strip 0 or a checkpoint strip
-  `UV_ASSERT(FoundAtCheckpoint, span_valid_q && found |-> (span_strip_q == '0) || checkpoint)
-  `UV_ASSERT(FoundFromBelow, span_valid_q && found |-> (target_q >= word_q))
+  `UV_ASSERT(FoundAtCheckpoint, span_valid_q && found |-> (span_strip == '0) || checkpoint)
+  `UV_ASSERT(FoundFromBelow, span_valid_q && found |-> ({target_q, DirAddrW'(0)} >= word_q))
   `UV_ASSERT(DoneAfterBusy, done_q |-> !busy_q)
 
 endmodule

@@ -7,7 +7,8 @@
 // walk visits the alignment in transcript order. Words of the direction RAM are
 // numbered in the order the pass wrote them, and the walk only ever moves to
 // lower words. When it needs a word below what the RAM holds, the pass is run
-// again for the aligned window of 2,048 words that holds it.
+// again for the aligned window of TbDirDepth words that holds it. The pass
+// holds for the whole walk, and the word count is taken at the start.
 module uv_traceback_walk
   import uv_pkg::*;
 (
@@ -42,17 +43,18 @@ module uv_traceback_walk
   localparam logic [TbWordW-1:0] Window = TbWordW'(TbDirDepth);
   localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
   localparam int unsigned SlotW = $clog2(TbOpsPerRecord + 1);
+  localparam int unsigned RunsW = $clog2(QueryLenMax + (1 << SeqLenW));
 
   typedef enum logic [3:0] {
     StIdle,
     StGeometry,
     StBase,
-    StPrev,
     StWord,
     StRerun,
     StRead,
     StStep,
     StFlush,
+    StPad,
     StSend,
     StDone
   } state_e;
@@ -63,54 +65,56 @@ module uv_traceback_walk
     InF
   } cell_state_e;
 
-  state_e                            state_q;
-  cell_state_e                       cell_q;
-  logic                              forced_q;
-  uv_tb_pass_t                       pass_q;
-  logic         [      TbStripW-1:0] strip_q;
-  uv_tb_strip_t                      geo_q;
-  uv_tb_strip_t                      prev_geo_q;
-  logic         [       TbWordW-1:0] word_base_q;
-  logic         [     QueryLenW-1:0] row_q;
-  logic         [          ColW-1:0] col_q;
-  logic         [       TbWordW-1:0] win_lo_q;
+  state_e                       state_q;
+  cell_state_e                  cell_q;
+  logic                         forced_q;
+  logic         [ TbStripW-1:0] strip_q;
+  logic         [     ColW-1:0] first_col_q;
+  logic         [     ColW-1:0] last_col_q;
+  logic         [  TbWordW-1:0] word_base_q;
+  logic         [QueryLenW-1:0] row_q;
+  logic         [     ColW-1:0] col_q;
+  logic         [  TbWordW-1:0] win_lo_q;
 
   // Run being built and the record being filled
-  uv_tb_op_e                         run_op_q;
-  logic         [        TbRunW-1:0] run_len_q;
-  logic                              run_open_q;
-  logic         [              31:0] runs_q;
-  uv_tb_run_t   [TbOpsPerRecord-1:0] ops_q;
-  logic         [         SlotW-1:0] slot_q;
-  logic                              send_q;
+  uv_tb_op_e                    run_op_q;
+  logic         [   TbRunW-1:0] run_len_q;
+  logic                         run_open_q;
+  logic         [    RunsW-1:0] runs_q;
+  logic         [    SlotW-1:0] slot_q;
+  logic         [    SlotW-1:0] count_q;
+  logic                         send_q;
 
-  logic         [      TbPeIdxW-1:0] pe;
-  logic         [       TbWordW-1:0] word;
-  logic         [       TbWordW-1:0] word_q;
-  logic         [       TbWordW-1:0] step_back;
-  logic                              outside;
-  logic         [       TbWordW-1:0] window_lo;
-  uv_tb_dir_t                        dir;
-  uv_tb_op_e                         op;
-  cell_state_e                       next_cell;
-  logic         [     QueryLenW-1:0] next_row;
-  logic         [          ColW-1:0] next_col;
-  logic                              finish;
-  logic                              close_run;
-  logic                              step_wait;
-  uv_tb_run_t                        closed;
-  logic         [       TbWordW-1:0] prev_cols;
-  logic                              run_write;
-  uv_ops_rec_t                       record;
+  logic         [ TbPeIdxW-1:0] pe;
+  logic         [QueryLenW-1:0] base_row;
+  uv_tb_strip_t                 geometry;
+  logic         [  TbWordW-1:0] word;
+  logic         [  TbWordW-1:0] word_q;
+  logic         [  TbWordW-1:0] step_back;
+  logic                         outside;
+  logic         [  TbWordW-1:0] window_lo;
+  uv_tb_dir_t                   dir;
+  uv_tb_op_e                    op;
+  cell_state_e                  next_cell;
+  logic         [QueryLenW-1:0] next_row;
+  logic         [     ColW-1:0] next_col;
+  logic                         finish;
+  logic                         close_run;
+  logic                         step_wait;
+  uv_tb_run_t                   closed;
+  logic                         run_write;
+  logic                         shift;
+  uv_tb_run_t                   shift_in;
+  uv_ops_rec_t                  record;
 
   // Strips start on multiples of 32 rows, so the element is the low bits of the row above
   assign pe = TbPeIdxW'(row_q - 1'b1);
-  assign word = word_base_q + TbWordW'(col_q - geo_q.first_col) + (TbWordW'(pe) << 1) +
+  assign base_row = QueryLenW'({strip_q, TbPeIdxW'(0)});
+  assign geometry = tb_strip(pass_i, strip_q);
+  assign word = word_base_q + TbWordW'(col_q - first_col_q) + (TbWordW'(pe) << 1) +
       TbWordW'(2 + TbFeedStages);
   assign outside = (word_q < win_lo_q);
   assign dir = dir_data_i[pe];
-  assign prev_cols = TbWordW'(prev_geo_q.last_col) - TbWordW'(prev_geo_q.first_col) +
-      TbWordW'(1 + Drain);
 
   // Aligned window that holds the word
   assign window_lo = {word_q[TbWordW-1:DirAddrW], DirAddrW'(0)};
@@ -159,10 +163,9 @@ module uv_traceback_walk
       state_q     <= StIdle;
       cell_q      <= InH;
       forced_q    <= 1'b0;
-      pass_q      <= '0;
       strip_q     <= '0;
-      geo_q       <= '0;
-      prev_geo_q  <= '0;
+      first_col_q <= '0;
+      last_col_q  <= '0;
       word_base_q <= '0;
       row_q       <= '0;
       col_q       <= '0;
@@ -173,42 +176,42 @@ module uv_traceback_walk
       run_open_q  <= 1'b0;
       runs_q      <= '0;
       slot_q      <= '0;
+      count_q     <= '0;
       send_q      <= 1'b0;
     end else if (flush_i) begin
       state_q <= StIdle;
       send_q  <= 1'b0;
     end else begin
       unique case (state_q)
-        // The first run of the pass leaves its last 2,048 words in the RAM
+        // The first run of the pass leaves its last words in the RAM, and
+        // the word count is the first word past the last strip
         StIdle: begin
           if (start_i) begin
-            state_q    <= StGeometry;
-            pass_q     <= pass_i;
-            strip_q    <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
-            row_q      <= pass_i.rows;
-            col_q      <= pass_i.cols;
-            cell_q     <= InH;
-            forced_q   <= 1'b1;
-            run_open_q <= 1'b0;
-            runs_q     <= '0;
-            slot_q     <= '0;
-            win_lo_q   <= (words_i > Window) ? words_i - Window : '0;
+            state_q     <= StGeometry;
+            strip_q     <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
+            word_base_q <= words_i;
+            row_q       <= pass_i.rows;
+            col_q       <= pass_i.cols;
+            cell_q      <= InH;
+            forced_q    <= 1'b1;
+            run_open_q  <= 1'b0;
+            runs_q      <= '0;
+            slot_q      <= '0;
+            count_q     <= '0;
+            win_lo_q    <= (words_i > Window) ? words_i - Window : '0;
           end
         end
 
-        // Geometry of the last strip, and its first word from the total
+        // Geometry of the strip, and its first word from the one below it
         StGeometry: begin
-          geo_q   <= tb_strip(pass_q, strip_q);
-          state_q <= StBase;
+          first_col_q <= geometry.first_col;
+          last_col_q  <= geometry.last_col;
+          state_q     <= StBase;
         end
         StBase: begin
-          word_base_q <= words_i - TbWordW'(geo_q.last_col) + TbWordW'(geo_q.first_col) -
+          word_base_q <= word_base_q - TbWordW'(last_col_q) + TbWordW'(first_col_q) -
               TbWordW'(1 + Drain);
-          state_q <= StPrev;
-        end
-        StPrev: begin
-          prev_geo_q <= tb_strip(pass_q, strip_q - 1'b1);
-          state_q    <= StWord;
+          state_q <= StWord;
         end
         StWord: begin
           word_q  <= word;
@@ -238,8 +241,9 @@ module uv_traceback_walk
 
             // Runs
             if (close_run) begin
-              runs_q <= runs_q + 1'b1;
-              slot_q <= slot_q + 1'b1;
+              runs_q  <= runs_q + 1'b1;
+              slot_q  <= slot_q + 1'b1;
+              count_q <= count_q + 1'b1;
               if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
                 send_q <= 1'b1;
               end
@@ -254,12 +258,10 @@ module uv_traceback_walk
 
             if (finish) begin
               state_q <= StFlush;
-            end else if (next_row == geo_q.base_row) begin
+            end else if (next_row == base_row) begin
               // Up into the strip above
-              strip_q     <= strip_q - 1'b1;
-              geo_q       <= prev_geo_q;
-              word_base_q <= word_base_q - prev_cols;
-              state_q     <= StPrev;
+              strip_q <= strip_q - 1'b1;
+              state_q <= StGeometry;
             end else begin
               word_q  <= word_q - step_back;
               state_q <= StRead;
@@ -267,13 +269,22 @@ module uv_traceback_walk
           end
         end
 
-        // Last run and the partly filled record
+        // Last run, then empty runs until the record is full, because the
+        // runs shift in from the top
         StFlush: begin
           if (!send_q) begin
             runs_q  <= runs_q + 1'b1;
             slot_q  <= slot_q + 1'b1;
+            count_q <= count_q + 1'b1;
+            state_q <= StPad;
+          end
+        end
+        StPad: begin
+          if (slot_q == SlotW'(TbOpsPerRecord)) begin
             send_q  <= 1'b1;
             state_q <= StSend;
+          end else begin
+            slot_q <= slot_q + 1'b1;
           end
         end
         StSend: begin
@@ -288,42 +299,54 @@ module uv_traceback_walk
       endcase
 
       if (send_q && rec_ready_i) begin
-        send_q <= 1'b0;
-        slot_q <= '0;
+        send_q  <= 1'b0;
+        slot_q  <= '0;
+        count_q <= '0;
       end
     end
   end
 
-  // Runs into the record, unused runs left at zero
-  assign run_write = !send_q && (((state_q == StStep) && close_run) || (state_q == StFlush));
+  // Runs shift into the record from the top, under a clock gate, so the
+  // record needs neither a slot decode nor a clear
+  logic record_clk;
+  uv_tb_run_t [TbOpsPerRecord-1:0] ops_q;
 
-  always_ff @(posedge clk_i) begin
-    if ((state_q == StIdle && start_i) || (send_q && rec_ready_i)) begin
-      ops_q <= '0;
-    end else if (run_write) begin
-      ops_q[slot_q[$clog2(TbOpsPerRecord)-1:0]] <= closed;
-    end
+  assign run_write = !send_q && (((state_q == StStep) && close_run) || (state_q == StFlush));
+  assign shift = run_write || ((state_q == StPad) && (slot_q != SlotW'(TbOpsPerRecord)));
+  assign shift_in = (state_q == StPad) ? '0 : closed;
+
+  uv_clock_gate u_record_gate (
+      .clk_i    (clk_i),
+      .en_i     (shift),
+      .test_en_i(1'b0),
+      .clk_o    (record_clk)
+  );
+
+  always_ff @(posedge record_clk) begin
+    ops_q <= {shift_in, ops_q[TbOpsPerRecord-1:1]};
   end
 
-  assign record = '{runs: ops_q, count: 8'(slot_q), rec_type: REC_OPS};
+  assign record = '{runs: ops_q, count: 8'(count_q), rec_type: REC_OPS};
 
   assign rec_valid_o = send_q;
   assign rec_o = uv_rec_t'(record);
   assign rerun_o = (state_q == StRead) && outside;
-  assign rerun_lo_o = window_lo;
-  assign rerun_hi_o = window_lo + Window;
+  assign rerun_lo_o = win_lo_q;
+  assign rerun_hi_o = win_lo_q + Window;
   assign done_o = (state_q == StDone);
-  assign runs_o = runs_q;
+  assign runs_o = 32'(runs_q);
   assign idle_o = (state_q == StIdle) && !send_q;
 
   logic unused;
-  assign unused = ^{geo_q, prev_geo_q};
+  assign unused = ^{geometry, pass_i};
 
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, rec_o)
-  `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > geo_q.base_row))
+  `UV_ASSERT(PassHeld, (state_q != StIdle) |-> $stable(pass_i))
+  `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > base_row))
   `UV_ASSERT(WordTracksCell, (state_q == StRead) |-> (word_q == word))
   `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
   `UV_ASSERT(ReadInWindow, dir_re_o |-> ((word_q - win_lo_q) < Window))
-  `UV_ASSERT(RecordNotEmpty, rec_valid_o |-> (slot_q != '0))
+  `UV_ASSERT(RecordNotEmpty, rec_valid_o |-> (count_q != '0) && (slot_q == SlotW'(TbOpsPerRecord)))
+  `UV_ASSERT(RerunAligned, rerun_o |-> (window_lo[DirAddrW-1:0] == '0))
 
 endmodule

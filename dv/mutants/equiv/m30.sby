@@ -3,20 +3,24 @@
 prove
 
 [options]
+multiclock on
 mode prove
-depth 2
+depth 4
 
 [engines]
 smtbmc
 
 [script]
-read_slang -D SYNTHESIS --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_traceback_walk.sv uv_traceback_walk_m30.sv m30_miter.sv equiv_first_step_stub.sv --top m30_miter
-read_verilog -formal -overwrite equiv_first_step.v
+read_slang -D SYNTHESIS --blackboxed-module uv_formal_clock --blackboxed-module equiv_first_step -I . uv_pkg.sv uv_clock_gate.sv uv_traceback_walk.sv uv_traceback_walk_m30.sv m30_miter.sv uv_formal_clock_stub.sv equiv_first_step_stub.sv --top m30_miter
+read_verilog -formal -overwrite uv_formal_clock.v equiv_first_step.v
 prep -top m30_miter
 
 [files]
+../../../formal/uv_formal_clock.v
+../../../formal/uv_formal_clock_stub.sv
 $EQUIV_RTL/common/uv_assert.svh
 $EQUIV_RTL/uv_pkg.sv
+$EQUIV_RTL/common/uv_clock_gate.sv
 $EQUIV_RTL/uv_traceback_walk.sv
 $EQUIV_MUTANT/uv_traceback_walk_m30.sv
 m30_miter.sv

@@ -78,14 +78,15 @@ module m30_miter
 
   `include "equiv_miter.svh"
 
+  uv_formal_clock u_clock (.clk_i(clk_i));
+
   // Walk registers with reset
   `SAME(state, state_q)
   `SAME(cell_state, cell_q)
   `SAME(forced, forced_q)
-  `SAME(pass, pass_q)
   `SAME(strip, strip_q)
-  `SAME(geo, geo_q)
-  `SAME(prev_geo, prev_geo_q)
+  `SAME(first_col, first_col_q)
+  `SAME(last_col, last_col_q)
   `SAME(word_base, word_base_q)
   `SAME(col, col_q)
   `SAME(win_lo, win_lo_q)
@@ -95,6 +96,7 @@ module m30_miter
   `SAME(run_open, run_open_q)
   `SAME(runs, runs_q)
   `SAME(slot, slot_q)
+  `SAME(count, count_q)
   `SAME(send, send_q)
 
   // Record being filled
