@@ -883,7 +883,10 @@ B responses, and reads slots 1 and up back from the ring. Every hit record
 (``TB_SEL`` 1) or list record (``TB_SEL`` 2) names a pair to trace, and the
 engine handles one pair at a time. Its own records and reserved slots lie
 behind the work list, and it reads back only as many slots as it noted, so
-it never reads them back.
+it never reads them back. The read-back is ``uv_traceback_list``, which also
+holds the pair being traced. The two beats of a record go straight into its
+pair register when the engine asks for the next pair, so nothing of the next
+record is held while a pair runs.
 
 A pair is recomputed exactly in three passes over one chain of 32 elements
 (``uv_tb_pe``), each working on one query row with 16-bit signed scores. The
@@ -1097,7 +1100,16 @@ The walk spends two cycles on a step, one to read the word and one to decide.
 It keeps the word address in a register. Inside a strip a step back in the
 column is one word and a step up a row is two, so the next address is the
 current one minus 1, 2 or 3, and only a move into the strip above recomputes
-it from the geometry.
+it from the geometry, in three cycles. Runs shift into the operation record
+from the top, so the record needs no slot decode, and the last record of a
+pair is topped up with empty runs before it goes out, which takes up to 14
+cycles.
+
+The seek and the walk take the band's geometry from the same pass registers
+as the sweep. These hold the rectangle of the current pass and the band
+(``band_lo`` and ``band_width``), and they keep the banded pass from the
+scratch check to the end of the walk, because a rerun changes only its window
+and start, which come straight from the walk and the seek.
 
 A rerun that stops early drops the reads it has fetched ahead. A read request
 that is on offer at that moment still goes out, because a DMA client cannot
@@ -1241,9 +1253,11 @@ with registers in places where the engine has a cycle to spare.
 * ``job_stop`` goes through a register of the engine's own, so the stop
   reaches the readers' fill counts (``used_q`` and ``drop_q``) from a flop.
 * The scoring constants (gap costs, and the nucleotide match, mismatch and N
-  scores) reach the 32 elements from registers.
-* The engine hands each pass to the sweep from a register, a cycle after the
-  pass state, so the first strip's geometry no longer starts at the end row.
+  scores) reach the 32 elements from the group registers of the array, and
+  the slot into element 0 takes the gap open cost from the first group.
+* The pass rectangle and band are registers, loaded in the pass state, and
+  the sweep starts a cycle later, so the first strip's geometry no longer
+  starts at the end row.
 * Each read stream forms its next command over two cycles, the strip geometry
   of its strip counter in the first and the read command in the second. A
   stream therefore pushes a command at most every third cycle, which costs
@@ -1254,7 +1268,8 @@ with registers in places where the engine has a cycle to spare.
   that the beat index reaches, and a carry out of them selects the base's
   upper bits plus one from a register.
 * The work list address takes the ring base as the engine starts and adds the
-  offset of slot 1 a state later, so the ring base reaches no adder.
+  offset of slot 1 once the ring writes are in, so the ring base reaches no
+  adder.
 
 The registered stop lets the engine run one cycle into a stop. A read it
 issues in that cycle is served by the DMA and counted as outstanding, a record

@@ -91,7 +91,9 @@ package uv_pkg;
   localparam int unsigned TbRunW = 14;
   localparam int unsigned TbOpsPerRecord = 15;
   localparam int unsigned TbPeIdxW = $clog2(TbPes);
-  localparam int unsigned TbBandW = 20;
+  // A band's low edge is at least -(8,191 + 16) diagonals from the end cell and
+  // its width at most 65,534 + 32, so both fit 17 bits
+  localparam int unsigned TbBandW = 17;
   localparam int unsigned TbDirW = 4;
   localparam int unsigned TbDirDepth = 2048;
   localparam int unsigned TbRowBeats = 128;
@@ -368,7 +370,8 @@ package uv_pkg;
   // One traceback pass over a rectangle of rows and columns. A rerun of the
   // banded pass starts at start_strip, whose first word is start_word and
   // whose checkpoint is start_ckpt, and the first run starts at strip 0.
-  localparam int unsigned TbWordW = 26;
+  // A pass has at most 256 strips of 65,535 + 67 words, 16,794,112 in all.
+  localparam int unsigned TbWordW = 25;
   localparam int unsigned TbStripW = QueryLenW - TbPeIdxW + 1;
 
   typedef struct packed {

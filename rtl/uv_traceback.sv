@@ -241,18 +241,13 @@ module uv_traceback
   // A row of 4 x (L + 1) bytes takes floor(L / 1024) + 1 pages.
   assign bound_pages = BoundPagesW'(scratch_need[AddrW-1:PageW]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ckpt_pages_q <= '0;
-      ckpt_base_q  <= '0;
-    end else begin
-      if (state_q == StCheck) begin
-        ckpt_pages_q <= TbCkptPagesW'(pair.seq_len[SeqLenW-1:CkptColShift]) + 1'b1;
-      end
-      ckpt_base_q <= {
-        job_cfg_i.scratch_base[AddrW-1:PageW] + (AddrW - PageW)'(bound_pages), PageW'(0)
-      };
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      ckpt_pages_q <= TbCkptPagesW'(pair.seq_len[SeqLenW-1:CkptColShift]) + 1'b1;
     end
+    ckpt_base_q <= {
+      job_cfg_i.scratch_base[AddrW-1:PageW] + (AddrW - PageW)'(bound_pages), PageW'(0)
+    };
   end
 
   // Pass rectangle. The band pass covers the rows and columns that the
@@ -276,34 +271,37 @@ module uv_traceback
     if (!rst_ni) begin
       pass_anchored_q <= 1'b0;
       pass_band_q     <= 1'b0;
-      pass_rows_q     <= '0;
-      pass_cols_q     <= '0;
     end else if (pass_load) begin
       pass_anchored_q <= (state_q != StForward);
       pass_band_q     <= (state_q == StScratch);
-      unique case (state_q)
-        StForward: begin
-          pass_rows_q <= job_cfg_i.query_len;
-          pass_cols_q <= pair.seq_len;
-        end
-        StReverse: begin
-          pass_rows_q <= end_row_q;
-          pass_cols_q <= end_col_q;
-        end
-        default: begin
-          pass_rows_q <= best_row;
-          pass_cols_q <= best_col;
-        end
-      endcase
     end
   end
 
+  // Rectangles, the end cell and the band
   always_ff @(posedge clk_i) begin
-    if (state_q == StScratch) begin
-      band_lo_q <= ((diag_change < 0) ? diag_change : '0) - TbBandW'(TbBandMargin);
-      band_width_q <= TbBandW'((diag_change < 0) ? -diag_change : diag_change) +
-          TbBandW'(2 * TbBandMargin);
-    end
+    unique case (state_q)
+      StForward: begin
+        pass_rows_q <= job_cfg_i.query_len;
+        pass_cols_q <= pair.seq_len;
+      end
+      StForwardWait: begin
+        score_q   <= best;
+        end_row_q <= best_row;
+        end_col_q <= best_col;
+      end
+      StReverse: begin
+        pass_rows_q <= end_row_q;
+        pass_cols_q <= end_col_q;
+      end
+      StScratch: begin
+        pass_rows_q <= best_row;
+        pass_cols_q <= best_col;
+        band_lo_q <= ((diag_change < 0) ? diag_change : '0) - TbBandW'(TbBandMargin);
+        band_width_q <= TbBandW'((diag_change < 0) ? -diag_change : diag_change) +
+            TbBandW'(2 * TbBandMargin);
+      end
+      default: ;
+    endcase
   end
 
   // Forward over the pair, then backward from the end cell
@@ -525,9 +523,6 @@ module uv_traceback
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= StIdle;
-      score_q      <= '0;
-      end_row_q    <= '0;
-      end_col_q    <= '0;
       limit_q      <= 1'b0;
       band_q       <= 1'b0;
       header_q     <= 1'b0;
@@ -596,9 +591,6 @@ module uv_traceback
           StForward: state_q <= StForwardWait;
           StForwardWait: begin
             if (sweep_done) begin
-              score_q   <= best;
-              end_row_q <= best_row;
-              end_col_q <= best_col;
               if (best == TbScoreLimit) begin
                 limit_q <= 1'b1;
                 state_q <= StHeader;

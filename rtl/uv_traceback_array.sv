@@ -87,26 +87,49 @@ module uv_traceback_array
     logic            anchored;
     logic [GapW-1:0] gap_open;
     logic [GapW-1:0] gap_ext;
+  } gap_const_t;
+
+  typedef struct packed {
     logic [SubW-1:0] match;
     logic [SubW-1:0] mismatch;
     logic [SubW-1:0] n_score;
-  } pass_const_t;
+  } score_const_t;
 
-  pass_const_t pass_const;
+  gap_const_t   gap_const;
+  score_const_t score_const;
 
-  assign pass_const.anchored = anchored_i;
-  assign pass_const.gap_open = gap_open_i ^ OddBits[GapW-1:0];
-  assign pass_const.gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
-  assign pass_const.match = match_i ^ OddBits[SubW-1:0];
-  assign pass_const.mismatch = mismatch_i ^ OddBits[SubW-1:0];
-  assign pass_const.n_score = n_score_i ^ OddBits[SubW-1:0];
+  assign gap_const.anchored = anchored_i;
+  assign gap_const.gap_open = gap_open_i ^ OddBits[GapW-1:0];
+  assign gap_const.gap_ext = gap_ext_i ^ OddBits[GapW-1:0];
+  assign score_const.match = match_i ^ OddBits[SubW-1:0];
+  assign score_const.mismatch = mismatch_i ^ OddBits[SubW-1:0];
+  assign score_const.n_score = n_score_i ^ OddBits[SubW-1:0];
 
+  // Protein elements score from the borrowed rows, so only the nucleotide
+  // groups keep copies of the scores
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    (* keep *) pass_const_t const_q;
+    (* keep *)gap_const_t   gap_q;
+    score_const_t scores;
 
     (* keep *)
     always_ff @(posedge clk_i) begin
-      const_q <= pass_const;
+      gap_q <= gap_const;
+    end
+
+    if (Build == BUILD_NUCLEOTIDE) begin : g_scores
+      (* keep *) score_const_t score_q;
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        score_q <= score_const;
+      end
+
+      assign scores = score_q;
+    end else begin : g_no_scores
+      assign scores = '0;
+
+      logic unused_scores;
+      assign unused_scores = ^score_const;
     end
   end
 
@@ -114,7 +137,7 @@ module uv_traceback_array
   logic [    GapW-1:0] gap_open;
   logic [TbScoreW-1:0] h_open_in;
 
-  assign gap_open = g_group[0].const_q.gap_open ^ OddBits[GapW-1:0];
+  assign gap_open = g_group[0].gap_q.gap_open ^ OddBits[GapW-1:0];
   assign h_open_in = (slot_i.h ^ SignBit) - TbScoreW'(gap_open);
   assign valid[0] = slot_i.valid;
   assign code[0] = ~slot_i.code;
@@ -142,12 +165,12 @@ module uv_traceback_array
         .sub_i       (sub_i[e]),
         .rows_i      (rows_i),
         .sel_code_o  (next_code[e]),
-        .anchored_i  (g_group[e/GroupPes].const_q.anchored),
-        .gap_open_i  (g_group[e/GroupPes].const_q.gap_open),
-        .gap_ext_i   (g_group[e/GroupPes].const_q.gap_ext),
-        .match_i     (g_group[e/GroupPes].const_q.match),
-        .mismatch_i  (g_group[e/GroupPes].const_q.mismatch),
-        .n_score_i   (g_group[e/GroupPes].const_q.n_score),
+        .anchored_i  (g_group[e/GroupPes].gap_q.anchored),
+        .gap_open_i  (g_group[e/GroupPes].gap_q.gap_open),
+        .gap_ext_i   (g_group[e/GroupPes].gap_q.gap_ext),
+        .match_i     (g_group[e/GroupPes].scores.match),
+        .mismatch_i  (g_group[e/GroupPes].scores.mismatch),
+        .n_score_i   (g_group[e/GroupPes].scores.n_score),
         .valid_i     (valid[e]),
         .code_i      (code[e]),
         .border_i    (border[e]),

@@ -100,7 +100,6 @@ module uv_traceback_list
       half_q     <= 1'b0;
       selected_q <= 1'b0;
       strand_q   <= STRAND_FWD;
-      seq_len_q  <= '0;
     end else if (flush_i) begin
       wait_q    <= 1'b0;
       left_q    <= '0;
@@ -130,7 +129,6 @@ module uv_traceback_list
           selected_q <= (tb_sel_i == TB_HITS && rec.rec_type == REC_HIT) ||
               (tb_sel_i == TB_TOPLIST && rec.rec_type == REC_LIST);
           strand_q <= rec.strand;
-          seq_len_q <= rec.seq_len;
         end else begin
           pending_q <= pending_q - 1'b1;
         end
@@ -138,10 +136,11 @@ module uv_traceback_list
     end
   end
 
-  // Index and address only go out with the pair they came with
+  // Pair data, used only once its record is taken
   always_ff @(posedge clk_i) begin
     if (beat_valid && beat_ready) begin
       if (!half_q) begin
+        seq_len_q  <= rec.seq_len;
         db_index_q <= rec.db_index;
       end else begin
         seq_addr_q <= rec.seq_addr;

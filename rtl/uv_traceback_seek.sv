@@ -85,14 +85,10 @@ module uv_traceback_seek
     if (!rst_ni) begin
       busy_q       <= 1'b0;
       find_q       <= 1'b0;
-      target_q     <= '0;
-      pages_q      <= '0;
       issue_q      <= '0;
       geo_valid_q  <= 1'b0;
       span_valid_q <= 1'b0;
-      word_q       <= '0;
       ckpts_q      <= '0;
-      ckpt_pages_q <= '0;
       strip_q      <= '0;
       done_q       <= 1'b0;
     end else begin
@@ -104,32 +100,39 @@ module uv_traceback_seek
       end else if (start_i) begin
         busy_q       <= 1'b1;
         find_q       <= find_i;
-        target_q     <= target_i[TbWordW-1:DirAddrW];
-        pages_q      <= pages_i;
         issue_q      <= '0;
         geo_valid_q  <= 1'b0;
         span_valid_q <= 1'b0;
-        word_q       <= '0;
         ckpts_q      <= '0;
-        ckpt_pages_q <= '0;
       end else if (busy_q) begin
         issue_q      <= issue_q + 1'b1;
         geo_valid_q  <= !finish;
         span_valid_q <= geo_valid_q && !finish;
 
         // Sums
-        if (span_valid_q && !found) begin
-          word_q <= word_q + TbWordW'(span_q) + 1'b1;
-          if (checkpoint) begin
-            ckpts_q      <= ckpts_q + 1'b1;
-            ckpt_pages_q <= ckpt_pages_q + PagesW'(pages_q);
-          end
+        if (span_valid_q && !found && checkpoint) begin
+          ckpts_q <= ckpts_q + 1'b1;
         end
         if (finish) begin
           busy_q  <= 1'b0;
           strip_q <= span_strip;
           done_q  <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Target, first words and pages, set by every start
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      target_q     <= target_i[TbWordW-1:DirAddrW];
+      pages_q      <= pages_i;
+      word_q       <= '0;
+      ckpt_pages_q <= '0;
+    end else if (busy_q && span_valid_q && !found) begin
+      word_q <= word_q + TbWordW'(span_q) + 1'b1;
+      if (checkpoint) begin
+        ckpt_pages_q <= ckpt_pages_q + PagesW'(pages_q);
       end
     end
   end

@@ -160,24 +160,19 @@ module uv_traceback_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
-      cell_q      <= InH;
-      forced_q    <= 1'b0;
-      strip_q     <= '0;
-      first_col_q <= '0;
-      last_col_q  <= '0;
-      word_base_q <= '0;
-      row_q       <= '0;
-      col_q       <= '0;
-      win_lo_q    <= '0;
-      word_q      <= '0;
-      run_op_q    <= OP_MATCH;
-      run_len_q   <= '0;
-      run_open_q  <= 1'b0;
-      runs_q      <= '0;
-      slot_q      <= '0;
-      count_q     <= '0;
-      send_q      <= 1'b0;
+      state_q    <= StIdle;
+      cell_q     <= InH;
+      forced_q   <= 1'b0;
+      strip_q    <= '0;
+      row_q      <= '0;
+      col_q      <= '0;
+      run_op_q   <= OP_MATCH;
+      run_len_q  <= '0;
+      run_open_q <= 1'b0;
+      runs_q     <= '0;
+      slot_q     <= '0;
+      count_q    <= '0;
+      send_q     <= 1'b0;
     end else if (flush_i) begin
       state_q <= StIdle;
       send_q  <= 1'b0;
@@ -187,41 +182,27 @@ module uv_traceback_walk
         // the word count is the first word past the last strip
         StIdle: begin
           if (start_i) begin
-            state_q     <= StGeometry;
-            strip_q     <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
-            word_base_q <= words_i;
-            row_q       <= pass_i.rows;
-            col_q       <= pass_i.cols;
-            cell_q      <= InH;
-            forced_q    <= 1'b1;
-            run_open_q  <= 1'b0;
-            runs_q      <= '0;
-            slot_q      <= '0;
-            count_q     <= '0;
-            win_lo_q    <= (words_i > Window) ? words_i - Window : '0;
+            state_q    <= StGeometry;
+            strip_q    <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
+            row_q      <= pass_i.rows;
+            col_q      <= pass_i.cols;
+            cell_q     <= InH;
+            forced_q   <= 1'b1;
+            run_open_q <= 1'b0;
+            runs_q     <= '0;
+            slot_q     <= '0;
+            count_q    <= '0;
           end
         end
 
         // Geometry of the strip, and its first word from the one below it
-        StGeometry: begin
-          first_col_q <= geometry.first_col;
-          last_col_q  <= geometry.last_col;
-          state_q     <= StBase;
-        end
-        StBase: begin
-          word_base_q <= word_base_q - TbWordW'(last_col_q) + TbWordW'(first_col_q) -
-              TbWordW'(1 + Drain);
-          state_q <= StWord;
-        end
-        StWord: begin
-          word_q  <= word;
-          state_q <= StRead;
-        end
+        StGeometry: state_q <= StBase;
+        StBase: state_q <= StWord;
+        StWord: state_q <= StRead;
 
         StRead: begin
           if (outside) begin
-            state_q  <= StRerun;
-            win_lo_q <= window_lo;
+            state_q <= StRerun;
           end else begin
             state_q <= StStep;
           end
@@ -263,7 +244,6 @@ module uv_traceback_walk
               strip_q <= strip_q - 1'b1;
               state_q <= StGeometry;
             end else begin
-              word_q  <= word_q - step_back;
               state_q <= StRead;
             end
           end
@@ -304,6 +284,40 @@ module uv_traceback_walk
         count_q <= '0;
       end
     end
+  end
+
+  // Strip geometry and words. Every start writes them before they are read.
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      StIdle: begin
+        if (start_i) begin
+          word_base_q <= words_i;
+          win_lo_q    <= (words_i > Window) ? words_i - Window : '0;
+        end
+      end
+      StGeometry: begin
+        first_col_q <= geometry.first_col;
+        last_col_q  <= geometry.last_col;
+      end
+      StBase: begin
+        word_base_q <= word_base_q - TbWordW'(last_col_q) + TbWordW'(first_col_q) -
+            TbWordW'(1 + Drain);
+      end
+      StWord: word_q <= word;
+      StRead: begin
+        if (outside) begin
+          win_lo_q <= window_lo;
+        end
+      end
+
+      // Moves into the strip above find their word again in StWord
+      StStep: begin
+        if (!step_wait) begin
+          word_q <= word_q - step_back;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // Runs shift into the record from the top, under a clock gate, so the

@@ -76,21 +76,17 @@ module m30_miter
       .idle_o      (mutant.idle)
   );
 
-  `include "equiv_miter.svh"
-
+  // Two solver steps per clock cycle, so that the record's gated clock is modelled
   uv_formal_clock u_clock (.clk_i(clk_i));
+
+  `include "equiv_miter.svh"
 
   // Walk registers with reset
   `SAME(state, state_q)
   `SAME(cell_state, cell_q)
   `SAME(forced, forced_q)
   `SAME(strip, strip_q)
-  `SAME(first_col, first_col_q)
-  `SAME(last_col, last_col_q)
-  `SAME(word_base, word_base_q)
   `SAME(col, col_q)
-  `SAME(win_lo, win_lo_q)
-  `SAME(word, word_q)
   `SAME(run_op, run_op_q)
   `SAME(run_len, run_len_q)
   `SAME(run_open, run_open_q)
@@ -99,7 +95,12 @@ module m30_miter
   `SAME(count, count_q)
   `SAME(send, send_q)
 
-  // Record being filled
+  // Registers without reset
+  `START(first_col, first_col_q)
+  `START(last_col, last_col_q)
+  `START(word_base, word_base_q)
+  `START(win_lo, win_lo_q)
+  `START(word, word_q)
   `START(ops, ops_q)
 
   `undef SAME
