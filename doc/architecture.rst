@@ -1306,8 +1306,8 @@ Area
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-8,003.78 um^2 of standard cells flat. Kept apart, its modules add up to about
-9,340 um^2, because no logic is shared or simplified across their edges, so
+7,299.72 um^2 of standard cells flat. Kept apart, its modules add up to about
+8,600 um^2, because no logic is shared or simplified across their edges, so
 the split shows where the area sits rather than exact shares.
 
 ================================== ========= ===========================================
@@ -1315,29 +1315,54 @@ Submodule                          um^2      Contents
 ================================== ========= ===========================================
 32 elements with their cells       3,174     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
-Read streams' readers (4)          774       burst queues and landing control
+Read streams' readers (4)          776       burst queues and landing control
 FIFOs (9)                          703       burst and tag queues, the spill's request
                                              and response queues, unpack commands
 Query landing buffer               686       ``uv_ram_1r1w`` in flops, below the macro
                                              threshold
-``uv_traceback``                   797       pair, pass and checkpoint registers, the
-                                             state machine, the scratch checks and the
-                                             timing registers
+``uv_traceback``                   246       pass and checkpoint registers, the state
+                                             machine, the scratch checks and the header
+``uv_traceback_list``              155       work list read and the pair register
 ``uv_traceback_sweep``             780       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              581       walk, runs and operation records
-Fetch, boundary fetch, plan        860       stream commands, strip geometry and the
+``uv_traceback_walk``              377       walk, runs and operation records
+Fetch, boundary fetch, plan        827       stream commands, strip geometry and the
                                              checkpoint rule (two copies of the plan)
-``uv_traceback_seek``              243       strip walk for the scratch need and reruns
-Row buffer, spill, unpack,         742       row buffer control, spill packing and
+``uv_traceback_seek``              189       strip walk for the scratch need and reruns
+Row buffer, spill, unpack,         691       row buffer control, spill packing and
 RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 4,800 um^2 of the flat
-figure, against a budget of about 1,500. It has not been cut yet. The
-checkpoints, the seek and the split of wide strips added to it, and the single
-walk removed the run RAM (four ``fakeregfile_128x64``).
+Without the elements the engine's control is about 4,130 um^2 of the flat
+figure, against a budget of about 1,500. The checkpoints, the seek and the
+split of wide strips added to it, and the single walk removed the run RAM
+(four ``fakeregfile_128x64``).
+
+The top module, the list, the walk, the seek, the array's constant copies and
+the cells of the direction RAM's wrapper took 1,865 um^2 kept apart and take
+1,161 um^2 now. We made these cuts:
+
+* The pass is held once, as its rectangle, its band and two mode bits, and the
+  seek, the walk and the sweep all read it. A rerun's window and start come
+  straight from the walk's window register and the seek's results.
+* The band pass takes the reverse pass's best row and column as its
+  rectangle, so the band follows from their difference, and the header forms
+  the start cell from them.
+* A record of the work list goes straight into the pair register, without a
+  copy of its first beat, and only the fields the engine uses are kept.
+* Copies of the sweep's word count, the walk's run count and the job's
+  scoring constants are gone. The array's group registers are the only copies
+  of the constants in the engine, and the protein build keeps no copies of
+  the nucleotide scores.
+* Band edges take 17 bits and direction words 25, the widths the
+  specification's ranges need.
+* Positions, words and pair data are written before they are read, so they
+  have no reset, as in the datapath.
+* The walk looks up a strip's geometry once as it enters the strip, and its
+  operation record shifts under a clock gate.
+
+The rest of the control has not been cut yet.
 
 Reset
 -----

@@ -141,7 +141,7 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 86,928 cycles near-diagonal, 88,647 with long gaps, 98,316 for the widest band, 87,404 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Standard-cell and macro area | protein 30,466 um^2 of standard cells (array 17,568, traceback engine 7,946) and 17,310 um^2 of macros (traceback engine 12,758); nucleotide 42,450 um^2 of standard cells (array 29,225, traceback engine 8,130) and 17,001 um^2 of macros (traceback engine 12,758) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 8,003.78 um^2 of standard cells in the protein build, of which the 32 elements take about 3,174 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Traceback engine alone, by submodule | 7,299.72 um^2 of standard cells in the protein build, of which the 32 elements take about 3,172 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +107.0 ps, no failing endpoint; nucleotide -58.8 ps on 4 endpoints (total -157.2 ps), on the job-stop net from the command processor through the boundary manager and the hit filter, and +113.4 ps in the traceback engine | at least 0 at 575 MHz | `make timing-<build>` |
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
@@ -293,10 +293,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The review table marks five rows as not checked yet in whole or in part
   (DR-10, DR-11, DR-17, DR-18 and DR-19 in part), each with its reason, in
   `doc/design_review.rst`.
-- `rtl/uv_traceback.sv` has about 670 lines of logic, past the style rule's
-  split at about 600. Its read client already went into a module of its own;
-  the work-list read and the pair's state machine share registers and were not
-  split yet.
 - `rtl/uv_db_stream_fifo.sv` repeats `uv_fifo` with clock-gated entry loads,
   and `syn/engine_timing.tcl` repeats the mapping set-up of
   `syn/element_area.tcl`. Neither has been folded into its twin yet.
