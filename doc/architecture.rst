@@ -949,7 +949,10 @@ B responses, and reads slots 1 and up back from the ring. Every hit record
 (``TB_SEL`` 1) or list record (``TB_SEL`` 2) names a pair to trace, and the
 engine handles one pair at a time. Its own records and reserved slots lie
 behind the work list, and it reads back only as many slots as it noted, so
-it never reads them back.
+it never reads them back. The read-back is ``uv_traceback_list``, which also
+holds the pair being traced. The two beats of a record go straight into its
+pair register when the engine asks for the next pair, so nothing of the next
+record is held while a pair runs.
 
 A pair is recomputed exactly in three passes over one chain of 32 elements
 (``uv_tb_pe``), each working on one query row with 16-bit signed scores. The
@@ -1175,7 +1178,16 @@ The walk spends two cycles on a step, one to read the word and one to decide.
 It keeps the word address in a register. Inside a strip a step back in the
 column is one word and a step up a row is two, so the next address is the
 current one minus 1, 2 or 3, and only a move into the strip above recomputes
-it from the geometry.
+it from the geometry, in three cycles. Runs shift into the operation record
+from the top, so the record needs no slot decode, and the last record of a
+pair is topped up with empty runs before it goes out, which takes up to 14
+cycles.
+
+The seek and the walk take the band's geometry from the same pass registers
+as the sweep. These hold the rectangle of the current pass and the band
+(``band_lo`` and ``band_width``), and they keep the banded pass from the
+scratch check to the end of the walk, because a rerun changes only its window
+and start, which come straight from the walk and the seek.
 
 A rerun that stops early drops the reads it has fetched ahead. A read request
 that is on offer at that moment still goes out, because a DMA client cannot
@@ -1346,9 +1358,11 @@ with registers in places where the engine has a cycle to spare.
 * ``job_stop`` goes through a register of the engine's own, so the stop
   reaches the readers' fill counts (``used_q`` and ``drop_q``) from a flop.
 * The scoring constants (gap costs, and the nucleotide match, mismatch and N
-  scores) reach the 32 elements from registers.
-* The engine hands each pass to the sweep from a register, a cycle after the
-  pass state, so the first strip's geometry no longer starts at the end row.
+  scores) reach the 32 elements from the group registers of the array, and
+  the slot into element 0 takes the gap open cost from the first group.
+* The pass rectangle and band are registers, loaded in the pass state, and
+  the sweep starts a cycle later, so the first strip's geometry no longer
+  starts at the end row.
 * Each read stream forms its next command over two cycles, the strip geometry
   of its strip counter in the first and the read command in the second. A
   stream therefore pushes a command at most every third cycle, which costs
@@ -1359,7 +1373,8 @@ with registers in places where the engine has a cycle to spare.
   that the beat index reaches, and a carry out of them selects the base's
   upper bits plus one from a register.
 * The work list address takes the ring base as the engine starts and adds the
-  offset of slot 1 a state later, so the ring base reaches no adder.
+  offset of slot 1 once the ring writes are in, so the ring base reaches no
+  adder.
 
 The registered stop lets the engine run one cycle into a stop. A read it
 issues in that cycle is served by the DMA and counted as outstanding, a record
@@ -1396,43 +1411,67 @@ Area
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-7,656.24 um^2 of standard cells flat, with +41.0 ps of setup slack. Kept
-apart, its modules add up to about 8,940 um^2, because no logic is shared or
-simplified across their edges, so the split shows where the area sits rather
-than exact shares.
+7,299.72 um^2 of standard cells flat. Kept apart, its modules add up to about
+8,600 um^2, because no logic is shared or simplified across their edges, so
+the split shows where the area sits rather than exact shares.
 
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
 32 elements with their cells       3,187     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
-Read streams' readers (4)          774       burst queues and landing control
-FIFOs (9)                          667       burst and tag queues, the spill's request
+Read streams' readers (4)          776       burst queues and landing control
+FIFOs (9)                          703       burst and tag queues, the spill's request
                                              and response queues, unpack commands
 Query landing buffer               686       ``uv_ram_1r1w`` in flops, below the macro
                                              threshold
-``uv_traceback``                   790       pair, pass and checkpoint registers, the
-                                             state machine, the scratch checks and the
-                                             timing registers
-``uv_traceback_sweep``             603       strip control, feed, direction writes, row
+``uv_traceback``                   246       pass and checkpoint registers, the state
+                                             machine, the scratch checks and the header
+``uv_traceback_list``              155       work list read and the pair register
+``uv_traceback_sweep``             780       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              579       walk, runs and operation records
-Fetch, boundary fetch, plan        733       stream commands, strip geometry and the
-                                             checkpoint rule (one plan, shared)
-``uv_traceback_seek``              243       strip walk for the scratch need and reruns
-Row buffer, spill, unpack,         682       row buffer control, spill packing and
+``uv_traceback_walk``              377       walk, runs and operation records
+Fetch, boundary fetch, plan        827       stream commands, strip geometry and the
+                                             checkpoint rule (two copies of the plan)
+``uv_traceback_seek``              189       strip walk for the scratch need and reruns
+Row buffer, spill, unpack,         691       row buffer control, spill packing and
 RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 4,470 um^2 of the flat
+Without the elements the engine's control is about 4,130 um^2 of the flat
 figure, against a budget of about 1,500. The checkpoints, the seek and the
 split of wide strips added to it, and the single walk removed the run RAM
-(four ``fakeregfile_128x64``). The first cut took about 350 um^2 out of the
-sweep and the modules below it. The chain and the boundary stream share one
-strip plan, the sweep keeps no copy of the pass, the checkpoint slots are page
-offsets from one base, and data registers that are read only under a
-registered valid load without an enable.
+(four ``fakeregfile_128x64``).
+
+The top module, the list, the walk, the seek, the array's constant copies and
+the cells of the direction RAM's wrapper took 1,865 um^2 kept apart and take
+1,161 um^2 now. We made these cuts:
+
+* The pass is held once, as its rectangle, its band and two mode bits, and the
+  seek, the walk and the sweep all read it. A rerun's window and start come
+  straight from the walk's window register and the seek's results.
+* The band pass takes the reverse pass's best row and column as its
+  rectangle, so the band follows from their difference, and the header forms
+  the start cell from them.
+* A record of the work list goes straight into the pair register, without a
+  copy of its first beat, and only the fields the engine uses are kept.
+* Copies of the sweep's word count, the walk's run count and the job's
+  scoring constants are gone. The array's group registers are the only copies
+  of the constants in the engine, and the protein build keeps no copies of
+  the nucleotide scores.
+* The chain and the boundary stream share one strip plan, the sweep keeps no
+  copy of the pass, the checkpoint slots are page offsets from one base, and
+  data registers that are read only under a registered valid load without an
+  enable.
+* Band edges take 17 bits and direction words 25, the widths the
+  specification's ranges need.
+* Positions, words and pair data are written before they are read, so they
+  have no reset, as in the datapath.
+* The walk looks up a strip's geometry once as it enters the strip, and its
+  operation record shifts under a clock gate.
+
+The rest of the control has not been cut yet.
 
 Reset
 -----
