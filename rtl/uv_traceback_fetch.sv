@@ -47,19 +47,56 @@ module uv_traceback_fetch
   localparam int unsigned QueryIdx = 0;
   localparam int unsigned ResIdx = 1;
 
-  // Read command from an element range, upward or downward
-  function automatic uv_tb_read_cmd_t range_cmd(logic [AddrW-1:0] base, logic [ColW:0] first,
-                                                logic [ColW:0] count, logic down);
-    uv_tb_read_cmd_t cmd;
-    logic [ColW:0] low;
-    logic [ColW:0] high;
-    low = down ? first - count + 1'b1 : first;
-    high = down ? first : first + count - 1'b1;
-    cmd.beats = TbBeatCountW'((high >> LaneShift) - (low >> LaneShift) + 1'b1);
-    cmd.down = down;
-    cmd.addr = base + ((down ? AddrW'(high >> LaneShift) + 1'b1 : AddrW'(low >> LaneShift)) <<
-                       BeatOffW);
-    return cmd;
+  // A beat keeps one code per lane in the low bits, and only those land
+  localparam int unsigned LaneBits = IsNuc ? 4 : 8;
+  localparam int unsigned KeepBits = IsNuc ? NucResW : ResW;
+  localparam int unsigned Lanes = DataW / LaneBits;
+
+  // Stream commands hold a beat offset from the stream's base, and the base
+  // is added on the way into the reader. The query of a strip spans at most
+  // three beats and its unpacking counts at most 32 codes.
+  localparam int unsigned QueryOffW = QueryLenW + 1 - LaneShift;
+  localparam int unsigned ResOffW = ColW + 2 - LaneShift;
+  localparam int unsigned QueryBeatsW = $clog2(TbPes / Lanes + 2);
+  localparam int unsigned ResBeatsW = ColW + 1 - LaneShift;
+  localparam int unsigned QueryCountW = TbPeIdxW + 1;
+
+  typedef struct packed {
+    logic [QueryOffW-1:0]   offset;
+    logic [QueryBeatsW-1:0] beats;
+    logic                   down;
+  } query_cmd_t;
+
+  typedef struct packed {
+    logic [ResOffW-1:0]   offset;
+    logic [ResBeatsW-1:0] beats;
+    logic                 down;
+  } res_cmd_t;
+
+  typedef struct packed {
+    logic [TbLaneW-1:0]     lane;
+    logic [QueryCountW-1:0] count;
+    logic                   down;
+  } query_unpack_t;
+
+  typedef struct packed {
+    logic [ColW+1:0] offset;
+    logic [ColW:0]   beats;
+  } range_t;
+
+  // Beats of an element range, upward or downward. A downward range is read
+  // from the beat above it. The beats follow from the lane of the first
+  // element and the count, so neither end of the range is formed.
+  function automatic range_t range_of(logic [ColW:0] first, logic [ColW:0] count, logic down);
+    range_t range;
+    logic [LaneShift-1:0] lane;
+    lane = down ? ~first[LaneShift-1:0] : first[LaneShift-1:0];
+    range.beats = '0;
+    if (count != '0) begin
+      range.beats = (((ColW + 1)'(lane) + count - 1'b1) >> LaneShift) + 1'b1;
+    end
+    range.offset = (ColW + 2)'(first >> LaneShift) + (ColW + 2)'(down);
+    return range;
   endfunction
 
   // Stream commands are formed from registers over two cycles, the strip
@@ -74,12 +111,15 @@ module uv_traceback_fetch
 
   logic              [TbStripW-1:0] query_strip_q;
   uv_tb_strip_t                     query_geo_q;
-  uv_tb_read_cmd_t                  query_cmd_q;
-  uv_tb_unpack_cmd_t                query_unpack_q;
+  query_cmd_t                       query_cmd_q;
+  query_unpack_t                    query_unpack_q;
   logic              [      ColW:0] query_first;
   logic                             query_push;
-  uv_tb_read_cmd_t                  query_cmd;
-  uv_tb_unpack_cmd_t                query_unpack;
+  range_t                           query_range;
+  logic                             query_fits;
+  query_cmd_t                       query_cmd;
+  uv_tb_read_cmd_t                  query_read;
+  query_unpack_t                    query_unpack;
   logic                             query_cmd_ready;
   logic                             query_unpack_ready;
   logic                             query_beat_valid;
@@ -88,7 +128,8 @@ module uv_traceback_fetch
   logic                             query_idle;
   logic                             query_unpack_valid;
   logic                             query_unpack_take;
-  uv_tb_unpack_cmd_t                query_unpack_head;
+  query_unpack_t                    query_unpack_head;
+  uv_tb_unpack_cmd_t                query_unpack_cmd;
   logic              [         1:0] query_unpack_count;
 
   // Protein rows go to the array last element first, so the strip's query is read reversed
@@ -107,14 +148,18 @@ module uv_traceback_fetch
           query_near + (ColW + 1)'(query_geo_q.rows) - 1'b1;
     end
   end
-  assign query_cmd = range_cmd(
-      query_addr_i, query_first, (ColW + 1)'(query_geo_q.rows), query_down
-  );
+  assign query_range = range_of(query_first, (ColW + 1)'(query_geo_q.rows), query_down);
+  assign query_cmd = '{
+          offset: QueryOffW'(query_range.offset),
+          beats: QueryBeatsW'(query_range.beats),
+          down: query_down
+      };
+  assign query_fits = (query_range.offset >> QueryOffW) == '0 &&
+      (query_range.beats >> QueryBeatsW) == '0;
   assign query_unpack = '{
           lane: TbLaneW'(query_first[LaneShift-1:0]),
-          count: TbBeatCountW'(query_geo_q.rows),
-          down: query_down,
-          complement: 1'b0
+          count: QueryCountW'(query_geo_q.rows),
+          down: query_down
       };
   assign query_ahead = working_i && (query_strip_q < strips_i) && query_settle_q[1];
   assign query_push = query_ahead && query_cmd_ready && query_unpack_ready;
@@ -125,15 +170,26 @@ module uv_traceback_fetch
     query_unpack_q <= query_unpack;
   end
 
+  assign query_read = '{
+          addr: query_addr_i + (AddrW'(query_cmd_q.offset) << BeatOffW),
+          beats: TbBeatCountW'(query_cmd_q.beats),
+          down: query_cmd_q.down
+      };
+
+  // The query lands in a RAM deep enough to take a macro, which costs less
+  // than the flops of a shallower one
   uv_traceback_reader #(
-      .Depth(8)
+      .Depth   (32),
+      .LaneBits(LaneBits),
+      .KeepBits(KeepBits),
+      .BeatsW  (QueryBeatsW)
   ) u_query_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .cmd_valid_i (query_push),
       .cmd_ready_o (query_cmd_ready),
-      .cmd_i       (query_cmd_q),
+      .cmd_i       (query_read),
       .limit_en_i  (1'b0),
       .limit_i     ('0),
       .req_valid_o (rd_req_valid_o[QueryIdx]),
@@ -150,7 +206,7 @@ module uv_traceback_fetch
 
   // Commands of the next strips wait here, so their reads go out early
   uv_fifo #(
-      .Width($bits(uv_tb_unpack_cmd_t)),
+      .Width($bits(query_unpack_t)),
       .Depth(2)
   ) u_query_unpack_cmds (
       .clk_i      (clk_i),
@@ -165,15 +221,23 @@ module uv_traceback_fetch
       .count_o    (query_unpack_count)
   );
 
+  assign query_unpack_cmd = '{
+          lane: query_unpack_head.lane,
+          count: TbBeatCountW'(query_unpack_head.count),
+          down: query_unpack_head.down,
+          complement: 1'b0
+      };
+
   uv_traceback_unpack #(
-      .Build(Build)
+      .Build (Build),
+      .CountW(QueryCountW)
   ) u_query_unpack (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .cmd_valid_i (query_unpack_valid),
       .cmd_ready_o (query_unpack_take),
-      .cmd_i       (query_unpack_head),
+      .cmd_i       (query_unpack_cmd),
       .beat_valid_i(query_beat_valid),
       .beat_ready_o(query_beat_ready),
       .beat_i      (query_beat),
@@ -186,13 +250,16 @@ module uv_traceback_fetch
 
   logic              [TbStripW-1:0] res_strip_q;
   uv_tb_strip_t                     res_geo_q;
-  uv_tb_read_cmd_t                  res_cmd_q;
+  res_cmd_t                         res_cmd_q;
   uv_tb_unpack_cmd_t                res_unpack_q;
   logic              [    ColW-1:0] res_first_col;
   logic              [      ColW:0] res_count;
   logic              [      ColW:0] res_first;
   logic                             res_push;
-  uv_tb_read_cmd_t                  res_cmd;
+  range_t                           res_range;
+  logic                             res_fits;
+  res_cmd_t                         res_cmd;
+  uv_tb_read_cmd_t                  res_read;
   uv_tb_unpack_cmd_t                res_unpack;
   logic                             res_cmd_ready;
   logic                             res_unpack_ready;
@@ -211,7 +278,13 @@ module uv_traceback_fetch
   assign res_first = pass_i.seq_down ?
       (ColW + 1)'(pass_i.seq_first) - (ColW + 1)'(res_first_col - 1'b1) :
       (ColW + 1)'(pass_i.seq_first) + (ColW + 1)'(res_first_col - 1'b1);
-  assign res_cmd = range_cmd(pass_i.seq_base, res_first, res_count, pass_i.seq_down);
+  assign res_range = range_of(res_first, res_count, pass_i.seq_down);
+  assign res_cmd = '{
+          offset: ResOffW'(res_range.offset),
+          beats: ResBeatsW'(res_range.beats),
+          down: pass_i.seq_down
+      };
+  assign res_fits = (res_range.offset >> ResOffW) == '0 && (res_range.beats >> ResBeatsW) == '0;
   assign res_unpack = '{
           lane: TbLaneW'(res_first[LaneShift-1:0]),
           count: TbBeatCountW'(res_count),
@@ -227,15 +300,24 @@ module uv_traceback_fetch
     res_unpack_q <= res_unpack;
   end
 
+  assign res_read = '{
+          addr: pass_i.seq_base + (AddrW'(res_cmd_q.offset) << BeatOffW),
+          beats: TbBeatCountW'(res_cmd_q.beats),
+          down: res_cmd_q.down
+      };
+
   uv_traceback_reader #(
-      .Depth(32)
+      .Depth   (32),
+      .LaneBits(LaneBits),
+      .KeepBits(KeepBits),
+      .BeatsW  (ResBeatsW)
   ) u_res_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .cmd_valid_i (res_push),
       .cmd_ready_o (res_cmd_ready),
-      .cmd_i       (res_cmd_q),
+      .cmd_i       (res_read),
       .limit_en_i  (1'b0),
       .limit_i     ('0),
       .req_valid_o (rd_req_valid_o[ResIdx]),
@@ -317,6 +399,8 @@ module uv_traceback_fetch
   assign unused = ^{query_geo_q, res_geo_q, query_unpack_count, res_unpack_count};
 
   `UV_ASSERT(QueryStripInPass, working_i && query_settle_q[1] |-> (query_strip_q <= strips_i))
+  `UV_ASSERT(QueryCmdFits, query_push |-> $past(query_fits))
+  `UV_ASSERT(ResidueCmdFits, res_push |-> $past(res_fits))
   `UV_ASSERT(ResidueStripInPass, working_i && res_settle_q[1] |-> (res_strip_q <= strips_i))
 
 endmodule

@@ -4,7 +4,9 @@
 module uv_traceback_unpack
   import uv_pkg::*;
 #(
-    parameter uv_build_e Build = BUILD_PROTEIN
+    parameter uv_build_e   Build  = BUILD_PROTEIN,
+    // Widest code count of a command
+    parameter int unsigned CountW = TbBeatCountW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,16 +30,16 @@ module uv_traceback_unpack
   localparam int unsigned Lanes = DataW / LaneBits;
   localparam logic [TbLaneW-1:0] LastLane = TbLaneW'(Lanes - 1);
 
-  logic                    active_q;
-  logic [     TbLaneW-1:0] lane_q;
-  logic [TbBeatCountW-1:0] count_q;
-  logic                    down_q;
-  logic                    complement_q;
+  logic                active_q;
+  logic [ TbLaneW-1:0] lane_q;
+  logic [  CountW-1:0] count_q;
+  logic                down_q;
+  logic                complement_q;
 
-  logic [    LaneBits-1:0] raw;
-  logic [        ResW-1:0] code;
-  logic                    take;
-  logic                    beat_end;
+  logic [LaneBits-1:0] raw;
+  logic [    ResW-1:0] code;
+  logic                take;
+  logic                beat_end;
 
   assign cmd_ready_o = !active_q && !flush_i;
 
@@ -70,7 +72,7 @@ module uv_traceback_unpack
     end else if (cmd_valid_i && cmd_ready_o) begin
       active_q     <= (cmd_i.count != '0);
       lane_q       <= cmd_i.lane;
-      count_q      <= cmd_i.count;
+      count_q      <= CountW'(cmd_i.count);
       down_q       <= cmd_i.down;
       complement_q <= cmd_i.complement;
     end else if (take) begin
@@ -85,8 +87,9 @@ module uv_traceback_unpack
   end
 
   logic unused;
-  assign unused = ^raw;
+  assign unused = ^{raw, cmd_i.count};
 
+  `UV_ASSERT(CountFits, cmd_valid_i && cmd_ready_o |-> (32'(cmd_i.count) >> CountW) == 0)
   `UV_ASSERT(CodeHeld, code_valid_o && !code_ready_i && !flush_i |=> code_valid_o || flush_i)
 
 endmodule
