@@ -738,25 +738,15 @@ and ``rtl/common`` belong to no unit and get no mutants.
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
 
-``make mutants-draw`` runs ``dv/mutants/mutants.py draw``. For every unit that holds
-fewer rows of a class than its share, it lists the unit's candidate lines of that
-class and draws the missing number with ``shuf``. The random source is a byte
-stream hashed from the seed ``ulva-mutants``, the unit, the class and the unit's
-earlier draws, so the same tree always gives the same draw. A second ``shuf``
-picks one of the faults that the operators allow on each drawn line. Rows are
-only ever appended. A unit without sources in ``rtl/`` or without its default
-test (traceback today) keeps its share, and its rows are drawn in the change
-that brings both, so they join CI together with the unit's own tests.
-
-A candidate line is an ``if`` or ``case`` condition, an assignment or a
-``return`` on which at least one operator applies. Comments, declarations,
-module headers, port connections, ``for`` headers, macro calls (so every
-assertion), code under ```ifndef SYNTHESIS`` and conditions on parameters alone
-are never drawn. A line is control when it is an ``if`` or ``case`` condition or
-when its target's name contains a control word (``state``, ``valid``,
-``ready``, ``start``, ``done``, ``count``, ``pending``, ``head``, ``tail``,
-``err`` and the others listed in ``mutants.py``). Every other line is
-datapath.
+The rows were drawn at random from each unit's candidate lines, with a seeded
+draw so that the same tree gave the same rows. A candidate line is an ``if`` or
+``case`` condition, an assignment or a ``return`` on which at least one
+operator applies. Comments, declarations, port connections, macro calls (so
+every assertion) and code under ```ifndef SYNTHESIS`` were never drawn. A line
+is control when it is a condition or when its target's name is a control word
+(``state``, ``valid``, ``ready``, ``count``, ``pending`` and the like), and
+datapath otherwise. The table is complete, so ``dv/mutants/mutants.py`` no
+longer draws.
 
 ============== ===============================================================
 Operator       Fault
@@ -774,94 +764,61 @@ Operator       Fault
 ``negation``   A ``!`` or ``~`` removed
 ============== ===============================================================
 
-Nothing inside a bit select is changed. The row's test is the unit's default
-test, or the test of the first hint word found in the line (for example a line
-of ``uv_cmd`` that reads ``abort`` gets ``top_protein_abort``). A line inside a
-nucleotide-only generate block gets the nucleotide version of the test. The
-test column should be read over before the table is committed, because the table
-is committed before any run.
+When a line is rewritten, its row follows the job to the line that now does it,
+with the same fault. ``make mutants-follow`` maps every row's line through ``git
+diff`` of its file since the table was last committed, or takes the only line
+of the file that reads the same. A row that git cannot follow and whose text
+appears on several lines is reported as not found and is never moved to the
+nearest copy. Only a row that does not build, or whose logic has left the
+design, moves to ``dv/mutants/removed.tsv`` with its reason.
 
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` runs ``dv/mutants/mutants.py run`` on every row, ``make
-mutants-<unit>`` on one unit's rows and ``MUTANT_IDS="m03 m07"`` on chosen rows.
-It refuses a table with changes that are not committed, because the table must
-be committed before any run. ``make mutants-follow`` finds the line of every row
-again and writes the new numbers into the table. It maps the row's line through
-``git diff`` of its file since the table was last committed, and takes that line
-when it still reads the old text. Otherwise it keeps the row's own line if the
-text is there, or takes the only line of the file that reads the same. Many
-statements repeat in a file (``if (!rst_ni) begin`` or ``ram_req = 1'b1;``), so
-a row that git cannot follow and whose text appears on several lines is reported
-as not found, and is never moved to the nearest copy. The run itself uses each
-row's committed line, or the only line that reads the same, which it prints as
-``moved``. The run stops with an error when a row's old text is not found. Every
-named test then runs on an unchanged copy and must pass. After that each row is
-applied to a copy, the test is built and run, and the outcome is one of these:
+``make mutants`` runs every row, ``make mutants-<unit>`` one unit's rows and
+``MUTANT_IDS="m03 m07"`` chosen rows. The runner refuses a table with
+uncommitted changes. It finds each row's line by its old text, copies the
+repository once as a pristine copy and once per slot, and applies each row to
+the ``rtl/`` of a slot. The outcome of a row is one of these:
 
 ============== ================================================================ =====
 Outcome        Meaning                                                          Kill
 ============== ================================================================ =====
-``killed``     The run log shows a failed check (``FAIL``), an assertion        yes
-               (``%Error``), the cycle watchdog (``%Fatal``) or a
-               counterexample of a proof
+``killed``     A failed run whose log shows a failed check (``FAIL``), an       yes
+               assertion (``%Error``) or the cycle watchdog (``%Fatal``)
 ``survived``   The test passed                                                  no
 ``no build``   The mutated copy did not build                                   no
-``no verdict`` The run failed with none of those lines, because a seed hit      no
-               twenty times the longest unchanged seed (at least 120 s),
-               crashed, or a proof ended undecided
-``timeout``    Build and run took longer than the build limit (3,600 s) plus    no
-               the limits of the seeds
+``no verdict`` The run failed with none of those lines                          no
+``timeout``    The build, or a seed, reached its wall-clock limit               no
 ============== ================================================================ =====
 
+Every test of the table must first pass on the unchanged sources. In CI the
+baselines are the seeds of ``make test`` itself, taken as they end
+(``MUTANT_BASELINE``). The runner reads from make's database how many runs each
+test has and which simulators it needs. A test that make test does not run
+(``formal_regs``), or whose seeds are older than the sources, gets a baseline
+run of its own. A row builds its simulator as soon as make test has started
+the row's test, so the unchanged objects are already in the compiler cache,
+and it runs its test once the baseline has passed. A seed of a mutant may take
+twenty times the longest seed of its baseline, and at least 120 s. The factor
+is that large because a fault that slows the block runs on until the cycle
+watchdog ends it, and the watchdog's 2,000,000 cycles are 15 times the 134,000
+of ``top_protein_search.first``. A mutant's test stops at its first failing
+seed.
+
 The run ends with ``mutants: N killed, M survived`` and fails unless every row
-is killed or is a survivor whose status accepts it. A survivor gets a new test
-that kills it (its test column then names that test), a proof of equivalence
-(``equivalent: <file>``, see Equivalence proofs below), or a waiver with its
-reason. At most two rows may be waived. A survivor that has none of
-these yet is marked ``known: <reason>``. Like a test in the known-fail list, it
-stays in the table and in the README's known issues, ``make mutants`` lists it
-without running it, and ``make mutants-known`` runs only those rows. When a
-line is rewritten, its row follows the job to the line that now does it, with
-the same fault. Only a row that does not build, or whose logic has left the
-design, moves to ``dv/mutants/removed.tsv`` with a ``reason`` column.
+is killed or is a survivor whose status accepts it: ``equivalent: <file>``
+once its miter passes (Equivalence proofs below), or ``waived: <reason>`` for
+at most two rows. A survivor with neither is listed with ``known: <reason>``
+in the table and in the README's known issues, and ``make mutants-known`` runs
+only those rows.
 
-Each parallel slot (``MUTANT_JOBS``, half the cores by default) is a copy of the
-repository that is built at the same relative paths, so the generated C++ is the
-same text in every slot and ccache, when it is installed, shares the objects.
-Without ccache every slot compiles each of its simulators in full. The makes of
-all slots take their jobs from one job server, which is that of the make that
-started the runner (``make -j8 mutants``) or else one with a job per core. A
-mutant's make runs one target at a time, so its seeds run in order, while the C++
-of its simulator spreads over whatever job slots are free.
-
-Every simulator is built with ``--output-groups 0``, so that a change recompiles
-only the generated files whose text changed, as long as the headers stay the
-same. Every generated file of a top-level model includes the precompiled header,
-which holds the header of the flattened testbench class, and each of the faults
-of ``m12``, ``m25`` and ``m34`` changed the members of that class. ``m25``
-changed the text of only 11 of the 137 files of the protein model, but its build
-compiled the whole model again (139 of its 144 objects missed the cache). A
-top-level mutant therefore costs a full compile of its model, which we measured
-at 626 s of CPU for the protein model at -O1 and 320 s at -O0 (no ccache, two
-jobs). The -O0 binary ran ``top_protein_search.first`` in 60 s against 16 s,
-side by side with the -O1 one. Mutants are still built at -O1. A -O0 mutant
-would save about 300 s of CPU per top-level row, but it needs baselines of its
-own, run at 3.7 times the seed time, instead of make test's, and that trade has
-not been tried on a whole run.
-
-On the shared 8-core
-machine, with a load of 15 to 30, ``make mutants`` on a trial table took 28 to
-62 s for a mutant of a protein top-level test (a full build alone takes about
-130 s there when the machine is quiet), 7 to 23 s for a DMA mutant and about
-160 s for a nucleotide one. A mutant that hangs the simulation runs to its limit
-and took 140 to 320 s. An element mutant of ``test_array`` took 12 to 17
-minutes, because the element is most of that model and both builds are
-recompiled. The first build of each simulator fills the cache and costs as much
-as a build without it. A cache named by ``CCACHE_DIR`` in the environment is
-kept, which is how CI lets the simulators of ``make test`` fill it first (see
-Continuous integration below).
+The slots build at the same relative paths as CI's own builds and share one
+compiler cache, so a row recompiles only the generated files its fault
+changes. Four rows (``m25``, ``m29``, ``m33`` and ``m34``) change a class
+header of their model, which every generated file includes, so they recompile
+the whole model. All makes of the runner take their jobs from the job server
+of the make that started it, or else from one with a job per core.
 
 A hung mutant is ended by the top-level testbench's progress watchdog. While
 the block is busy, a run fails when no AXI handshake, APB write or interrupt
@@ -869,75 +826,28 @@ edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
 left out, because the host polls ``Q_DONE`` while it waits. Each run prints its
 longest quiet stretch.
 
-Each test of the table must pass on the unchanged copy before its mutants run.
-The runner runs these baselines itself, or it takes them from a ``make test`` of
-the same tree when it is given that run's results folder (``MUTANT_BASELINE``,
-as in CI). Then it waits for each test's seeds there. It still runs a baseline
-of its own for a test that make test does not run (``formal_regs``), when a
-source is newer than the start of a seed, and when the mutants get Verilator
-flags of their own (``MUTANT_VL_FLAGS``), because their binaries then differ
-from make test's. A mutant's seed may take twenty times the longest seed of its
-baseline (at least 120 s), and a run that reaches that limit is a time-out,
-never a kill. The factor is that large because a fault that slows the block runs
-on until the cycle watchdog ends it, and the watchdog's 2,000,000 cycles are 15
-times the 134,000 cycles of ``top_protein_search.first``. A mutant's build has a
-limit of its own (``--build-limit``, 3,600 s), which only guards against a hung
-tool, so the wall-clock limit of a row is that plus its seeds' limits. A
-mutant's test stops at its first failing seed, and the runner prints each row's
-build time beside its total. Rows whose test is not in ``make test`` wait and
-run only when chosen with ``MUTANT_IDS``. The mutant step of CI runs once the
-table is in the repository. Before that the step is skipped, and after it a
-missing or empty table fails.
-
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
-The first 27 rows were drawn once, for every unit but the traceback engine, and
-``m28`` to ``m30`` were drawn once ``traceback_protein`` passed. Some rows were
-killed only after their test was improved: ``m04`` by ``top_protein_abort``,
-``m19`` by ``top_protein_strips_errors``, ``m21`` by the reserved-bit check of
-``top_protein_strips``, ``m01`` by the counter proof ``formal_regs`` (no
-top-level test reads a counter after activity without clearing it first) and
-``m09`` by the ``write_staging`` phase of ``test_dma``, which checks the staged
-beats against the architecture's staging table.
-
-After the traceback and area redesigns, five rows were moved to
-``removed.tsv`` as gone (``m05``, ``m06``, ``m11``, ``m13`` and ``m21``), and
-``m31`` to ``m35`` were drawn in their place. That was a mistake for four of
-them, whose logic had only moved to rewritten lines. They are back in the table
-with their own ids and faults. ``m05`` turns the plus of the command
-processor's combinational ``ring_sum`` into a minus, on the line that ``m33``
-also faults. ``m11`` clears the stream reader's drain flag, which frees its
-residue store, only when a sequence and a beat end together instead of when
-either ends. ``m13`` inverts the ``LoadPlan`` branch that primes the profile
-loader's ``row_q`` with P - 1. Three lines of ``uv_profile.sv`` read the same,
-so the runner places it by its own line number. ``m21`` fills the spill beat's
-``words`` with ones instead of zeros. The rows drawn in their place stay,
-because rows are never taken out while their logic is in the design. ``m06``
-stays in ``removed.tsv``, because the running job's descriptor index is now
-``fetch_q.desc_index``, a register behind the fetch clock gate with no reset,
-so no line sets the reset value that ``m06`` changed.
-
-``m30`` (a reset value of the traceback walk, once waived) and ``m31`` (a reset
-value of the segment walk, once known) survive every test and are now proved
-equivalent (see Equivalence proofs below), so no row is waived or known.
-
-We ran the four returning rows with ``MUTANT_IDS=m05,m13,m21,m11`` on a load of
-12 to 18, and all four were killed in 63 to 87 s each. ``m05`` let a ring that
-passes the top of the address space through, so ``top_protein_errors`` saw a
-completion record where it expected a register-only halt. ``m11`` failed the
-reader's ``RequestInQueue`` assertion in ``top_protein_search``, ``m13`` hung
-``top_protein_search`` until the progress watchdog ended it, and ``m21``
-failed the padding check of ``top_protein_strips``.
+The first 27 rows were drawn for every unit but the traceback engine, and
+``m28`` to ``m30`` once ``traceback_protein`` passed. Some rows were killed only
+after their test was improved: ``m04`` by ``top_protein_abort``, ``m19`` by
+``top_protein_strips_errors``, ``m21`` by the reserved-bit check of
+``top_protein_strips``, ``m01`` by the counter proof ``formal_regs`` and
+``m09`` by the ``write_staging`` phase of ``test_dma``. After the traceback and
+area redesigns, ``m31`` to ``m35`` were drawn for rows thought gone. Four of
+those rows (``m05``, ``m11``, ``m13`` and ``m21``) had only moved and are back
+with their own faults, and the rows drawn in their place stay. ``m06`` stays in
+``removed.tsv``, because the running job's descriptor index now comes from the
+active queue, and no line sets the reset value that it changed.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
 A survivor whose fault can never reach a port is proved equivalent by a tool.
 The runner runs the proof in the mutant's copy once its test has passed, and
-counts the row only when the proof passes. An eqy file sits in
-``dv/mutants/eqy/`` and reads the unchanged sources from ``../pristine/rtl``. An
-sby file in ``dv/mutants/equiv/`` is a miter, run by ``make mutant_equiv_<id>``.
+counts the row only when the proof passes. The sby file in
+``dv/mutants/equiv/`` is a miter, run by ``make mutant_equiv_<id>``.
 That target copies the unit's file, applies the row to its line the way the
 runner does, renames the module with the row id and writes it to the build
 folder. The harness instantiates the unchanged unit and the copy with every
@@ -956,15 +866,16 @@ before anything reads it:
 ======= ================================= ============================= ==========
 Row     Lemma on the mutated register     Induction                     Time
 ======= ================================= ============================= ==========
-``m30`` ``row_q`` equal, or the walk idle 2 steps (2 cycles)            31 s
+``m30`` ``row_q`` equal, or the walk idle 4 steps (2 cycles, multiclock not timed
+                                          for the record's clock gate)
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 25 to 27 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
 ======= ================================= ============================= ==========
 
 The ``m31`` times are what sby reported for three runs, each on one core of the
-loaded machine, and the ``m30`` time is from one run on the design with the
-single walk, which has no run RAM. An earlier miter of the whole db_stream walk
+loaded machine. The ``m30`` miter was refitted when the walk's operation
+record moved behind a clock gate, and it passes in CI's mutant step. An earlier miter of the whole db_stream walk
 without lemmas was still undecided after 30 minutes of PDR.
 
 We checked that each miter can fail on planted differences, applied to a
@@ -981,7 +892,8 @@ scratch copy of the mutant and never committed:
   from reset.
 * ``m30`` with a row loaded one short at a walk start. The induction failed,
   and a 6-step bounded check failed the lemma at step 2. This check was run
-  again on the single walk and failed again.
+  again on the single walk and failed again. The ``m30`` checks were not run
+  on the refitted miter.
 
 A copy of the ``m31`` row with its line set to the second clear alone also
 ran through the runner's ``prove_equivalent``, which reported that sby did not
@@ -990,100 +902,25 @@ prove it equivalent.
 Continuous integration
 ----------------------
 
-``.ci/run`` builds every simulator of ``make test`` first (``make simulators``),
-and then runs ``make test`` with ``make mutants`` beside it. ``make lint elab``
-and ``make formal`` need no simulator, so they start with the builds at a lower
-priority (``nice -n 5``) and take the cores that the builds leave idle. The
-proofs start with their four longest tasks (``bmc`` of ``cmd`` and ``bmc``,
-``beats`` and ``cover`` of ``dma``).
+``.ci/run`` starts ``make lint elab`` and ``make formal`` at once at a lower
+priority (``nice -n 5``), because they need no simulator, and then ``make
+test`` and ``make mutants`` side by side on one job server with a job per
+core. make test builds each simulator as its tests need it. Each seed of a test
+is its own target (``top_protein_search.first``), and the longest seeds start
+first, so ``make -j`` spreads them over the cores. The builds run at the
+relative paths of the mutant runner's copies and into one compiler cache
+(``build/ccache``), so each copy takes its unchanged objects from the cache.
 
-Each generated C++ file is compiled on its own (``--output-groups 0``). Before,
-Verilator grouped a top-level model into four files per kind, and the first
-group of the nucleotide model (the testbench and the root of the design) took
-391 s of CPU and 1.5 GB in one compiler, which held up every nucleotide seed.
-File by file the same model takes 950 s of CPU in all, but no file takes more
-than 50 s or 0.6 GB, so make spreads it over every core. The compilers of all
-simulators take their job slots from ``make -j`` (a sub-make per simulator), so
-at most eight run at once however many simulators are built. A make without a
-job server gives each simulator four slots of its own (``SIM_BUILD_JOBS``). The
-run-once code of the top-level and traceback models (constructors and the
-initial settle) is compiled at -O0, which took 193 s against 255 s at -O1 for
-the nucleotide model. The rest stays at -O1. With it at -O2 the nucleotide model
-took about 1,220 s of CPU to compile against about 890 s, and its seeds ran no
-faster when both binaries ran side by side (``bus_error_clients.first`` 90 s
-against 84 s of CPU, ``strips.first`` 116 s against 112 s).
+Each generated C++ file is compiled on its own (``--output-groups 0``), and
+each compiler takes a slot of the job server, so one model spreads over every
+core while no more compilers run than there are slots (each takes up to 0.6
+GB). Run-once code (constructors, the initial settle, and any function of more
+than 20,000 lines) is compiled without optimization. The traceback bench's
+initial block is such a function of about 128,000 lines, which took g++ over
+ten minutes at -O1 and 42 s without optimization, at a cost of about a third
+more run time for its seeds. The rest is compiled at -O1.
 
-CI builds the simulators with ``ROOT=.`` and ``BUILD_DIR=build``, the relative
-paths of the mutant runner's copies, and into the cache that the runner then
-uses (``build/ccache``). The generated C++ is the same text, so each copy's
-unchanged build comes from the cache, but a top-level mutant still compiles
-nearly its whole model (see Mutants above).
-
-``make test`` and ``make mutants`` take their jobs from one job server that
-``.ci/run`` opens with a job per core, so together they never run more than
-eight jobs, and the mutants take every core once the tests end. Before, each of
-the four mutant slots ran ``make -j1``, whose simulator build had four compilers
-of its own, beside the eight jobs of make test, so up to 24 compilers and
-simulations shared the eight cores. The mutants now run in one slot per core
-and take the passed seeds of make test as their baselines. make test starts the
-table's tests first, ``top_nucleotide_search`` ahead, so that their rows can
-start early.
-
-We timed both runners on the shared machine, with a load of 8 to 20 from other
-jobs. The old runner on two slots took 515 s for ``m25`` and 517 s for ``m34``,
-run side by side. Each spent 47 s in Verilator, 448 s compiling with four
-compilers of its own and 11 s until the progress watchdog ended its first seed.
-``m12`` alone took 492 s: 135 s in Verilator, about 300 s compiling and about 40
-s for its first seed, which failed on the reverse-strand records. In CI four
-such slots ran beside the eight jobs of make test, so the nucleotide model's 950
-s of compiler CPU got a small share of the cores, which we take to be why
-``m12`` reached the runner's fixed limit of 1,200 s there. With the job server
-(``make -j4 mutants MUTANT_IDS=m12,m25 MUTANT_JOBS=2``), ``m25`` took 315 s, of
-which 305 s were its build on at most three jobs. ``m12`` took 169 s, but its
-objects were still in the cache from the earlier run, so that figure includes no
-compile.
-
-A top-level mutant whose fault changes the class header of its model compiles
-the whole model again, about 700 s of CPU for the protein model, while the
-others take most of their objects from the cache. Taking the baselines from make
-test saves their seeds and the unchanged builds in the slots.
-
-Each seed of a test is its own target (``top_protein_search.first``), so
-``make -j`` spreads seeds over the cores. A nucleotide seed takes 4 to 11 times
-the CPU of the protein seed of the same test, and the longest runs of ``make
-test`` are nucleotide ones: ``traceback_hits`` (339 s of CPU against 31 s for
-protein), the nucleotide array run (300 s at -O0), ``traceback_then_search``
-(233 s), ``throughput_strips`` (134 s) and ``strips`` (119 s). These and the
-other long nucleotide seeds start first, longest first, and the remaining
-nucleotide tests go ahead of the protein ones.
-
-A clean-clone run with an empty HOME passed in 2,858 s (47 minutes 38 seconds)
-on eight cores. It shared the machine with a layout run on three threads, a
-coverage build at the lowest priority and a long simulation, so the load stayed
-between 10 and 25.
-
-=========================== ======== ===================================
-Part                        Time     Result
-=========================== ======== ===================================
-Packages and tools          6 s
-Simulator builds            600 s
-Lint and elaboration        469 s    clean, beside the builds
-``make formal``             758 s    28 passed, beside the builds
-``make test``               1,406 s  183 passed, 0 failed
-``make mutants``            2,252 s  32 killed, ``m30`` and ``m31``
-                                     proved equivalent, beside the tests
-Whole run                   2,858 s  passed
-=========================== ======== ===================================
-
-The mutants end last. The builds of the protein top-level mutants took 55 to
-612 s, 18 of the 23 under 220 s because most of their objects came from the
-cache, and ``m12``, whose fault changes the class header of the nucleotide
-model, took 815 s to build. In the run before, make test wrote the end marker of
-a test only when it reached the test in its reversed list, so the rows of
-top-level tests waited for it. About 34 minutes into that run, 119 seeds had
-passed, the three seeds of ``top_protein_search`` among them, and only the rows
-of ``formal_regs`` and ``test_array.protein`` had run. The markers of the
-table's tests are now goals right after those tests.
+The script prints the time of each part. Its figures are in the README.
 
 Coverage
 --------

@@ -105,20 +105,18 @@ make traceback_windows  # bands of many direction windows, reruns against the fi
 make traceback_longest  # 8,192 x 65,535 pair on the traceback bench (outside CI; LONGEST_ROWS, LONGEST_COLS)
 ```
 
-`.ci/run` installs what it needs, builds every simulator (`make simulators`)
-and then runs `make test` with `make mutants` beside it. `make lint elab` and
-`make formal` run beside the builds at a lower priority, and the script prints
-the time of each part. Each generated C++ file of a simulator is compiled on
-its own, and the compilers of all simulators share the job slots of `make -j`.
-One model's C++ then spreads over every core, while no more compilers run than
-there are slots (each takes up to 0.6 GB). CI builds the simulators at the
-relative paths of the mutant runner's copies and into the same ccache, so the
-copies take their unchanged objects from the cache. Each seed of a test is its
-own target (for example `top_protein_search.first`), so `make -j` spreads long
-seeds over the cores, and the longest seeds start first. `make test` and `make
-mutants` share one job server with a job per core, and the mutants take the
-passed seeds of `make test` as their baselines. A mutant's test stops at its
-first failing seed. `make synth` needs no memory-size override.
+`.ci/run` installs what it needs and runs `make test` and `make mutants` side
+by side on one job server with a job per core. `make lint elab` and `make
+formal` run beside them at a lower priority, and the script prints the time of
+each part. `make test` builds each simulator as its tests need it, and each
+generated C++ file is compiled on its own, so one model spreads over every
+core. Each seed of a test is its own target (for example
+`top_protein_search.first`), and the longest seeds start first. The mutant
+runner's copies build at the same relative paths and into the same ccache, so
+they take their unchanged objects from the cache. A row builds as soon as make
+test has started its test and runs once that test has passed there. A mutant's
+test stops at its first failing seed. `make synth` needs no memory-size
+override.
 
 ## Measured results
 
