@@ -1291,16 +1291,16 @@ ring writes are in to the first sequence read.
 ==================== ============= ========= =========== ========
 Phase                Near diagonal Long gaps Widest band 799 runs
 ==================== ============= ========= =========== ========
-Set-up               41            34        25          39
-Forward pass         36,282        36,096    36,067      36,102
-Reverse pass         36,032        28,271    36,057      36,168
-Banded pass          5,740         9,832     10,981      5,731
-Window reruns        6,178         10,865    11,197      6,121
-Walk                 2,076         2,066     2,048       2,474
-Transcript and ring  39            41        38          37
+Set-up               42            35        26          39
+Forward pass         36,282        36,096    36,067      36,230
+Reverse pass         36,026        28,271    36,126      36,166
+Banded pass          5,672         9,832     11,020      5,744
+Window reruns        6,247         11,003    10,981      6,145
+Walk                 2,121         2,100     2,075       2,516
+Transcript and ring  33            39        43          33
 writes
-Total                86,388        87,205    96,413      86,672
-Work list read       55            150       212         96
+Total                86,423        87,376    96,338      86,873
+Work list read       55            150       212         97
 ==================== ============= ========= =========== ========
 
 A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),
@@ -1320,7 +1320,8 @@ windows and the checkpoints, though, and the reruns then decide the count. We
 ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
 after the checkpoint rows went to the row buffer and the reruns learned to end
 mid-strip. The first row is the earlier figure of the design, and the other
-rows were run for this comparison.
+rows were run for this comparison on the sweep's changes alone, before the
+cuts in the other engine modules (the final figures are in the table above).
 
 ======================== ======== ======== ======= ======= =========== ========
 Direction RAM            Windows  Near     Long    Widest  799 runs    RAM
@@ -1333,7 +1334,7 @@ Direction RAM            Windows  Near     Long    Widest  799 runs    RAM
 ======================== ======== ======== ======= ======= =========== ========
 
 At 1,024 words the widest band still misses the target by 610 cycles, so the
-RAM stays at 2,048 words.
+RAM stays at 2,048 words, and the engine's macros stay above their budget.
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -1411,42 +1412,38 @@ Area
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-7,299.72 um^2 of standard cells flat. Kept apart, its modules add up to about
-8,600 um^2, because no logic is shared or simplified across their edges, so
-the split shows where the area sits rather than exact shares.
+5,955.43 um^2 of standard cells flat, with +146.5 ps of setup slack at the slow
+corner. Kept apart, its modules add up to about 6,800 um^2, because no logic is
+shared or simplified across their edges, so the split shows where the area
+sits rather than exact shares.
 
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
-32 elements with their cells       3,187     chain of ``uv_tb_pe`` and the adder,
+32 elements with their cells       3,195     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
-Read streams' readers (4)          776       burst queues and landing control
-FIFOs (9)                          703       burst and tag queues, the spill's request
+Read streams' readers (4)          519       burst queues and landing control
+FIFOs (9)                          273       burst and tag queues, the spill's request
                                              and response queues, unpack commands
-Query landing buffer               686       ``uv_ram_1r1w`` in flops, below the macro
-                                             threshold
-``uv_traceback``                   246       pass and checkpoint registers, the state
+``uv_traceback``                   248       pass and checkpoint registers, the state
                                              machine, the scratch checks and the header
 ``uv_traceback_list``              155       work list read and the pair register
-``uv_traceback_sweep``             780       strip control, feed, direction writes, row
+``uv_traceback_sweep``             594       strip control, feed, direction writes, row
                                              routing
 ``uv_traceback_walk``              377       walk, runs and operation records
-Fetch, boundary fetch, plan        827       stream commands, strip geometry and the
-                                             checkpoint rule (two copies of the plan)
+Fetch, boundary fetch, plan        644       stream commands, strip geometry and the
+                                             checkpoint rule (one plan, shared)
 ``uv_traceback_seek``              189       strip walk for the scratch need and reruns
-Row buffer, spill, unpack,         691       row buffer control, spill packing and
+Row buffer, spill, unpack,         620       row buffer control, spill packing and
 RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 4,130 um^2 of the flat
-figure, against a budget of about 1,500. The checkpoints, the seek and the
-split of wide strips added to it, and the single walk removed the run RAM
-(four ``fakeregfile_128x64``).
-
-The top module, the list, the walk, the seek, the array's constant copies and
-the cells of the direction RAM's wrapper took 1,865 um^2 kept apart and take
-1,161 um^2 now. We made these cuts:
+Without the elements the engine's control is about 2,760 um^2 of the flat
+figure, against a budget of about 1,500. Before the cuts below it was about
+4,830 (8,003.78 um^2 flat). The checkpoints, the seek and the split of wide
+strips added to it, and the single walk removed the run RAM (four
+``fakeregfile_128x64``). We made these cuts:
 
 * The pass is held once, as its rectangle, its band and two mode bits, and the
   seek, the walk and the sweep all read it. A rerun's window and start come
@@ -1460,10 +1457,14 @@ the cells of the direction RAM's wrapper took 1,865 um^2 kept apart and take
   scoring constants are gone. The array's group registers are the only copies
   of the constants in the engine, and the protein build keeps no copies of
   the nucleotide scores.
-* The chain and the boundary stream share one strip plan, the sweep keeps no
-  copy of the pass, the checkpoint slots are page offsets from one base, and
-  data registers that are read only under a registered valid load without an
-  enable.
+* The chain and the boundary stream share one strip plan, the checkpoint slots
+  are page offsets from one base, and data registers that are read only under
+  a registered valid load without an enable.
+* A reader's burst queue holds only each burst's length and direction, its
+  counters follow from the ring pointers, and it keeps the burst address as a
+  page and a beat index. Only the code bits of each lane land, and the query's
+  landing buffer is deep enough to map to two ``fakeregfile_32x46`` instead of
+  686 um^2 of flops (three in the nucleotide build).
 * Band edges take 17 bits and direction words 25, the widths the
   specification's ranges need.
 * Positions, words and pair data are written before they are read, so they
@@ -1471,7 +1472,9 @@ the cells of the direction RAM's wrapper took 1,865 um^2 kept apart and take
 * The walk looks up a strip's geometry once as it enters the strip, and its
   operation record shifts under a clock gate.
 
-The rest of the control has not been cut yet.
+What is left is spread thinly: the readers, the sweep, the fetch and boundary
+fetch, the walk's 240-bit operation record (about 70 um^2 of flops) and the
+direction RAM wrapper's output select.
 
 Reset
 -----

@@ -520,10 +520,10 @@ above it.
 ===================== ====================
 Pair                  Cycles
 ===================== ====================
-Near-diagonal         86,928
-Two long deletions    88,647
-Widest band           98,316
-799 runs              87,404
+Near-diagonal         86,423
+Two long deletions    87,376
+Widest band           96,338
+799 runs              86,873
 ===================== ====================
 
 The figures are from ``make traceback_cycles``, which prints the breakdown by

@@ -136,7 +136,7 @@ are for this design unless the line says otherwise.
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 86,388 cycles near-diagonal, 87,205 with long gaps, 96,413 for the widest band, 86,672 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Standard-cell and macro area | protein 30,466 um^2 of standard cells (array 17,568, traceback engine 7,946) and 17,310 um^2 of macros (traceback engine 12,758); nucleotide 42,450 um^2 of standard cells (array 29,225, traceback engine 8,130) and 17,001 um^2 of macros (traceback engine 12,758) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 7,299.72 um^2 of standard cells in the protein build, of which the 32 elements take about 3,172 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -153,14 +153,14 @@ first sequence read to the B response of the last record.
 
 | Phase | Near-diagonal | Long gaps | Widest band | 799 runs |
 |---|---|---|---|---|
-| Work list and set-up | 41 | 34 | 25 | 39 |
-| Forward pass | 36,282 | 36,096 | 36,067 | 36,102 |
-| Reverse pass | 36,032 | 28,271 | 36,057 | 36,168 |
-| Banded pass, first run | 5,740 | 9,832 | 10,981 | 5,731 |
-| Banded reruns from checkpoints | 6,178 | 10,865 | 11,197 | 6,121 |
-| Walk | 2,076 | 2,066 | 2,048 | 2,474 |
-| Transcript and ring writes | 39 | 41 | 38 | 37 |
-| Total | 86,388 | 87,205 | 96,413 | 86,672 |
+| Work list and set-up | 42 | 35 | 26 | 39 |
+| Forward pass | 36,282 | 36,096 | 36,067 | 36,230 |
+| Reverse pass | 36,026 | 28,271 | 36,126 | 36,166 |
+| Banded pass, first run | 5,672 | 9,832 | 11,020 | 5,744 |
+| Banded reruns from checkpoints | 6,247 | 11,003 | 10,981 | 6,145 |
+| Walk | 2,121 | 2,100 | 2,075 | 2,516 |
+| Transcript and ring writes | 33 | 39 | 43 | 33 |
+| Total | 86,423 | 87,376 | 96,338 | 86,873 |
 
 The placed protein figures come from `make place-protein` on the design before
 the traceback redesign and the area work (2 hours 11 minutes, 3.6 GB peak),
