@@ -1532,56 +1532,53 @@ reset net is not buffered yet.
 
 Standard-cell and macro area in um^2, from ``make area-protein`` and ``make
 area-nucleotide``, with the budget of every unit outside the array (protein,
-then nucleotide where the two differ). The earlier column is the protein build
-of the design before the traceback redesign and the area work on the other
+then nucleotide where the two differ). The last column is the protein build
+before the cuts of the engine's control and the second pass on the other
 units.
 
 ================== ========= ======= ========== ======= =============== ==========
 Unit               Protein   Protein Nucleotide Nucl.   Budget          Protein,
-                   std cells macros  std cells  macros                  earlier
+                   std cells macros  std cells  macros                  before
 ================== ========= ======= ========== ======= =============== ==========
-Alignment array       17,568       0     29,236       0                     17,467
-Traceback engine       8,871  13,859      8,970  13,859 5,000               10,868
-Database streamer      1,067       0      1,218       0 950 and 1,200        2,023
-Boundary manager       1,123   2,347      1,127   2,347 1,200                2,707
-DMA                    1,094   1,559      1,090   1,559 850                  1,630
-Registers                741       0        737       0 450                    819
-Command processor        432       0        409       0 350                    582
-Hit filter               234     336        238     336 200                    544
-Result writer            151       0        155       0 150                    174
-Profile loader           126     309         88       0 250                    699
-Reset synchronizer         1       0          1       0                          1
-Top level                  5       0          5       0                          5
-Total                 31,412  18,410     43,273  18,101                     37,518
+Alignment array       17,565       0     29,225       0                     17,568
+Traceback engine       5,950  12,841      6,056  13,006 5,000                7,946
+Database streamer        990       0      1,102       0 950 and 1,200        1,050
+Boundary manager       1,120   2,347      1,133   2,347 1,200                1,107
+DMA                    1,060   1,559      1,056   1,559 850                  1,102
+Registers                724       0        724       0 450                    737
+Command processor        409       0        395       0 350                    419
+Hit filter               231     336        231     336 200                    235
+Result writer            152       0        152       0 150                    174
+Profile loader           122     309         92       0 250                    124
+Reset synchronizer         1       0          1       0
+Top level                  5       0          5       0
+Total                 28,328  17,392     40,170  17,248                     30,466
 ================== ========= ======= ========== ======= =============== ==========
 
 ===================== =========== =========== ============ =========================
 Figure                Protein     Nucleotide  Target       Make target
 ===================== =========== =========== ============ =========================
-Array share           55.9%       67.6%       at least 65% ``make area-<build>``
-Outside the array     13,845 um^2 14,037 um^2              ``make area-<build>``
-Outside limit (35/65) 9,460 um^2  15,742 um^2              ``make area-<build>``
-Worst setup slack     +162.6 ps   +147.0 ps   at least 0   ``make timing-<build>``
+Array share           62.0%       72.8%       at least 65% ``make area-<build>``
+Outside the array     10,763 um^2 10,945 um^2              ``make area-<build>``
+Outside limit (35/65) 9,458 um^2  15,737 um^2              ``make area-<build>``
+Worst setup slack     +204.4 ps   +209.4 ps   at least 0   ``make timing-<build>``
+Worst hold slack      +37.0 ps    +37.0 ps    at least 0   ``make timing-<build>``
 ===================== =========== =========== ============ =========================
 
-No path fails. The worst paths are inside the traceback engine (protein,
-+162.6 ps, from the sweep's column into the spill's staging count) and from
-the command processor's state into the boundary manager (nucleotide,
-+147.0 ps). The array has +209.0 ps (protein) and +273.5 ps (nucleotide).
-Before the engine's timing registers (see Timing under Traceback engine) the
-protein build failed by 415.3 ps and the nucleotide build by 540.2 ps, every
-failing path inside the engine.
+No path fails. The worst paths of both builds end in the traceback elements:
+in the protein build from a group register of the pass constants into element
+31 (+204.4 ps), and in the nucleotide build from one element's direction code
+into the next (+209.4 ps). The command processor now drives ``job_stop_o`` and
+``job_start_o`` from flops of their own, which removed the nucleotide build's
+earlier miss of 58.8 ps on the stop net.
 
 The outside figure is everything but the array, and its limit is 35/65 of the
-array, which keeps the array at 65% of the standard-cell area. The boundary
-manager and the profile loader are within their budgets, and the result writer
-is 1 to 5 um^2 over its own. The traceback engine is about 3,900 um^2 over its
-budget, and the streamer, the DMA, the registers, the command processor and
-the hit filter are over theirs by about 770 um^2 together in the protein
-build. Before the traceback redesign and the area work the nucleotide build
-had 46,769 um^2 of standard cells (array 29,228) and 21,021 um^2 of macros, an
-array share of 62.5% and a worst slack of -289.7 ps, all in the traceback
-engine.
+array, which keeps the array at 65% of the standard-cell area. In the protein
+build the outside is 1,305 um^2 over that limit. The traceback engine is 950
+um^2 over its budget, and the streamer, the DMA, the registers, the command
+processor, the hit filter and the result writer are over theirs by about 690
+um^2 together. The boundary manager and the profile loader are within their
+budgets. The nucleotide build meets the share with 4,792 um^2 to spare.
 
 The full-size protein build of the earlier design was placed with ``make
 place-protein`` (2 hours 11 minutes, 3.6 GB peak). An array element took
@@ -1604,19 +1601,3 @@ Keeping the units apart costs about 2% against a flat synthesis (27,309 um^2
 flat for the protein build before these changes, 27,879 um^2 with the units
 kept).
 
-The control units were reworked after the figures above. To compare them we
-map each unit on its own, as ``make engine_timing`` maps the traceback engine
-(the same Yosys script and ASAP7 slow-corner libraries, with the unit as the
-top). This mapping is not a make target. Its figures differ a little from
-``make area-<build>``, which optimizes across the unit ports, and the full
-synthesis has not been run on the reworked units. Standard-cell area in um^2,
-protein and nucleotide build (one figure where the two agree):
-
-================== ================ ================ ==========
-Unit               Before           After            Budget
-================== ================ ================ ==========
-Registers          733 and 731      707 and 705      450
-Command processor  424 and 429      399 and 396      350
-Hit filter         234              215              200
-Result writer      194              159              150
-================== ================ ================ ==========

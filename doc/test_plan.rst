@@ -968,20 +968,19 @@ Covergroup             Bins                                      Sampled on
                        by ARID, write clients by AWID
 ====================== ========================================= ==============================
 
-The flow has not yet run to the end on one tree. The latest attempt ran
-``make coverage -j3`` over ``make test`` of this design on a machine shared
-with other builds and simulations, at a load of 15 to 44 on eight cores. The
-simulators took 49 minutes to build with coverage points. Two hours after the
-start, 170 of the 224 runs had passed and none had failed, and the figures
-below were taken then. The runs still to come were the nucleotide traceback
-tests from ``traceback_list`` to ``traceback_long_transcript``,
-``top_nucleotide_write_order`` and ``top_nucleotide_initial_state`` (54 runs),
-whose protein counterparts had all passed. The figures are the report of the
-data of those 170 runs merged with the three protein runs of
-``address_carry``, made with the commands of the make target and the same
-exclusions. ``top_nucleotide_address_carry`` has not been run yet.
+The flow has run over every test of ``make test`` on the design before the
+cuts of the traceback engine's control and the second area pass on the other
+units, at a load of 15 to 44 on eight cores. The simulators took 49 minutes
+to build with coverage points. ``make coverage -j3`` was stopped after 174 of
+its runs had passed, and the 59 runs still to come (the nucleotide traceback
+tests from ``traceback_errors`` on, ``top_<build>_address_carry``,
+``top_nucleotide_write_order`` and ``top_nucleotide_initial_state``) were run
+with the same ``COVERAGE=1`` targets into the same results folder. All 233
+runs passed. The figures are the report of all their data, made with the
+commands of the make target and the same exclusions. The flow has not run on
+this design, whose engine modules and control units have changed since.
 
-On that data every RTL file is at 90% or more of its lines and of its branch
+Every RTL file is at 90% or more of its lines and of its branch
 arms, and every bin that is not waived is hit. Most files are at 100%, and
 these are not:
 
@@ -990,7 +989,7 @@ Unit                           Lines            Branch arms
 ============================== ================ ================
 ``uv_boundary_refill.sv``      66/67            38/38
 ``uv_cmd.sv``                  129/130          68/68
-``uv_db_stream_reader.sv``     96/97            57/58
+``uv_db_stream_reader.sv``     96/97            58/58
 ``uv_hit_filter.sv``           82/83            54/54
 ``uv_result_writer.sv``        29/31 (93.5%)    50/52 (96.2%)
 ``uv_traceback.sv``            95/99 (96.0%)    80/82 (97.6%)
@@ -998,7 +997,7 @@ Unit                           Lines            Branch arms
 ``uv_traceback_walk.sv``       73/74            30/30
 ============================== ================ ================
 
-Nine of the 17 points not hit are the default arms of state machines whose
+Nine of the 16 points not hit are the default arms of state machines whose
 every state is named. Two are branches of the result writer that would need
 the DMA to take a record's first beat in the cycle it is offered, or to hold
 back its second beat, and no run did either. Four are in the traceback
@@ -1006,12 +1005,12 @@ engine. Its branch for a best score of 0 after the forward pass cannot be
 reached, because only hits are traced and a hit scores above 0. The other
 three are its stop state while the flush is low, a transcript header that
 must wait for the one before it to be written, and the end of a job that must
-wait for its last header or for the sweep and walk to go idle. The last point is the carry
-of the stream reader's first residue address into the upper half of the
-address, which needs a sequence header in the last 16 bytes below a 64 MB
-boundary. ``address_carry`` places the residues of a sequence across such a
-boundary but not its header, so it reaches the carries of the spill and
-refill addresses and not this one.
+wait for its last header or for the sweep and walk to go idle. The stream
+reader's carry of its first residue address into the upper half of the
+address, which none of the first 174 runs had reached, was hit by one of the
+59 that completed the flow (which one was not traced). ``address_carry`` places the query, the residues of a sequence and
+the result ring across 64 MB boundaries and a spill region across a 256 KB
+one.
 
 The lines that the DMA files miss are all in the constant functions that size
 and place the landing and staging regions (17 in ``uv_dma_rd.sv``, 7 in

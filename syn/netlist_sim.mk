@@ -36,7 +36,8 @@ $(NETLIST_SHELLS): $(SYN)/config.mk $(SYN)/netlist_sim.mk
 	@mkdir -p $(dir $@)
 	@{ $(foreach m,$(UV_MACROS),$(call netlist_shell,$(m));) } > $@
 
-$(NETLIST_SIM_DIR)/netlist_job: $(SYN)/netlist_job.cc $(DV)/model/uv_swa_model.cc
+$(NETLIST_SIM_DIR)/netlist_job: $(SYN)/netlist_job.cc $(DV)/model/uv_swa_model.cc \
+  $(DV)/model/uv_swa_model_traceback.cc
 	@mkdir -p $(dir $@)
 	$(CXX) -O1 -std=c++17 -o $@ $^
 

@@ -125,12 +125,12 @@ are for this design unless the line says otherwise.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997 x P at lengths 100 and 400 (the nucleotide run at 1,000 was not run to the end) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997 x P at lengths 100 and 400, on the design before the streamer and DMA rework (the nucleotide run at 1,000 was not run to the end) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 60.11 um^2 (own cells, averaged over the routed 64-element array); the full build is not placed | at most 60 um^2 | `make pnr-nucleotide-small` |
 | Array share of standard-cell area after placement | protein 44.0%, earlier design; nucleotide not measured | at least 65% | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 57.7%, nucleotide 68.8% | | `make area-<build>` |
+| Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -138,15 +138,15 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
-| Standard-cell and macro area | protein 30,466 um^2 of standard cells (array 17,568, traceback engine 7,946) and 17,310 um^2 of macros (traceback engine 12,758); nucleotide 42,450 um^2 of standard cells (array 29,225, traceback engine 8,130) and 17,001 um^2 of macros (traceback engine 12,758) | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 7,299.72 um^2 of standard cells in the protein build, of which the 32 elements take about 3,172 and the control the rest; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
-| Worst setup slack, slow corner, before placement | protein +107.0 ps, no failing endpoint; nucleotide -58.8 ps on 4 endpoints (total -157.2 ps), on the job-stop net from the command processor through the boundary manager and the hit filter, and +113.4 ps in the traceback engine | at least 0 at 575 MHz | `make timing-<build>` |
-| Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks) | all checks pass | `make top_<build>_limits` |
-| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 5 minutes, 1.3 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
+| Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
+| Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks), on an earlier design, before the checkpoints and the second area pass on the units | all checks pass | `make top_<build>_limits` |
+| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed on an earlier design (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
-| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.3% of lines and 92.5% of branch arms) on 150 of the 169 runs, on the design before the traceback timing registers; every bin that is not waived hit with the `write_order` runs added | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 48 minutes 29 seconds (228 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two syntheses and a long traceback simulation; the simulators took 14 minutes, `make test` 20 and the mutants 34, ending last | under 30 minutes | `.ci/run` |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.2% of branch arms, traceback top module 96.0% and 97.6%), every bin that is not waived hit; all 233 runs of the tests of `make test` passed, on the design before the engine's control cuts and the second area pass on the other units | 90% of lines and branches per unit | `make coverage` |
+| CI on 8 cores, clean clone, empty HOME | passed in 40 minutes 51 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two layout runs, two syntheses and other simulations; `make test` with its builds took 37 minutes and the mutants 41, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -177,61 +177,42 @@ interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- The traceback engine misses its budgets: 7,946 um^2 (protein) and 8,130 um^2
-  (nucleotide) of standard cells against 5,000, and 12,758 um^2 of macros
-  against 8,000 (`make area-<build>`). Its element meets its target (99.70 and
-  102.10 um^2 against 110, `make element_area`), so the miss is the control,
-  about 4,470 um^2 against about 1,500 (`make engine_timing`, by submodule in
-  the architecture document). The area figures of `make area-<build>` are
-  from before the first cut of the control, which took about 350 um^2 out of
-  the sweep and the modules below it (`make engine_timing`). The rest of the
-  control has not been cut yet, and the checkpoints, the seek and the
-  wide-strip split added to it. The largest
-  parts are the read streams' readers and FIFOs, the query reader's landing
-  buffer in flops (686 um^2), the engine's own pair and pass registers, the
-  sweep and the walk. The direction RAM stays at 2,048 words. At 1,024 words
-  the macros would meet their budget (about 7,200 um^2), but the widest
-  1000 x 1000 band then takes 100,610 cycles (`make traceback_cycles` with
-  `TbDirDepth` at 1,024), above the target. The trade is tabled in the
-  architecture document, Traceback engine, Cycles.
-- The nucleotide build missed timing before placement by 58.8 ps on 4
-  endpoints (`make timing-nucleotide`). The paths started at the command
-  processor's state register, whose decode of the stop state drove 36 loads
-  unbuffered (341 ps), and ran through the boundary manager and the hit filter
-  into the boundary manager's result FIFO. `job_stop_o` and `job_start_o` now
-  come from flops of their own, which the command processor's proof shows to
-  be high in exactly the stop and start states. The synthesis and
-  `make timing-nucleotide` have not been run again since, so the new slack is
-  not known.
-  The protein build passes with +107.0 ps (`make timing-protein`).
+- The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
+  (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
+  macros against 8,000 (`make area-<build>`). Its element meets its target
+  (99.70 and 102.10 um^2 against 110, `make element_area`), so the miss is the
+  control, about 2,760 um^2 against about 1,500 (`make engine_timing`, by
+  submodule in the architecture document). One round of cuts took the control
+  from about 4,830 um^2. What is left is spread over the readers, the sweep,
+  the fetch and boundary fetch and the walk. The direction RAM stays at 2,048
+  words. At 1,024 words the macros would meet their budget (about 7,200 um^2),
+  but the widest 1000 x 1000 band then takes 100,610 cycles (`make
+  traceback_cycles` with `TbDirDepth` at 1,024), above the target. The trade
+  is tabled in the architecture document, Traceback engine, Cycles.
+- The array share before placement is 62.0% in the protein build
+  (`make area-protein`, which fails on it) and 72.8% in the nucleotide build
+  (`make area-nucleotide`), against 65% after placement. In the protein build
+  everything outside the array is 10,763 um^2 against 9,458. Besides the
+  traceback engine, these units miss their standard-cell budgets (protein and
+  nucleotide figures against the budget, in um^2): the database streamer (990
+  against 950 in the protein build; 1,102 meets 1,200 in the nucleotide
+  build), the DMA (1,060 and 1,056 against 850), the registers (724 and 724
+  against 450), the command processor (409 and 395 against 350), the hit
+  filter (231 and 231 against 200) and the result writer (152 and 152 against
+  150). Each had a second pass this time. The registers' 1,104 reset flops alone
+  take about 418 um^2, and most of the DMA is the output registers of its five
+  buffered clients and its landing tags. Storing registers inverted (the
+  library's flops have only an inverted output) and loading reset values
+  synchronously would save about 130 um^2 in the registers, command processor,
+  DMA and hit filter, but would break the rule of asynchronous reset, so it
+  was not done.
 - Timing is met only before placement, with ideal clocks and no wire load
-  (`make timing-<build>`). Only the 64-element nucleotide array has been
-  routed (`make pnr-nucleotide-small`).
-- The array share before placement is 57.7% in the protein build
-  (`make area-protein`) and 68.8% in the nucleotide build
-  (`make area-nucleotide`), against 65% after placement. These units miss
-  their standard-cell budgets (protein and nucleotide figures against the
-  budget, in um^2): the traceback engine (7,946 and 8,130 against 5,000), the
-  database streamer (1,050 against 950 and 1,211 against 1,200), the DMA (1,102
-  and 1,090 against 850), the registers (737 and 741 against 450), the command
-  processor (419 and 411 against 350), the hit filter (235 and 241 against 200)
-  and the result writer (174 and 174 against 150, with the header slot's
-  reservation added). The boundary manager (1,107 and 1,133) and the profile
-  loader (124 and 89) are within theirs. These figures come from the
-  synthesis before the second pass on the other units, and `make synth` has
-  not been run since. Mapped alone with the settings of `make engine_timing`,
-  that pass took the streamer from 1,057 to 994 um^2 (protein) and from 1,272
-  to 1,140 um^2 (nucleotide), the DMA from 1,118 to 1,077 um^2, and the
-  registers, command processor, hit filter and result writer from 733, 424,
-  234 and 194 um^2 to 707, 399, 215 and 159 um^2 in the protein build, so only
-  the nucleotide streamer now meets its budget. Storing registers inverted (the library's flops have only an inverted output) and
-  loading reset values synchronously would save about 130 um^2 in the
-  registers, command processor, DMA and hit filter, but would break the rule of
-  asynchronous reset, so it was not done.
-- The banded pass with its reruns takes 20,697 cycles for the long-gap
-  1000 x 1000 pair and 22,178 for the widest band, and a strip switch costs
+  (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). Only
+  reduced arrays have been routed.
+- The banded pass with its reruns takes 20,835 cycles for the long-gap
+  1000 x 1000 pair and 22,001 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
-  widest band leaves 3,587 cycles of the 100,000.
+  widest band leaves 3,662 cycles of the 100,000.
 - The first strip of a rerun waits for a read of its checkpoint slot, up to
   the memory latency, because its top row is nowhere on chip.
 - The longest pair (8,192 x 65,535) with a band over most of the matrix has not
@@ -274,14 +255,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   built. It was not run again on this design. The whole design at reduced size
   is about 220,000 cells, too large to route here, so the routed reduced
   builds are the array alone.
-- `make coverage` has not run to the end over `make test`. Its one run, on
-  the design before the traceback timing registers and the traceback bench's
-  own random stream, was stopped after 150 of 169 runs on a shared machine:
-  four nucleotide traceback tests and `top_<build>_initial_state` did not run,
-  and seed cedar of `traceback_protein` overran the bench's cycle limit of that
-  time (the pair is now `make traceback_wide_band`, which passes). Per-file
-  figures are in `doc/test_plan.rst`, Coverage. Four bins are waived with
-  their reasons in `dv/coverage/exclusions.tsv`.
+- `make coverage` has run over every test of `make test` only on the design
+  before the cuts of the engine's control and the second area pass on the
+  other units, and in two parts: the make target was stopped after 174 runs on
+  a loaded machine, and its remaining 59 runs were started again with the same
+  targets and merged with its own commands (test plan, Coverage). It has not
+  run on this design. Four bins are waived with their reasons in
+  `dv/coverage/exclusions.tsv`.
 - The traceback unit bench's memory model still draws its latencies from the
   simulator's shared generator, so a coverage build and a plain build of the
   same seed run the same stimulus with other memory timing.
@@ -291,11 +271,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   data.
 - Mutants m30 and m31 survive every test and are proved equivalent by sby
   miters (test plan, Equivalence proofs).
-- `.ci/run` took 48 minutes 29 seconds on 8 cores against the aim of 30
-  minutes, on a machine shared with two syntheses, and it has not been timed
-  on a quiet machine. The mutants end last. A top-level mutant whose
-  fault changes its model's class header compiles the whole model again
-  (815 s for `m12` there).
+- `.ci/run` took 40 minutes 51 seconds on 8 cores against the aim of 30
+  minutes, on a machine shared with layout runs, syntheses and simulations,
+  and it has not been timed on a quiet machine. The mutants end last. Four
+  rows (`m25`, `m29`, `m33` and `m34`) change a class header of their model
+  and so compile the whole model again.
 - The review table marks five rows as not checked yet in whole or in part
   (DR-10, DR-11, DR-17, DR-18 and DR-19 in part), each with its reason, in
   `doc/design_review.rst`.
