@@ -13,10 +13,42 @@ set axi_max_fraction 0.25
 set input_min_fraction 0.05
 set output_hold 0
 
-# A unit laid out on its own (the array of the routed reduced builds) sees
-# registers of its neighbours on every port, and gets a third of the period
-# on each side.
+# Another unit timed on its own (the traceback engine of make engine_timing)
+# gets a third of the period on each side of every port.
 set unit_max_fraction 0.33
+
+# The array laid out on its own (the routed reduced builds) gets the budget
+# its ports have in the full design. Each figure below is the latest arrival
+# at the array's input, or the time still needed after its output, in the full
+# protein and nucleotide netlists before placement, rounded up to 10 ps. For
+# example the traceback select is decoded from the sweep's state register and
+# drives every select of elements 0 to 31 unbuffered (330 ps), and the
+# traceback scores pass one gate into the traceback elements' registers
+# (50 ps). The row shift is a decode in the profile loader that only reaches the
+# row clock gate. The reset pins are not timed before placement, so the reset
+# gets the clock to output of its synchronizer flop.
+
+# The wire between the units adds the same allowance on each side, because
+# the netlist before placement has none. It is an estimate, not measured.
+set unit_wire_delay 150
+set unit_input_delays {
+  rst_ni        80
+  advance_i     150
+  slot_i        150
+  row_shift_i   640
+  row_i         220
+  gap_open_i    130
+  gap_ext_i     130
+  match_i       130
+  mismatch_i    130
+  n_score_i     130
+  tb_sel_i      330
+  tb_sel_code_i 120
+}
+set unit_output_delays {
+  slot_o   90
+  tb_sub_o 50
+}
 
 proc port_delays {inputs outputs max_fraction} {
   global clk_period input_min_fraction output_hold
@@ -50,6 +82,27 @@ if {[llength [get_ports -quiet apb_psel_i]] > 0} {
   # The reset input only reaches the synchronizer's asynchronous pins; its
   # synchronous release inside is timed as usual.
   set_false_path -from [get_ports rst_ni]
+} elseif {[llength [get_ports -quiet tb_sub_o]] > 0} {
+  set budgeted {}
+  foreach {name delay} $unit_input_delays {
+    set ports [get_ports $name]
+    set_input_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk $ports
+    set_input_delay -min [expr {$clk_period * $input_min_fraction}] -clock core_clk $ports
+    lappend budgeted {*}$ports
+  }
+  foreach {name delay} $unit_output_delays {
+    set ports [get_ports $name]
+    set_output_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk $ports
+    set_output_delay -min [expr {-$output_hold}] -clock core_clk $ports
+    lappend budgeted {*}$ports
+  }
+
+  # Every port needs a budget
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    if {[lsearch -exact $budgeted $port] < 0} {
+      error "constraint.sdc: no port budget for [get_full_name $port]"
+    }
+  }
 } else {
   port_delays [all_inputs -no_clocks] [all_outputs] $unit_max_fraction
 }
