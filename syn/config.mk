@@ -69,4 +69,12 @@ export MACRO_PLACE_HALO = 2 2
 override export DONT_USE_CELLS = SDF* DFFHQx4_ASAP7_75t_R DFFLQx4_ASAP7_75t_R
 
 export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+
+# The full nucleotide build is placed at a lower density. At 0.60 the
+# routability mode of global placement measured a routing congestion of 1.21
+# against its target of 1.01, and each round of cell inflation took it down
+# by about 1% before reverting to the snapshot at overflow 0.6, so the
+# overflow cycled between 0.6 and 0.3 without an end. The reduced builds
+# keep 0.60, which the 64-element nucleotide array routed at.
+UV_PLACE_DENSITY_nucleotide := 0.50
+export PLACE_DENSITY = $(or $(UV_PLACE_DENSITY_$(UV_VARIANT)),0.60)
