@@ -74,7 +74,8 @@ export CORE_UTILIZATION = 40
 # routability mode of global placement measured a routing congestion of 1.21
 # against its target of 1.01, and each round of cell inflation took it down
 # by about 1% before reverting to the snapshot at overflow 0.6, so the
-# overflow cycled between 0.6 and 0.3 without an end. The reduced builds
-# keep 0.60, which the 64-element nucleotide array routed at.
+# overflow cycled between 0.6 and 0.3 without an end. At 0.50 the first
+# check measured 1.009 and the placement went on. The reduced builds keep
+# 0.60, which the 64-element nucleotide array routed at.
 UV_PLACE_DENSITY_nucleotide := 0.50
 export PLACE_DENSITY = $(or $(UV_PLACE_DENSITY_$(UV_VARIANT)),0.60)
