@@ -78,10 +78,11 @@ export CORE_UTILIZATION = 40
 
 # The full nucleotide build is placed at a lower density. At 0.60 the
 # routability mode of global placement measured a routing congestion of 1.21
-# against its target of 1.01, and each round of cell inflation took it down
-# by about 1% before reverting to the snapshot at overflow 0.6, so the
-# overflow cycled between 0.6 and 0.3 without an end. At 0.50 the first
-# check measured 1.009 and the placement went on. The reduced builds keep
-# 0.60, which the 64-element nucleotide array routed at.
+# against its target of 1.01. Each round of cell inflation took it down by
+# only about 1% and went back to the snapshot at overflow 0.6, so the
+# overflow cycled between 0.6 and 0.3 for about 100 iterations a round with
+# ten or more rounds to go (a run was stopped after 1,360 iterations). At
+# 0.50 the first check measured 1.009 and the placement went on. The reduced
+# builds keep 0.60, which the 64-element nucleotide array routed at.
 UV_PLACE_DENSITY_nucleotide := 0.50
 export PLACE_DENSITY = $(or $(UV_PLACE_DENSITY_$(UV_VARIANT)),0.60)
