@@ -58,7 +58,13 @@ UV_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
 export ADDITIONAL_LEFS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The full protein build takes a wider macro halo. At 2 um the macro placer
+# left an M2 channel under 1 um wide among the profile matrix and hit filter
+# RAMs, which the power grid could not repair (PDN-0179). At 4 um the grid
+# is built.
+UV_MACRO_HALO_protein := 4 4
+export MACRO_PLACE_HALO = $(or $(UV_MACRO_HALO_$(UV_VARIANT)),2 2)
 
 # The platform keeps ICG cells out, but the clock-gate wrapper maps to its
 # ICG cell. The platform sets this list later, so the value must override it.
@@ -69,4 +75,14 @@ export MACRO_PLACE_HALO = 2 2
 override export DONT_USE_CELLS = SDF* DFFHQx4_ASAP7_75t_R DFFLQx4_ASAP7_75t_R
 
 export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+
+# The full nucleotide build is placed at a lower density. At 0.60 the
+# routability mode of global placement measured a routing congestion of 1.21
+# against its target of 1.01. Each round of cell inflation took it down by
+# only about 1% and went back to the snapshot at overflow 0.6, so the
+# overflow cycled between 0.6 and 0.3 for about 100 iterations a round with
+# ten or more rounds to go (a run was stopped after 1,360 iterations). At
+# 0.50 the first check measured 1.009 and the placement went on. The reduced
+# builds keep 0.60, which the 64-element nucleotide array routed at.
+UV_PLACE_DENSITY_nucleotide := 0.50
+export PLACE_DENSITY = $(or $(UV_PLACE_DENSITY_$(UV_VARIANT)),0.60)
