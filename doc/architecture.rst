@@ -1580,12 +1580,15 @@ processor, the hit filter and the result writer are over theirs by about 690
 um^2 together. The boundary manager and the profile loader are within their
 budgets. The nucleotide build meets the share with 4,792 um^2 to spare.
 
-The full-size protein build of the earlier design was placed with ``make
-place-protein`` (2 hours 11 minutes, 3.6 GB peak). An array element took
-133.87 um^2 after placement (its own cells, averaged over the array), against
-the target of 180 um^2. The array share after placement was 44.0%, and the
-worst setup slack -1,345.8 ps, because the placement ran with the flow's timing
-repair turned off (see the README's known issues).
+Both full builds were placed with ``make place-<build>`` on the design before
+the cuts of the engine's control and the second area pass on the other units,
+with the flow's timing repair turned off. An array element took 128.40 um^2
+(protein) and 55.39 um^2 (nucleotide) after placement, its own cells averaged
+over the array, against targets of 180 and 60 um^2. The array share after
+placement was 55.52% (protein) and 67.32% (nucleotide). The worst setup slack
+was -265.3 ps and -539.4 ps, on long wires from the traceback walk's registers
+and to ``apb_pslverr_o``, which the timing repair has not worked on (see the
+README's known issues).
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

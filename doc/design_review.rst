@@ -104,18 +104,19 @@ DR-9  major    Gap open 1, extend 10: a run of  Gap extend above gap open is a  
                while the search found 38                                         ``GAP_OPEN`` ends with
                                                                                  ``BAD_DESCRIPTOR``)
 DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area`` gives the
-               with x1 cells is about 62 um^2   early, target kept               element's area before placement.
-               before placement, against 60                                      It reports and does not fail. The
-               after                                                             placed figure is not checked yet,
-                                                                                 because the nucleotide build has
-                                                                                 not been placed on this design
+               with x1 cells is about 62 um^2   early, target kept               element's area before placement,
+               before placement, against 60                                      and ``make place-nucleotide``
+               after                                                             after placement (55.39 um^2, the
+                                                                                 array unchanged since). The
+                                                                                 report fails on the placement's
+                                                                                 setup slack, not on the area
 DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-protein`` fails when
                17,400 um^2, so everything else  single-stream traceback element, the array share before placement
-               must stay under 9,400 um^2       every unit budgeted              is below 65%, and it fails today.
-                                                                                 The placed share is not checked
-                                                                                 yet on this design, because ``make
-                                                                                 place-protein`` ran only on an
-                                                                                 earlier one
+               must stay under 9,400 um^2       every unit budgeted              is below 65%, and it fails today
+                                                                                 (62.0%). ``make place-protein``
+                                                                                 measures the placed share. It ran
+                                                                                 on the design before the engine's
+                                                                                 control cuts (55.52%, failing)
 DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips``: ties
                and strip 1 reaches 50 at column then merges by higher score,     between strip 0 and strip 1 and
                20. A strictly-greater update    then lower column                between strip 0 and strip 2, with
@@ -198,10 +199,11 @@ DR-17 major    Borrowed row: the column code    Array element e selects a stage 
                back into its add and compare in registered in the traceback      elements 0 to 31 against the
                one cycle, about 2.4 ns          element                          bench's rows) and
                                                                                  ``top_protein_traceback_then_search``.
-                                                                                 A placed timing report of
-                                                                                 the path is not checked yet,
-                                                                                 because this design has not been
-                                                                                 placed
+                                                                                 ``make pnr-protein-small`` times
+                                                                                 the path after routing, with the
+                                                                                 array's port budgets from the full
+                                                                                 netlist (+47.0 ps at the slow
+                                                                                 corner, on ``tb_sub_o``)
 DR-18 major    Banded pass of a 1000 x 1000     The strip's bottom row stays on  ``make traceback_cycles``, with
                pair: every strip's top row goes chip in a 1R1W buffer of 128     read latency random up to 200
                through the scratch area, 200 to beats when it fits, and only     cycles, prints the banded pass and
@@ -230,10 +232,11 @@ DR-19 major    Protein build with 110 um^2      Budget the engine's control at  
                engine's control of about 3,000  cuts by submodule, the other     (the engine by submodule) and
                um^2: the engine is about 6,500  units at their budgets, and      ``make synth-protein
                um^2, and the array share stays  shrink the macros that the       area-protein`` (the share before
-               near 61% even with every other   checkpoints and the single walk  placement). The share after
-               unit at its budget               allow                            placement is not measured yet,
-                                                                                 because this design has not been
-                                                                                 placed
+               near 61% even with every other   checkpoints and the single walk  placement). ``make place-protein``
+               unit at its budget               allow                            measured the share after
+                                                                                 placement only on the design
+                                                                                 before the engine's control cuts
+                                                                                 (55.52%)
 DR-20 major    L = 512, alignment from (1, 1)   Scratch need of B + C x R, with  Every seed of
                to (502, 512): two windows, so   C the checkpoint strips, checked ``traceback_<build>`` (a 64 x
                a checkpoint row goes to the     after the reverse pass and       1,114 pair of two windows with a

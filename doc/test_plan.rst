@@ -390,8 +390,8 @@ Test                    Covers
                         naming it, and a traced job on another queue follows
 ``traceback_``          SLVERR, then DECERR, on a write or a read of a checkpoint
 ``checkpoint_write_``   slot (SCR + B + c x R). The job ends with ``BUS_ERROR``
-``errors``, ``..._read_ and ``ERR_INFO`` client 9 or 6, and a traced job on
-``errors``              another queue follows
+``errors`` and          and ``ERR_INFO`` client 9 or 6, and a traced job on
+``..._read_errors``     another queue follows
 ``traceback_scratch_``  A 64-row pair of two windows and one checkpoint, with the
 ``need``                scratch area one page short of B + R (``SPILL_OVERFLOW``,
                         nothing written outside the area or into the slot), then

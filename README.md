@@ -125,11 +125,11 @@ are for this design unless the line says otherwise.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997 x P at lengths 100 and 400, on the design before the streamer and DMA rework (the nucleotide run at 1,000 was not run to the end) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 x P at length 100 (the nucleotide runs at 400 and 1,000 are in the known issues) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
-| Protein element area after placement | 133.87 um^2 (own cells, averaged over the array), earlier design | at most 180 um^2 | `make place-protein` |
-| Nucleotide element area after placement | 60.11 um^2 (own cells, averaged over the routed 64-element array); the full build is not placed | at most 60 um^2 | `make pnr-nucleotide-small` |
-| Array share of standard-cell area after placement | protein 44.0%, earlier design; nucleotide not measured | at least 65% | `make place-<build>` |
+| Protein element area after placement | 128.40 um^2 (own cells, averaged over the array), on the design before the engine's control cuts and the second area pass on the other units | at most 180 um^2 | `make place-protein` |
+| Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build), on the same earlier design | at most 60 um^2 | `make place-nucleotide` |
+| Array share of standard-cell area after placement | protein 55.52% and nucleotide 67.32%, on the same earlier design (before placement it had 57.7% and 68.8%) | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
@@ -138,11 +138,13 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
+| Routed reduced build, 32-element protein array (35,881 cells) | every net routed, 0 DRC violations, setup +47.0 ps at the slow corner, hold -0.12 ps at the fast corner and +4.8 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks); 2 hours 11 minutes, 10.6 GB peak; on the design at the start of the area work on the engine's control | no violation, no negative slack | `make pnr-protein-small` |
+| Setup slack after placement, slow corner, timing repair off | protein -265.3 ps, nucleotide -539.4 ps (hold +52.5 ps in both), on the same earlier design | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
 | Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks), on an earlier design, before the checkpoints and the second area pass on the units | all checks pass | `make top_<build>_limits` |
-| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed on an earlier design (job done after 3,079 cycles, 14 records checked, 11 minutes, 1.8 GB) | passes | `make netlist-sim-<build>` |
+| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.2% of branch arms, traceback top module 96.0% and 97.6%), every bin that is not waived hit; all 233 runs of the tests of `make test` passed, on the design before the engine's control cuts and the second area pass on the other units | 90% of lines and branches per unit | `make coverage` |
@@ -162,9 +164,11 @@ first sequence read to the B response of the last record.
 | Transcript and ring writes | 33 | 39 | 43 | 33 |
 | Total | 86,423 | 87,376 | 96,338 | 86,873 |
 
-The placed protein figures come from `make place-protein` on the design before
-the traceback redesign and the area work (2 hours 11 minutes, 3.6 GB peak),
-with the flow's timing repair turned off. The element figures come from Yosys
+The placed figures come from `make place-<build>` on the design before the
+cuts of the engine's control and the second area pass on the other units,
+with the flow's timing repair turned off (nucleotide 1 hour 20 minutes with the
+floorplan and 3.8 GB peak, protein 26 minutes of placement after a 7-minute
+floorplan and 3.0 GB peak). The element figures come from Yosys
 with the ASAP7 slow-corner Liberty and the mapping settings of `syn/config.mk`,
 before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
@@ -234,27 +238,36 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   runs the reverse strand.
 - The full-size nucleotide throughput run at length 1,000 was not run to the
   end on this design.
-- `make place-protein` ran on an earlier design with the flow's timing repair
-  turned off, so its slack (-1,345.8 ps) is not a sign-off figure.
-  `make place-nucleotide` stopped in global placement, whose overflow stayed at
-  0.45 after 1,360 iterations (about 1 hour 40 minutes on a heavily loaded
-  machine).
-- The routed 64-element nucleotide array (`make pnr-nucleotide-small`) has an
-  element area of 60.11 um^2 (own cells, averaged over the array), against at
-  most 60 um^2 after placement, and the full nucleotide build has not been
-  placed. Its timing and DRC figures pass (Measured results).
+- The full builds have been placed only on the design before the cuts of the
+  engine's control and the second area pass on the other units, and with the
+  flow's timing repair turned off (`SETUP_SLACK_MARGIN`), so their setup slack
+  after placement (protein -265.3 ps, nucleotide -539.4 ps, worst paths in the
+  traceback walk's registers and on `apb_pslverr_o`) is not a sign-off figure.
+  The protein array share after placement is 55.52% against 65% on that
+  design (`make place-protein`), and this design's engine is about 2,000 um^2
+  smaller. The nucleotide build is placed at density 0.50, because at 0.60
+  the routability rounds of global placement never brought the congestion
+  under their target (the reason is in `syn/config.mk`). At 0.50 the first
+  check measured 1.009 against 1.01, a thin margin. The full protein build
+  needs a macro halo of 4 um for its power grid.
+- The routed 64-element nucleotide array (`make pnr-nucleotide-small`) was
+  routed with the earlier port budget of a third of the period and has not
+  been routed again with the array's own budgets. Its element area, 60.11
+  um^2, is above the 60 um^2 target, while the full placed nucleotide build
+  gives 55.39 um^2.
 - The traceback element's chain of four keeps +54.3 ps of setup slack with the
   input and output budget in the protein build (`make element_area`), and the
   mapping moves it by tens of picoseconds from run to run. Each element has
   three clock gates, 96 in the chain, timed only with ideal clocks.
-- `make pnr-protein-small` reached clock-tree synthesis and was stopped in
-  global routing. After clock-tree synthesis its worst setup slack at the slow
-  corner is -107.6 ps, on the paths from `tb_sel_i` through the array to
-  `tb_sub_o`, which the SDC gives a third of the period at each port, and its
-  worst hold slack at the fast corner is +0.01 ps. The clock-gate trees were
-  built. It was not run again on this design. The whole design at reduced size
-  is about 220,000 cells, too large to route here, so the routed reduced
-  builds are the array alone.
+- `make pnr-protein-small` routes cleanly with setup slack at both corners,
+  but its hold slack at the fast corner is -0.12 ps, on a path inside the
+  array from element 2's code register to element 3's stage code, between two
+  element clock-gate trees. A small hold margin in the flow would likely cover
+  it, and was not tried. The array laid out alone takes port budgets measured
+  on the full netlists before placement, plus 150 ps per side for the wire
+  between units, which is an estimate (`syn/constraint.sdc`). The whole
+  design at reduced size is about 220,000 cells, too large to route here, so
+  the routed reduced builds are the array alone.
 - `make coverage` has run over every test of `make test` only on the design
   before the cuts of the engine's control and the second area pass on the
   other units, and in two parts: the make target was stopped after 174 runs on
@@ -276,9 +289,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   and it has not been timed on a quiet machine. The mutants end last. Four
   rows (`m25`, `m29`, `m33` and `m34`) change a class header of their model
   and so compile the whole model again.
-- The review table marks five rows as not checked yet in whole or in part
-  (DR-10, DR-11, DR-17, DR-18 and DR-19 in part), each with its reason, in
-  `doc/design_review.rst`.
+- The review table marks three rows as checked in part, each with its reason,
+  in `doc/design_review.rst`: DR-11 and DR-19, whose share after placement
+  comes from the design before the engine's control cuts, and DR-18, whose
+  budget for the banded pass is reported and not checked.
 - `syn/engine_timing.tcl` repeats the mapping set-up of
   `syn/element_area.tcl` and has not been folded into it yet.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
