@@ -1407,6 +1407,12 @@ the worst path from an input ran from the gap extension cost into the
 elements, and the worst to an output from the scratch base to the spill's
 write address.
 
+After the cuts of the control (see Area below), the protein engine keeps
++146.5 ps from its inputs, +287.8 ps from register to register and +233.4 ps
+to its outputs (``make engine_timing-protein``). The nucleotide engine was not
+mapped alone again, and it meets timing within the full synthesis (``make
+timing-nucleotide``).
+
 Area
 ~~~~
 

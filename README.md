@@ -125,7 +125,7 @@ are for this design unless the line says otherwise.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 x P at length 100 (the nucleotide runs at 400 and 1,000 are in the known issues) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 and 0.997 x P at lengths 100 and 400 (the nucleotide run at 1,000 is in the known issues) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Protein element area after placement | 128.40 um^2 (own cells, averaged over the array), on the design before the engine's control cuts and the second area pass on the other units | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build), on the same earlier design | at most 60 um^2 | `make place-nucleotide` |
@@ -143,7 +143,7 @@ are for this design unless the line says otherwise.
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
-| Longest query against the longest sequence | protein passed (4,381 checks) and nucleotide passed (1,233 checks), on an earlier design, before the checkpoints and the second area pass on the units | all checks pass | `make top_<build>_limits` |
+| Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
