@@ -125,7 +125,7 @@ are for this design unless the line says otherwise.
 
 | Figure | Value | Target | Make target |
 |---|---|---|---|
-| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988 and 0.997 x P at lengths 100 and 400 (the nucleotide run at 1,000 is in the known issues) | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
+| Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997, 0.999 x P | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Protein element area after placement | 128.40 um^2 (own cells, averaged over the array), on the design before the engine's control cuts and the second area pass on the other units | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build), on the same earlier design | at most 60 um^2 | `make place-nucleotide` |
@@ -236,8 +236,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The stream readers read the reverse strand in one-beat bursts, six in
   flight, which keeps 192 residues in flight per stream. No throughput test
   runs the reverse strand.
-- The full-size nucleotide throughput run at length 1,000 was not run to the
-  end on this design.
 - The full builds have been placed only on the design before the cuts of the
   engine's control and the second area pass on the other units, and with the
   flow's timing repair turned off (`SETUP_SLACK_MARGIN`), so their setup slack
