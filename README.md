@@ -137,7 +137,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed reduced build, 64-element nucleotide array (28,034 cells) | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
+| Routed reduced build, 64-element nucleotide array (28,034 cells), with the earlier port budget of a third of the period | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (35,881 cells) | every net routed, 0 DRC violations, setup +47.0 ps at the slow corner, hold -0.12 ps at the fast corner and +4.8 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks); 2 hours 11 minutes, 10.6 GB peak; on the design at the start of the area work on the engine's control | no violation, no negative slack | `make pnr-protein-small` |
 | Setup slack after placement, slow corner, timing repair off | protein -265.3 ps, nucleotide -539.4 ps (hold +52.5 ps in both), on the same earlier design | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
