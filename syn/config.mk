@@ -86,3 +86,9 @@ export CORE_UTILIZATION = 40
 # builds keep 0.60, which the 64-element nucleotide array routed at.
 UV_PLACE_DENSITY_nucleotide := 0.50
 export PLACE_DENSITY = $(or $(UV_PLACE_DENSITY_$(UV_VARIANT)),0.60)
+
+# Hold is repaired to a 10 ps margin. The repair after clock tree synthesis
+# and global routing works on estimated wires, and with no margin the routed
+# 32-element protein array missed fast-corner hold by 0.12 ps on extracted
+# wires (a code register feeding the next element, across two gated trees).
+export HOLD_SLACK_MARGIN = 10

@@ -18,10 +18,12 @@ layout_reports = $(ORFS_WORK)/reports/asap7/uv_swa/$(call layout_variant,$(1),$(
   $(BUILDS:%=layout-report-%-small)
 
 # Full build: floorplan, macro placement, placement and repair at the slow
-# corner only. Peak memory and run time of the stages come from time -v.
-# The setup margin turns off the timing repair before placement. It ran at
-# about 50 iterations a minute through 7,033 failing endpoints of the protein
-# build, most of them reset pins whose nets are only buffered in placement.
+# corner only, then the flow's timing repair after placement
+# (3_6_place_repair_timing), whose result gives the figures. Peak memory and
+# run time of the stages come from time -v. The setup margin turns off the
+# timing repair before placement. It ran at about 50 iterations a minute
+# through 7,033 failing endpoints of the protein build, most of them reset
+# pins whose nets are only buffered in placement.
 LAYOUT_PLACE_ARGS := CORNERS=WC SETUP_SLACK_MARGIN=-100000
 $(BUILDS:%=place-%): place-%: sources-%
 	@test -d $(FLOW_HOME) || { echo "error: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
@@ -29,8 +31,10 @@ $(BUILDS:%=place-%): place-%: sources-%
 	@mkdir -p $(call layout_logs,$*)
 	/usr/bin/time -v -o $(call layout_logs,$*)/place_time.txt \
 	  $(call layout_make,$*) $(LAYOUT_PLACE_ARGS) place
-	$(call layout_make,$*) $(LAYOUT_PLACE_ARGS) UV_STAGE=3_place UV_ARRAY=$(LAYOUT_ARRAY) \
-	  RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=3_units run
+	/usr/bin/time -v -o $(call layout_logs,$*)/repair_time.txt \
+	  $(call layout_make,$*) $(LAYOUT_PLACE_ARGS) place_repair_timing
+	$(call layout_make,$*) $(LAYOUT_PLACE_ARGS) UV_STAGE=3_6_place_repair_timing UV_SDC=3_place \
+	  UV_ARRAY=$(LAYOUT_ARRAY) RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=3_units run
 	@$(MAKE) layout-report-$*
 
 # Reduced array through clock trees, routing and the final reports at both

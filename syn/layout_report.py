@@ -95,7 +95,7 @@ def main():
     if len(sys.argv) != 4 or sys.argv[1] not in ("place", "route"):
         fail("usage: layout_report.py place|route <reports dir> <logs dir>")
     mode, reports, logs = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
-    stage = "3_place" if mode == "place" else "6_final"
+    stage = "3_6_place_repair_timing" if mode == "place" else "6_final"
     figures = units(reports, stage)
     name = reports.resolve().name
     array = figures["units"].get(figures["array"])
@@ -118,6 +118,8 @@ def main():
         print(f"{name}: flow report after detailed placement, worst setup slack {worst:.1f} ps")
         peak, wall = run_time(logs, "place_time.txt")
         print(f"{name}: placement peak memory {peak:.1f} GB, run time {wall}")
+        peak, wall = run_time(logs, "repair_time.txt")
+        print(f"{name}: timing repair after placement, peak memory {peak:.1f} GB, run time {wall}")
         misses = []
         build = name.split("_")[0]
         if build not in ELEMENT_AREA_MAX:

@@ -8,7 +8,9 @@ set array_instance [expr {[info exists ::env(UV_ARRAY)] ? $::env(UV_ARRAY) : ""}
 set array [expr {$array_instance eq "" ? $::env(DESIGN_NAME) : $array_instance}]
 set report_path $::env(REPORTS_DIR)/${stage}_units.rpt
 
-load_design $stage.odb $stage.sdc
+set sdc [expr {[info exists ::env(UV_SDC)] ? $::env(UV_SDC) : $stage}]
+
+load_design $stage.odb $sdc.sdc
 
 # Parasitics as the flow takes them at this stage
 if {$stage eq "6_final"} {
