@@ -10,8 +10,9 @@ paper becomes a linear array that runs a long query in strips of P rows, and
 two independent database streams share the array so that the paper's two-step
 element finishes one cell every cycle.
 
-What software sees is in ``interface.rst``. This document explains how the block
-is built and why.
+The block described here is release 1.0. What software sees is in the
+interface specification, and this document explains how the block is built and
+why.
 
 Units
 -----

@@ -10,6 +10,8 @@ top-64 list, alignment transcripts and a completion entry into each job's result
 ring. It has one AXI4 manager port (128-bit data, 48-bit address), one APB4
 register port and a level interrupt, and targets 575 MHz on ASAP7.
 
+This repository holds release 1.0 of the block.
+
 ```
       APB4 ──► regs ──► cmd ◄──────────────────────────┐
                  │       │ job configuration            │
@@ -140,13 +142,17 @@ are for this design unless the line says otherwise.
 | Routed reduced build, 64-element nucleotide array (28,034 cells), with the earlier port budget of a third of the period | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (35,881 cells) | every net routed, 0 DRC violations, setup +47.0 ps at the slow corner, hold -0.12 ps at the fast corner and +4.8 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks); 2 hours 11 minutes, 10.6 GB peak; on the design at the start of the area work on the engine's control | no violation, no negative slack | `make pnr-protein-small` |
 | Setup slack after placement, slow corner, timing repair off | protein -265.3 ps, nucleotide -539.4 ps (hold +52.5 ps in both), on the same earlier design | at least 0 | `make place-<build>` |
-| Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
+| Protein search, 300-residue query against a few thousand sequences | not measured | every score exact or flagged saturated, every hit above the threshold reported once, the top-64 list as the model's | none |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
-| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | passes | `make netlist-sim-<build>` |
+| Traceback of the longest pair, 8,192 x 65,535 | not run to the end. The largest pair run to the end, 2,048 x 16,384, took 5,443,819 cycles against the bound scaled to its size (18,779,301), with a correct transcript | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` |
+| Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | one top-level test passes, and every control output is known after reset | `make netlist-sim-<build>` |
+| Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
+| AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 34 rows: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | every row killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 34 rows, drawn as 30 across the units with half in control logic and added to since: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.2% of branch arms, traceback top module 96.0% and 97.6%), every bin that is not waived hit; all 233 runs of the tests of `make test` passed, on the design before the engine's control cuts and the second area pass on the other units | 90% of lines and branches per unit | `make coverage` |
 | CI on 8 cores, clean clone, empty HOME | passed in 40 minutes 51 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two layout runs, two syntheses and other simulations; `make test` with its builds took 37 minutes and the mutants 41, ending last | under 30 minutes | `.ci/run` |
 
@@ -228,6 +234,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the pair the bench builds has a run longer than 16,383, which its own check
   of the planted alignment rejects. The bench's construction needs that run
   split.
+- The protein search at the size of the requirements, a 300-residue query
+  against a few thousand sequences, has not been run, because no test of that
+  size has been written. `make top_protein_search` runs three jobs of 200 to
+  300 sequences of up to 400 residues with queries of at most P residues. The
+  full throughput runs (`make top_protein_throughput_full_<length>`) take
+  2,000 sequences, but against a 256-residue (2P) query and with the threshold
+  at 1,023, because they measure `CELLS / BUSY`.
 - The profile loader reads the query as single-beat requests, so a strip
   switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
@@ -239,8 +252,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The full builds have been placed only on the design before the cuts of the
   engine's control and the second area pass on the other units, and with the
   flow's timing repair turned off (`SETUP_SLACK_MARGIN`), so their setup slack
-  after placement (protein -265.3 ps, nucleotide -539.4 ps, worst paths in the
-  traceback walk's registers and on `apb_pslverr_o`) is not a sign-off figure.
+  after placement (protein -265.3 ps, nucleotide -539.4 ps from
+  `make place-<build>`, worst paths in the traceback walk's registers and on
+  `apb_pslverr_o`) is not a sign-off figure.
   The protein array share after placement is 55.52% against 65% on that
   design (`make place-protein`), and this design's engine is about 2,000 um^2
   smaller. The nucleotide build is placed at density 0.50, because at 0.60
@@ -288,7 +302,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   rows (`m25`, `m29`, `m33` and `m34`) change a class header of their model
   and so compile the whole model again.
 - The review table marks three rows as checked in part, each with its reason,
-  in `doc/design_review.rst`: DR-11 and DR-19, whose share after placement
+  in the design review: DR-11 and DR-19, whose share after placement
   comes from the design before the engine's control cuts, and DR-18, whose
   budget for the banded pass is reported and not checked.
 - `syn/engine_timing.tcl` repeats the mapping set-up of
