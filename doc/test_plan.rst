@@ -866,34 +866,48 @@ before anything reads it:
 ======= ================================= ============================= ==========
 Row     Lemma on the mutated register     Induction                     Time
 ======= ================================= ============================= ==========
-``m30`` ``row_q`` equal, or the walk idle 4 steps (2 cycles, multiclock not timed
+``m30`` ``row_q`` equal, or the walk idle 4 steps (2 cycles, multiclock 5 s
                                           for the record's clock gate)
-``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 25 to 27 s
+``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
 ======= ================================= ============================= ==========
 
-The ``m31`` times are what sby reported for three runs, each on one core of the
-loaded machine. The ``m30`` miter was refitted when the walk's operation
-record moved behind a clock gate, and it passes in CI's mutant step. An earlier miter of the whole db_stream walk
-without lemmas was still undecided after 30 minutes of PDR.
+The times are what sby reported for three runs of each target, one core per
+task on the loaded machine. The ``m30`` miter was refitted when the walk's
+operation record moved behind a clock gate. It leaves the latch of that gate
+free in the first step, which only widens the states it covers. An earlier
+miter of the whole db_stream walk without lemmas was still undecided after 30
+minutes of PDR.
 
-We checked that each miter can fail on planted differences, applied to a
-scratch copy of the mutant and never committed:
+We checked that each miter can fail on planted differences. These are
+deliberate test bugs, applied to the mutant's copy in the build folder and
+never to ``rtl/``. ``make mutant_equiv_<id> MUTANT_EQUIV_PLANT=<patch>``
+applies the patch to that copy, works in ``build/mutant_equiv/planted/`` and
+must fail. CI never sets the variable. The patches for the check of each row
+are kept in ``dv/mutants/equiv/planted/`` and were run on the current miters:
 
-* ``m31`` with the same fault also on the second clear of ``parse_left_q``,
-  the one that every start and stop takes. The lemma failed at step 3 from
+* ``m31_flush_parse_left`` puts the same fault also on the second clear of
+  ``parse_left_q``, the one that every start and stop takes. The lemma failed
+  at step 3 from reset in both builds, after 1 s each.
+* ``m30_start_row`` puts the same fault also on the load of ``row_q`` at a
+  walk start. The lemma failed at step 3 from reset, after 2 s. A 20-step
+  bounded check of the same copy failed the port assertion at step 9.
+
+These further checks of the refitted ``m30`` miter used scratch copies that
+were not kept:
+
+* An idle output that shows ``row_q``. The port assertion failed from reset.
+* A row loaded one short at a walk start. The lemma failed at step 3 from
   reset.
-* ``m31`` with headers taken while the walk is not live. The clock gate
-  lemmas failed at step 1.
-* ``m31`` with a done output that shows the reset value of ``parse_left_q``.
-  The port assertion failed from reset.
-* ``m30`` with an idle output that shows ``row_q``. The port assertion failed
-  from reset.
-* ``m30`` with a row loaded one short at a walk start. The induction failed,
-  and a 6-step bounded check failed the lemma at step 2. This check was run
-  again on the single walk and failed again. The ``m30`` checks were not run
-  on the refitted miter.
+* The closed run inverted as it shifts into the record. A 30-step bounded
+  check failed the record's lemma and the port assertion at step 15, so the
+  record's gated clock does tick in the miter.
+
+Two older ``m31`` checks were not run again on this tree. With headers taken
+while the walk is not live, the clock gate lemmas failed at step 1. With a
+done output that shows the reset value of ``parse_left_q``, the port assertion
+failed from reset.
 
 A copy of the ``m31`` row with its line set to the second clear alone also
 ran through the runner's ``prove_equivalent``, which reported that sby did not
