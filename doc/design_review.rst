@@ -3,15 +3,16 @@ Design review
 
 The plan was reviewed twice before design work, by reviewers who had no part in
 it and who worked concrete cases through it. The traceback engine was reviewed
-again after its revision. Every fault that a reviewer could show is listed below
-with the fix that is now in the design or the specification, and with the test
-or run that checks it.
+again after each of its two revisions. Every fault that a reviewer could show is
+listed below with the fix that is now in the design or the specification, and
+with the test or run that checks it.
 
 Make targets are named as in the Makefile. Top-level tests are named
-``top_<build>_<test>`` and described in ``test_plan.rst``, and ``<build>`` stands
-for both builds. Measured figures are given once, in the README under Measured
-results, so the runs that produce them are only named here. Where a part of a
-fault is not checked yet, the row says so and gives the reason.
+``top_<build>_<test>``, where ``<build>`` stands for both builds, and are
+described in the test plan, Tests. Measured figures are given once, in the
+README, Measured results, so the runs that produce them are only named
+here. Where a part of a fault is not checked yet, the row says so and gives the
+reason.
 
 First review
 ------------
@@ -55,9 +56,10 @@ DR-3  critical Every-hit traceback with about   The traceback engine reads its  
                                                                                  pairs
 DR-4  critical A saturated 1000 x 1000 protein  Traceback element on a skewed    ``make traceback_cycles``, in
                hit takes about 130,000 cycles   single-stream schedule, 32 cells ``make test``, fails above 100,000
-               before the banded pass, over the per cycle, about 80,000 cycles   cycles for a saturated 1000 x 1000
-               100,000 target                   in all                           pair near the diagonal and one
-                                                                                 with long gaps. It counts from the
+               before the banded pass, over the per cycle, about 80,000 cycles   cycles for any of four 1000 x 1000
+               100,000 target                   in all                           pairs, among them a saturated one
+                                                                                 near the diagonal and one with
+                                                                                 long gaps. It counts from the
                                                                                  first sequence read to the last
                                                                                  record's B response. The work list
                                                                                  read before it is printed but not

@@ -283,27 +283,28 @@ query, the sequences, ``BUSY``, ``CELLS`` and the figure as a fraction of P. The
 long targets run on the ``first`` seed only, with a time limit of 12 hours,
 and are not part of ``make test``.
 
-The figures below were measured on the strip design as first merged. The CI
-rows are the ``first`` seed of ``top_<build>_throughput_strips``.
+The figures below are the ``first`` seed of ``top_<build>_throughput_strips``
+and of the full runs, on this design.
 
-======================================== ====== =================
-Target                                   Length CELLS / BUSY
-======================================== ====== =================
-``top_protein_throughput_strips``        100    120.1 (0.938 x P)
-\                                        400    120.5 (0.942 x P)
-\                                        1,000  119.6 (0.934 x P)
-``top_nucleotide_throughput_strips``     100    478.0 (0.934 x P)
-\                                        400    480.8 (0.939 x P)
-\                                        1,000  480.5 (0.938 x P)
-``top_protein_throughput_full_100``      100    127.3 (0.994 x P)
-``top_protein_throughput_full_400``      400    127.8 (0.998 x P)
-``top_protein_throughput_full_1000``     1,000  127.9 (0.999 x P)
-``top_nucleotide_throughput_full_100``   100    506.0 (0.988 x P)
-======================================== ====== =================
+===================================== ====== ================= =================
+Target                                Length Protein           Nucleotide
+===================================== ====== ================= =================
+``top_<build>_throughput_strips``     100    120.4 (0.941 x P) 478.5 (0.935 x P)
+\                                     400    120.6 (0.942 x P) 481.6 (0.941 x P)
+\                                     1,000  119.6 (0.934 x P) 480.9 (0.939 x P)
+``top_<build>_throughput_full_100``   100    127.3 (0.994 x P) 505.7 (0.988 x P)
+``top_<build>_throughput_full_400``   400    127.8 (0.998 x P) 510.4 (0.997 x P)
+``top_<build>_throughput_full_1000``  1,000  127.9 (0.999 x P) 511.3 (0.999 x P)
+===================================== ====== ================= =================
 
-``top_nucleotide_throughput_full_400``, ``top_nucleotide_throughput_full_1000``
-and ``top_nucleotide_limits`` have not been run to the end yet.
-``top_protein_limits`` passed with 4,376 checks in 25 minutes.
+Both ``top_<build>_limits`` runs pass:
+
+=========================== ====== ========== ==========
+Target                      Result Checks     Run time
+=========================== ====== ========== ==========
+``top_protein_limits``      passed 4,381      12 minutes
+``top_nucleotide_limits``   passed 1,233      15 minutes
+=========================== ====== ========== ==========
 
 Traceback tests
 ---------------
@@ -540,6 +541,10 @@ switch, one read latency and the checkpoint row. ``make traceback_longest``
 (outside CI) runs a pair from (1, 1) to (8,192, 65,535) against the
 specification's bound of about 3 x 10^8 cycles, or a smaller pair given by
 ``LONGEST_ROWS`` and ``LONGEST_COLS`` against that bound scaled by its area.
+The full pair has not been run to the end, because it takes hours of
+simulation here. The largest pair run to the end, 2,048 x 16,384, took
+5,443,819 cycles against its scaled bound of 18,779,301, with a correct
+transcript.
 
 Cover points
 ------------
@@ -715,7 +720,10 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic. It now holds 34 rows (see History of the table below):
+logic, and now holds 34 rows (see Moved, added and removed rows below). On
+this design ``make mutants`` kills 32 of them, ``m30`` and ``m31`` are proved
+equivalent (Equivalence proofs below), and none is waived. The unit shares of
+the draw were:
 
 ================= ========================================= ======= ======== =======================
 Unit              Files                                     Control Datapath Default test
@@ -725,7 +733,7 @@ cmd               ``uv_cmd.sv``                             1       2        ``t
 dma               ``uv_dma*.sv``                            2       1        ``test_dma``
 db_stream         ``uv_db_stream*.sv``                      1       2        ``top_protein_search``
 profile           ``uv_profile.sv``                         2       1        ``top_protein_search``
-array             ``uv_array.sv``, ``uv_array_pe.sv``       1       2        ``test_array.protein``
+array             ``uv_array.sv``, ``uv_array_pe.sv``       1       2        ``test_array``
 boundary          ``uv_boundary*.sv``                       2       1        ``top_protein_search``
 hit_filter        ``uv_hit_filter.sv``                      1       2        ``top_protein_search``
 traceback         ``uv_traceback*.sv``, ``uv_tb_pe.sv``     2       1        ``traceback_protein``
@@ -810,8 +818,8 @@ The run ends with ``mutants: N killed, M survived`` and fails unless every row
 is killed or is a survivor whose status accepts it: ``equivalent: <file>``
 once its miter passes (Equivalence proofs below), or ``waived: <reason>`` for
 at most two rows. A survivor with neither is listed with ``known: <reason>``
-in the table and in the README's known issues, and ``make mutants-known`` runs
-only those rows.
+in the table and in the README, Known issues, and ``make mutants-known``
+runs only those rows.
 
 The slots build at the same relative paths as CI's own builds and share one
 compiler cache, so a row recompiles only the generated files its fault
@@ -826,20 +834,21 @@ edge happens for 100,000 cycles (``+progress_cycles`` changes it). APB reads are
 left out, because the host polls ``Q_DONE`` while it waits. Each run prints its
 longest quiet stretch.
 
-History of the table
-~~~~~~~~~~~~~~~~~~~~
+Moved, added and removed rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first 27 rows were drawn for every unit but the traceback engine, and
-``m28`` to ``m30`` once ``traceback_protein`` passed. Some rows were killed only
-after their test was improved: ``m04`` by ``top_protein_abort``, ``m19`` by
+Some rows were killed only after their test was improved, and they run that
+test: ``m04`` by ``top_protein_abort``, ``m19`` by
 ``top_protein_strips_errors``, ``m21`` by the reserved-bit check of
 ``top_protein_strips``, ``m01`` by the counter proof ``formal_regs`` and
-``m09`` by the ``write_staging`` phase of ``test_dma``. After the traceback and
-area redesigns, ``m31`` to ``m35`` were drawn for rows thought gone. Four of
-those rows (``m05``, ``m11``, ``m13`` and ``m21``) had only moved and are back
-with their own faults, and the rows drawn in their place stay. ``m06`` stays in
-``removed.tsv``, because the running job's descriptor index now comes from the
-active queue, and no line sets the reset value that it changed.
+``m09`` by the ``write_staging`` phase of ``test_dma``. ``m16``, ``m17`` and
+``m18`` run ``test_array.protein``, which kills all three without building the
+nucleotide array. After the traceback and area redesigns, ``m31`` to ``m35``
+were drawn for rows thought gone. Four of those rows (``m05``, ``m11``,
+``m13`` and ``m21``) had only moved and are back with their own faults, and
+the rows drawn in their place stay. ``m06`` stays in ``removed.tsv``, because
+the running job's descriptor index now comes from the active queue, and no
+line sets the reset value that it changed.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -874,43 +883,39 @@ Row     Lemma on the mutated register     Induction                     Time
 ======= ================================= ============================= ==========
 
 The times are what sby reported for three runs of each target, one core per
-task on the loaded machine. The ``m30`` miter was refitted when the walk's
-operation record moved behind a clock gate. It leaves the latch of that gate
-free in the first step, which only widens the states it covers. An earlier
-miter of the whole db_stream walk without lemmas was still undecided after 30
-minutes of PDR.
+task on the loaded machine. The ``m30`` miter leaves the latch of the
+operation record's clock gate free in the first step, which only widens the
+states it covers.
+We use lemmas because a miter of the whole db_stream walk without them was
+still undecided after 30 minutes of PDR.
 
 We checked that each miter can fail on planted differences. These are
 deliberate test bugs, applied to the mutant's copy in the build folder and
 never to ``rtl/``. ``make mutant_equiv_<id> MUTANT_EQUIV_PLANT=<patch>``
 applies the patch to that copy, works in ``build/mutant_equiv/planted/`` and
-must fail. CI never sets the variable. The patches for the check of each row
-are kept in ``dv/mutants/equiv/planted/`` and were run on the current miters:
+must fail. CI never sets the variable. The first two patches are kept in
+``dv/mutants/equiv/planted/``, and the other three were scratch copies. All
+five were run on the current miters:
 
-* ``m31_flush_parse_left`` puts the same fault also on the second clear of
-  ``parse_left_q``, the one that every start and stop takes. The lemma failed
-  at step 3 from reset in both builds, after 1 s each.
-* ``m30_start_row`` puts the same fault also on the load of ``row_q`` at a
-  walk start. The lemma failed at step 3 from reset, after 2 s. A 20-step
-  bounded check of the same copy failed the port assertion at step 9.
+============================ ======= ===================================== =============================================
+Patch                        Row     Planted fault                         Result
+============================ ======= ===================================== =============================================
+``m31_flush_parse_left``     ``m31`` The same fault on the second clear of Lemma failed at step 3 from reset in both
+                                     ``parse_left_q``, which every start   builds, after 1 s each
+                                     and stop takes
+``m30_start_row``            ``m30`` The same fault on the load of         Lemma failed at step 3 from reset, after
+                                     ``row_q`` at a walk start             2 s. A 20-step bounded check failed the port
+                                                                           assertion at step 9
+Not kept                     ``m30`` An idle output that shows ``row_q``   Port assertion failed from reset
+Not kept                     ``m30`` A row loaded one short at a walk      Lemma failed at step 3 from reset
+                                     start
+Not kept                     ``m30`` The closed run inverted as it shifts  A 30-step bounded check failed the record's
+                                     into the record                       lemma and the port assertion at step 15
+============================ ======= ===================================== =============================================
 
-These further checks of the refitted ``m30`` miter used scratch copies that
-were not kept:
-
-* An idle output that shows ``row_q``. The port assertion failed from reset.
-* A row loaded one short at a walk start. The lemma failed at step 3 from
-  reset.
-* The closed run inverted as it shifts into the record. A 30-step bounded
-  check failed the record's lemma and the port assertion at step 15, so the
-  record's gated clock does tick in the miter.
-
-Two older ``m31`` checks were not run again on this tree. With headers taken
-while the walk is not live, the clock gate lemmas failed at step 1. With a
-done output that shows the reset value of ``parse_left_q``, the port assertion
-failed from reset.
-
-A copy of the ``m31`` row with its line set to the second clear alone also
-ran through the runner's ``prove_equivalent``, which reported that sby did not
+The last one shows that the record's gated clock does tick in the miter. A
+copy of the ``m31`` row with its line set to the second clear alone also ran
+through the runner's ``prove_equivalent``, which reported that sby did not
 prove it equivalent.
 
 Continuous integration
@@ -934,7 +939,8 @@ initial block is such a function of about 128,000 lines, which took g++ over
 ten minutes at -O1 and 42 s without optimization, at a cost of about a third
 more run time for its seeds. The rest is compiled at -O1.
 
-The script prints the time of each part. Its figures are in the README.
+The script prints the time of each part. Its figures are in the README,
+Measured results.
 
 Coverage
 --------
