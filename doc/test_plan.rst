@@ -276,12 +276,30 @@ Target                               Run
                                      sequences, one of 65,535 residues, with the
                                      spill area sized for them (both strands in
                                      the nucleotide build)
+``top_protein_usecase``              The protein search use case of the
+                                     requirements: a 300-residue query against
+                                     3,000 sequences of 50 to 600 residues in one
+                                     segment, threshold 300
+``top_protein_usecase_traceback``    The same job with its top-64 list traced
 ==================================== ==============================================
 
-Each prints one line that starts with ``throughput`` and gives the build, the
-query, the sequences, ``BUSY``, ``CELLS`` and the figure as a fraction of P. The
-long targets run on the ``first`` seed only, with a time limit of 12 hours,
-and are not part of ``make test``.
+Each throughput target prints one line that starts with ``throughput`` and
+gives the build, the query, the sequences, ``BUSY``, ``CELLS`` and the figure as
+a fraction of P. The long targets run on the ``first`` seed only, with a time
+limit of 12 hours, and are not part of ``make test``.
+
+In the use case job about one sequence in ten holds a copy of the query or of a
+stretch of it, with up to 30% substitutions and a few short gaps, and one in a
+hundred a copy of the whole query that saturates. Random sequences score up to
+about 280 with the job's matrix, so the threshold passes a few hundred hits.
+The test fails unless the model gives 100 to 1,000 hits, a full list and a
+saturated score. The memory has random latency and backpressure on every
+channel, as in the CI tests. The test then checks every hit record once, the
+list records by rank, the completion entry, ``CELLS``, ``SEQS`` and the last
+spill of every sequence against the model. A sequence below the threshold gets no record, so
+its score is checked only up to the spilled row 256, through the spill's best
+record. The traced run also checks the 64 transcripts against the traceback
+model.
 
 The figures below were measured on the strip design as first merged. The CI
 rows are the ``first`` seed of ``top_<build>_throughput_strips``.
@@ -304,6 +322,12 @@ Target                                   Length CELLS / BUSY
 ``top_nucleotide_throughput_full_400``, ``top_nucleotide_throughput_full_1000``
 and ``top_nucleotide_limits`` have not been run to the end yet.
 ``top_protein_limits`` passed with 4,376 checks in 25 minutes.
+On this design ``top_protein_usecase`` passed with 14,277 checks on 278 hits
+(146 of them saturated) in 2,926,225 cycles, 99.8 cell updates per cycle
+against the 100 that three strips of a 300-residue query allow, and took 4
+minutes 32 seconds.
+``top_protein_usecase_traceback`` passed with 16,172 checks in 3,736,201 cycles
+and 5 minutes 6 seconds.
 
 Traceback tests
 ---------------

@@ -131,6 +131,15 @@ endef
 $(foreach b,protein nucleotide,$(eval $(call top_limits_rule,$(b))) \
   $(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_rule,$(b),$(l)))))
 
+# The protein search use case of the requirements, outside CI: a 300-residue
+# query against 3,000 sequences, and the same job with its top-64 list traced
+top_protein_usecase top_protein_usecase_traceback: TEST_TIMEOUT := $(TOP_LONG_TIMEOUT)
+top_protein_usecase: $(BUILD_DIR)/top_protein/Vuv_tb_top
+	@$(call run_sim,protein_usecase_first,$<,$(TOP_SEED),+test=protein_usecase +seed_name=first)
+top_protein_usecase_traceback: $(BUILD_DIR)/top_protein/Vuv_tb_top
+	@$(call run_sim,protein_usecase_traceback_first,$<,$(TOP_SEED),+test=protein_usecase +seed_name=first +usecase_traceback)
+.PHONY: top_protein_usecase top_protein_usecase_traceback
+
 # Reference model against a full-matrix evaluation
 CXX ?= g++
 

@@ -1209,7 +1209,8 @@ function automatic void select_test(string name);
       "address_carry",
       "traceback_many",
       "bus_error_clients",
-      "completion_codes"
+      "completion_codes",
+      "usecase"
   };
   test_base = "";
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
@@ -1254,3 +1255,4 @@ endfunction
 `include "uv_tb_closure_tests.svh"
 `include "uv_tb_review_tests.svh"
 `include "uv_tb_checkpoint_tests.svh"
+`include "uv_tb_usecase_tests.svh"

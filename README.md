@@ -100,6 +100,7 @@ make layout-report-<build> layout-report-<build>-small  # figures of a finished 
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
+make top_protein_usecase[_traceback]  # 300-residue query against 3,000 sequences, the use case of the requirements
 make traceback_cycles   # 1000 x 1000 protein traceback cycle counts, in make test
 make traceback_windows  # bands of many direction windows, reruns against the first run, in make test
 make traceback_longest  # 8,192 x 65,535 pair on the traceback bench (outside CI; LONGEST_ROWS, LONGEST_COLS)
@@ -143,6 +144,7 @@ are for this design unless the line says otherwise.
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in `doc/architecture.rst`, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in `doc/architecture.rst`, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
+| Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | passes | `make netlist-sim-<build>` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
