@@ -235,13 +235,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the pair the bench builds has a run longer than 16,383, which its own check
   of the planted alignment rejects. The bench's construction needs that run
   split.
-- The protein search at the size of the requirements, a 300-residue query
-  against a few thousand sequences, has not been run, because no test of that
-  size has been written. `make top_protein_search` runs three jobs of 200 to
-  300 sequences of up to 400 residues with queries of at most P residues. The
-  full throughput runs (`make top_protein_throughput_full_<length>`) take
-  2,000 sequences, but against a 256-residue (2P) query and with the threshold
-  at 1,023, because they measure `CELLS / BUSY`.
+- The protein search use case runs on one seed only and outside CI
+  (`make top_protein_usecase`). A sequence below the threshold gets no record,
+  so its score is checked only up to row 256 of 300, through the best record
+  in the spill area.
 - The profile loader reads the query as single-beat requests, so a strip
   switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
