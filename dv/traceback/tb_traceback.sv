@@ -2089,7 +2089,16 @@ module tb_traceback
     plan.lens.delete();
   endfunction
 
+  // A run longer than the transcript's length field is planted as runs of
+  // MaxRunLength and then the rest, the way a transcript carries it
+  localparam int MaxRunLength = 16383;
+
   function automatic void add_run(ref planted_t plan, input int op, input int len);
+    while (len > MaxRunLength) begin
+      plan.ops.push_back(op);
+      plan.lens.push_back(MaxRunLength);
+      len -= MaxRunLength;
+    end
     plan.ops.push_back(op);
     plan.lens.push_back(len);
   endfunction

@@ -222,12 +222,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The longest pair (8,192 x 65,535) with a band over most of the matrix has not
   been run to the end (`make traceback_longest`), because it takes about 3 x 10^8
   cycles, hours of simulation here. The largest pair run to the end is
-  2,048 x 16,384: 5,443,819 cycles against the bound scaled to its size,
-  18,779,301, with a correct transcript, in 216 s of simulation. A run of
-  4,096 x 32,768 failed in the testbench before the engine started, because
-  the pair the bench builds has a run longer than 16,383, which its own check
-  of the planted alignment rejects. The bench's construction needs that run
-  split.
+  4,096 x 32,768 (`make traceback_longest LONGEST_ROWS=4096
+  LONGEST_COLS=32768`), which passed in 17,518,889 cycles against the bound
+  scaled to its size, 75,040,034, in 454 s of simulation. Its transcript,
+  which must carry the deletion of 28,672 columns as two runs, rescored to the
+  exact score. The 2,048 x 16,384 pair took 5,443,819 cycles against a bound
+  of 18,779,301.
 - The profile loader reads the query as single-beat requests, so a strip
   switch waits for the slowest of 8 (protein) or 16 (nucleotide) reads.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
