@@ -25,18 +25,22 @@ ELEMENT_AREA_ENV = ELEMENT_RTL=$(ELEMENT_AREA_RTL) ELEMENT_PLATFORM=$(ELEMENT_AR
   ELEMENT_OPERATION_ARGS="$(SYNTH_OPERATIONS_ARGS)" ELEMENT_ABC_AREA=$(if $(ABC_AREA),$(ABC_AREA),0) \
   ELEMENT_PERIOD=$(ELEMENT_AREA_PERIOD) ELEMENT_DEFINES="$(VERILOG_DEFINES)"
 
+# The Liberty files are unpacked into the given folder, which cell_mapping.tcl
+# reads, and ABC gets a private temporary folder for its merged library cache.
+define element_area_unpack
+@mkdir -p $(1)/lib $(1)/tmp
+@for lib in $(ELEMENT_AREA_LIBS); do \
+  gzip -dc $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$$lib.lib.gz > $(1)/lib/$$lib.lib || exit 1; \
+done
+@cp $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$(ELEMENT_AREA_SEQ_LIB).lib $(1)/lib/
+endef
+
 .PHONY: element_area
 
-# The Liberty files are unpacked into the build folder, and ABC gets a
-# private temporary folder for its merged library cache.
 element_area:
 	@test -n "$(FLOW_HOME)" || { echo "element_area: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(ELEMENT_AREA_PERIOD)" || { echo "element_area: no clock period in $(SDC_FILE)"; exit 1; }
-	@mkdir -p $(ELEMENT_AREA_DIR)/lib $(ELEMENT_AREA_DIR)/tmp
-	@for lib in $(ELEMENT_AREA_LIBS); do \
-	  gzip -dc $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$$lib.lib.gz > $(ELEMENT_AREA_DIR)/lib/$$lib.lib || exit 1; \
-	done
-	@cp $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$(ELEMENT_AREA_SEQ_LIB).lib $(ELEMENT_AREA_DIR)/lib/
+	$(call element_area_unpack,$(ELEMENT_AREA_DIR))
 	@for build in BUILD_PROTEIN BUILD_NUCLEOTIDE; do \
 	  rm -rf $(ELEMENT_AREA_DIR)/tmp/*; \
 	  ELEMENT_BUILD=$$build $(ELEMENT_AREA_ENV) TMPDIR=$(abspath $(ELEMENT_AREA_DIR))/tmp \

@@ -11,11 +11,8 @@ engine_timing: $(BUILDS:%=engine_timing-%)
 $(BUILDS:%=engine_timing-%): engine_timing-%:
 	@test -n "$(FLOW_HOME)" || { echo "engine_timing: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(ELEMENT_AREA_PERIOD)" || { echo "engine_timing: no clock period in $(SDC_FILE)"; exit 1; }
-	@rm -rf $(ENGINE_TIMING_DIR)/$* && mkdir -p $(ENGINE_TIMING_DIR)/$*/lib $(ENGINE_TIMING_DIR)/$*/tmp
-	@for lib in $(ELEMENT_AREA_LIBS); do \
-	  gzip -dc $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$$lib.lib.gz > $(ENGINE_TIMING_DIR)/$*/lib/$$lib.lib || exit 1; \
-	done
-	@cp $(ELEMENT_AREA_NLDM)/asap7sc7p5t_$(ELEMENT_AREA_SEQ_LIB).lib $(ENGINE_TIMING_DIR)/$*/lib/
+	@rm -rf $(ENGINE_TIMING_DIR)/$*
+	$(call element_area_unpack,$(ENGINE_TIMING_DIR)/$*)
 	@ENGINE_BUILD=$(BUILD_ENUM_$*) ENGINE_SOURCES="$(call filelist_sources,$*)" ENGINE_INCLUDE=$(COMMON) \
 	  ENGINE_MACRO_LIBS="$(ENGINE_TIMING_MACRO_LIBS)" $(ELEMENT_AREA_ENV) ELEMENT_OUT=$(ENGINE_TIMING_DIR)/$* \
 	  TMPDIR=$(abspath $(ENGINE_TIMING_DIR))/$*/tmp \

@@ -291,8 +291,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   in `doc/design_review.rst`: DR-11 and DR-19, whose share after placement
   comes from the design before the engine's control cuts, and DR-18, whose
   budget for the banded pass is reported and not checked.
-- `syn/engine_timing.tcl` repeats the mapping set-up of
-  `syn/element_area.tcl` and has not been folded into it yet.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
