@@ -138,7 +138,7 @@ are for this design unless the line says otherwise.
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
-| Traceback element chain slack, four elements, slow corner | protein +54.3 ps (+459.2 ps register to register), nucleotide +124.6 ps (+232.2 ps) | at least 0 at 575 MHz | `make element_area` |
+| Traceback element chain slack, four elements, slow corner | protein +206.0 ps (+364.7 ps register to register), nucleotide -28.7 ps on 15 endpoints (+214.0 ps register to register) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,034 cells), with the earlier port budget of a third of the period | every net routed, 0 DRC violations, setup +179.6 ps at the slow corner, hold +2.3 ps at the fast corner and +20.5 ps at the slow one, 65 clock gates with their trees; 1 hour 55 minutes, 9.2 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (35,881 cells) | every net routed, 0 DRC violations, setup +47.0 ps at the slow corner, hold -0.12 ps at the fast corner and +4.8 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks); 2 hours 11 minutes, 10.6 GB peak; on the design at the start of the area work on the engine's control | no violation, no negative slack | `make pnr-protein-small` |
@@ -265,10 +265,15 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   been routed again with the array's own budgets. Its element area, 60.11
   um^2, is above the 60 um^2 target, while the full placed nucleotide build
   gives 55.39 um^2.
-- The traceback element's chain of four keeps +54.3 ps of setup slack with the
-  input and output budget in the protein build (`make element_area`), and the
-  mapping moves it by tens of picoseconds from run to run. Each element has
-  three clock gates, 96 in the chain, timed only with ideal clocks.
+- The nucleotide traceback element's chain of four misses by 28.7 ps on 15
+  endpoints (`make element_area`), with the chain's input and output budget of
+  20% of the period. Every failing path starts at the slot port of the first
+  element, and register to register the chain keeps +214.0 ps. In the engine
+  that slot comes from a register, and `make timing-nucleotide` has no failing
+  endpoint. The chain had +124.6 ps before the last changes to the traceback
+  array and the flow settings, and which change moved it was not traced.
+  Each element has three clock gates, 96 in the chain, timed only with ideal
+  clocks.
 - `make pnr-protein-small` routes cleanly with setup slack at both corners,
   but its hold slack at the fast corner is -0.12 ps, on a path inside the
   array from element 2's code register to element 3's stage code, between two
