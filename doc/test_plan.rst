@@ -1013,17 +1013,11 @@ Covergroup             Bins                                      Sampled on
                        by ARID, write clients by AWID
 ====================== ========================================= ==============================
 
-The flow has run over every test of ``make test`` on the design before the
-cuts of the traceback engine's control and the second area pass on the other
-units, at a load of 15 to 44 on eight cores. The simulators took 49 minutes
-to build with coverage points. ``make coverage -j3`` was stopped after 174 of
-its runs had passed, and the 59 runs still to come (the nucleotide traceback
-tests from ``traceback_errors`` on, ``top_<build>_address_carry``,
-``top_nucleotide_write_order`` and ``top_nucleotide_initial_state``) were run
-with the same ``COVERAGE=1`` targets into the same results folder. All 233
-runs passed. The figures are the report of all their data, made with the
-commands of the make target and the same exclusions. The flow has not run on
-this design, whose engine modules and control units have changed since.
+``make -j4 coverage`` ran to the end on a clean clone of this design in 59
+minutes, beside two layout runs and other simulations. All 233 runs of the
+tests of ``make test`` passed. The testbenches have changed since in two ways
+that no run of ``make test`` takes: the traceback bench splits a planted run
+longer than 16,383, and the top-level bench has the use case test.
 
 Every RTL file is at 90% or more of its lines and of its branch
 arms, and every bin that is not waived is hit. Most files are at 100%, and
@@ -1033,29 +1027,28 @@ these are not:
 Unit                           Lines            Branch arms
 ============================== ================ ================
 ``uv_boundary_refill.sv``      66/67            38/38
-``uv_cmd.sv``                  129/130          68/68
+``uv_cmd.sv``                  131/132          68/68
 ``uv_db_stream_reader.sv``     96/97            58/58
-``uv_hit_filter.sv``           82/83            54/54
-``uv_result_writer.sv``        29/31 (93.5%)    50/52 (96.2%)
-``uv_traceback.sv``            95/99 (96.0%)    80/82 (97.6%)
-``uv_traceback_sweep.sv``      54/55            60/60
-``uv_traceback_walk.sv``       73/74            30/30
+``uv_hit_filter.sv``           87/88            54/54
+``uv_result_writer.sv``        29/31 (93.5%)    48/50 (96.0%)
+``uv_traceback.sv``            87/91 (95.6%)    70/72 (97.2%)
+``uv_traceback_sweep.sv``      59/60            72/72
+``uv_traceback_walk.sv``       68/69            38/38
 ============================== ================ ================
 
 Nine of the 16 points not hit are the default arms of state machines whose
 every state is named. Two are branches of the result writer that would need
 the DMA to take a record's first beat in the cycle it is offered, or to hold
-back its second beat, and no run did either. Four are in the traceback
-engine. Its branch for a best score of 0 after the forward pass cannot be
-reached, because only hits are traced and a hit scores above 0. The other
-three are its stop state while the flush is low, a transcript header that
-must wait for the one before it to be written, and the end of a job that must
-wait for its last header or for the sweep and walk to go idle. The stream
-reader's carry of its first residue address into the upper half of the
-address, which none of the first 174 runs had reached, was hit by one of the
-59 that completed the flow (which one was not traced). ``address_carry`` places the query, the residues of a sequence and
-the result ring across 64 MB boundaries and a spill region across a 256 KB
-one.
+back its second beat, and no run did either. Five are in the traceback
+engine. Its branch for a best score of 0 after the forward pass (two lines)
+cannot be reached, because only hits are traced and a hit scores above 0. The
+other three are its stop state while the flush is low, a transcript header
+that must wait for the one before it to be written, and the end of a job that
+must wait for its last header or for the sweep and walk to go idle.
+``address_carry`` places the query, the residues of a sequence and the result
+ring across 64 MB boundaries and a spill region across a 256 KB one, so the
+stream reader's carry of its first residue address into the upper half of the
+address is hit.
 
 The lines that the DMA files miss are all in the constant functions that size
 and place the landing and staging regions (17 in ``uv_dma_rd.sv``, 7 in

@@ -154,7 +154,7 @@ are for this design unless the line says otherwise.
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows, drawn as 30 across the units with half in control logic and added to since: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
-| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.2% of branch arms, traceback top module 96.0% and 97.6%), every bin that is not waived hit; all 233 runs of the tests of `make test` passed, on the design before the engine's control cuts and the second area pass on the other units | 90% of lines and branches per unit | `make coverage` |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.0% of branch arms, traceback top module 95.6% and 97.2%), every bin that is not waived hit, 16 points not hit and 4 bins waived with their reasons; all 233 runs of the tests of `make test` passed, in one run of 59 minutes at `-j4` | 90% of lines and branches per unit | `make coverage` |
 | CI on 8 cores, clean clone, empty HOME | passed in 40 minutes 51 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two layout runs, two syntheses and other simulations; `make test` with its builds took 37 minutes and the mutants 41, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
@@ -283,13 +283,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   between units, which is an estimate (`syn/constraint.sdc`). The whole
   design at reduced size is about 220,000 cells, too large to route here, so
   the routed reduced builds are the array alone.
-- `make coverage` has run over every test of `make test` only on the design
-  before the cuts of the engine's control and the second area pass on the
-  other units, and in two parts: the make target was stopped after 174 runs on
-  a loaded machine, and its remaining 59 runs were started again with the same
-  targets and merged with its own commands (test plan, Coverage). It has not
-  run on this design. Four bins are waived with their reasons in
-  `dv/coverage/exclusions.tsv`.
+- Four coverage bins are waived with their reasons in
+  `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
+  which the DMA never does, and the query of 8,192 and sequence of 65,535
+  residues, which run only in `make top_<build>_limits`, outside `make test`.
 - The traceback unit bench's memory model still draws its latencies from the
   simulator's shared generator, so a coverage build and a plain build of the
   same seed run the same stimulus with other memory timing.
