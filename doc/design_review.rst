@@ -204,7 +204,7 @@ DR-17 major    Borrowed row: the column code    Array element e selects a stage 
                                                                                  ``make pnr-protein-small`` times
                                                                                  the path after routing, with the
                                                                                  array's port budgets from the full
-                                                                                 netlist (+47.0 ps at the slow
+                                                                                 netlist (+61.3 ps at the slow
                                                                                  corner, on ``tb_sub_o``)
 DR-18 major    Banded pass of a 1000 x 1000     The strip's bottom row stays on  ``make traceback_cycles``, with
                pair: every strip's top row goes chip in a 1R1W buffer of 128     read latency random up to 200
