@@ -566,10 +566,12 @@ switch, one read latency and the checkpoint row. ``make traceback_longest``
 (outside CI) runs a pair from (1, 1) to (8,192, 65,535) against the
 specification's bound of about 3 x 10^8 cycles, or a smaller pair given by
 ``LONGEST_ROWS`` and ``LONGEST_COLS`` against that bound scaled by its area.
-The full pair has not been run to the end, because it takes hours of
-simulation here. The largest pair run to the end, 2,048 x 16,384, took
-5,443,819 cycles against its scaled bound of 18,779,301, with a correct
-transcript.
+On this design the full pair passed with 4,481,785 checks in 69,956,616
+cycles, 294 reruns taking 17,409,372 of them against their bound of
+21,861,616, in 69 minutes of simulation and 3.8 GB. The pair of 4,096 x 32,768
+passed in 17,518,889 cycles against its scaled bound of 75,040,034. A planted
+run longer than 16,383 is built as runs of 16,383 and the rest, as a
+transcript must carry it.
 
 Cover points
 ------------

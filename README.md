@@ -148,7 +148,7 @@ are for this design unless the line says otherwise.
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
-| Traceback of the longest pair, 8,192 x 65,535 | not run to the end. The largest pair run to the end, 4,096 x 32,768, took 17,518,889 cycles against the bound scaled to its size (75,040,034), with a correct transcript, in 454 s of simulation | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` (`LONGEST_ROWS=4096 LONGEST_COLS=32768`) |
+| Traceback of the longest pair, 8,192 x 65,535 (first seed) | passed, both records checked against the model (4,481,785 checks), 69,956,616 cycles from the first sequence read to the last record's B response (294 reruns from checkpoints in 17,409,372 of them), 69 minutes of simulation | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` |
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | one top-level test passes, and every control output is known after reset | `make netlist-sim-<build>` |
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
@@ -226,15 +226,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   widest band leaves 3,662 cycles of the 100,000.
 - The first strip of a rerun waits for a read of its checkpoint slot, up to
   the memory latency, because its top row is nowhere on chip.
-- The longest pair (8,192 x 65,535) with a band over most of the matrix has not
-  been run to the end (`make traceback_longest`), because it takes about 3 x 10^8
-  cycles, hours of simulation here. The largest pair run to the end is
-  4,096 x 32,768 (`make traceback_longest LONGEST_ROWS=4096
-  LONGEST_COLS=32768`), which passed in 17,518,889 cycles against the bound
-  scaled to its size, 75,040,034, in 454 s of simulation. Its transcript,
-  which must carry the deletion of 28,672 columns as two runs, rescored to the
-  exact score. The 2,048 x 16,384 pair took 5,443,819 cycles against a bound
-  of 18,779,301.
+- The longest pair (`make traceback_longest`, 8,192 x 65,535) runs on one
+  seed only and outside CI, because it takes over an hour of simulation.
 - The protein search use case runs on one seed only and outside CI
   (`make top_protein_usecase`). A sequence below the threshold gets no record,
   so its score is checked only up to row 256 of 300, through the best record
