@@ -1591,15 +1591,19 @@ processor, the hit filter and the result writer are over theirs by about 690
 um^2 together. The boundary manager and the profile loader are within their
 budgets. The nucleotide build meets the share with 4,792 um^2 to spare.
 
-Both full builds were placed with ``make place-<build>`` on the design before
-the cuts of the engine's control and the second area pass on the other units,
-with the flow's timing repair turned off. An array element took 128.40 um^2
-(protein) and 55.39 um^2 (nucleotide) after placement, its own cells averaged
-over the array, against targets of 180 and 60 um^2. The array share after
-placement was 55.52% (protein) and 67.32% (nucleotide). The worst setup slack
-was -265.3 ps and -539.4 ps, on long wires from the traceback walk's registers
-and to ``apb_pslverr_o``, which the timing repair has not worked on (see the
-README's known issues).
+Both full builds are placed with ``make place-<build>``, which runs the
+flow's timing repair after placement, and the figures use wires estimated from
+the placement. An array element takes 128.49 um^2 (protein) and 55.40 um^2
+(nucleotide) of its own cells, averaged over the array, against targets of 180
+and 60 um^2. The array share after placement is 59.85% (protein) and 71.29%
+(nucleotide). Placement adds about 770 um^2 of buffers and sized-up cells in
+the protein build, all of it outside the array, so the protein share drops
+from 62.0%. The timing repair takes the worst setup slack from -313.6 to -8.0
+ps (protein) and from -138.8 to -18.4 ps (nucleotide). What still fails is the
+APB read data, the traceback walk's column and run-length registers and, in
+the nucleotide build, two stage registers of traceback elements (see the
+README's known issues). The arrays laid out alone are routed with
+``make pnr-<build>-small`` and meet setup and hold at both corners.
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

@@ -130,9 +130,9 @@ are for this design unless the line says otherwise.
 |---|---|---|---|
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997, 0.999 x P | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
-| Protein element area after placement | 128.40 um^2 (own cells, averaged over the array), on the design before the engine's control cuts and the second area pass on the other units | at most 180 um^2 | `make place-protein` |
-| Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build), on the same earlier design | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 55.52% and nucleotide 67.32%, on the same earlier design (before placement it had 57.7% and 68.8%) | at least 65% | `make place-<build>` |
+| Protein element area after placement | 128.49 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
+| Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
+| Array share of standard-cell area after placement | protein 59.85% (17,417 of 29,101 um^2) and nucleotide 71.29% (29,309 of 41,110 um^2) | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
@@ -142,7 +142,7 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
-| Setup slack after placement, slow corner, timing repair off | protein -265.3 ps, nucleotide -539.4 ps (hold +52.5 ps in both), on the same earlier design | at least 0 | `make place-<build>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
@@ -171,12 +171,12 @@ first sequence read to the B response of the last record.
 | Transcript and ring writes | 33 | 39 | 43 | 33 |
 | Total | 86,423 | 87,376 | 96,338 | 86,873 |
 
-The placed figures come from `make place-<build>` on the design before the
-cuts of the engine's control and the second area pass on the other units,
-with the flow's timing repair turned off (nucleotide 1 hour 20 minutes with the
-floorplan and 3.8 GB peak, protein 26 minutes of placement after a 7-minute
-floorplan and 3.0 GB peak). The element figures come from Yosys
-with the ASAP7 slow-corner Liberty and the mapping settings of `syn/config.mk`,
+The placed figures come from `make place-<build>`, after the flow's timing
+repair that follows placement, with wires estimated from the placement. The
+floorplan and placement took 44 minutes and 2.8 GB at most in the protein
+build and 42 minutes and 3.6 GB in the nucleotide build, and the timing repair
+5 minutes in each. The element figures come from Yosys with the ASAP7
+slow-corner Liberty and the mapping settings of `syn/config.mk`,
 before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
 read latency random up to 200 cycles and count `CELLS / BUSY`. The longest
@@ -200,10 +200,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   but the widest 1000 x 1000 band then takes 100,610 cycles (`make
   traceback_cycles` with `TbDirDepth` at 1,024), above the target. The trade
   is tabled in the architecture document, Traceback engine, Cycles.
-- The array share before placement is 62.0% in the protein build
-  (`make area-protein`, which fails on it) and 72.8% in the nucleotide build
-  (`make area-nucleotide`), against 65% after placement. In the protein build
-  everything outside the array is 10,763 um^2 against 9,458. Besides the
+- The protein array share after placement is 59.85% against 65%
+  (`make place-protein`), and 62.0% before placement (`make area-protein`,
+  which fails on it). The nucleotide build has 71.29% after placement and
+  72.8% before. In the protein build everything outside the array is 10,763
+  um^2 against 9,458 before placement, and placement adds about 770 um^2 of
+  buffers and sized-up cells, most of them outside the array. Besides the
   traceback engine, these units miss their standard-cell budgets (protein and
   nucleotide figures against the budget, in um^2): the database streamer (990
   against 950 in the protein build; 1,102 meets 1,200 in the nucleotide
@@ -217,9 +219,16 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   synchronously would save about 130 um^2 in the registers, command processor,
   DMA and hit filter, but would break the rule of asynchronous reset, so it
   was not done.
-- Timing is met only before placement, with ideal clocks and no wire load
-  (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). Only
-  reduced arrays have been routed.
+- The full builds miss setup after placement, with wires estimated from the
+  placement and after the flow's timing repair: protein -8.0 ps on 8
+  endpoints and nucleotide -18.4 ps on 6 (`make place-<build>`). The worst
+  endpoints are the APB read data (`apb_prdata_o`), which is combinational from
+  the APB inputs and crosses the die within its 60% of the period, the
+  traceback walk's column and run-length registers, and two stage registers of
+  the nucleotide traceback elements. Before placement every path passes
+  (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
+  builds are not routed. Only the reduced arrays are, and they meet timing at
+  both corners.
 - The banded pass with its reruns takes 20,835 cycles for the long-gap
   1000 x 1000 pair and 22,001 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
@@ -240,19 +249,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The stream readers read the reverse strand in one-beat bursts, six in
   flight, which keeps 192 residues in flight per stream. No throughput test
   runs the reverse strand.
-- The full builds have been placed only on the design before the cuts of the
-  engine's control and the second area pass on the other units, and with the
-  flow's timing repair turned off (`SETUP_SLACK_MARGIN`), so their setup slack
-  after placement (protein -265.3 ps, nucleotide -539.4 ps from
-  `make place-<build>`, worst paths in the traceback walk's registers and on
-  `apb_pslverr_o`) is not a sign-off figure.
-  The protein array share after placement is 55.52% against 65% on that
-  design (`make place-protein`), and this design's engine is about 2,000 um^2
-  smaller. The nucleotide build is placed at density 0.50, because at 0.60
-  the routability rounds of global placement never brought the congestion
-  under their target (the reason is in `syn/config.mk`). At 0.50 the first
-  check measured 1.009 against 1.01, a thin margin. The full protein build
-  needs a macro halo of 4 um for its power grid.
+- The nucleotide build is placed at density 0.50, because at 0.60 the
+  routability rounds of global placement never brought the congestion under
+  their target (the reason is in `syn/config.mk`). At 0.50 the first check
+  measured 1.009 against 1.01, a thin margin. The full protein build needs a
+  macro halo of 4 um for its power grid.
 - The nucleotide traceback element's chain of four misses by 28.7 ps on 15
   endpoints (`make element_area`), with the chain's input and output budget of
   20% of the period. Every failing path starts at the slot port of the first
@@ -289,9 +290,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   rows (`m25`, `m29`, `m33` and `m34`) change a class header of their model
   and so compile the whole model again.
 - The review table marks three rows as checked in part, each with its reason,
-  in the design review: DR-11 and DR-19, whose share after placement
-  comes from the design before the engine's control cuts, and DR-18, whose
-  budget for the banded pass is reported and not checked.
+  in the design review: DR-11 and DR-19, whose protein share after placement
+  misses 65%, and DR-18, whose budget for the banded pass is reported and not
+  checked.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
