@@ -1596,9 +1596,9 @@ flow's timing repair after placement, and the figures use wires estimated from
 the placement. An array element takes 128.49 um^2 (protein) and 55.40 um^2
 (nucleotide) of its own cells, averaged over the array, against targets of 180
 and 60 um^2. The array share after placement is 59.85% (protein) and 71.29%
-(nucleotide). Placement adds about 770 um^2 of buffers and sized-up cells in
-the protein build, all of it outside the array, so the protein share drops
-from 62.0%. The timing repair takes the worst setup slack from -313.6 to -8.0
+(nucleotide). In the protein build placement grows everything outside the
+array by about 920 um^2 of buffers and sized-up cells, so the share drops from
+62.0%. The timing repair takes the worst setup slack from -313.6 to -8.0
 ps (protein) and from -138.8 to -18.4 ps (nucleotide). What still fails is the
 APB read data, the traceback walk's column and run-length registers and, in
 the nucleotide build, two stage registers of traceback elements (see the

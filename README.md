@@ -204,8 +204,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   (`make place-protein`), and 62.0% before placement (`make area-protein`,
   which fails on it). The nucleotide build has 71.29% after placement and
   72.8% before. In the protein build everything outside the array is 10,763
-  um^2 against 9,458 before placement, and placement adds about 770 um^2 of
-  buffers and sized-up cells, most of them outside the array. Besides the
+  um^2 against 9,458 before placement, and placement grows it by about 920
+  um^2 of buffers and sized-up cells. Besides the
   traceback engine, these units miss their standard-cell budgets (protein and
   nucleotide figures against the budget, in um^2): the database streamer (990
   against 950 in the protein build; 1,102 meets 1,200 in the nucleotide
