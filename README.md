@@ -96,13 +96,13 @@ make element_area       # area and timing of one array and one traceback element
 make engine_timing      # area and timing of the traceback engine alone per build (outside CI)
 make synth              # OpenROAD flow synthesis of both builds (outside CI)
 make timing area        # slow-corner timing and unit areas of the synthesized netlists
-make place-<build>      # full-size floorplan, macro placement and placement (outside CI)
+make place-<build>      # full-size floorplan, macro placement, placement and timing repair (outside CI)
 make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both corners (outside CI)
 make layout-report-<build> layout-report-<build>-small  # figures of a finished layout run
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
-make top_protein_usecase[_traceback]  # 300-residue query against 3,000 sequences, the use case of the requirements
+make top_protein_usecase[_traceback]  # 300-residue query against 3,000 sequences (outside CI)
 make traceback_cycles   # 1000 x 1000 protein traceback cycle counts, in make test
 make traceback_windows  # bands of many direction windows, reruns against the first run, in make test
 make traceback_longest  # 8,192 x 65,535 pair on the traceback bench (outside CI; LONGEST_ROWS, LONGEST_COLS)
