@@ -155,7 +155,7 @@ are for this design unless the line says otherwise.
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 34 rows, drawn as 30 across the units with half in control logic and added to since: 32 killed, m30 and m31 proved equivalent by sby miters, none waived, on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.0% of branch arms, traceback top module 95.6% and 97.2%), every bin that is not waived hit, 16 points not hit and 4 bins waived with their reasons; all 233 runs of the tests of `make test` passed, in one run of 59 minutes at `-j4` | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 40 minutes 51 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) on a machine shared with two layout runs, two syntheses and other simulations; `make test` with its builds took 37 minutes and the mutants 41, ending last | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 35 minutes 35 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) while a full-size placement shared the machine for its first half; `make test` with its builds took 33 minutes and the mutants 36, ending last. The CI run of the previous landing, on the same RTL, passed in 28 minutes 14 seconds | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -284,11 +284,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   data.
 - Mutants m30 and m31 survive every test and are proved equivalent by sby
   miters (test plan, Equivalence proofs).
-- `.ci/run` took 40 minutes 51 seconds on 8 cores against the aim of 30
-  minutes, on a machine shared with layout runs, syntheses and simulations,
-  and it has not been timed on a quiet machine. The mutants end last. Four
-  rows (`m25`, `m29`, `m33` and `m34`) change a class header of their model
-  and so compile the whole model again.
+- `.ci/run` took 28 minutes 14 seconds in the CI run of the previous
+  landing, on the same RTL, but 35 minutes 35 seconds beside a full-size
+  placement, against the aim of 30 minutes. The mutants end last. Four rows (`m25`, `m29`, `m33` and `m34`) change a class header of
+  their model and so compile the whole model again.
 - The review table marks three rows as checked in part, each with its reason,
   in the design review: DR-11 and DR-19, whose protein share after placement
   misses 65%, and DR-18, whose budget for the banded pass is reported and not
