@@ -151,17 +151,23 @@ task automatic run_traced_job(uv_job job, int q, int unsigned timeout = 4_000_00
   check(head == sq_tail[q], $sformatf("%s: SQ_HEAD %0d, expected %0d", job.name, head, sq_tail[q]));
 endtask
 
-// Query copies with substitutions and a few short gaps, for high and saturated scores
-function automatic uv_sequence gapped_copy(uv_job job, int lead, int trail, int change_pct);
-  byte unsigned residues[$];
-  for (int k = 0; k < lead; k++) residues.push_back(job.random_residue());
-  foreach (job.query[k]) begin
+// Query residues from..from+count-1 with substitutions and a few short gaps
+function automatic void push_gapped_stretch(uv_job job, ref byte unsigned residues[$],
+                                            input int from, input int count, input int change_pct);
+  for (int k = from; k < from + count; k++) begin
     if ($urandom_range(99) < 2) begin
       if ($urandom_range(1)) continue;
       for (int g = rand_range(1, 4); g > 0; g--) residues.push_back(job.random_residue());
     end
     residues.push_back($urandom_range(99) < change_pct ? job.random_residue() : job.query[k]);
   end
+endfunction
+
+// Query copies with substitutions and a few short gaps, for high and saturated scores
+function automatic uv_sequence gapped_copy(uv_job job, int lead, int trail, int change_pct);
+  byte unsigned residues[$];
+  for (int k = 0; k < lead; k++) residues.push_back(job.random_residue());
+  push_gapped_stretch(job, residues, 0, job.query.size(), change_pct);
   for (int k = 0; k < trail; k++) residues.push_back(job.random_residue());
   return job.add_sequence(residues);
 endfunction

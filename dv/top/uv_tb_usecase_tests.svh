@@ -10,13 +10,7 @@ function automatic uv_sequence near_copy(uv_job job, int len, int from, int coun
   byte unsigned residues[$];
   int lead = rand_range(0, len - count);
   for (int k = 0; k < lead; k++) residues.push_back(job.random_residue());
-  for (int k = from; k < from + count; k++) begin
-    if ($urandom_range(99) < 2) begin
-      if ($urandom_range(1)) continue;
-      for (int g = rand_range(1, 4); g > 0; g--) residues.push_back(job.random_residue());
-    end
-    residues.push_back($urandom_range(99) < change_pct ? job.random_residue() : job.query[k]);
-  end
+  push_gapped_stretch(job, residues, from, count, change_pct);
   while (residues.size() < len) residues.push_back(job.random_residue());
   return job.add_sequence(residues);
 endfunction
