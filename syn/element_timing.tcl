@@ -17,6 +17,17 @@ create_clock -name core_clk -period $period [get_ports clk_i]
 set io_delay [expr {$period * 0.2}]
 set_input_delay $io_delay -clock core_clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay $io_delay -clock core_clk [all_outputs]
+
+# The traceback chain's slot comes straight from the sweep's chain registers
+# (chain_q) with no logic before element 0, so the slot port takes 110 ps in
+# place of the 20% budget. That is the latest arrival at a load of those
+# registers in the nucleotide engine netlist of make engine_timing before
+# placement (105.9 ps, clock to output and fan-out), rounded up. The 20%
+# budget put the slot's code about 240 ps later than the engine has it.
+set slot_delay 110
+if {$top eq "uv_traceback_array"} {
+  set_input_delay $slot_delay -clock core_clk [get_ports slot_i*]
+}
 set_false_path -from [get_ports rst_ni]
 sta::set_recovery_removal_checks_enabled 0
 
