@@ -118,6 +118,7 @@ help:
 	@echo "    engine_timing[-<build>],"
 	@echo "    place-<build>, pnr-<build>-small, layout-report-<build>[-small], netlist-sim-<build>,"
 	@echo "    netlist-bench-<build>, top_<build>_limits, top_<build>_throughput_full_<length>,"
+	@echo "    top_nucleotide_throughput_both_full_<length>,"
 	@echo "    top_protein_usecase[_traceback], traceback_longest"
 	@echo "  lint-<build>, elab-<build> for one build of: $(BUILDS)"
 	@echo "  tests: $(strip $(ALL_TESTS))"

@@ -202,6 +202,7 @@ Test                  Builds      Covers
                                   and both strands, and ``SPILL_OVERFLOW`` for a spill area that
                                   is too small
 ``throughput_strips`` both        The throughput target on fewer sequences, see Throughput
+``throughput_both``   nucleotide  The throughput target with both strands scored, see Throughput
 ``strips``            both        Queries of P, P + 1, 2P, 2P + 1 and 3P + 5 residues against 16
                                   or 17 (nucleotide 8 or 9) sequences of 1 to 3,000 residues
                                   with copies of the query, every channel under random latency,
@@ -264,24 +265,35 @@ a 2P-residue query against 2,000 sequences of one length, at lengths 100, 400
 and 1,000, with read latency random up to 200 cycles. The memory reorders
 between IDs but holds no channel back in these runs. ``throughput_strips`` in
 CI checks the target on 20,000 (nucleotide 36,000) database residues per
-length, so fewer sequences, and the full size runs outside CI:
+length, so fewer sequences, and the full size runs outside CI.
 
-==================================== ==============================================
-Target                               Run
-==================================== ==============================================
-``top_<build>_throughput_full_100``  2,000 sequences of length 100
-``top_<build>_throughput_full_400``  2,000 sequences of length 400
-``top_<build>_throughput_full_1000`` 2,000 sequences of length 1,000
-``top_<build>_limits``               A query of 8,192 residues against five
-                                     sequences, one of 65,535 residues, with the
-                                     spill area sized for them (both strands in
-                                     the nucleotide build)
-``top_protein_usecase``              The protein search use case of the
-                                     requirements: a 300-residue query against
-                                     3,000 sequences of 50 to 600 residues in one
-                                     segment, threshold 300
-``top_protein_usecase_traceback``    The same job with its top-64 list traced
-==================================== ==============================================
+``throughput_both`` runs the same jobs in the nucleotide build with both strands
+scored, and the figure is ``CELLS / BUSY`` over both strands. The reduced runs
+take 18,000 residues per length, so the array sees as many residues as in
+``throughput_strips``. One sequence in eight holds a copy of four fifths of its
+length from the query, every other copy reverse complemented, and the threshold
+is the copy's length. The test fails unless the model gives a hit on each
+strand, and every record is checked against the model with its strand.
+``SEQS`` must be twice the number of sequences.
+
+============================================= ==============================================
+Target                                        Run
+============================================= ==============================================
+``top_<build>_throughput_full_100``           2,000 sequences of length 100
+``top_<build>_throughput_full_400``           2,000 sequences of length 400
+``top_<build>_throughput_full_1000``          2,000 sequences of length 1,000
+``top_nucleotide_throughput_both_full_<n>``   The same on both strands, for length n of
+                                              100, 400 and 1,000
+``top_<build>_limits``                        A query of 8,192 residues against five
+                                              sequences, one of 65,535 residues, with the
+                                              spill area sized for them (both strands in
+                                              the nucleotide build)
+``top_protein_usecase``                       The protein search use case of the
+                                              requirements: a 300-residue query against
+                                              3,000 sequences of 50 to 600 residues in one
+                                              segment, threshold 300
+``top_protein_usecase_traceback``             The same job with its top-64 list traced
+============================================= ==============================================
 
 Each throughput target prints one line that starts with ``throughput`` and
 gives the build, the query, the sequences, ``BUSY``, ``CELLS`` and the figure as
@@ -314,6 +326,17 @@ Target                                Length Protein           Nucleotide
 ``top_<build>_throughput_full_400``   400    127.8 (0.998 x P) 510.4 (0.997 x P)
 ``top_<build>_throughput_full_1000``  1,000  127.9 (0.999 x P) 511.3 (0.999 x P)
 ===================================== ====== ================= =================
+
+The nucleotide build with both strands scored gave these figures on the
+``first`` seed:
+
+========================================== ====== =================
+Target                                     Length Nucleotide
+========================================== ====== =================
+``top_nucleotide_throughput_both``         100    478.0 (0.934 x P)
+\                                          400    480.4 (0.938 x P)
+\                                          1,000  480.6 (0.939 x P)
+========================================== ====== =================
 
 Both ``top_<build>_limits`` runs pass:
 

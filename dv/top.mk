@@ -34,7 +34,8 @@ SIMULATORS := $(BUILD_DIR)/top_nucleotide/Vuv_tb_top $(BUILD_DIR)/top_protein/Vu
 TOP_TESTS_protein := search corners long_then_short invariants errors abort queues reset throughput \
   long_query throughput_strips strips strips_errors bus_error_clients completion_codes
 TOP_TESTS_nucleotide := search corners short_run long_then_short invariants errors abort queues reset \
-  throughput long_query throughput_strips strips strips_errors bus_error_clients completion_codes
+  throughput long_query throughput_strips throughput_both strips strips_errors bus_error_clients \
+  completion_codes
 
 # Tests that fail on their merits and are left out of make test
 TOP_KNOWN_FAIL_protein :=
@@ -100,7 +101,8 @@ TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 # of the protein run of the same test (traceback_hits 339 s against 31 s), and
 # the reversed test list already puts every other nucleotide test ahead of the
 # protein ones.
-TOP_SLOW_TESTS := traceback_hits traceback_many traceback_then_search throughput_strips strips bus_error_clients \
+TOP_SLOW_TESTS := traceback_hits traceback_many traceback_then_search throughput_strips throughput_both strips \
+  bus_error_clients \
   traceback_abort_search traceback_bus_error traceback_list
 TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \
   $(TOP_INIT_SEEDS:%=top_nucleotide_initial_state.%)
@@ -130,6 +132,17 @@ endef
 
 $(foreach b,protein nucleotide,$(eval $(call top_limits_rule,$(b))) \
   $(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_rule,$(b),$(l)))))
+
+# The same on both strands, nucleotide only
+define top_throughput_both_rule
+top_nucleotide_throughput_both_full_$(1): TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_nucleotide_throughput_both_full_$(1): $$(BUILD_DIR)/top_nucleotide/Vuv_tb_top
+	@$$(call run_sim,nucleotide_throughput_both_full_$(1)_first,$$<,$$(TOP_SEED),+test=nucleotide_throughput_both +seed_name=first +throughput_length=$(1) +throughput_count=2000)
+	@grep '^throughput ' $$(RESULTS)/$$@/nucleotide_throughput_both_full_$(1)_first.log
+.PHONY: top_nucleotide_throughput_both_full_$(1)
+endef
+
+$(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_both_rule,$(l))))
 
 # The protein search use case of the requirements, outside CI: a 300-residue
 # query against 3,000 sequences, and the same job with its top-64 list traced

@@ -596,15 +596,18 @@ endtask
 
 // Efficiency of a query of two strips against sequences of one length. CI runs
 // fewer sequences than the full runs, which set +throughput_count.
-task automatic test_throughput_strips();
+task automatic run_throughput(bit both_strands);
   uv_job job;
   longint unsigned busy;
   longint unsigned cells;
+  longint unsigned cells_expected;
   int lengths[$];
   int length;
   int count;
+  int strands = both_strands ? 2 : 1;
   bit full = $value$plusargs("throughput_count=%d", count);
   string build_name = "protein";
+  string strand_name = both_strands ? ", both strands" : "";
   if (Nucleotide) build_name = "nucleotide";
   if ($value$plusargs("throughput_length=%d", length)) lengths.push_back(length);
   else lengths = '{100, 400, 1000};
@@ -612,25 +615,41 @@ task automatic test_throughput_strips();
   test_start();
   mem_configure(200, 40, 1'b0);
   foreach (lengths[k]) begin
-    int seqs = full ? count : (Nucleotide ? 36_000 : 20_000) / lengths[k];
+    // The reduced runs keep the residues entering the array per length the same on both strands
+    int seqs = full ? count : (Nucleotide ? 36_000 : 20_000) / strands / lengths[k];
     real rate;
     longint unsigned advances;
     logic [31:0] stall_in;
     logic [31:0] stall_out;
-    job = new_job($sformatf("two strips, length %0d", lengths[k]));
+    logic [31:0] results;
+    job = new_job($sformatf("two strips%s, length %0d", strand_name, lengths[k]));
     if (!Nucleotide) job.blosum_like_matrix();
+    job.rev = both_strands;
     job.random_query(2 * Pes);
     job.threshold = 1023;
-    for (int s = 0; s < seqs; s++) void'(job.add_random_sequence(lengths[k]));
+    for (int s = 0; s < seqs; s++) begin
+      // Every seqs / 8-th sequence holds a stretch of the query, every other one reversed
+      if (both_strands && s % ((seqs + 7) / 8) == 0) begin
+        int copy_len = lengths[k] * 4 / 5;
+        int lead = rand_range(0, lengths[k] - copy_len);
+        uv_sequence seq = job.add_query_copy(
+            lead, rand_range(0, job.qlen - copy_len), copy_len, lengths[k] - copy_len - lead);
+        if (s % (2 * ((seqs + 7) / 8)) != 0) reverse_complement(seq);
+        job.threshold = copy_len;
+      end else void'(job.add_random_sequence(lengths[k]));
+    end
+
     prepare(job, 1);
+    if (both_strands) check_strand_hits(job);
     set_spill(spill_fit(job));
     reg_write(RegPerfCtrl, 32'h1);
-    run_job(job, 0, CodeOk, 1'b0, -1, 8 * seqs * lengths[k] + 200_000);
+    run_job(job, 0, CodeOk, 1'b0, -1, strands * 8 * seqs * lengths[k] + 200_000);
     read_counter64(RegPerfBusy, busy);
     read_counter64(RegPerfCells, cells);
     read_counter64(RegPerfAdv, advances);
     reg_read(RegPerfStallIn, stall_in);
     reg_read(RegPerfStallOut, stall_out);
+    reg_read(RegPerfSeqs, results);
     // A cycle of a pass advances, waits for input or waits for room, never two
     check(advances + stall_in + stall_out <= busy, $sformatf(
           "%s: ADV %0d + STALL_IN %0d + STALL_OUT %0d above BUSY %0d",
@@ -640,15 +659,36 @@ task automatic test_throughput_strips();
           stall_out,
           busy
           ));
-    check(cells == longint'(seqs) * lengths[k] * 2 * Pes, $sformatf(
-          "%s: CELLS %0d, expected %0d", job.name, cells, longint'(seqs) * lengths[k] * 2 * Pes));
+    cells_expected = longint'(strands) * seqs * lengths[k] * 2 * Pes;
+    check(cells == cells_expected, $sformatf(
+          "%s: CELLS %0d, expected %0d", job.name, cells, cells_expected));
+    check(results == strands * seqs, $sformatf(
+          "%s: SEQS %0d, expected %0d", job.name, results, strands * seqs));
     rate = busy ? real'(cells) / real'(busy) : 0.0;
     $display(
-        "throughput %s: query %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle, %0.3f x P (target 0.92 x P)",
-        build_name, job.qlen, seqs, lengths[k], busy, cells, rate, rate / Pes);
+        "throughput %s%s: query %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.1f cell updates per cycle, %0.3f x P (target 0.92 x P)",
+        build_name, strand_name, job.qlen, seqs, lengths[k], busy, cells, rate, rate / Pes);
     check(rate >= 0.92 * Pes, $sformatf(
           "%s: %0.1f cell updates per cycle, below 0.92 x %0d", job.name, rate, Pes));
   end
+endtask
+
+// The stimulus of a both-strand run must give hits on each strand
+function automatic void check_strand_hits(uv_job job);
+  int hits[2] = '{0, 0};
+  for (int k = 0; k < uv_model_num_results(job.model); k++)
+    if (job.result_is_hit(k)) hits[job.result_field(k, "strand")]++;
+  note($sformatf("%s: %0d forward and %0d reverse hits", job.name, hits[0], hits[1]));
+  check(hits[0] > 0 && hits[1] > 0, $sformatf("%s: no hit on one strand", job.name));
+endfunction
+
+task automatic test_throughput_strips();
+  run_throughput(1'b0);
+endtask
+
+task automatic test_throughput_both();
+  check(Nucleotide, "throughput_both: the protein build scores the forward strand only");
+  if (Nucleotide) run_throughput(1'b1);
 endtask
 
 // The longest query against the longest sequence, outside CI

@@ -1202,6 +1202,7 @@ function automatic void select_test(string name);
       "long_then_short",
       "long_query",
       "throughput_strips",
+      "throughput_both",
       "strips",
       "strips_errors",
       "limits",
@@ -1245,6 +1246,7 @@ endfunction
 `UV_TB_TEST(long_then_short)
 `UV_TB_TEST(long_query)
 `UV_TB_TEST(throughput_strips)
+`UV_TB_TEST(throughput_both)
 `UV_TB_TEST(strips)
 `UV_TB_TEST(strips_errors)
 `UV_TB_TEST(limits)

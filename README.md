@@ -101,6 +101,7 @@ make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both c
 make layout-report-<build> layout-report-<build>-small  # figures of a finished layout run
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
+make top_nucleotide_throughput_both_full_<100|400|1000>  # the same with both strands scored
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
 make top_protein_usecase[_traceback]  # 300-residue query against 3,000 sequences (outside CI)
 make traceback_cycles   # 1000 x 1000 protein traceback cycle counts, in make test
@@ -130,6 +131,7 @@ are for this design unless the line says otherwise.
 |---|---|---|---|
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997, 0.999 x P | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
+| Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.934, 0.938, 0.939 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Protein element area after placement | 128.49 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.85% (17,417 of 29,101 um^2) and nucleotide 71.29% (29,309 of 41,110 um^2) | at least 65% | `make place-<build>` |
@@ -247,8 +249,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   (in the boundary manager's result FIFO) instead of 8, and bursts of very
   short sequences stall the array sooner.
 - The stream readers read the reverse strand in one-beat bursts, six in
-  flight, which keeps 192 residues in flight per stream. No throughput test
-  runs the reverse strand.
+  flight, which keeps 192 residues in flight per stream. With read latency
+  random up to 200 cycles this still meets the throughput target on both
+  strands (`make top_nucleotide_throughput_both`).
 - The nucleotide build is placed at density 0.50, because at 0.60 the
   routability rounds of global placement never brought the congestion under
   their target (the reason is in `syn/config.mk`). At 0.50 the first check
