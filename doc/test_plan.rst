@@ -328,15 +328,17 @@ Target                                Length Protein           Nucleotide
 ===================================== ====== ================= =================
 
 The nucleotide build with both strands scored gave these figures on the
-``first`` seed:
+``first`` seed. The full runs at lengths 400 and 1,000 were not run on this
+design.
 
-========================================== ====== =================
-Target                                     Length Nucleotide
-========================================== ====== =================
-``top_nucleotide_throughput_both``         100    478.0 (0.934 x P)
-\                                          400    480.4 (0.938 x P)
-\                                          1,000  480.6 (0.939 x P)
-========================================== ====== =================
+=========================================== ====== =================
+Target                                      Length Nucleotide
+=========================================== ====== =================
+``top_nucleotide_throughput_both``          100    478.0 (0.934 x P)
+\                                           400    480.4 (0.938 x P)
+\                                           1,000  480.6 (0.939 x P)
+``top_nucleotide_throughput_both_full_100`` 100    508.7 (0.994 x P)
+=========================================== ====== =================
 
 Both ``top_<build>_limits`` runs pass:
 
