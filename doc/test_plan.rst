@@ -328,8 +328,7 @@ Target                                Length Protein           Nucleotide
 ===================================== ====== ================= =================
 
 The nucleotide build with both strands scored gave these figures on the
-``first`` seed. The full runs at lengths 400 and 1,000 were not run on this
-design.
+``first`` seed. The full run at length 1,000 was not run on this design.
 
 =========================================== ====== =================
 Target                                      Length Nucleotide
@@ -338,6 +337,7 @@ Target                                      Length Nucleotide
 \                                           400    480.4 (0.938 x P)
 \                                           1,000  480.6 (0.939 x P)
 ``top_nucleotide_throughput_both_full_100`` 100    508.7 (0.994 x P)
+``top_nucleotide_throughput_both_full_400`` 400    511.2 (0.998 x P)
 =========================================== ====== =================
 
 Both ``top_<build>_limits`` runs pass:
