@@ -1088,24 +1088,22 @@ Valid, cell, direction bits            9       9
 Total                                  165     159
 ====================================== ======= ==========
 
-``make element_area`` gives the figures below. The worst setup slack of the
-chain of four includes its input and output budget of 20% of the period, and
-its path starts at the slot port of the first element. In the protein build it
-runs from the slot's F through the F extension and its compare into step two,
-and in the nucleotide build from the slot's residue code through the score
-select, the diagonal add and its compares. That path misses by 28.7 ps in the
-nucleotide build, on 15 endpoints. In the engine the slot of element 0 comes
-from a register (``chain_q`` of the sweep), and ``make timing-nucleotide`` has no failing endpoint in the
-traceback elements. Register to register, the worst path is the E loop of
-step two in the protein build. In the nucleotide build it is the score select
-from the code on the link, the diagonal add and its compares.
+``make element_area`` gives the figures below. The chain of four has an input
+and output budget of 20% of the period, except on the slot port of the first
+element. In the engine that slot comes straight from the sweep's chain
+registers (``chain_q``), whose latest arrival at a load is 105.9 ps in the
+engine netlist of ``make engine_timing-nucleotide``, so the harness budgets the
+slot port at 110 ps. Register to register, the worst path is the E loop of step
+two in the protein build. In the nucleotide build it is the score select from
+the code on the link, the diagonal add and its compares, and the worst path
+from the slot port follows the same cells.
 
 =============================== ============ ============
 Traceback element               Protein      Nucleotide
 =============================== ============ ============
 Area before placement           99.70 um^2   102.10 um^2
 Flops                           165          159
-Worst setup slack               206.0 ps     -28.7 ps
+Worst setup slack               364.7 ps     209.1 ps
 Worst setup slack, register to  364.7 ps     214.0 ps
 register
 =============================== ============ ============
