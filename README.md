@@ -262,6 +262,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   path (slot code, score select, diagonal add and compares), which is among the
   failing endpoints after placement. Registering the nucleotide score one
   advance earlier, as the protein build does, was not done.
+- Each traceback element has three clock gates, 96 in a chain of four, timed
+  only with ideal clocks.
 - The routed reduced builds are the array alone, because the whole design at
   reduced size is about 220,000 cells, too large to route here. The array
   laid out alone takes port budgets measured on the full netlists before
