@@ -44,6 +44,7 @@ module uv_traceback_walk
   localparam int unsigned Drain = 2 * TbPes + TbFeedStages;
   localparam int unsigned SlotW = $clog2(TbOpsPerRecord + 1);
   localparam int unsigned RunsW = $clog2(QueryLenMax + (1 << SeqLenW));
+  localparam logic [TbWordW-1:0] EntryOffset = TbWordW'(1 + TbFeedStages - int'(Drain));
 
   typedef enum logic [3:0] {
     StIdle,
@@ -74,6 +75,7 @@ module uv_traceback_walk
   logic         [  TbWordW-1:0] word_base_q;
   logic         [QueryLenW-1:0] row_q;
   logic         [     ColW-1:0] col_q;
+  logic         [ TbPeIdxW-1:0] pe_q;
   logic         [  TbWordW-1:0] win_lo_q;
 
   // Run being built and the record being filled
@@ -85,12 +87,17 @@ module uv_traceback_walk
   logic         [    SlotW-1:0] count_q;
   logic                         send_q;
 
-  logic         [ TbPeIdxW-1:0] pe;
   logic         [QueryLenW-1:0] base_row;
   uv_tb_strip_t                 geometry;
   logic         [  TbWordW-1:0] word;
   logic         [  TbWordW-1:0] word_q;
-  logic         [  TbWordW-1:0] step_back;
+  logic         [  TbWordW-1:0] next_word;
+
+  // Compares made in StRead for the step that follows
+  logic                         corner_q;
+  logic                         top_q;
+  logic                         run_full_q;
+
   logic                         outside;
   logic         [  TbWordW-1:0] window_lo;
   uv_tb_dir_t                   dir;
@@ -98,7 +105,9 @@ module uv_traceback_walk
   cell_state_e                  next_cell;
   logic         [QueryLenW-1:0] next_row;
   logic         [     ColW-1:0] next_col;
+  logic                         row_moves;
   logic                         finish;
+  logic                         strip_up;
   logic                         close_run;
   logic                         step_wait;
   uv_tb_run_t                   closed;
@@ -107,14 +116,12 @@ module uv_traceback_walk
   uv_tb_run_t                   shift_in;
   uv_ops_rec_t                  record;
 
-  // Strips start on multiples of 32 rows, so the element is the low bits of the row above
-  assign pe = TbPeIdxW'(row_q - 1'b1);
   assign base_row = QueryLenW'({strip_q, TbPeIdxW'(0)});
   assign geometry = tb_strip(pass_i, strip_q);
-  assign word = word_base_q + TbWordW'(col_q - first_col_q) + (TbWordW'(pe) << 1) +
+  assign word = word_base_q + TbWordW'(col_q - first_col_q) + (TbWordW'(pe_q) << 1) +
       TbWordW'(2 + TbFeedStages);
   assign outside = (word_q < win_lo_q);
-  assign dir = dir_data_i[pe];
+  assign dir = dir_data_i[pe_q];
 
   // Aligned window that holds the word
   assign window_lo = {word_q[TbWordW-1:DirAddrW], DirAddrW'(0)};
@@ -136,20 +143,22 @@ module uv_traceback_walk
     end
   end
 
-  assign finish = (op == OP_MATCH) && (row_q == QueryLenW'(1)) && (col_q == ColW'(1));
+  assign row_moves = (op != OP_DELETE);
+  assign finish = (op == OP_MATCH) && corner_q;
+  assign strip_up = row_moves && top_q;
 
-  // Inside a strip a column back is one word and a row up two, so the next
-  // word is known without the address adders
+  // Inside a strip a column back is one word and a row up two. The three
+  // differences are formed ahead of the operation, which only picks one.
   always_comb begin
     unique case (op)
-      OP_DELETE: step_back = TbWordW'(1);
-      OP_INSERT: step_back = TbWordW'(2);
-      default:   step_back = TbWordW'(3);
+      OP_DELETE: next_word = word_q - TbWordW'(1);
+      OP_INSERT: next_word = word_q - TbWordW'(2);
+      default:   next_word = word_q - TbWordW'(3);
     endcase
   end
 
   // A run closes when the operation changes or the run is full
-  assign close_run = run_open_q && ((op != run_op_q) || (run_len_q == TbRunMax));
+  assign close_run = run_open_q && ((op != run_op_q) || run_full_q);
   assign closed = '{op: run_op_q, run: run_len_q};
 
   // A closing run waits while the full record is on offer
@@ -166,6 +175,7 @@ module uv_traceback_walk
       strip_q    <= '0;
       row_q      <= '0;
       col_q      <= '0;
+      pe_q       <= '0;
       run_op_q   <= OP_MATCH;
       run_len_q  <= '0;
       run_open_q <= 1'b0;
@@ -186,6 +196,7 @@ module uv_traceback_walk
             strip_q    <= TbStripW'((pass_i.rows - 1'b1) >> TbPeIdxW);
             row_q      <= pass_i.rows;
             col_q      <= pass_i.cols;
+            pe_q       <= TbPeIdxW'(pass_i.rows - 1'b1);
             cell_q     <= InH;
             forced_q   <= 1'b1;
             run_open_q <= 1'b0;
@@ -219,6 +230,9 @@ module uv_traceback_walk
             cell_q   <= next_cell;
             row_q    <= next_row;
             col_q    <= next_col;
+            if (row_moves) begin
+              pe_q <= pe_q - 1'b1;
+            end
 
             // Runs
             if (close_run) begin
@@ -239,7 +253,7 @@ module uv_traceback_walk
 
             if (finish) begin
               state_q <= StFlush;
-            end else if (next_row == base_row) begin
+            end else if (strip_up) begin
               // Up into the strip above
               strip_q <= strip_q - 1'b1;
               state_q <= StGeometry;
@@ -295,25 +309,32 @@ module uv_traceback_walk
           win_lo_q    <= (words_i > Window) ? words_i - Window : '0;
         end
       end
+      // The entry word is the old base less the last column, plus the cell's
+      // column and row, built one addend a cycle
       StGeometry: begin
         first_col_q <= geometry.first_col;
         last_col_q  <= geometry.last_col;
+        word_q      <= word_base_q + TbWordW'(col_q);
       end
       StBase: begin
         word_base_q <= word_base_q - TbWordW'(last_col_q) + TbWordW'(first_col_q) -
             TbWordW'(1 + Drain);
+        word_q <= word_q - TbWordW'(last_col_q);
       end
-      StWord: word_q <= word;
+      StWord: word_q <= word_q + (TbWordW'(pe_q) << 1) + EntryOffset;
       StRead: begin
         if (outside) begin
           win_lo_q <= window_lo;
         end
+        corner_q   <= (row_q == QueryLenW'(1)) && (col_q == ColW'(1));
+        top_q      <= (pe_q == '0);
+        run_full_q <= (run_len_q == TbRunMax);
       end
 
       // Moves into the strip above find their word again in StWord
       StStep: begin
         if (!step_wait) begin
-          word_q <= word_q - step_back;
+          word_q <= next_word;
         end
       end
       default: ;
@@ -358,6 +379,11 @@ module uv_traceback_walk
   `UV_ASSERT(PassHeld, (state_q != StIdle) |-> $stable(pass_i))
   `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > base_row))
   `UV_ASSERT(WordTracksCell, (state_q == StRead) |-> (word_q == word))
+  `UV_ASSERT(PeTracksRow, (state_q != StIdle) |-> (pe_q == TbPeIdxW'(row_q - 1'b1)))
+  `UV_ASSERT(StripUpAtBase, (state_q == StStep) |-> (strip_up == (next_row == base_row)))
+  `UV_ASSERT(CornerAhead, (state_q == StStep) |-> (corner_q == ((row_q == 1) && (col_q == 1))))
+  `UV_ASSERT(TopAhead, (state_q == StStep) |-> (top_q == (pe_q == '0)))
+  `UV_ASSERT(FullAhead, (state_q == StStep) |-> (run_full_q == (run_len_q == TbRunMax)))
   `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
   `UV_ASSERT(ReadInWindow, dir_re_o |-> ((word_q - win_lo_q) < Window))
   `UV_ASSERT(RecordNotEmpty, rec_valid_o |-> (count_q != '0) && (slot_q == SlotW'(TbOpsPerRecord)))

@@ -87,6 +87,7 @@ module m30_miter
   `SAME(forced, forced_q)
   `SAME(strip, strip_q)
   `SAME(col, col_q)
+  `SAME(pe, pe_q)
   `SAME(run_op, run_op_q)
   `SAME(run_len, run_len_q)
   `SAME(run_open, run_open_q)
@@ -101,6 +102,9 @@ module m30_miter
   `START(word_base, word_base_q)
   `START(win_lo, win_lo_q)
   `START(word, word_q)
+  `START(corner, corner_q)
+  `START(top, top_q)
+  `START(run_full, run_full_q)
   `START(ops, ops_q)
 
   `undef SAME
