@@ -64,6 +64,11 @@ TOP_CLOSURE_TESTS := write_order address_carry
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CLOSURE_TESTS)
 
+# Register port timing
+TOP_APB_TESTS := apb_timing
+TOP_TESTS_protein += $(TOP_APB_TESTS)
+TOP_TESTS_nucleotide += $(TOP_APB_TESTS)
+
 # Each seed is a target of its own (top_protein_search.first), so make -j
 # spreads the seeds of a long test over the cores. The seeds run in order and
 # stop at the first failure unless make runs with -k, as make test does.

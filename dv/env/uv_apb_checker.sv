@@ -1,5 +1,7 @@
 // APB4 protocol checks at the block's port
-module uv_apb_checker (
+module uv_apb_checker #(
+    parameter int unsigned WaitStates = uv_tb_pkg::ApbWaitStates
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        psel_i,
@@ -16,19 +18,32 @@ module uv_apb_checker (
   logic setup;
   logic access;
   logic done;
-  logic reset_seen;
-  int unsigned cycles_since_reset;
+  logic done_q;
+  int unsigned access_cycles;
   int unsigned errors;
   int unsigned notices;
+  int unsigned transfers;
+  int unsigned back_to_back;
 
   assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
   assign done   = access && pready_i;
 
-  // Cycles since rst_ni rose; an access that starts within the first few may wait
+  // Access cycles before the current one in this access phase
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cycles_since_reset <= 0;
-    else if (cycles_since_reset < 1000) cycles_since_reset <= cycles_since_reset + 1;
+    if (!rst_ni) access_cycles <= 0;
+    else if (access && !pready_i) access_cycles <= access_cycles + 1;
+    else access_cycles <= 0;
+  end
+
+  // Completed transfers, and those whose setup phase came right after the last one
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) done_q <= 1'b0;
+    else begin
+      done_q <= done;
+      if (done) transfers++;
+      if (setup && done_q) back_to_back++;
+    end
   end
 
   // Requester side
@@ -53,6 +68,12 @@ module uv_apb_checker (
   else begin
     errors++;
     $display("FAIL APB: access phase without setup phase");
+  end
+  apb_enable_falls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |=> !penable_i)
+  else begin
+    errors++;
+    $display("FAIL APB: PENABLE still high after a completed transfer");
   end
   apb_stable_in_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) access && !pready_i |=> access && $stable(
@@ -94,29 +115,42 @@ module uv_apb_checker (
     errors++;
     $display("FAIL APB: PREADY or PSLVERR unknown");
   end
-  // APB4 allows PREADY and PSLVERR outside the access phase, so these only count
+  apb_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> pready_i === 1'b0)
+  else begin
+    errors++;
+    $display("FAIL APB: PREADY not low in reset");
+  end
+  apb_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_i |-> access)
+  else begin
+    errors++;
+    $display("FAIL APB: PREADY high outside the access phase");
+  end
+  apb_ready_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done |-> access_cycles == WaitStates)
+  else begin
+    errors++;
+    $display("FAIL APB: PREADY after %0d wait states, expected %0d", access_cycles, WaitStates);
+  end
+  apb_ready_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && access_cycles >= WaitStates |-> pready_i)
+  else begin
+    errors++;
+    $display("FAIL APB: PREADY low after %0d wait states", access_cycles);
+  end
+  // APB4 allows PSLVERR outside the completing access phase, so this only counts
   apb_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_i |-> done)
   else if (notices++ == 0) $display("note: PSLVERR high outside the completing access phase");
-  apb_ready_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_i |-> access)
-  else if (notices++ == 0) $display("note: PREADY high outside the access phase");
   apb_read_data_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done && !pwrite_i && !pslverr_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done && !pwrite_i |-> !$isunknown(
       prdata_i
   ))
   else begin
     errors++;
     $display("FAIL APB: PRDATA unknown in a read");
-  end
-  apb_no_wait_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && $past(
-      setup
-  ) && cycles_since_reset > 4 |-> pready_i)
-  else begin
-    errors++;
-    $display("FAIL APB: wait state on an access long after reset");
   end
 
 endmodule

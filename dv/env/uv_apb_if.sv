@@ -1,7 +1,8 @@
-// APB4 signals of the block's register port, with the testbench cycle count
+// APB4 signals of the block's register port, with the testbench reset and cycle count
 interface uv_apb_if (
     input logic clk_i
 );
+  logic               rst_n;
   logic               psel;
   logic               penable;
   logic               pwrite;

@@ -201,6 +201,9 @@ package uv_tb_pkg;
     return value;
   endfunction
 
+  // Wait states of every APB access, counted from the first access cycle
+  localparam int unsigned ApbWaitStates = 1;
+
   // APB4 requester and interrupt wait. Methods stay out of line, which keeps the
   // test code that calls them small enough to compile quickly.
   class uv_apb_driver;
@@ -210,6 +213,10 @@ package uv_tb_pkg;
     int unsigned last_access_cycle;
     int last_waits;
     int access_errors;
+    bit abandoned;
+    int unsigned restarts;
+    int unsigned back_to_back;
+    realtime done_time;
 
     function new(virtual uv_apb_if vif);
       this.vif = vif;
@@ -220,13 +227,22 @@ package uv_tb_pkg;
       vif.pwdata = '0;
       vif.pstrb = '0;
       vif.pprot = '0;
+      done_time = -1.0;
     endfunction
 
     // One transfer, started right after a rising edge, so the setup phase is
     // the next cycle. last_access_cycle is the cycle whose edge completes it.
+    // PREADY, PRDATA and PSLVERR are sampled at the falling edge, where the
+    // block's registered outputs have settled, so the result does not depend
+    // on the order the simulator runs the processes of a rising edge in. A
+    // reset seen in the access phase abandons the transfer with PSEL low.
     task transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                   input logic [3:0] strb, output logic [31:0] rdata, output bit err);
       int waits = 0;
+      abandoned = 1'b0;
+      done_time = -1.0;
+      rdata = '0;
+      err = 1'b0;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
@@ -236,19 +252,29 @@ package uv_tb_pkg;
       vif.pprot <= 3'($urandom);
       @(posedge vif.clk_i);
       vif.penable <= 1'b1;
-      @(posedge vif.clk_i);
-      while (!vif.pready) begin
+      forever begin
+        @(negedge vif.clk_i);
+        if (!vif.rst_n) begin
+          abandoned = 1'b1;
+          break;
+        end
+        if (vif.pready) begin
+          rdata = vif.prdata;
+          err   = vif.pslverr;
+          @(posedge vif.clk_i);
+          done_time = $realtime;
+          break;
+        end
         waits++;
         if (waits > MaxWaits) begin
           access_errors++;
           $display("[%0t] FAIL APB transfer to %03h has no PREADY after %0d cycles", $time, addr,
                    MaxWaits);
+          @(posedge vif.clk_i);
           break;
         end
         @(posedge vif.clk_i);
       end
-      rdata = vif.prdata;
-      err = vif.pslverr;
       last_waits = waits;
       last_access_cycle = vif.cycle;
       vif.psel <= 1'b0;
@@ -256,16 +282,39 @@ package uv_tb_pkg;
       vif.pwrite <= 1'b0;
     endtask
 
-    task write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-               output bit err);
-      logic [31:0] unused;
+    // Idle cycles ahead of a transfer. With none right after a completion, the
+    // setup phase follows at once and PSEL stays high.
+    task idle_before(int idle);
+      if (idle == 0 && done_time == $realtime) begin
+        back_to_back++;
+        return;
+      end
       @(posedge vif.clk_i);
-      transfer(1'b1, addr, data, strb, unused, err);
+      repeat (idle - 1) @(posedge vif.clk_i);
     endtask
 
-    task read(input logic [11:0] addr, output logic [31:0] data, output bit err);
-      @(posedge vif.clk_i);
-      transfer(1'b0, addr, '0, 4'h0, data, err);
+    // Transfer abandoned by a reset, started again once the reset ends
+    task request(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                 input logic [3:0] strb, input int idle, output logic [31:0] rdata, output bit err);
+      idle_before(idle);
+      forever begin
+        transfer(write, addr, wdata, strb, rdata, err);
+        if (!abandoned) break;
+        restarts++;
+        wait (vif.rst_n);
+        @(posedge vif.clk_i);
+      end
+    endtask
+
+    task write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+               output bit err, input int idle = 1);
+      logic [31:0] unused;
+      request(1'b1, addr, data, strb, idle, unused, err);
+    endtask
+
+    task read(input logic [11:0] addr, output logic [31:0] data, output bit err,
+              input int idle = 1);
+      request(1'b0, addr, '0, 4'h0, idle, data, err);
     endtask
 
     // Waits for irq_o; seen stays 0 on timeout

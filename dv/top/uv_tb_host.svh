@@ -8,25 +8,27 @@ uv_alloc alloc;
 logic [7:0] irq_seen;
 
 // Registers
+// An idle of 0 starts the transfer in the cycle after the previous one completed
 task automatic reg_write(int unsigned addr, logic [31:0] data, bit expect_err = 1'b0,
-                         logic [3:0] strb = 4'hF);
+                         logic [3:0] strb = 4'hF, int idle = 1);
   bit err;
-  host.write(12'(addr), data, strb, err);
+  host.write(12'(addr), data, strb, err, idle);
   check(err == expect_err, $sformatf(
         "write %03h = %h: PSLVERR %0d, expected %0d", addr, data, err, expect_err));
 endtask
 
-task automatic reg_read(int unsigned addr, output logic [31:0] data, input bit expect_err = 1'b0);
+task automatic reg_read(int unsigned addr, output logic [31:0] data, input bit expect_err = 1'b0,
+                        input int idle = 1);
   bit err;
-  host.read(12'(addr), data, err);
+  host.read(12'(addr), data, err, idle);
   check(err == expect_err, $sformatf("read %03h: PSLVERR %0d, expected %0d", addr, err, expect_err
         ));
 endtask
 
 task automatic reg_expect(int unsigned addr, logic [31:0] expected, logic [31:0] mask = '1,
-                          string what = "");
+                          string what = "", int idle = 1);
   logic [31:0] data;
-  reg_read(addr, data);
+  reg_read(addr, data, 1'b0, idle);
   check((data & mask) === (expected & mask), $sformatf(
         "%s register %03h reads %h, expected %h (mask %h)", what, addr, data, expected, mask));
 endtask

@@ -962,23 +962,23 @@ task automatic test_queues();
 endtask
 
 // Register reset values and access rules
-task automatic check_reset_values();
-  reg_expect(RegId, {16'(Pes), 7'd0, 1'(Nucleotide), 8'h01}, '1, "ID");
-  reg_expect(RegCtrl, 0, '1, "CTRL");
-  reg_expect(RegStatus, 0, '1, "STATUS");
-  reg_expect(RegIrqStatus, 0, '1, "IRQ_STATUS");
-  reg_expect(RegIrqEnable, 0, '1, "IRQ_ENABLE");
-  reg_expect(RegErrInfo, 0, '1, "ERR_INFO");
-  reg_expect(RegSpillLo, 0, '1, "SPILL_LO");
-  reg_expect(RegSpillHi, 0, '1, "SPILL_HI");
-  reg_expect(RegSpillSize, 0, '1, "SPILL_SIZE");
-  reg_expect(RegScrLo, 0, '1, "SCR_LO");
-  reg_expect(RegScrHi, 0, '1, "SCR_HI");
-  reg_expect(RegScrSize, 0, '1, "SCR_SIZE");
+task automatic check_reset_values(int idle = 1);
+  reg_expect(RegId, {16'(Pes), 7'd0, 1'(Nucleotide), 8'h01}, '1, "ID", idle);
+  reg_expect(RegCtrl, 0, '1, "CTRL", idle);
+  reg_expect(RegStatus, 0, '1, "STATUS", idle);
+  reg_expect(RegIrqStatus, 0, '1, "IRQ_STATUS", idle);
+  reg_expect(RegIrqEnable, 0, '1, "IRQ_ENABLE", idle);
+  reg_expect(RegErrInfo, 0, '1, "ERR_INFO", idle);
+  reg_expect(RegSpillLo, 0, '1, "SPILL_LO", idle);
+  reg_expect(RegSpillHi, 0, '1, "SPILL_HI", idle);
+  reg_expect(RegSpillSize, 0, '1, "SPILL_SIZE", idle);
+  reg_expect(RegScrLo, 0, '1, "SCR_LO", idle);
+  reg_expect(RegScrHi, 0, '1, "SCR_HI", idle);
+  reg_expect(RegScrSize, 0, '1, "SCR_SIZE", idle);
   for (int q = 0; q < NumQueues; q++)
     for (int offset = 0; offset < 'h20; offset += 4)
-      reg_expect(queue_reg(q, offset), 0, '1, $sformatf("queue %0d", q));
-  for (int addr = 'h200; addr <= 'h230; addr += 4) reg_expect(addr, 0, '1, "counter");
+      reg_expect(queue_reg(q, offset), 0, '1, $sformatf("queue %0d", q), idle);
+  for (int addr = 'h200; addr <= 'h230; addr += 4) reg_expect(addr, 0, '1, "counter", idle);
 endtask
 
 task automatic check_register_rules();
@@ -1210,7 +1210,8 @@ function automatic void select_test(string name);
       "traceback_many",
       "bus_error_clients",
       "completion_codes",
-      "usecase"
+      "usecase",
+      "apb_timing"
   };
   test_base = "";
   if (name.len() > build.len() && name.substr(0, build.len() - 1) == build)
@@ -1256,3 +1257,4 @@ endfunction
 `include "uv_tb_review_tests.svh"
 `include "uv_tb_checkpoint_tests.svh"
 `include "uv_tb_usecase_tests.svh"
+`include "uv_tb_apb_tests.svh"

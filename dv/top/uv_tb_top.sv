@@ -183,6 +183,7 @@ module uv_tb_top
   assign apb_if.pready = apb_pready;
   assign apb_if.pslverr = apb_pslverr;
   assign apb_if.irq = irq;
+  assign apb_if.rst_n = rst_n;
   assign apb_if.cycle = cycle;
 
   uv_apb_checker u_apb_checker (
