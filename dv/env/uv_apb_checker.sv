@@ -19,9 +19,10 @@ module uv_apb_checker #(
   logic access;
   logic done;
   logic done_q;
+  logic internal_reset;
+  int unsigned rise_edges;
   int unsigned access_cycles;
   int unsigned errors;
-  int unsigned notices;
   int unsigned transfers;
   int unsigned back_to_back;
 
@@ -29,11 +30,19 @@ module uv_apb_checker #(
   assign access = psel_i && penable_i;
   assign done   = access && pready_i;
 
-  // Access cycles before the current one in this access phase
+  // The block releases its internal reset on the second rising edge after
+  // rst_ni rises. Until then an access waits without counting wait states.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rise_edges <= 0;
+    else if (rise_edges < 2) rise_edges <= rise_edges + 1;
+  end
+  assign internal_reset = rise_edges < 2;
+
+  // Access cycles out of reset before the current one in this access phase
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) access_cycles <= 0;
-    else if (access && !pready_i) access_cycles <= access_cycles + 1;
-    else access_cycles <= 0;
+    else if (access && !pready_i && !internal_reset) access_cycles <= access_cycles + 1;
+    else if (!access || pready_i) access_cycles <= 0;
   end
 
   // Completed transfers, and those whose setup phase came right after the last one
@@ -116,7 +125,7 @@ module uv_apb_checker #(
     $display("FAIL APB: PREADY or PSLVERR unknown");
   end
   apb_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> pready_i === 1'b0)
+  assert property (@(posedge clk_i) !rst_ni || internal_reset |-> pready_i === 1'b0)
   else begin
     errors++;
     $display("FAIL APB: PREADY not low in reset");
@@ -140,10 +149,18 @@ module uv_apb_checker #(
     errors++;
     $display("FAIL APB: PREADY low after %0d wait states", access_cycles);
   end
-  // APB4 allows PSLVERR outside the completing access phase, so this only counts
   apb_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_i |-> done)
-  else if (notices++ == 0) $display("note: PSLVERR high outside the completing access phase");
+  else begin
+    errors++;
+    $display("FAIL APB: PSLVERR high outside the completing access cycle");
+  end
+  apb_read_data_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done && !pwrite_i) |-> prdata_i == 0)
+  else begin
+    errors++;
+    $display("FAIL APB: PRDATA %h outside the completing cycle of a read", prdata_i);
+  end
   apb_read_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done && !pwrite_i |-> !$isunknown(
       prdata_i

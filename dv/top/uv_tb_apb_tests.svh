@@ -21,6 +21,10 @@ int unsigned apb_unmapped[] = '{
     'h10B
 };
 
+// An access whose setup phase is in the first cycle after rst_ni rises spends
+// its first access cycle in the internal reset, which adds one wait state
+localparam int unsigned ResetReleaseWaits = 1;
+
 // Transfers of the current section, and those planned to follow the one before at once
 int unsigned apb_ops;
 int unsigned apb_chained;
@@ -100,7 +104,7 @@ endtask
 // One transfer checked against the map. An idle below 0 starts it at once,
 // which the caller uses right after a rising edge.
 task automatic apb_op(bit write, int unsigned addr, int idle, logic [31:0] data = $urandom,
-                      logic [3:0] strb = 4'hF);
+                      logic [3:0] strb = 4'hF, int unsigned waits = ApbWaitStates);
   logic [31:0] seen;
   logic [31:0] bytes;
   bit err;
@@ -116,11 +120,11 @@ task automatic apb_op(bit write, int unsigned addr, int idle, logic [31:0] data 
   apb_ops++;
   apb_in_chain = 1'b1;
 
-  check(!host.abandoned && host.last_waits == ApbWaitStates, $sformatf(
+  check(!host.abandoned && host.last_waits == waits, $sformatf(
         "%s: %0d wait states, expected %0d%s",
         what,
         host.last_waits,
-        ApbWaitStates,
+        waits,
         host.abandoned ? ", abandoned" : ""
         ));
   check(err == err_expected, $sformatf("%s: PSLVERR %0d, expected %0d", what, err, err_expected));
@@ -187,7 +191,7 @@ task automatic apb_enter_reset_in(int phase, bit write);
   rst_n <= 1'b1;
   apb_map();
   apb_section_begin();
-  apb_op(write, addr, -1, 32'h0000_5000);
+  apb_op(write, addr, -1, 32'h0000_5000, 4'hF, ApbWaitStates + ResetReleaseWaits);
   apb_read_all(0);
   apb_section_end(what);
 endtask
@@ -202,7 +206,7 @@ task automatic test_apb_timing();
   rst_n <= 1'b1;
   apb_map();
   apb_section_begin();
-  apb_op(1'b0, RegId, -1);
+  apb_op(1'b0, RegId, -1, 0, 4'hF, ApbWaitStates + ResetReleaseWaits);
   apb_read_all(0);
   apb_section_end("read in the first cycle after reset");
 
@@ -212,7 +216,7 @@ task automatic test_apb_timing();
   rst_n <= 1'b1;
   apb_map();
   apb_section_begin();
-  apb_op(1'b1, RegSpillLo, -1, 32'h1357_9BDF);
+  apb_op(1'b1, RegSpillLo, -1, 32'h1357_9BDF, 4'hF, ApbWaitStates + ResetReleaseWaits);
   apb_op(1'b0, RegSpillLo, 0);
   apb_op(1'b0, RegCtrl, 0);
   apb_section_end("write in the first cycle after reset");
