@@ -869,7 +869,10 @@ state decode was on the slowest path of the nucleotide build.
 
 In the register file the read mux is an AND-OR of one-hot word selects, and a
 tail write is checked against the size of the selected queue by one compare
-instead of one per queue.
+instead of one per queue. The mux and the error decode load a 32-bit read data
+flop and a ``PSLVERR`` flop in the first access cycle, and a third flop raises
+``PREADY`` in the next. That wait state keeps the die-wide APB path out of the
+block's outputs.
 
 Hit filter and result writer
 ----------------------------
@@ -1602,8 +1605,9 @@ array by about 920 um^2 of buffers and sized-up cells, so the share drops from
 ps (protein) and from -138.8 to -18.4 ps (nucleotide). What still fails is the
 APB read data, the traceback walk's column and run-length registers and, in
 the nucleotide build, two stage registers of traceback elements (see the
-README's known issues). The arrays laid out alone are routed with
-``make pnr-<build>-small`` and meet setup and hold at both corners.
+README's known issues). The APB read data has since been moved into a
+register and placement has not been rerun. The arrays laid out alone are
+routed with ``make pnr-<build>-small`` and meet setup and hold at both corners.
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

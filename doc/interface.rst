@@ -105,9 +105,17 @@ running job without writing anything.
 
 While the internal reset is asserted, ``apb_pready_o`` is low, so an APB access
 that starts then waits, and ARVALID, AWVALID, WVALID, RREADY and BREADY are low.
-An APB access whose setup phase is in the first cycle after ``rst_ni`` rises
-completes with ``apb_pready_o`` high once the internal reset is released and
-sees the reset values. An access that starts later completes with no wait state.
+The first cycle after the release counts as the first access cycle of an access
+that is waiting, so the access completes one cycle later, with the usual wait
+state, and sees the reset values. For example, an access whose setup phase is
+in the first cycle after ``rst_ni`` rises spends one access cycle in reset and
+one in its wait state, and completes in its third access cycle.
+
+If the internal reset asserts during an access, ``apb_pready_o``,
+``apb_pslverr_o`` and ``apb_prdata_o`` go low at once and the transfer does not
+complete. A write that already took effect is undone by the reset. A requester
+that holds the transfer through the reset gets it performed again after the
+release, as above, so a write then takes effect once on the reset values.
 
 The block's reset is also the reset of its AXI port. The interconnect and memory
 behind that port must be reset together with the block, because a reset in the
@@ -118,9 +126,21 @@ taken for new ones). A testbench resets its memory model with the block.
 Registers
 ---------
 
-All registers are 32 bits wide at word-aligned addresses. An access to an
-address that is not in the map, or that is not word-aligned, completes with
-``PSLVERR`` and has no effect. Writes to read-only registers are ignored without
+All registers are 32 bits wide at word-aligned addresses. Every access, read or
+write, has exactly one wait state. ``PREADY`` is low in the first access cycle
+(``PSEL`` and ``PENABLE`` high) and high in the second, which completes the
+transfer. The first access cycle does the work: a write takes effect at its
+end, one cycle before ``PREADY``, and a read samples the register at its end.
+``PRDATA`` and ``PSLVERR`` come from registers loaded at that edge and are
+presented in the second cycle. A write is followed by at least a setup phase
+before the next access samples anything, so a read that follows a write to the
+same register returns the written value. ``PSLVERR`` is high only in the
+completing cycle of a failing transfer, and ``PRDATA`` is 0 in every cycle other
+than the completing cycle of a read. The counters (see Performance counters)
+are the only registers with a read side effect.
+
+An access to an address that is not in the map, or that is not word-aligned,
+completes with ``PSLVERR`` and has no effect. Writes to read-only registers are ignored without
 an error, and write-only registers read as 0. A write updates only the bytes
 whose ``PSTRB`` bit is set. For ``Q_CTRL`` and ``PERF_CTRL`` the bytes that are
 not strobed count as 0. ``PPROT`` is ignored.
@@ -646,5 +666,7 @@ Name          Offset  Bits   Counts
 
 The 64-bit counters have the low word at the offset and the high word at offset
 +4. Reading the low word captures the high word, and the next read of the high
-word returns the captured value. All counters reset to 0 and wrap. The array's
+word returns the captured value. Both words of a read are sampled at the end of
+its first access cycle. The other counters and the status registers likewise
+return their value from that cycle, one cycle before ``PREADY``. All counters reset to 0 and wrap. The array's
 efficiency for a job is ``CELLS / BUSY`` cell updates per cycle.

@@ -681,9 +681,11 @@ Target                 Properties                                               
                        through the registers only ends ``ABORTED`` exactly when an
                        abort of its queue came before its commit point or captured a
                        tail beyond its index
-``formal_regs``        ``uv_regs``: a read of any 32-bit counter after two quiet      20-induction
-                       cycles returns the number of its events since reset or the
-                       last ``PERF_CTRL`` clear
+``formal_regs``        ``uv_regs``: every access waits exactly one cycle, ``PRDATA``  20-induction
+                       and ``PSLVERR`` are 0 while ``PREADY`` is low, and a read of
+                       any 32-bit counter sampled after two quiet cycles returns the
+                       number of its events since reset or the last ``PERF_CTRL``
+                       clear
 ====================== ============================================================== ==============
 
 The memory side of the DMA is free under the AXI rules that the properties need:
@@ -700,8 +702,9 @@ inputs follow the register block: a ring reset comes only after an idle cycle of
 its queue and clears the tail a cycle later, ``SQ_SIZE`` changes only with a
 ring reset, a tail stays below the size, and a doorbell never moves the tail
 onto the head, because a ring holds at most N - 1 jobs. Units never report
-``ABORTED`` themselves. The counter proof drives APB by its setup and access
-phases and checks one counter, chosen freely and held for the run.
+``ABORTED`` themselves. The register proof drives APB by its setup and access
+phases, holding the access until ``PREADY``, and checks one counter, chosen
+freely and held for the run.
 
 On the shared machine under a load of about 20, every one of the 28 tasks
 passed. The W stream's 20-induction took 1.5 to 2.5 minutes, the DMA's cover and

@@ -1,4 +1,4 @@
-// Formal harness of the 32-bit performance counters of uv_regs
+// Formal harness of the APB handshake and the 32-bit performance counters of uv_regs
 module uv_regs_formal
   import uv_pkg::*;
 #(
@@ -98,13 +98,16 @@ module uv_regs_formal
     end
   end
 
-  // APB: an access phase follows its setup phase with the same transfer
+  // APB: an access phase follows its setup phase with the same transfer and
+  // lasts until PREADY
   logic setup_q;
+  logic wait_q;
   logic [ApbAddrW+ApbDataW+4:0] transfer_q;
   logic [2:0] counter_q;
 
   always_ff @(posedge clk_i) begin
     setup_q    <= psel_i && !penable_i;
+    wait_q     <= psel_i && penable_i && !pready;
     transfer_q <= {pwrite_i, paddr_i, pwdata_i, pstrb_i};
     counter_q  <= counter_i;
   end
@@ -114,10 +117,26 @@ module uv_regs_formal
     assume (int'(counter_i) < NumCounters);
     if (running_q) begin
       assume (counter_i == counter_q);
-      assume (penable_i == setup_q);
+      assume (penable_i == (setup_q || wait_q));
       if (penable_i) begin
         assume ({pwrite_i, paddr_i, pwdata_i, pstrb_i} == transfer_q);
       end
+    end
+  end
+
+  // Handshake: one wait state, then ready with the registered response
+  always_ff @(posedge clk_i) begin
+    if (running_q) begin
+      if (psel_i && penable_i && setup_q) begin
+        assert (!pready);
+      end
+      if (psel_i && penable_i && wait_q) begin
+        assert (pready);
+      end
+      if (!pready) begin
+        assert (prdata == '0 && !pslverr);
+      end
+      cover (psel_i && penable_i && pready && !pwrite_i);
     end
   end
 
@@ -137,8 +156,10 @@ module uv_regs_formal
     perf_i.stall_out,
     perf_i.stall_in
   };
+  // A transfer acts in its first access cycle, the one without PREADY
   assign watched_event = events[counter_i];
-  assign clear = psel_i && penable_i && pwrite_i && paddr_i == PerfCtrlAddr && pstrb_i[0] && pwdata_i[0];
+  assign clear = psel_i && penable_i && !pready && pwrite_i && paddr_i == PerfCtrlAddr &&
+      pstrb_i[0] && pwdata_i[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,17 +173,31 @@ module uv_regs_formal
     end
   end
 
-  // A read after two quiet cycles returns the events since reset or the last clear
+  // A read sampled after two quiet cycles returns the events since reset or
+  // the last clear, one cycle later with PREADY
+  logic sampled_q;
+  logic [ApbDataW-1:0] expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q  <= 1'b0;
+      expected_q <= '0;
+    end else begin
+      sampled_q <= psel_i && penable_i && !pready && !pwrite_i &&
+          paddr_i == FirstCounter + ApbAddrW'(4 * counter_i) &&
+          event_seen_q == '0 && clear_seen_q == '0;
+      expected_q <= model_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     // Induction lemma: the counter trails the model by the event in flight
     if (running_q && !clear_seen_q[0]) begin
       assert (u_regs.narrow_q[counter_i] == model_q - ApbDataW'(event_seen_q[0]));
     end
-    if (running_q && psel_i && penable_i && !pwrite_i &&
-        paddr_i == FirstCounter + ApbAddrW'(4 * counter_i) &&
-        event_seen_q == '0 && clear_seen_q == '0) begin
-      assert (prdata == model_q);
-      cover (model_q == ApbDataW'(3));
+    if (running_q && sampled_q) begin
+      assert (pready && prdata == expected_q);
+      cover (expected_q == ApbDataW'(3));
     end
   end
 

@@ -1,8 +1,9 @@
-// Register file and interrupt. An APB4 completer on the block clock with no
-// wait states: reads come straight from the register mux and writes take
-// effect at the end of the access phase. Queue controls go to the command
-// processor as one-cycle pulses, and the job ends it reports update the
-// completion counts, the interrupt status and the error capture.
+// Register file and interrupt. An APB4 completer on the block clock with one
+// wait state: the first access cycle samples the read mux and the error into
+// registers and performs the write, and the second presents them with PREADY.
+// Queue controls go to the command processor as one-cycle pulses, and the job
+// ends it reports update the completion counts, the interrupt status and the
+// error capture.
 `include "uv_assert.svh"
 
 module uv_regs
@@ -237,10 +238,11 @@ module uv_regs
     end
   end
 
-  assign prdata_o = rdata;
-
   // Access phase and error response
   logic                access;
+  logic                ready_q;
+  logic [ApbDataW-1:0] prdata_q;
+  logic                pslverr_q;
   logic [ApbDataW-1:0] strobe_mask;
   logic [ApbDataW-1:0] wdata_strobed;
   logic [ApbDataW-1:0] wdata_merged;
@@ -270,10 +272,25 @@ module uv_regs
   assign write_refused = (ring_write && !queue_idle[q_sel]) || (tail_write && !tail_fits);
   assign access_error = !aligned || !mapped || (pwrite_i && write_refused);
 
-  // Ready follows the internal reset, so an access started in reset waits for its release
-  assign pready_o = rst_ni;
-  assign access = psel_i && penable_i && pready_o;
-  assign pslverr_o = access && access_error;
+  // The first access cycle is the only one that acts. An access held through
+  // a reset starts over with its first cycle after the release.
+  assign access = psel_i && penable_i && !ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      ready_q   <= access;
+      prdata_q  <= (access && !pwrite_i) ? rdata : '0;
+      pslverr_q <= access && access_error;
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
 
   // Write strobes per register. Each one checks only its own refusal, which
   // keeps the tail compare off the other registers' enables; unmapped words
@@ -705,7 +722,11 @@ module uv_regs
 
   // Protocol and invariants
   `UV_ASSERT(ReadyLowInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
-  `UV_ASSERT(ErrorOnlyInAccess, pslverr_o |-> psel_i && penable_i)
+  `UV_ASSERT(FirstAccessWaits, psel_i && penable_i && !$past(psel_i && penable_i) |-> !pready_o)
+  `UV_ASSERT(SecondAccessReady, psel_i && penable_i && !pready_o |=> pready_o)
+  `UV_ASSERT(ReadyOneCycle, pready_o |=> !pready_o)
+  `UV_ASSERT(ErrorOnlyWhenReady, pslverr_o |-> pready_o)
+  `UV_ASSERT(ReadDataOnlyInRead, prdata_o != '0 |-> pready_o && $past(!pwrite_i))
   `UV_ASSERT(AbortOneCycle, |queue_abort_o |=> queue_abort_o == '0)
   `UV_ASSERT(ResumeOneCycle, |queue_resume_o |=> queue_resume_o == '0)
   `UV_ASSERT(RingResetOneCycle, |queue_ring_reset_o |=> queue_ring_reset_o == '0)
@@ -713,8 +734,9 @@ module uv_regs
   `UV_ASSERT(RingResetOneQueue, $onehot0(queue_ring_reset_o))
   `UV_ASSERT(RingResetWhenIdle, |(queue_ring_reset_o & queue_busy_i) == 1'b0)
   `UV_ASSERT(IrqFollowsStatus, irq_o == |(irq_status_q & irq_enable_q))
-  `UV_ASSERT(CaptureNotOverlapped, |capture_load_q |-> !(psel_i && penable_i))
+  `UV_ASSERT(CaptureNotOverlapped, |capture_load_q |-> !access)
   `UV_ASSERT_KNOWN(PrdataKnown, prdata_o)
+  `UV_ASSERT_KNOWN(ReadyKnown, pready_o)
   `UV_ASSERT_KNOWN(PslverrKnown, pslverr_o)
   `UV_ASSERT_KNOWN(IrqKnown, irq_o)
   `UV_ASSERT_KNOWN(PulsesKnown, {queue_abort_o, queue_resume_o, queue_ring_reset_o})

@@ -3,11 +3,11 @@ set clk_period 1739
 
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
 
-# Port budgets as fractions of the period. The APB read data and PSLVERR
-# are combinational from the APB inputs, so the APB input and output budgets
-# together leave 60% of the period for that path. Minimum delays are the
-# earliest the bus changes after the edge (inputs) and the hold time the bus
-# asks for (outputs).
+# Port budgets as fractions of the period. The APB budgets date from when the
+# read data and PSLVERR were combinational from the APB inputs and together
+# left 60% of the period for that path. Both now come from registers.
+# Minimum delays are the earliest the bus changes after the edge (inputs) and
+# the hold time the bus asks for (outputs).
 set apb_max_fraction 0.2
 set axi_max_fraction 0.25
 set input_min_fraction 0.05

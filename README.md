@@ -222,10 +222,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The full builds miss setup after placement, with wires estimated from the
   placement and after the flow's timing repair: protein -8.0 ps on 8
   endpoints and nucleotide -18.4 ps on 6 (`make place-<build>`). The worst
-  endpoints are the APB read data (`apb_prdata_o`), which is combinational from
-  the APB inputs and crosses the die within its 60% of the period, the
-  traceback walk's column and run-length registers, and two stage registers of
-  the nucleotide traceback elements. Before placement every path passes
+  endpoints are the APB read data (`apb_prdata_o`), which was combinational from
+  the APB inputs when this was measured and crossed the die within its 60% of
+  the period, the traceback walk's column and run-length registers, and two
+  stage registers of the nucleotide traceback elements. The APB read data now
+  comes from a register, and placement has not been rerun since. Before placement every path passes
   (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
   builds are not routed. Only the reduced arrays are, and they meet timing at
   both corners.
@@ -301,7 +302,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   shorter than about 3 residues run below one residue per cycle.
 - When both streams are starved at a pass start, the array clocks idle slots,
   which adds to `ADV` without work.
-- The APB read data and `PSLVERR` are combinational from the APB inputs.
+- Every APB access takes one wait state, because the read data and `PSLVERR`
+  come from registers.
 - Simulators reset an asynchronous flop only on an edge of its reset, so the
   reset synchronizer's simulation model holds its output high until it has seen
   the input reset low. The traceback unit bench drives `uv_traceback` without
