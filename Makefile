@@ -113,7 +113,7 @@ help:
 	@echo "  mutants-follow, mutants, mutants-known, mutants-<unit> for one unit of: $(MUTANT_UNIT_NAMES)"
 	@echo "  mutant_equiv_<id> for the equivalence proof of one surviving mutant of: $(EQUIV_IDS)"
 	@echo "  formal, formal_<proof> for one proof of: $(FORMAL_PROOFS)"
-	@echo "  coverage (COVERAGE_TESTS to choose the tests)"
+	@echo "  coverage (COVERAGE_TESTS to choose the tests), coverage-report on the results of make test COVERAGE=1"
 	@echo "  outside CI: synth-<build>, area-<build>, timing-<build>, element_area,"
 	@echo "    engine_timing[-<build>],"
 	@echo "    place-<build>, pnr-<build>-small, layout-report-<build>[-small], netlist-sim-<build>,"
@@ -180,6 +180,7 @@ reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword
 test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
+	@echo $(COVERAGE) > $(RESULTS)/coverage
 	@echo $(ALL_TESTS) > $(RESULTS)/tests
 	@$(MAKE) -k $(TEST_FIRST) $(call reverse,$(ALL_TESTS:%=done-%)) || true
 	@touch $(RESULTS)/finished

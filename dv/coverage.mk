@@ -18,24 +18,40 @@ $(eval define run_sim_plain$(coverage_newline)$(value run_sim_in)$(coverage_newl
 run_sim_in = $(call run_sim_plain,$(1),$(2),$(3),$(4),$(5) +verilator+coverage+file+$(RESULTS)/$(1)/$(2).dat)
 endif
 
+# A simulator is built again when the setting changes, because a plain binary
+# would pass its tests and leave no data for the report
+COVERAGE_SETTING := $(BUILD_DIR)/coverage.setting
+
+$(filter-out %/uv_swa_model_check,$(SIMULATORS)): $(COVERAGE_SETTING)
+
+$(COVERAGE_SETTING): coverage-setting-check
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2> /dev/null)" = "$(COVERAGE)" ] || echo $(COVERAGE) > $@
+
+.PHONY: coverage-setting-check
+
 coverage_units = $(sort $(foreach b,$(BUILDS),$(patsubst $(ROOT)/%,%,$(call filelist_sources,$(b)))))
 
-# Every test must have run, every run that passed must have left its data, and
-# no run may fail
-coverage:
-	@rm -rf $(COVERAGE_BUILD_DIR)/results $(COVERAGE_REPORT)
+# The report reads the results folder of a run of the tests with COVERAGE=1,
+# by default that of make test in the same build folder (CI runs make test
+# COVERAGE=1 and then this). Every test must have run, every run that passed
+# must have left its data, and no run may fail.
+COVERAGE_RESULTS ?= $(RESULTS)
+
+coverage-report:
+	@rm -rf $(COVERAGE_REPORT)
 	@mkdir -p $(COVERAGE_REPORT)
-	@$(MAKE) -k COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR) $(COVERAGE_TESTS) || true
-	@results=$(COVERAGE_BUILD_DIR)/results; status=0; \
-	for f in $$(find $$results -name '*.fail' | sort); do echo "error: failed run $${f#$$results/}"; status=1; done; \
+	@results=$(COVERAGE_RESULTS); status=0; dats=; \
 	for t in $(COVERAGE_TESTS); do \
-	  [ -n "$$(find $$results/$${t%%.*} \( -name '*.pass' -o -name '*.fail' \) 2>/dev/null)" ] \
-	    || { echo "error: no run of $$t, its simulator may not have built"; status=1; }; \
+	  folder=$$results/$${t%%.*}; \
+	  [ -n "$$(find $$folder \( -name '*.pass' -o -name '*.fail' \) 2>/dev/null)" ] \
+	    || { echo "error: no run of $$t, its simulator may not have built"; status=1; continue; }; \
+	  for f in $$(find $$folder -name '*.fail' | sort); do echo "error: failed run $${f#$$results/}"; status=1; done; \
+	  for p in $$(find $$folder -name '*.pass' | sort); do \
+	    if [ -s "$${p%.pass}.dat" ]; then dats="$$dats $${p%.pass}.dat"; \
+	    else echo "error: no coverage data for $${p#$$results/}, its simulator may not be a COVERAGE=1 build"; status=1; fi; \
+	  done; \
 	done; \
-	for p in $$(find $$results -name '*.pass' | sort); do \
-	  [ -s "$${p%.pass}.dat" ] || { echo "error: no coverage data for $${p#$$results/}"; status=1; }; \
-	done; \
-	dats=$$(find $$results -name '*.dat' | sort); \
 	[ -n "$$dats" ] || { echo "error: no coverage data in $$results"; exit 1; }; \
 	verilator_coverage --write $(COVERAGE_REPORT)/merged.dat $$dats > $(COVERAGE_REPORT)/merge.log 2>&1 \
 	  || { cat $(COVERAGE_REPORT)/merge.log; exit 1; }; \
@@ -51,4 +67,10 @@ coverage:
 	echo "  annotated sources $(COVERAGE_REPORT)/annotated"; \
 	exit $$status
 
-.PHONY: coverage
+# The tests in a build folder of their own, then the report on their results
+coverage:
+	@rm -rf $(COVERAGE_BUILD_DIR)/results
+	@$(MAKE) -k COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR) $(COVERAGE_TESTS) || true
+	@$(MAKE) coverage-report COVERAGE_RESULTS=$(COVERAGE_BUILD_DIR)/results
+
+.PHONY: coverage coverage-report

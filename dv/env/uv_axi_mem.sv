@@ -103,6 +103,8 @@ module uv_axi_mem #(
   int unsigned           b_gap_pct = 0;
   bit                    reorder = 1'b1;
   bit                    interleave = 1'b1;
+  bit                    own_draws = 1'b0;
+  int unsigned           draw_state;
 
   err_range_t            err_ranges        [     $];
   logic            [1:0] rd_err_burst      [int unsigned];
@@ -188,6 +190,32 @@ module uv_axi_mem #(
   function automatic void set_ordering(bit reorder_ids, bit interleave_reads);
     reorder = reorder_ids;
     interleave = interleave_reads;
+  endfunction
+
+  // Timing from a generator of the model's own (xorshift), seeded here. Every
+  // process of a Verilator model shares one $urandom stream, so without it
+  // the model's draws follow whatever else the bench draws and in which order.
+  function automatic void seed_timing(int unsigned seed);
+    own_draws  = 1'b1;
+    draw_state = (seed == 0) ? 32'h9E37_79B9 : seed;
+  endfunction
+
+  function automatic int unsigned draw();
+    if (!own_draws) begin
+      return $urandom;
+    end
+    draw_state ^= draw_state << 13;
+    draw_state ^= draw_state >> 17;
+    draw_state ^= draw_state << 5;
+    return draw_state;
+  endfunction
+
+  // 0 to max
+  function automatic int unsigned draw_range(int unsigned max);
+    if (!own_draws) begin
+      return $urandom_range(max);
+    end
+    return (max == 32'hFFFF_FFFF) ? draw() : draw() % (max + 1);
   endfunction
 
   // Error response for every access to bytes lo to hi - 1
@@ -286,11 +314,11 @@ module uv_axi_mem #(
   endfunction
 
   function automatic int unsigned random_latency(int unsigned min, int unsigned max);
-    return (max > min) ? min + $urandom_range(max - min) : min;
+    return (max > min) ? min + draw_range(max - min) : min;
   endfunction
 
   function automatic bit chance(int unsigned pct);
-    return $urandom_range(99) < pct;
+    return draw_range(99) < pct;
   endfunction
 
   // Oldest burst of its ID whose latency has run out, picked at random among IDs.
@@ -312,7 +340,7 @@ module uv_axi_mem #(
     if (ready.size() == 0) begin
       return -1;
     end
-    return ready[$urandom_range(ready.size()-1)];
+    return ready[draw_range(ready.size()-1)];
   endfunction
 
   // A burst overtakes when an older burst of another ID has not started yet
@@ -359,7 +387,7 @@ module uv_axi_mem #(
     data_t data = '0;
     if (resp != RespOkay) begin
       for (int unsigned i = 0; i < DataW; i += 32) begin
-        data = (data << 32) | data_t'($urandom);
+        data = (data << 32) | data_t'(draw());
       end
       return data;
     end

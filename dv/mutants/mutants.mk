@@ -23,9 +23,11 @@ mutants-follow:
 # Rows whose test is not in make test yet wait, unless chosen with MUTANT_IDS.
 # MUTANT_BASELINE names the results folder of a make test of the same tree, whose
 # passed tests then need no baseline run of their own (CI runs both side by side).
+# The copies build with the same COVERAGE setting as that make test, so they find
+# its objects in the compiler cache. Their coverage data is not merged.
 mutants:
 	@$(MUTANTS) run --work $(MUTANT_WORK) --jobs $(MUTANT_JOBS) --units '$(MUTANT_UNITS)' \
-	  --ids '$(MUTANT_IDS)' --ci-tests '$(ALL_TESTS) $(FORMAL_TARGETS)' \
+	  --ids '$(MUTANT_IDS)' --ci-tests '$(ALL_TESTS) $(FORMAL_TARGETS)' --coverage $(COVERAGE) \
 	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 # The runner's make of one mutant runs one target at a time, so the seeds run in

@@ -347,7 +347,7 @@ def run(args):
     logs = work / "logs"
     shutil.rmtree(logs, ignore_errors=True)
     logs.mkdir()
-    flags = [f"MUTANT_VL_FLAGS={args.vl_flags}"]
+    flags = [f"MUTANT_VL_FLAGS={args.vl_flags}", f"COVERAGE={args.coverage}"]
 
     def say(text):
         with lock:
@@ -380,10 +380,12 @@ def run(args):
     baselines = {}
 
     def in_make_test(test):
-        """Whether make test runs the test, once it has started it and so built its simulator"""
+        """Whether make test runs the test with the runner's coverage setting, once it has
+        started it and so built its simulator"""
         while results:
             listed = (results / "tests").read_text().split() if (results / "tests").exists() else None
-            if listed is not None and test.split(".", 1)[0] not in listed:
+            setting = (results / "coverage").read_text().strip() if (results / "coverage").exists() else "0"
+            if listed is not None and (test.split(".", 1)[0] not in listed or setting != args.coverage):
                 return False
             if seed_logs(results, test) or (results / "finished").exists():
                 return True
@@ -520,6 +522,7 @@ def main():
     command.add_argument("--build-limit", type=int, default=3600, help="seconds for one build, against a hung tool")
     command.add_argument("--baseline", default="", help="results folder of a make test of this tree")
     command.add_argument("--vl-flags", default="", help="Verilator flags added to every build")
+    command.add_argument("--coverage", default="0", choices=["0", "1"], help="COVERAGE setting of every build")
     command.add_argument("--known", action="store_true", help="run only the known survivors")
     command.add_argument("--ci-tests", default=None, help="tests of make test")
     commands.add_parser("follow", help="update the line of every row whose line moved")

@@ -363,6 +363,20 @@ module tb_traceback
   uv_job   current;
   uv_alloc alloc;
 
+  // The stand-ins draw from xorshift generators of their own, seeded from the
+  // seed name, for the reason given at the stimulus stream below
+  function automatic int unsigned draw(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int unsigned draw_range(inout int unsigned state, input int unsigned lo,
+                                             input int unsigned hi);
+    return lo + draw(state) % (hi - lo + 1);
+  endfunction
+
   // Profile loader and array side of the borrowed rows, from the bench's own
   // copy of the matrix. Accepted rows are looked up and shifted into the
   // array's row chain at element 0 a few cycles later, one a cycle, and array
@@ -381,6 +395,7 @@ module tb_traceback
   int rows_accepted;
   int row_ready_pct = 80;
   bit tb_sel_prev;
+  int unsigned row_draws;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,8 +410,8 @@ module tb_traceback
         row.active = tb_row_active;
         for (int d = 0; d < AlphaMax; d++)
         row.scores[d] = (tb_row_active && current != null) ?
-              current.matrix[AlphaMax*int'(tb_row_code)+d][SubW-1:0] : SubW'($urandom);
-        row.due = cycle + $urandom_range(4, 1);
+              current.matrix[AlphaMax*int'(tb_row_code)+d][SubW-1:0] : SubW'(draw(row_draws));
+        row.due = cycle + draw_range(row_draws, 1, 4);
         row_pending.push_back(row);
         rows_accepted++;
         check(!tb_sel, "traceback row sent while tb_sel_o is high");
@@ -412,8 +427,8 @@ module tb_traceback
         array_active[0] <= row.active;
         tb_row_shifted <= 1'b1;
       end
-      tb_row_ready <= $urandom_range(99) < row_ready_pct;
-      for (int e = 0; e < TracePes; e++) sub_junk[e] <= SubW'($urandom);
+      tb_row_ready <= draw_range(row_draws, 0, 99) < row_ready_pct;
+      for (int e = 0; e < TracePes; e++) sub_junk[e] <= SubW'(draw(row_draws));
       if (job_stop) begin
         row_pending.delete();
         rows_accepted = 0;
@@ -446,6 +461,7 @@ module tb_traceback
   bit reserve_held;
   addr_t ring_base;
   int rec_ready_pct = 70;
+  int unsigned rec_draws;
   bit work_pending;
   addr_t ring_addr_q[$];
   record_t ring_data_q[$];
@@ -500,7 +516,7 @@ module tb_traceback
       rec_waiting = rec_valid && !rec_ready;
       rec_prev = rec;
       rec_flags_prev = {rec_reserve, rec_fill};
-      rec_ready <= $urandom_range(99) < rec_ready_pct;
+      rec_ready <= draw_range(rec_draws, 0, 99) < rec_ready_pct;
 
       if (ring_req_valid && wr_req_ready[WrResult]) ring_writes_out++;
       if (!ring_req_valid || wr_req_ready[WrResult]) begin
@@ -1331,11 +1347,12 @@ module tb_traceback
   endtask
 
   // Stimulus stream
-  // Under Verilator every process draws $urandom from one generator, so the
-  // memory's and the stand-ins' draws in each cycle would move every later job
-  // with the engine's timing. The test sequence therefore parks its stream (the
-  // seed it will resume from) before it waits and reseeds from it afterwards,
-  // and draws nothing while it waits.
+  // Under Verilator every process draws $urandom from one generator, so draws
+  // of the memory and the stand-ins in each cycle would move every later job
+  // with the engine's timing, and a coverage build of a seed would run other
+  // memory timing. They draw from generators of their own, and the test
+  // sequence parks its stream (the seed it will resume from) before it waits,
+  // reseeds from it afterwards and draws nothing while it waits.
   int unsigned stimulus_next;
 
   function automatic void park_stimulus();
@@ -2648,6 +2665,9 @@ module tb_traceback
     if (Nucleotide) build_name = "nucleotide";
     else build_name = "protein";
     void'($urandom(seed_of({build_name, " ", seed_name})));
+    u_mem.seed_timing(seed_of({build_name, " ", seed_name, " memory"}));
+    row_draws = seed_of({build_name, " ", seed_name, " rows"});
+    rec_draws = seed_of({build_name, " ", seed_name, " records"});
     alloc = new(48'h0000_4100_0000_0000 + 48'h10_0000 * $urandom_range(255));
     park_stimulus();
 
