@@ -510,9 +510,10 @@ The test sequence draws from a random stream of its own. It saves the stream
 before every wait and reseeds from it afterwards, and it makes every draw of a
 run before the run starts, so a change in the engine's timing, or a coverage
 build that orders a cycle's draws differently, leaves the stimulus of a seed
-unchanged. Each run prints a digest of its stimulus. The memory model's
-latencies still come from the shared generator, so cycle counts may differ
-between builds. Each run's cycle limit is three times an estimate from the
+unchanged. Each run prints a digest of its stimulus. The memory model and the
+row and record stand-ins draw from xorshift generators of their own, seeded
+from the seed name, so a seed also runs the same memory timing in every
+build. Each run's cycle limit is three times an estimate from the
 engine's cycle rules that allows the most walks the pair can need, plus 10,000
 cycles per traced pair, and a run also fails when the engine is busy with no
 AXI handshake for 100,000 cycles.
@@ -949,9 +950,11 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` starts ``make lint elab`` and ``make formal`` at once at a lower
-priority (``nice -n 5``), because they need no simulator, and then ``make
-test`` and ``make mutants`` side by side on one job server with a job per
-core. make test builds each simulator as its tests need it. Each seed of a test
+priority (``nice -n 5``), because they need no simulator, and then ``make test
+COVERAGE=1`` and ``make mutants COVERAGE=1`` side by side on one job server
+with a job per core, and ``make coverage-report`` once make test has ended.
+The mutants build with the coverage points too, so that their copies find make
+test's objects in the cache, and their data is never merged. make test builds each simulator as its tests need it. Each seed of a test
 is its own target (``top_protein_search.first``), and the longest seeds start
 first, so ``make -j`` spreads them over the cores. The builds run at the
 relative paths of the mutant runner's copies and into one compiler cache
@@ -972,14 +975,27 @@ Measured results.
 Coverage
 --------
 
-``make coverage`` builds every simulator again with Verilator line, branch and
-covergroup points (``COVERAGE=1``, in ``build/coverage``), runs the tests of
-``make test`` in both builds, and merges the data of every run with
-``verilator_coverage``. The model check is not a simulation and is left out.
+With ``COVERAGE=1`` every simulator is built with Verilator's line, branch and
+covergroup points (``--coverage-line --coverage-user``), and each run writes
+its data beside its log. CI runs ``make test COVERAGE=1`` and then ``make
+coverage-report``, which merges the data of every run of the tests of ``make
+test`` with ``verilator_coverage`` and checks it, so the coverage comes from
+the same runs as the test results. The model check is not a simulation and is
+left out. A simulator is built again when the setting changes, because a plain
+one would pass and leave no data.
+
+``make coverage`` does both in a build folder of its own (``build/coverage``).
 ``COVERAGE_TESTS`` narrows the list, for example
 ``make coverage COVERAGE_TESTS="top_protein_search.first test_dma"``. The report
 gives the lines and branch arms of each RTL file, merged over both builds, and
 the hits of every covergroup bin. Annotated sources are written beside it.
+
+The coverage points change no outcome. ``top_protein_search.first`` and
+``top_protein_traceback_hits.first`` gave the same checks and end time in a
+plain and a coverage build, and ran 17% and 26% longer with the points (16.9 s
+against 14.4 s, and 25.5 s against 20.3 s). The protein top-level simulator
+took 168 s to build with them against 135 s without, at three jobs and with an
+empty cache.
 
 The run fails when a test run fails or leaves no data, when an RTL file of
 either build has no data, when a file is below 90% of its lines or of its

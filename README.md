@@ -86,11 +86,13 @@ the OpenROAD flow, OpenSTA and Icarus Verilog.
 
 ```
 make test               # every unit and top-level test, three named seeds each
+make test COVERAGE=1    # the same runs on simulators with coverage points, as CI runs them
+make coverage-report    # coverage of those runs against the targets, as CI checks it
 make simulators         # every simulator of make test, built without running a test
 make lint elab          # Verilator -Wall, slang and the Verible format check, Yosys checks
 make mutants            # the committed mutant table, each row against its test
 make formal             # SymbiYosys proofs
-make coverage           # line, branch and covergroup coverage over the tests (outside CI)
+make coverage           # both of the above in build/coverage, for one's own runs (COVERAGE_TESTS)
 make top_known_fail     # tests that fail today (known issues), outside CI
 make element_area       # area and timing of one array and one traceback element per build (outside CI)
 make engine_timing      # area and timing of the traceback engine alone per build (outside CI)
@@ -108,10 +110,15 @@ make traceback_windows  # bands of many direction windows, reruns against the fi
 make traceback_longest  # 8,192 x 65,535 pair on the traceback bench (outside CI; LONGEST_ROWS, LONGEST_COLS)
 ```
 
-`.ci/run` installs what it needs and runs `make test` and `make mutants` side
-by side on one job server with a job per core. `make lint elab` and `make
-formal` run beside them at a lower priority, and the script prints the time of
-each part. `make test` builds each simulator as its tests need it, and each
+`.ci/run` installs what it needs and runs `make test COVERAGE=1` and `make
+mutants COVERAGE=1` side by side on one job server with a job per core, and
+then `make coverage-report` on the results of make test. `make lint elab` and
+`make formal` run beside them at a lower priority, and the script prints the
+time of each part. With `COVERAGE=1` every simulator has Verilator's line,
+branch and covergroup points (`--coverage-line --coverage-user`) and each run
+writes its data beside its log, so the coverage figures come from the same runs
+as the test results. Its checks are given in the test plan, Coverage. A
+simulator is built again when the setting changes. `make test` builds each simulator as its tests need it, and each
 generated C++ file is compiled on its own, so one model spreads over every
 core. Each seed of a test is its own target (for example
 `top_protein_search.first`), and the longest seeds start first. The mutant
