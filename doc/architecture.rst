@@ -1297,15 +1297,15 @@ ring writes are in to the first sequence read.
 Phase                Near diagonal Long gaps Widest band 799 runs
 ==================== ============= ========= =========== ========
 Set-up               42            35        26          39
-Forward pass         36,282        36,096    36,067      36,230
-Reverse pass         36,026        28,271    36,126      36,166
-Banded pass          5,672         9,832     11,020      5,744
-Window reruns        6,247         11,003    10,981      6,145
+Forward pass         36,190        36,203    36,147      36,078
+Reverse pass         36,286        28,121    36,219      36,070
+Banded pass          5,735         9,626     10,939      5,772
+Window reruns        6,083         11,119    11,175      6,299
 Walk                 2,121         2,100     2,075       2,516
-Transcript and ring  33            39        43          33
+Transcript and ring  41            44        31          47
 writes
-Total                86,423        87,376    96,338      86,873
-Work list read       55            150       212         97
+Total                86,498        87,248    96,612      86,821
+Work list read       59            177       176         198
 ==================== ============= ========= =========== ========
 
 A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),

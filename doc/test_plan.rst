@@ -513,7 +513,9 @@ build that orders a cycle's draws differently, leaves the stimulus of a seed
 unchanged. Each run prints a digest of its stimulus. The memory model and the
 row and record stand-ins draw from xorshift generators of their own, seeded
 from the seed name, so a seed also runs the same memory timing in every
-build. Each run's cycle limit is three times an estimate from the
+build. A plain and a coverage build of the protein bench gave the same logs
+for ``traceback_protein.alder``, ``.birch`` and ``.cedar``, apart from the run
+times. Each run's cycle limit is three times an estimate from the
 engine's cycle rules that allows the most walks the pair can need, plus 10,000
 cycles per traced pair, and a run also fails when the engine is busy with no
 AXI handshake for 100,000 cycles.
@@ -547,10 +549,10 @@ above it.
 ===================== ====================
 Pair                  Cycles
 ===================== ====================
-Near-diagonal         86,423
-Two long deletions    87,376
-Widest band           96,338
-799 runs              86,873
+Near-diagonal         86,498
+Two long deletions    87,248
+Widest band           96,612
+799 runs              86,821
 ===================== ====================
 
 The figures are from ``make traceback_cycles``, which prints the breakdown by
