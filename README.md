@@ -149,7 +149,7 @@ are for this design unless the line says otherwise.
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +364.7 ps, nucleotide +209.1 ps (+214.0 ps register to register), with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 86,423 cycles near-diagonal, 87,376 with long gaps, 96,338 for the widest band, 86,873 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
@@ -173,13 +173,13 @@ first sequence read to the B response of the last record.
 | Phase | Near-diagonal | Long gaps | Widest band | 799 runs |
 |---|---|---|---|---|
 | Work list and set-up | 42 | 35 | 26 | 39 |
-| Forward pass | 36,282 | 36,096 | 36,067 | 36,230 |
-| Reverse pass | 36,026 | 28,271 | 36,126 | 36,166 |
-| Banded pass, first run | 5,672 | 9,832 | 11,020 | 5,744 |
-| Banded reruns from checkpoints | 6,247 | 11,003 | 10,981 | 6,145 |
+| Forward pass | 36,190 | 36,203 | 36,147 | 36,078 |
+| Reverse pass | 36,286 | 28,121 | 36,219 | 36,070 |
+| Banded pass, first run | 5,735 | 9,626 | 10,939 | 5,772 |
+| Banded reruns from checkpoints | 6,083 | 11,119 | 11,175 | 6,299 |
 | Walk | 2,121 | 2,100 | 2,075 | 2,516 |
-| Transcript and ring writes | 33 | 39 | 43 | 33 |
-| Total | 86,423 | 87,376 | 96,338 | 86,873 |
+| Transcript and ring writes | 41 | 44 | 31 | 47 |
+| Total | 86,498 | 87,248 | 96,612 | 86,821 |
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
@@ -236,14 +236,16 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the APB inputs when this was measured and crossed the die within its 60% of
   the period, the traceback walk's column and run-length registers, and two
   stage registers of the nucleotide traceback elements. The APB read data now
-  comes from a register, and placement has not been rerun since. Before placement every path passes
+  comes from a register and the walk steps its element index and makes its
+  step compares a cycle ahead, and placement has not been rerun since. Before
+  placement every path passes
   (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
   builds are not routed. Only the reduced arrays are, and they meet timing at
   both corners.
-- The banded pass with its reruns takes 20,835 cycles for the long-gap
-  1000 x 1000 pair and 22,001 for the widest band, and a strip switch costs
+- The banded pass with its reruns takes 20,745 cycles for the long-gap
+  1000 x 1000 pair and 22,114 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
-  widest band leaves 3,662 cycles of the 100,000.
+  widest band leaves 3,388 cycles of the 100,000.
 - The first strip of a rerun waits for a read of its checkpoint slot, up to
   the memory latency, because its top row is nowhere on chip.
 - The longest pair (`make traceback_longest`, 8,192 x 65,535) runs on one
@@ -284,9 +286,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
   residues, which run only in `make top_<build>_limits`, outside `make test`.
-- The traceback unit bench's memory model still draws its latencies from the
-  simulator's shared generator, so a coverage build and a plain build of the
-  same seed run the same stimulus with other memory timing.
 - The proofs' induction lemmas name internal registers of `uv_dma`, `uv_cmd`
   and `uv_regs`, so a rework of those internals needs the harnesses refitted.
   The DMA proof covers outstanding limits and W and B completion, not read
