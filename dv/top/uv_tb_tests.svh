@@ -753,11 +753,13 @@ task automatic abort_sweep_fixed();
         "abort sweep: completion write only %0d cycles after the doorbell", natural));
   repeat (200) @(posedge clk);
 
-  // The abort write takes three cycles from the call to its completion
+  // The abort write takes three cycles and its wait states from the call to
+  // its completion
   foreach (targets[k]) begin
     job.name = $sformatf("abort sweep, %0d cycles planned", targets[k]);
     rerun(job, 0, doorbell_cycle);
-    while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3) @(posedge clk);
+    while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3 - int'(ApbWaitStates))
+      @(posedge clk);
     abort(0);
     abort_cycle = host.last_access_cycle;
     planned = int'(doorbell_cycle) + natural - int'(abort_cycle);
