@@ -83,6 +83,7 @@ module uv_traceback_walk
   logic         [   TbRunW-1:0] run_len_q;
   logic                         run_open_q;
   logic         [    RunsW-1:0] runs_q;
+  logic                         run_closed_q;
   logic         [    SlotW-1:0] slot_q;
   logic         [    SlotW-1:0] count_q;
   logic                         send_q;
@@ -112,6 +113,7 @@ module uv_traceback_walk
   logic                         step_wait;
   uv_tb_run_t                   closed;
   logic                         run_write;
+  logic                         flush_close;
   logic                         shift;
   uv_tb_run_t                   shift_in;
   uv_ops_rec_t                  record;
@@ -163,30 +165,34 @@ module uv_traceback_walk
 
   // A closing run waits while the full record is on offer
   assign step_wait = send_q && close_run;
+  assign flush_close = (state_q == StFlush) && !send_q;
 
   assign dir_re_o = (state_q == StRead) && !outside;
   assign dir_addr_o = word_q[DirAddrW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= StIdle;
-      cell_q     <= InH;
-      forced_q   <= 1'b0;
-      strip_q    <= '0;
-      row_q      <= '0;
-      col_q      <= '0;
-      pe_q       <= '0;
-      run_op_q   <= OP_MATCH;
-      run_len_q  <= '0;
-      run_open_q <= 1'b0;
-      runs_q     <= '0;
-      slot_q     <= '0;
-      count_q    <= '0;
-      send_q     <= 1'b0;
+      state_q      <= StIdle;
+      cell_q       <= InH;
+      forced_q     <= 1'b0;
+      strip_q      <= '0;
+      row_q        <= '0;
+      col_q        <= '0;
+      pe_q         <= '0;
+      run_op_q     <= OP_MATCH;
+      run_len_q    <= '0;
+      run_open_q   <= 1'b0;
+      runs_q       <= '0;
+      run_closed_q <= 1'b0;
+      slot_q       <= '0;
+      count_q      <= '0;
+      send_q       <= 1'b0;
     end else if (flush_i) begin
       state_q <= StIdle;
-      send_q  <= 1'b0;
+      run_closed_q <= 1'b0;
+      send_q <= 1'b0;
     end else begin
+      run_closed_q <= (state_q == StStep) && !step_wait && close_run;
       unique case (state_q)
         // The first run of the pass leaves its last words in the RAM, and
         // the word count is the first word past the last strip
@@ -236,7 +242,6 @@ module uv_traceback_walk
 
             // Runs
             if (close_run) begin
-              runs_q  <= runs_q + 1'b1;
               slot_q  <= slot_q + 1'b1;
               count_q <= count_q + 1'b1;
               if (slot_q == SlotW'(TbOpsPerRecord - 1)) begin
@@ -267,7 +272,6 @@ module uv_traceback_walk
         // runs shift in from the top
         StFlush: begin
           if (!send_q) begin
-            runs_q  <= runs_q + 1'b1;
             slot_q  <= slot_q + 1'b1;
             count_q <= count_q + 1'b1;
             state_q <= StPad;
@@ -291,6 +295,12 @@ module uv_traceback_walk
         end
         default: state_q <= StIdle;
       endcase
+
+      // The run count takes a closed run a cycle late, which keeps the
+      // direction RAM's read data off its enable
+      if (run_closed_q || flush_close) begin
+        runs_q <= runs_q + RunsW'(run_closed_q) + RunsW'(flush_close);
+      end
 
       if (send_q && rec_ready_i) begin
         send_q  <= 1'b0;
@@ -386,6 +396,7 @@ module uv_traceback_walk
   `UV_ASSERT(FullAhead, (state_q == StStep) |-> (run_full_q == (run_len_q == TbRunMax)))
   `UV_ASSERT(StepsInside, (state_q == StStep) && !finish |-> (next_row != '0) && (next_col != '0))
   `UV_ASSERT(ReadInWindow, dir_re_o |-> ((word_q - win_lo_q) < Window))
+  `UV_ASSERT(RunsCounted, done_o |-> !run_closed_q)
   `UV_ASSERT(RecordNotEmpty, rec_valid_o |-> (count_q != '0) && (slot_q == SlotW'(TbOpsPerRecord)))
   `UV_ASSERT(RerunAligned, rerun_o |-> (window_lo[DirAddrW-1:0] == '0))
 

@@ -758,8 +758,9 @@ task automatic abort_sweep_fixed();
   foreach (targets[k]) begin
     job.name = $sformatf("abort sweep, %0d cycles planned", targets[k]);
     rerun(job, 0, doorbell_cycle);
-    while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3 - int'(ApbWaitStates))
+    while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3 - int'(ApbWaitStates)) begin
       @(posedge clk);
+    end
     abort(0);
     abort_cycle = host.last_access_cycle;
     planned = int'(doorbell_cycle) + natural - int'(abort_cycle);
