@@ -121,6 +121,7 @@ module uv_cmd
     uv_tb_sel_e            tb_sel;
     logic                  strand_fwd;
     logic                  strand_rev;
+    logic                  query_packed;
     logic [AlphaSizeW-1:0] alpha_size;
     logic [QueryLenW-1:0]  query_len;
     logic [GapW-1:0]       gap_open;
@@ -215,9 +216,12 @@ module uv_cmd
   assign alpha_bad = (Build == BUILD_PROTEIN)
                   && (job_cfg.alpha_size == '0 || job_cfg.alpha_size > AlphaSizeW'(AlphaMax));
   assign addr_misaligned = database_misaligned_q || matrix_misaligned_q;
+
+  // No unit runs packed queries yet, so a packed descriptor is refused here
+  // rather than run as an unpacked job.
   assign bad_desc = (job_cfg.tb_sel == TB_INVALID) || strand_bad || alpha_bad
                  || (job_cfg.gap_ext > job_cfg.gap_open) || addr_misaligned
-                 || (job_cfg.seg_count == '0);
+                 || (job_cfg.seg_count == '0) || scoring_q.query_packed;
 
   assign num_strips = StripW'((job_cfg.query_len >> StripShift)
                              + QueryLenW'(job_cfg.query_len[StripShift-1:0] != '0));
@@ -493,6 +497,7 @@ module uv_cmd
     scoring_q.tb_sel <= beat_desc.tb_sel;
     scoring_q.strand_fwd <= beat_desc.strand_fwd;
     scoring_q.strand_rev <= beat_desc.strand_rev;
+    scoring_q.query_packed <= beat_desc.query_packed;
     scoring_q.alpha_size <= beat_desc.alpha_size;
     scoring_q.query_len <= beat_desc.query_len;
     scoring_q.gap_open <= beat_desc.gap_open;

@@ -72,6 +72,22 @@ package uv_pkg;
   localparam int unsigned RankW = $clog2(TopK);
   localparam int unsigned StripW = 7;
 
+  // Packed jobs. The array is cut into QueryGroups groups of equal size for
+  // the queries of a packed job, independent of the ArrayGroupPes copies of
+  // the job constants.
+  localparam int unsigned MaxQueries = 8;
+  localparam int unsigned QueryIdxW = $clog2(MaxQueries);
+  localparam int unsigned PackedCountW = QueryIdxW + 1;
+  localparam int unsigned QueryGroups = MaxQueries;
+  localparam int unsigned QueryEntryBytes = 16;
+  localparam int unsigned QueryEntryLenW = 16;
+
+  typedef logic [QueryIdxW-1:0] uv_query_idx_t;
+
+  function automatic int unsigned query_group_pes(uv_build_e build);
+    return build_pes(build) / QueryGroups;
+  endfunction
+
   // Query row width entering the array's row chain
   function automatic int unsigned row_bits(uv_build_e build);
     return (build == BUILD_NUCLEOTIDE) ? 1 + NucResW : 1 + AlphaMax * SubW;
@@ -202,38 +218,50 @@ package uv_pkg;
 
   // Job descriptor as laid out in memory, 512 bits, byte 0 in bits 7:0
   typedef struct packed {
-    logic [103:0]          rsvd_408;
-    logic [RingSizeW-1:0]  ring_size;
-    logic [15:0]           rsvd_368;
-    logic [AddrW-1:0]      ring_base;
-    logic [15:0]           rsvd_304;
-    logic [AddrW-1:0]      matrix_addr;
-    logic [SegCountW-1:0]  seg_count;
-    logic [AddrW-1:0]      seg_addr;
-    logic [15:0]           rsvd_176;
-    logic [AddrW-1:0]      query_addr;
-    logic [TagW-1:0]       tag;
-    logic [9:0]            rsvd_86;
-    logic [SubW-1:0]       n_score;
-    logic [1:0]            rsvd_78;
-    logic [SubW-1:0]       mismatch;
-    logic [1:0]            rsvd_70;
-    logic [SubW-1:0]       match;
-    logic [5:0]            rsvd_58;
-    logic [ScoreW-1:0]     threshold;
-    logic [1:0]            rsvd_46;
-    logic [GapW-1:0]       gap_ext;
-    logic [1:0]            rsvd_38;
-    logic [GapW-1:0]       gap_open;
-    logic [1:0]            rsvd_30;
-    logic [QueryLenW-1:0]  query_len;
-    logic [1:0]            rsvd_14;
-    logic [AlphaSizeW-1:0] alpha_size;
-    logic [3:0]            rsvd_4;
-    logic                  strand_rev;
-    logic                  strand_fwd;
-    uv_tb_sel_e            tb_sel;
+    logic [103:0]            rsvd_408;
+    logic [RingSizeW-1:0]    ring_size;
+    logic [15:0]             rsvd_368;
+    logic [AddrW-1:0]        ring_base;
+    logic [15:0]             rsvd_304;
+    logic [AddrW-1:0]        matrix_addr;
+    logic [SegCountW-1:0]    seg_count;
+    logic [AddrW-1:0]        seg_addr;
+    logic [11:0]             rsvd_180;
+    logic [PackedCountW-1:0] query_count;
+    logic [AddrW-1:0]        query_addr;
+    logic [TagW-1:0]         tag;
+    logic [9:0]              rsvd_86;
+    logic [SubW-1:0]         n_score;
+    logic [1:0]              rsvd_78;
+    logic [SubW-1:0]         mismatch;
+    logic [1:0]              rsvd_70;
+    logic [SubW-1:0]         match;
+    logic [5:0]              rsvd_58;
+    logic [ScoreW-1:0]       threshold;
+    logic [1:0]              rsvd_46;
+    logic [GapW-1:0]         gap_ext;
+    logic [1:0]              rsvd_38;
+    logic [GapW-1:0]         gap_open;
+    logic [1:0]              rsvd_30;
+    logic [QueryLenW-1:0]    query_len;
+    logic [1:0]              rsvd_14;
+    logic [AlphaSizeW-1:0]   alpha_size;
+    logic [2:0]              rsvd_5;
+    logic                    query_packed;
+    logic                    strand_rev;
+    logic                    strand_fwd;
+    uv_tb_sel_e              tb_sel;
   } uv_desc_t;
+
+  // Query table entry of a packed job as laid out in memory
+  typedef struct packed {
+    logic [21:0]               rsvd_106;
+    logic [ScoreW-1:0]         threshold;
+    logic [15:0]               rsvd_80;
+    logic [QueryEntryLenW-1:0] len;
+    logic [15:0]               rsvd_48;
+    logic [AddrW-1:0]          addr;
+  } uv_query_entry_t;
 
   // Segment list entry as laid out in memory
   typedef struct packed {
@@ -256,7 +284,9 @@ package uv_pkg;
     logic [DbIndexW-1:0] db_index;
     logic [5:0]          rsvd_26;
     logic [ScoreW-1:0]   score;
-    logic [5:0]          rsvd_10;
+    logic                rsvd_15;
+    uv_query_idx_t       query;
+    logic [1:0]          rsvd_10;
     logic                saturated;
     uv_strand_e          strand;
     uv_rec_type_e        rec_type;
@@ -276,7 +306,9 @@ package uv_pkg;
     logic [ColW-1:0]     start_col;
     logic [DbIndexW-1:0] db_index;
     logic [TbScoreW-1:0] score;
-    logic [4:0]          rsvd_11;
+    logic                rsvd_15;
+    uv_query_idx_t       query;
+    logic                rsvd_11;
     logic                score_limit;
     logic                band_exit;
     uv_strand_e          strand;

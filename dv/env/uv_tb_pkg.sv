@@ -405,6 +405,12 @@ package uv_tb_pkg;
     bit junk_reserved;
     bit [511:0] desc_xor;
 
+    // Packed jobs: the descriptor's QUERY points to the table
+    bit packed_job;
+    int qcount;
+    longint unsigned table_addr;
+    bit [127:0] query_table[$];
+
     int queue;
     int slot;
     int expect_code;
@@ -559,7 +565,8 @@ package uv_tb_pkg;
       d[1:0] = 2'(tb_sel);
       d[2] = fwd[0];
       d[3] = rev[0];
-      d[7:4] = junk_reserved ? d[7:4] : 4'h0;
+      d[4] = packed_job;
+      d[7:5] = junk_reserved ? d[7:5] : 3'h0;
       d[13:8] = 6'(alpha);
       d[29:16] = 14'(qlen);
       d[37:32] = 6'(gap_open);
@@ -569,7 +576,8 @@ package uv_tb_pkg;
       d[77:72] = 6'(mismatch);
       d[85:80] = 6'(nscore);
       d[127:96] = tag;
-      d[175:128] = 48'(query_addr);
+      d[175:128] = 48'(packed_job ? table_addr : query_addr);
+      if (packed_job) d[179:176] = 4'(qcount);
       d[239:192] = 48'(segs_addr);
       d[255:240] = 16'(nsegs);
       d[303:256] = 48'(matrix_addr);
@@ -594,6 +602,13 @@ package uv_tb_pkg;
       if (!nucleotide) begin
         chunk = new(matrix_addr, 1024);
         foreach (matrix[k]) chunk.data[k] = matrix[k];
+        image.push_back(chunk);
+      end
+
+      if (packed_job && query_table.size() > 0) begin
+        chunk = new(table_addr, 16 * query_table.size());
+        foreach (query_table[k])
+        for (int b = 0; b < 16; b++) chunk.data[16*k+b] = query_table[k][8*b+:8];
         image.push_back(chunk);
       end
 

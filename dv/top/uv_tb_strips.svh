@@ -633,7 +633,8 @@ task automatic run_throughput(bit both_strands);
         int copy_len = lengths[k] * 4 / 5;
         int lead = rand_range(0, lengths[k] - copy_len);
         uv_sequence seq = job.add_query_copy(
-            lead, rand_range(0, job.qlen - copy_len), copy_len, lengths[k] - copy_len - lead);
+            lead, rand_range(0, job.qlen - copy_len), copy_len, lengths[k] - copy_len - lead
+        );
         if (s % (2 * ((seqs + 7) / 8)) != 0) reverse_complement(seq);
         job.threshold = copy_len;
       end else void'(job.add_random_sequence(lengths[k]));
@@ -677,7 +678,7 @@ endtask
 function automatic void check_strand_hits(uv_job job);
   int hits[2] = '{0, 0};
   for (int k = 0; k < uv_model_num_results(job.model); k++)
-    if (job.result_is_hit(k)) hits[job.result_field(k, "strand")]++;
+  if (job.result_is_hit(k)) hits[job.result_field(k, "strand")]++;
   note($sformatf("%s: %0d forward and %0d reverse hits", job.name, hits[0], hits[1]));
   check(hits[0] > 0 && hits[1] > 0, $sformatf("%s: no hit on one strand", job.name));
 endfunction

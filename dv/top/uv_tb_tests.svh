@@ -414,6 +414,26 @@ task automatic error_job(string name, output uv_job job);
   void'(job.add_query_copy(5, 0, job.qlen, 5));
 endtask
 
+// Packed job of count queries, each the start of the job's query within one
+// group. No unit runs packed jobs yet, so the command processor refuses every
+// packed descriptor with BAD_DESCRIPTOR, and counts of 0 and 9 and a misaligned
+// table are bad descriptors in any case.
+function automatic void packed_table(uv_job job, int count);
+  int group = Pes / 8;
+  job.packed_job = 1'b1;
+  job.qcount = count;
+  job.query_table.delete();
+  for (int k = 0; k < count; k++) begin
+    bit [127:0] entry = '0;
+    int len = 1 + (job.qlen - 1) % group;
+    entry[47:0]   = 48'(job.query_addr);
+    entry[79:64]  = 16'(len);
+    entry[105:96] = 10'(rand_range(1, 60));
+    job.query_table.push_back(entry);
+  end
+  job.table_addr = alloc.take(16 * (count > 0 ? count : 1), 16, 16 * $urandom_range(4, 0));
+endfunction
+
 task automatic test_errors();
   uv_job job;
   uv_job other;
@@ -422,12 +442,12 @@ task automatic test_errors();
   test_start();
 
   // Descriptor checks, ring completion at once
-  for (int variant = 0; variant < 13; variant++) begin
+  for (int variant = 0; variant < 17; variant++) begin
     int code = CodeBadDescriptor;
     error_job($sformatf("descriptor check %0d", variant), job);
     prepare(job, 1);
     case (variant)
-      0: job.tb_sel = 3;
+      0:  job.tb_sel = 3;
       1:
       if (Nucleotide) begin
         job.fwd = 0;
@@ -439,16 +459,16 @@ task automatic test_errors();
         job.rev = 0;
         job.tb_sel = 0;
       end else job.rev = 1;
-      3: if (Nucleotide) job.gap_ext = job.gap_open + 1;
+      3:  if (Nucleotide) job.gap_ext = job.gap_open + 1;
  else job.alpha = 0;
-      4: if (Nucleotide) job.gap_ext = 63;
+      4:  if (Nucleotide) job.gap_ext = 63;
  else job.alpha = 33;
-      5: job.gap_ext = job.gap_open + 1;
-      6: job.query_addr += 8;
-      7: job.segs_addr += 4;
-      8: if (Nucleotide) job.query_addr += 1;
+      5:  job.gap_ext = job.gap_open + 1;
+      6:  job.query_addr += 8;
+      7:  job.segs_addr += 4;
+      8:  if (Nucleotide) job.query_addr += 1;
  else job.matrix_addr += 8;
-      9: job.nsegs = 0;
+      9:  job.nsegs = 0;
       10: begin
         job.qlen = 0;
         code = CodeBadLength;
@@ -460,6 +480,13 @@ task automatic test_errors();
       12: begin
         job.tb_sel = 3;
         job.qlen   = 0;
+      end
+      13: packed_table(job, 2);
+      14: packed_table(job, 0);
+      15: packed_table(job, 9);
+      16: begin
+        packed_table(job, 2);
+        job.table_addr += 8;
       end
     endcase
     job.build_image();
@@ -759,7 +786,7 @@ task automatic abort_sweep_fixed();
     job.name = $sformatf("abort sweep, %0d cycles planned", targets[k]);
     rerun(job, 0, doorbell_cycle);
     while (int'(cycle) < int'(doorbell_cycle) + natural - targets[k] - 3 - int'(ApbWaitStates))
-      @(posedge clk);
+    @(posedge clk);
     abort(0);
     abort_cycle = host.last_access_cycle;
     planned = int'(doorbell_cycle) + natural - int'(abort_cycle);
