@@ -95,11 +95,11 @@
 #define UV_TB_TOPLIST           2u
 
 typedef struct {
-  uint32_t ctrl;        /* 1:0 TB_SEL, 2 FWD, 3 REV, 13:8 ALPHA, 29:16 QLEN */
+  uint32_t ctrl;        /* 1:0 TB_SEL, 2 FWD, 3 REV, 4 PACKED, 13:8 ALPHA, 29:16 QLEN */
   uint32_t gaps;        /* 5:0 GAP_OPEN, 13:8 GAP_EXT, 25:16 THRESHOLD */
   uint32_t nuc_scores;  /* 5:0 MATCH, 13:8 MISMATCH, 21:16 NSCORE */
   uint32_t tag;
-  uint64_t query;
+  uint64_t query;       /* 47:0 query or query table address, 51:48 QCOUNT */
   uint64_t segs;        /* 47:0 address, 63:48 NSEGS */
   uint64_t matrix;
   uint64_t ring;
@@ -118,6 +118,21 @@ typedef struct {
    (((uint32_t)(nscore) & 0x3Fu) << 16))
 #define UV_DESC_SEGS(addr, count) \
   (((uint64_t)(addr) & 0xFFFFFFFFFFFFull) | ((uint64_t)(count) << 48))
+
+/* Packed jobs: PACKED in ctrl, and query holds the table address and QCOUNT */
+#define UV_MAX_QUERIES          8u
+#define UV_DESC_PACKED          (1u << 4)
+#define UV_DESC_TABLE(addr, count) \
+  (((uint64_t)(addr) & 0xFFFFFFFFFFFFull) | (((uint64_t)(count) & 0xFull) << 48))
+
+/* Query table entry k at the table address plus 16 k */
+typedef struct {
+  uint64_t addr;        /* 47:0 */
+  uint16_t len;
+  uint16_t reserved0;
+  uint16_t threshold;   /* 9:0 */
+  uint16_t reserved1;
+} uv_query_entry_t;
 
 /* Segment list entry, 16 bytes */
 typedef struct {
@@ -146,7 +161,7 @@ typedef struct {
 
 typedef struct {
   uint8_t  type;
-  uint8_t  flags;       /* 0 STRAND, 1 SAT */
+  uint8_t  flags;       /* 0 STRAND, 1 SAT, 6:4 QUERY */
   uint16_t score;       /* 9:0 */
   uint32_t index;
   uint16_t end_col;
@@ -160,10 +175,11 @@ typedef struct {
 
 #define UV_HIT_STRAND           (1u << 0)
 #define UV_HIT_SAT              (1u << 1)
+#define UV_HIT_QUERY(flags)     (((flags) >> 4) & 0x7u)
 
 typedef struct {
   uint8_t  type;
-  uint8_t  flags;       /* 0 STRAND, 1 BAND, 2 LIMIT */
+  uint8_t  flags;       /* 0 STRAND, 1 BAND, 2 LIMIT, 6:4 QUERY */
   uint16_t score;
   uint32_t index;
   uint16_t start_col;
@@ -179,6 +195,7 @@ typedef struct {
 #define UV_TX_STRAND            (1u << 0)
 #define UV_TX_BAND              (1u << 1)
 #define UV_TX_LIMIT             (1u << 2)
+#define UV_TX_QUERY(flags)      (((flags) >> 4) & 0x7u)
 
 typedef struct {
   uint8_t  type;
