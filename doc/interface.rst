@@ -7,7 +7,9 @@ places job descriptors in submission rings in memory and rings a doorbell. The
 block reads the query, the substitution scores and the database, computes the
 best local alignment score of every database sequence, and writes threshold hits,
 a sorted list of the 64 best hits, optional alignment transcripts and a
-completion entry into the job's result ring. It then raises its interrupt.
+completion entry into the job's result ring. It then raises its interrupt. A
+packed job scores up to eight short queries against the same database in one
+pass (see Packed jobs).
 
 Everything a host or a testbench can observe is defined here: the ports, the
 registers, the memory formats, the scores and the error behaviour. The internal
@@ -29,8 +31,9 @@ nucleotide   512       3 bits: A=0, C=1, G=2, T=3, match, mismatch and N scores,
 ============ ========= =========================== ===========================================
 
 The number of elements is called P below. A query of m residues runs in
-ceil(m/P) strips. Strips are invisible to software except through the spill
-area and the performance counters.
+ceil(m/P) strips, and a packed job always runs in one strip. Strips are
+invisible to software except through the spill area and the performance
+counters.
 
 Ports
 -----
@@ -298,17 +301,23 @@ Bits      Field           Meaning
                           top-64 list, 3 invalid
 2         ``FWD``         Score the forward strand
 3         ``REV``         Score the reverse complement (nucleotide build only)
+4         ``PACKED``      The job is packed: ``QUERY`` points to a query table of
+                          ``QCOUNT`` entries (see Packed jobs)
 13:8      ``ALPHA``       Alphabet size, 1 to 32 (protein build; ignored in the
                           nucleotide build)
-29:16     ``QLEN``        Query length in residues, 1 to 8192
+29:16     ``QLEN``        Query length in residues, 1 to 8192. Ignored when
+                          ``PACKED`` is set
 37:32     ``GAP_OPEN``    Gap open cost, unsigned
 45:40     ``GAP_EXT``     Gap extend cost, unsigned, at most ``GAP_OPEN``
-57:48     ``THRESHOLD``   Hit threshold, unsigned
+57:48     ``THRESHOLD``   Hit threshold, unsigned. Ignored when ``PACKED`` is set
 69:64     ``MATCH``       Nucleotide match score, signed
 77:72     ``MISMATCH``    Nucleotide mismatch score, signed
 85:80     ``NSCORE``      Score of any pair involving N, signed
 127:96    ``TAG``         Copied into every record of the job
-175:128   ``QUERY``       Query address, 16-byte aligned
+175:128   ``QUERY``       Query address, 16-byte aligned. When ``PACKED`` is set,
+                          the query table address, 16-byte aligned
+179:176   ``QCOUNT``      Number of queries of a packed job, 1 to 8. Ignored when
+                          ``PACKED`` is clear
 239:192   ``SEGS``        Segment list address, 16-byte aligned
 255:240   ``NSEGS``       Number of segment list entries, at least 1
 303:256   ``MATRIX``      Substitution matrix address, 16-byte aligned (protein)
@@ -366,7 +375,8 @@ completion entry, and the job's records fill slots 1, 2, 3 and so on in the orde
 the block writes them, except that a transcript header can be written after
 operation records in later slots. Which record lands in which slot is not
 defined. Software
-must find records by their contents (type, database index, strand, rank). A job
+must find records by their contents (type, query, database index, strand,
+rank). A job
 that needs more than ``RING_SIZE - 1`` records ends with ``RING_OVERFLOW``.
 
 Completion entry, slot 0:
@@ -384,7 +394,8 @@ Bits     Field          Meaning
 ======== ============== ======================================================
 
 When ``CODE`` is not 0, ``RECORDS`` and ``HITS`` are 0, and nothing in slots 1 and
-up is valid, even if the block wrote there before it stopped.
+up is valid, even if the block wrote there before it stopped. In a packed job
+``RECORDS`` and ``HITS`` are the job's totals over all its queries.
 
 Hit record (type 0x01) and list record (type 0x02):
 
@@ -394,11 +405,14 @@ Bits     Field          Meaning
 7:0      ``TYPE``       0x01 hit, 0x02 list entry
 8        ``STRAND``     0 forward, 1 reverse complement
 9        ``SAT``        Score saturated at 1023
+14:12    ``QUERY``      Query index in the packed job's table, 0 in an unpacked
+                        job
 25:16    ``SCORE``      Best local alignment score
 63:32    ``INDEX``      Database index
 79:64    ``END``        End column, 1-based, in the scored strand
 95:80    ``LEN``        Sequence length
-103:96   ``RANK``       List records: position in the list, 0 is best. Hits: 0
+103:96   ``RANK``       List records: position in the query's list, 0 is best.
+                        Hits: 0
 175:128  ``ADDR``       Address of the sequence's header
 223:192  ``TAG``        Descriptor ``TAG``
 ======== ============== ======================================================
@@ -412,6 +426,7 @@ Bits     Field          Meaning
 8        ``STRAND``     Strand of the traced pair
 9        ``BAND``       The optimal alignment leaves the band; no operations
 10       ``LIMIT``      The exact score reached 32767; no operations
+14:12    ``QUERY``      Query index of the traced pair, 0 in an unpacked job
 31:16    ``SCORE``      Exact score (16 bits)
 63:32    ``INDEX``      Database index
 79:64    ``SCOL``       Start column, 1-based
@@ -520,7 +535,8 @@ A result is a hit when its score is at least ``THRESHOLD`` and above 0. A score 
 0 is never a hit, even with threshold 0. Every hit is written once as a hit
 record, at any time during the job.
 
-The top-64 list holds the best hits of the job, at most 64, in this order: higher
+The top-64 list holds the best hits of the job (of each query, in a packed
+job), at most 64, in this order: higher
 score first, then lower database index, then lower end column, then the forward
 strand first. Results that are not hits never enter the list. After the database
 pass, each list entry is written as a list record whose ``RANK`` gives its
@@ -575,6 +591,90 @@ sequence read to the B response of its last record, with read latency of up to
 longest pair (8,192 x 65,535) with a band over the whole matrix takes about
 3 x 10^8 cycles, and no other job runs in that time.
 
+Packed jobs
+-----------
+
+A short query leaves most of the array idle, so a job can instead carry up to
+eight queries that share one pass over the database. Software sets ``PACKED``
+in the descriptor, writes the number of queries n (1 to 8) to ``QCOUNT`` and
+points ``QUERY`` at a query table of n entries. The queries share everything
+else in the descriptor: the database, the alphabet and substitution scores, the
+gap costs, the strands, ``TB_SEL``, ``TAG`` and the result ring. ``QLEN`` and
+``THRESHOLD`` are ignored, because each query has its own length and threshold
+in the table.
+
+Query table entry k (0 to n - 1) is the 16 bytes at ``QUERY + 16 x k``:
+
+======== ============== ======================================================
+Bits     Field          Meaning
+======== ============== ======================================================
+47:0     ``ADDR``       Address of the query's residues, 16-byte aligned
+79:64    ``LEN``        Query length in residues, 1 to P
+105:96   ``THRESHOLD``  Hit threshold of the query, unsigned
+======== ============== ======================================================
+
+The residues of query k are ``LEN`` residues from ``ADDR``, packed as in Query
+and residues. Queries may share or overlap memory. The other bits of an entry
+are reserved.
+
+The array's P elements form eight groups of G = P/8 elements, 16 in the
+protein build and 64 in the nucleotide build. Query k takes ceil(``LEN``/G)
+whole groups, and the queries take their groups in table order from group 0,
+each starting right after the groups of the one before. Rows of a query's last
+group beyond its length, and groups beyond the last query, are unused. The
+groups of all queries must add up to at most 8. No query can then be longer
+than P, and a packed job is always a single strip that never uses the spill
+area. For example, in the protein build, queries of 40, 16 and 70 residues
+take 3, 1 and 5 groups, 9 in all, and the job ends with ``BAD_LENGTH``. With
+the last query at 60 residues they take 3, 1 and 4 groups and the job runs.
+
+Each query of a packed job gives exactly the results that it would give run
+alone as an unpacked job with the same database and scoring, that is, with
+``QUERY`` = ``ADDR``, ``QLEN`` = ``LEN`` and ``THRESHOLD`` = the entry's
+threshold, and every other field of the descriptor unchanged. This covers
+every score, end column and ``SAT`` flag, which results are hits, the top-64
+list with its order and ranks, and, with traceback selected, every transcript.
+The placement of the queries in the array never changes a result. The
+differences from the runs alone are these:
+
+* Every hit record, list record and transcript header carries the index k of
+  its query in ``QUERY``. Unpacked jobs write 0 there.
+* Each query has its own top-64 list, whose list records have ranks 0 up
+  within that query, so a packed job writes up to 64 x n list records.
+* All records of all queries share the job's result ring, in any order, and
+  the completion entry gives the job's totals: ``RECORDS`` counts every record
+  of every query, and ``HITS`` every hit record of every query. A job whose
+  records of all queries together are more than ``RING_SIZE - 1`` ends with
+  ``RING_OVERFLOW``.
+* With ``TB_SEL`` 1 every hit record of every query is traced, and with
+  ``TB_SEL`` 2 every list record of every query. A transcript's rows count
+  positions in its own query, from 1.
+
+For example, a nucleotide job with ``FWD`` set, two queries and a database of
+100 sequences produces 200 results. If query 0 has 5 hits and query 1 has 70,
+the ring holds 75 hit records, 5 list records with ``QUERY`` 0 and ranks 0 to
+4, and 64 list records with ``QUERY`` 1 and ranks 0 to 63, and the completion
+entry has ``RECORDS`` = 144 and ``HITS`` = 75.
+
+The descriptor checks of a packed job are made at once, as for any job (see
+Errors). ``QCOUNT`` must be 1 to 8 and ``QUERY`` 16-byte aligned, and ``QLEN``
+is not checked. The table is read and checked in full before any query residue
+is read. Its entries are checked in table order, and within an entry, first
+``ADDR`` (16-byte aligned, else ``BAD_DESCRIPTOR``), then ``LEN`` (0 gives
+``BAD_LENGTH``), and then the groups of the entries so far (above 8 gives
+``BAD_LENGTH``). The first failing entry stops the job with its code. The
+residues of every query are then checked against the alphabet as for an
+unpacked query, and an invalid one stops the job with ``INVALID_RESIDUE``. An
+error response on a table read stops the job with ``BUS_ERROR``, client 1 when
+the profile loader reads the table and client 6 when the traceback engine
+reads it for a traced pair. Aborts and reset act on a packed job as on any
+other.
+
+Packed jobs are specified ahead of the units that run them. Until those are
+built, the block ends every job whose descriptor has ``PACKED`` set with
+``BAD_DESCRIPTOR`` at once, as a failed descriptor check (README, Known
+issues).
+
 Errors
 ------
 
@@ -582,8 +682,10 @@ Errors
 Code     Name                    Meaning
 ======== ======================= ==================================================
 0x00     ``OK``                  The job completed normally
-0x01     ``BAD_DESCRIPTOR``      A descriptor or segment list field is invalid
-0x02     ``BAD_LENGTH``          A query or sequence length is out of range
+0x01     ``BAD_DESCRIPTOR``      A descriptor, query table or segment list field is
+                                 invalid
+0x02     ``BAD_LENGTH``          A query or sequence length is out of range, or a
+                                 packed job's queries take more than 8 groups
 0x03     ``INVALID_RESIDUE``     A residue code is outside the alphabet
 0x04     ``BUS_ERROR``           A read or write of the job got SLVERR or DECERR
 0x05     ``SPILL_OVERFLOW``      The spill or scratch area is too small
@@ -599,11 +701,15 @@ Descriptor read gets SLVERR or DECERR                     ``BUS_ERROR``         
 end past 2^48
 ``TB_SEL`` 3, invalid strand bits, ``ALPHA`` 0 or above   ``BAD_DESCRIPTOR``      ring, at once
 32 (protein), ``GAP_EXT`` above ``GAP_OPEN``, a
-misaligned ``QUERY``, ``SEGS`` or ``MATRIX``, ``NSEGS`` 0
-``QLEN`` 0 or above 8192                                  ``BAD_LENGTH``          ring, at once
+misaligned ``QUERY``, ``SEGS`` or ``MATRIX``, ``NSEGS``
+0, or ``PACKED`` set and ``QCOUNT`` 0 or above 8
+``PACKED`` clear and ``QLEN`` 0 or above 8192             ``BAD_LENGTH``          ring, at once
+Query table entry with a misaligned ``ADDR``              ``BAD_DESCRIPTOR``      ring, job stop
+Query table entry with ``LEN`` 0, or queries taking more  ``BAD_LENGTH``          ring, job stop
+than 8 groups
 Segment entry misaligned or not a multiple of 16 bytes    ``BAD_DESCRIPTOR``      ring, job stop
 Sequence length 0, or a record past its segment's end     ``BAD_LENGTH``          ring, job stop
-Invalid residue in the query or the database              ``INVALID_RESIDUE``     ring, job stop
+Invalid residue in a query or the database                ``INVALID_RESIDUE``     ring, job stop
 SLVERR or DECERR on any other read or write of the job    ``BUS_ERROR``           ring, job stop
 Spill or scratch area too small                           ``SPILL_OVERFLOW``      ring, job stop
 More records than ``RING_SIZE - 1``                       ``RING_OVERFLOW``       ring, job stop
@@ -651,14 +757,16 @@ Name          Offset  Bits   Counts
 ``BUSY``      0x200   64     Cycles in which a job is running
 ``ADV``       0x208   64     Array advances
 ``CELLS``     0x210   64     Cell updates: for each database residue entering the array,
-                             the number of query rows of the strip
+                             the number of query rows of the strip (in a packed job, the
+                             sum of the queries' lengths)
 ``STALL_IN``  0x218   32     Cycles of a database pass in which the array did not advance
                              because the next residue of a sequence, or its boundary
                              value, was not ready
 ``STALL_OUT`` 0x21C   32     Cycles of a database pass in which the array did not advance
                              because the output side had no room
 ``SETUP``     0x220   32     Cycles of a running job outside database passes
-``SEQS``      0x224   32     Results produced (sequences times strands)
+``SEQS``      0x224   32     Results produced (sequences times strands, and times
+                             ``QCOUNT`` in a packed job)
 ``HITS``      0x228   32     Hit records
 ``TB``        0x22C   32     Cycles in which the traceback engine is busy
 ``PERF_CTRL`` 0x230   WO     Writing 1 to bit 0 clears every counter
