@@ -10,9 +10,10 @@ paper becomes a linear array that runs a long query in strips of P rows, and
 two independent database streams share the array so that the paper's two-step
 element finishes one cell every cycle.
 
-The block described here is release 1.0. What software sees is in the
-interface specification, and this document explains how the block is built and
-why.
+The block described here is release 1.0. Packed queries, the first feature
+after it, are specified and being built unit by unit (see Packed queries). What
+software sees is in the interface specification, and this document explains
+how the block is built and why.
 
 Units
 -----
@@ -1488,6 +1489,164 @@ What is left is spread thinly: the readers, the sweep, the fetch and boundary
 fetch, the walk's 240-bit operation record (about 70 um^2 of flops) and the
 direction RAM wrapper's output select.
 
+Packed queries
+--------------
+
+A packed job runs up to eight short queries side by side in one pass over the
+database, so that short queries keep the array busy. The feature is specified
+(interface specification, Packed jobs) and is being built unit by unit. Until
+every unit below has its part, the command processor ends a job whose
+descriptor has ``PACKED`` set with ``BAD_DESCRIPTOR``, so a packed descriptor
+never runs as an unpacked one. This section describes the design the units are
+built to.
+
+The array is cut into eight groups of G = P/8 elements, 16 in the protein build
+and 64 in the nucleotide build (``QueryGroups`` and ``query_group_pes`` in
+``uv_pkg``). These are not the groups of ``ArrayGroupPes`` elements that carry
+copies of the job constants and the advance, although the two coincide in the
+protein build. A query takes ceil(length/G) whole groups, starting at a group
+boundary, in the order of the query table. Its rows past its length are
+inactive, as in the last strip of an unpacked job, and the groups after the
+last query are inactive as well. The groups add up to at most 8, so a packed
+job is always one strip and nothing is spilled or refilled.
+
+On chip we keep only what the pass uses: a query-start, a query-end and a
+last-row-active bit per group, the query index of each group that ends a query,
+and per query the threshold and the list count. Query addresses and lengths
+stay in the table in memory, and the traceback engine reads them again when it
+traces a pair.
+
+Group boundaries
+~~~~~~~~~~~~~~~~
+
+Every packed query must give exactly what it gives run alone. Two pieces of
+logic at the group boundaries see to that. Both sit in ``uv_array`` between the
+groups, outside ``uv_array_pe``, so the element and its area figure are
+untouched, and their cells count as array cells.
+
+* Entry gate. At the first element of a group that starts a query, the inputs
+  from the element above (H, F and the running column maximum) are forced to
+  zero, which is what element 0 sees in strip 0. The residue code and the tags
+  pass on unchanged, so every group sees the same database stream with the same
+  skew. There are seven gates, in front of groups 1 to 7.
+* Exit tap. The column maximum leaving element i covers the rows up to i - 1
+  only, because element i + 1 is the one that merges H of element i. The tap of
+  a group that ends a query therefore merges the group's last H into the column
+  maximum first (only where that row is active), and compares the result with
+  the sequence's best after that. Per stream it keeps the best of the current
+  sequence and the first column that reached it, as the boundary manager's
+  tracker does at the array output. When a sequence ends, the tap pushes a
+  result (query index, stream, the sequence's position in its stream, score
+  and end column) into a two-entry FIFO of its own. The two streams alternate
+  on the advance parity like the element registers, so one pair of compares
+  and one column counter serve both. The tap reads the link ahead of the next
+  group's gate, and the tap of group 7 is the existing tracker at the array
+  output.
+
+For example, take a protein job of eight 16-residue queries, a database
+sequence equal to query 0 and a matrix with +5 on its diagonal. Query 0 alone
+scores 80 at column 16, in its last row. A tap that compared the column maximum
+leaving element 15 would see rows 0 to 14 only and report 75 at column 15, and a
+1023 reached only in the last row would lose its flag. Every query whose length
+is a multiple of G and that ends before group 7 would be wrong in the same way.
+With the last H merged first, the tap reports 80 at column 16.
+
+Collection and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The boundary manager collects the tap results round robin, in any order, and
+completes each from its side store. A side store entry (database index, strand,
+length and header address) also counts how many of the job's queries still owe
+it a result. The entry retires when that count reaches zero, which in a packed
+job can be before the sequence's last column leaves the array. Because the
+collection order is free, no tap waits for another. Results go on to the hit
+filter with their query index.
+
+Only the tap FIFOs push back through the advance. The array advances only when
+every tap FIFO has room for what the advance can still deliver, and the
+collector drains the FIFOs while the array stands. The side store never holds
+the advance. As in release 1.0, a stream whose side store is full at a sequence
+boundary gets idle slots while the other stream continues. If a full side store
+stalled the advance instead, no entry could retire, because the results it waits
+for need slots to move down the array, and a run of length-1 sequences would
+hang the block. With idle slots the array keeps moving and the owed results keep
+arriving, so a run of very short sequences slows down and nothing more. The
+flush on a job stop empties the tap FIFOs with the rest of the array.
+
+Lists and records
+~~~~~~~~~~~~~~~~~
+
+The hit filter keeps a threshold and a top-64 list per query. The eight heaps
+share one single-port RAM of 512 entries, heap q at base 64q. A heap's root is
+its list's last entry, the worst one, so a result below the last entry of a full
+list costs one RAM read and no write, and the only per-query state in flops is
+the threshold and the count. Within a query, ties are broken as in an unpacked
+job. At the end of the pass the heaps are drained, and each list record carries
+its query index and its rank within its query.
+
+A random order of n results gives about 64 x (1 + ln(n/64)) insertions per
+list, about 280 per query at n = 2,000 and about 2,250 for eight queries. At
+length 100 that is about 104 RAM cycles per 100 cycles during the first fill, a
+stall of a few hundred cycles, and well under 1% of the RAM after it. The drain
+grows from 64 to 512 pops of 12 to 18 cycles, 6,000 to 9,000 cycles, or 3 to
+4.5% of a length-100 pass. List records therefore go out through the merged
+bursts below as they are popped, so the writes overlap the drain.
+
+A packed job can write up to eight hit records per sequence. Eight 16-residue
+protein queries at threshold 1 against sequences of length 100 make 8 hit
+records per 100 cycles, but one record per burst with 8 writes outstanding and
+write responses after 200 cycles carries only 4, and the array would run at
+about half rate. The result writer therefore merges records bound for
+consecutive ring slots into one burst of up to 16 beats (eight records) that
+never crosses a 4 KB boundary. A burst is issued when it is full, when no
+record has come for a short time, or at the end of the pass. A slot reserved
+for a transcript header ends the burst in front of it, because its header comes
+later. Merged bursts carry 32 records per 100 cycles, four times the packed
+peak, and unpacked jobs write through the same path.
+
+Profile loader and traceback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The profile loader reads the query table (one beat per entry, in bursts of up
+to 8 beats cut at a 4 KB page) and checks it entry by entry in table order, as
+the specification gives: the residue address, a length of zero and the running
+group total. G is a power of two, so the total needs a shift and a 4-bit add
+per entry. Rows are shifted in from element P-1 first, so the whole table is in
+before the first row. The loader then builds the pass's P rows: each query's
+rows in its groups, inactive rows to the end of its last group, and inactive
+groups after the last query. It checks every residue against the alphabet as
+the row is built, loads the group bits and the taps' query indices, and hands
+each query's threshold to the hit filter. Every group bit is cleared for an
+unpacked job, so a packed job leaves nothing behind for the next one. A query
+count of 0 or above 8 or a misaligned table is caught by the command processor
+at once. Bus errors on the table read, aborts and reset act as in any job.
+
+With traceback selected, every hit or every list entry of every query is
+traced, one pair at a time as in an unpacked job. The engine reads the traced
+pair's query address and length from the table entry named by the record's
+query index, and in the protein build the profile loader shifts that query's
+32-row strips into elements 0 to 31 as for an unpacked pair.
+
+Targets
+~~~~~~~
+
+A packed job must reach the rate of an unpacked one: at least 0.92 cell updates
+per cycle per active row, from the counters over the whole job (``CELLS``
+counts active rows only). It is measured for eight queries of exactly G
+residues against 2,000 sequences of uniform length 100 to 1,000, in both
+builds, in the nucleotide build also with both strands, and each with a typical
+threshold and with threshold 1, so that every result is a hit. At length 100
+the array then delivers 8 results per 100 cycles with one strand or both,
+because a pair of strands takes as long as a pair of sequences.
+
+In the array the feature adds eight taps of about 70 um^2 (per stream a best,
+its column and a column count, a two-entry FIFO, two compares and an increment)
+and seven entry gates of about 5 um^2. Outside the array it may add at most 300
+um^2 in all, for the collector and side store counts, the hit filter's
+per-query thresholds and counts, the loader's table read and group padding,
+the engine's table read and the writer's burst merging. The protein share is
+already below 65%, so the feature must not lower it.
+
 Reset
 -----
 
@@ -1525,6 +1684,9 @@ Traceback        a 1000 x 1000 transcript within         three passes at 32 cell
                  100,000 cycles                          80,000 cycles in all
 Clock            575 MHz at the slow corner              10-bit array steps; the traceback's loop
                                                          step is two 16-bit subtracts and a select
+Packed queries   the rate per active row of an unpacked  eight taps of about 70 um^2 and seven
+                 job, and no loss of array share in      entry gates of about 5 um^2 in the array,
+                 either build                            at most 300 um^2 added outside it
 ================ ======================================= ==========================================
 
 Measured area and timing
