@@ -198,6 +198,13 @@ interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
+- Packed jobs are specified but not built yet (interface specification, Packed
+  jobs). Until their units are built, the command processor ends every job
+  whose descriptor has `PACKED` set with `BAD_DESCRIPTOR` at once, so a packed
+  descriptor never runs as an unpacked one and its query table is never read.
+  `top_<build>_errors` checks this. The tests and runs that the design review
+  names for DR-24 to DR-29 are not built yet.
+
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
