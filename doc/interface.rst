@@ -633,9 +633,10 @@ alone as an unpacked job with the same database and scoring, that is, with
 ``QUERY`` = ``ADDR``, ``QLEN`` = ``LEN`` and ``THRESHOLD`` = the entry's
 threshold, and every other field of the descriptor unchanged. This covers
 every score, end column and ``SAT`` flag, which results are hits, the top-64
-list with its order and ranks, and, with traceback selected, every transcript.
-The placement of the queries in the array never changes a result. The
-differences from the runs alone are these:
+list with its order and ranks, and, with traceback selected, which pairs are
+traced, every field of their transcript headers and the rules their operation
+records meet (see Traceback). The placement of the queries in the array never
+changes a result. The differences from the runs alone are these:
 
 * Every hit record, list record and transcript header carries the index k of
   its query in ``QUERY``. Unpacked jobs write 0 there.
@@ -648,7 +649,8 @@ differences from the runs alone are these:
   ``RING_OVERFLOW``.
 * With ``TB_SEL`` 1 every hit record of every query is traced, and with
   ``TB_SEL`` 2 every list record of every query. A transcript's rows count
-  positions in its own query, from 1.
+  positions in its own query, from 1. A traced pair needs the same scratch
+  area as in the run alone, and the check of Scratch area applies to it.
 
 For example, a nucleotide job with ``FWD`` set, two queries and a database of
 100 sequences produces 200 results. If query 0 has 5 hits and query 1 has 70,
@@ -662,13 +664,13 @@ is not checked. The table is read and checked in full before any query residue
 is read. Its entries are checked in table order, and within an entry, first
 ``ADDR`` (16-byte aligned, else ``BAD_DESCRIPTOR``), then ``LEN`` (0 gives
 ``BAD_LENGTH``), and then the groups of the entries so far (above 8 gives
-``BAD_LENGTH``). The first failing entry stops the job with its code. The
-residues of every query are then checked against the alphabet as for an
-unpacked query, and an invalid one stops the job with ``INVALID_RESIDUE``. An
-error response on a table read stops the job with ``BUS_ERROR``, client 1 when
-the profile loader reads the table and client 6 when the traceback engine
-reads it for a traced pair. Aborts and reset act on a packed job as on any
-other.
+``BAD_LENGTH``, so an entry whose ``LEN`` is above P always fails). The first
+failing entry stops the job with its code. The residues of every query are then
+checked against the alphabet as for an unpacked query, and an invalid one stops
+the job with ``INVALID_RESIDUE``. An error response on a table read stops the
+job with ``BUS_ERROR``, client 1 when the profile loader reads the table and
+client 6 when the traceback engine reads it for a traced pair. Aborts and reset
+act on a packed job as on any other.
 
 Packed jobs are specified ahead of the units that run them. Until those are
 built, the block ends every job whose descriptor has ``PACKED`` set with
