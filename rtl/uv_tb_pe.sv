@@ -5,9 +5,11 @@
 // takes the slot from the row above and forms F, the diagonal term and their
 // maximum, and step two closes the E and H loop of the row. Each step is one
 // register stage, so a column spends two advances in the element and step one
-// of the next column runs beside step two of this one. The arithmetic runs on
-// the library's adder and majority cells with scores kept in offset binary and
-// alternate bits inverted, as in the array element.
+// of the next column runs beside step two of this one. The pair score is
+// registered an advance ahead, as the column moves into the slot ahead of this
+// element, so step one starts from a register in both builds. The arithmetic
+// runs on the library's adder and majority cells with scores kept in offset
+// binary and alternate bits inverted, as in the array element.
 module uv_tb_pe
   import uv_pkg::*;
 #(
@@ -27,7 +29,9 @@ module uv_tb_pe
     input  logic [RowBits-1:0] row_i,
     output logic [RowBits-1:0] row_o,
 
-    // Protein score of the next column from the array, and the strip's rows
+    // Code of the next column, protein score of that column from the array,
+    // and the strip's rows
+    input  logic        [  ResW-1:0] sel_code_i,
     input  logic signed [  SubW-1:0] sub_i,
     input  logic        [TbPeIdxW:0] rows_i,
     output logic        [  ResW-1:0] sel_code_o,
@@ -122,7 +126,9 @@ module uv_tb_pe
   if (Build == BUILD_NUCLEOTIDE) begin : g_nuc
     logic        [RowBits-1:0] row_q;
     uv_nuc_row_t               row;
-    logic        [NucResW-1:0] db_code;
+    logic        [NucResW-1:0] next_code;
+    logic        [   SubW-1:0] next_sub;
+    logic        [   SubW-1:0] sub_q;
 
     always_ff @(posedge row_clk_i) begin
       row_q <= row_i;
@@ -130,24 +136,32 @@ module uv_tb_pe
 
     assign row_o = ~row_q;
     assign row = uv_nuc_row_t'(RowInverted ? ~row_q : row_q);
-    assign db_code = ~code_i[NucResW-1:0];
+    assign next_code = sel_code_i[NucResW-1:0];
     assign active = row.active;
 
     always_comb begin
-      if (row.code == NucN || db_code == NucN) begin
-        sub = n_score_i;
-      end else if (row.code == db_code) begin
-        sub = match_i;
+      if (row.code == NucN || next_code == NucN) begin
+        next_sub = n_score_i;
+      end else if (row.code == next_code) begin
+        next_sub = match_i;
       end else begin
-        sub = mismatch_i;
+        next_sub = mismatch_i;
       end
     end
+
+    // Rows shift only between strips, after the last column has left, so the
+    // score loaded here always pairs the row of the column it meets
+    always_ff @(posedge clk_adv) begin
+      sub_q <= ~next_sub;
+    end
+
+    assign sub = ~sub_q;
 
     // The upper code bits are passed on as zero, so their registers drop out
     assign code_in = {{(ResW - NucResW) {1'b1}}, code_i[NucResW-1:0]};
 
     logic unused;
-    assign unused = ^{sub_i, rows_i, code_i[ResW-1:NucResW]};
+    assign unused = ^{sub_i, rows_i, code_i[ResW-1:NucResW], sel_code_i[ResW-1:NucResW]};
   end else begin : g_prot
     logic [SubW-1:0] sub_q;
 
@@ -162,7 +176,7 @@ module uv_tb_pe
     assign code_in = code_i;
 
     logic unused;
-    assign unused = ^{match_i, mismatch_i, n_score_i, row_i, row_clk_i};
+    assign unused = ^{match_i, mismatch_i, n_score_i, row_i, row_clk_i, sel_code_i};
   end
 
   // Registers

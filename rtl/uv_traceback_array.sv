@@ -17,8 +17,9 @@ module uv_traceback_array
     input logic               row_shift_i,
     input logic [RowBits-1:0] row_i,
 
-    // Protein rows stay in the array, which returns the score of each
-    // element's next column. Element 0's code comes from the feed register.
+    // Every element scores its next column by that column's code, element
+    // 0's from the feed register. Protein rows stay in the array, which
+    // returns the scores, and nucleotide elements score against their own rows.
     input  logic        [TbPeIdxW:0]           rows_i,
     input  logic        [  ResW-1:0]           feed_code_i,
     output logic        [   Pes-1:0][ResW-1:0] sel_code_o,
@@ -162,6 +163,7 @@ module uv_traceback_array
         .row_clk_i   (row_clk),
         .row_i       (row[e+1]),
         .row_o       (row[e]),
+        .sel_code_i  (sel_code_o[e]),
         .sub_i       (sub_i[e]),
         .rows_i      (rows_i),
         .sel_code_o  (next_code[e]),
