@@ -241,7 +241,7 @@ The same target maps one traceback element (``uv_tb_pe``) of each build and
 times a chain of four of them. Its arithmetic, link codings and figures are
 described with the traceback engine (Traceback engine, Element). In short, it
 is built on the same adder and majority cells as the array element and comes
-to 99.70 um^2 (protein) and 102.10 um^2 (nucleotide) before placement, against
+to 99.70 um^2 (protein) and 102.48 um^2 (nucleotide) before placement, against
 the target of 110 um^2.
 
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
@@ -1028,7 +1028,14 @@ through the array and back in one cycle. An inactive row gives zero, and the
 element masks rows past the end of the strip with the strip's row count.
 
 The nucleotide elements keep their own 3-bit query code and active bit,
-shifted in by the engine, and the borrowed-row ports stay low.
+shifted in by the engine, and the borrowed-row ports stay low. They score by
+the same select code as the protein elements. Each picks the match, mismatch
+or N score from its own row and that code, and registers it in its ``sub``
+register on the same advance, so step one starts from a register in both
+builds. Rows shift only between strips, once the chain has drained, so a
+registered score always meets the row it was picked with. The only cells that
+see a score from before a row load are the empty slots of a strip's first
+advances, and their direction bits are never read.
 
 Element
 ~~~~~~~
@@ -1086,9 +1093,10 @@ H, E, F, diagonal and step-one maximum 96      96
 Best diagonal term and its row         42      42
 Border tag (two stages)                2       2
 Residue code (two stages)              10      6
-Score of the next column, or the row   6       4
+Score of the next column               6       6
+Query code and active bit              0       4
 Valid, cell, direction bits            9       9
-Total                                  165     159
+Total                                  165     165
 ====================================== ======= ==========
 
 ``make element_area`` gives the figures below. The chain of four has an input
@@ -1096,18 +1104,20 @@ and output budget of 20% of the period, except on the slot port of the first
 element. In the engine that slot comes straight from the sweep's chain
 registers (``chain_q``), whose latest arrival at a load is 105.9 ps in the
 engine netlist of ``make engine_timing-nucleotide``, so the harness budgets the
-slot port at 110 ps. Register to register, the worst path is the E loop of step
-two in the protein build. In the nucleotide build it is the score select from
-the code on the link, the diagonal add and its compares, and the worst path
-from the slot port follows the same cells.
+slot port at 110 ps. In both builds the worst path starts at a copy of the gap
+extension cost and runs through a subtract, its compare with H minus gap open
+and the selects behind it. In the protein build that is the E loop of step two,
+and in the nucleotide build the F of step one. Before the nucleotide score was
+registered, the nucleotide path ran from the code on the link through the
+score select, the diagonal add and its compares, with 209.1 ps of slack.
 
 =============================== ============ ============
 Traceback element               Protein      Nucleotide
 =============================== ============ ============
-Area before placement           99.70 um^2   102.10 um^2
-Flops                           165          159
-Worst setup slack               364.7 ps     209.1 ps
-Worst setup slack, register to  364.7 ps     214.0 ps
+Area before placement           99.70 um^2   102.48 um^2
+Flops                           165          165
+Worst setup slack               352.2 ps     418.6 ps
+Worst setup slack, register to  352.2 ps     418.6 ps
 register
 =============================== ============ ============
 

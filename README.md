@@ -147,8 +147,8 @@ are for this design unless the line says otherwise.
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
-| Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
-| Traceback element chain slack, four elements, slow corner | protein +364.7 ps, nucleotide +209.1 ps (+214.0 ps register to register), with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
+| Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
+| Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
@@ -201,7 +201,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
-  (99.70 and 102.10 um^2 against 110, `make element_area`), so the miss is the
+  (99.70 and 102.48 um^2 against 110, `make element_area`), so the miss is the
   control, about 2,760 um^2 against about 1,500 (`make engine_timing`, by
   submodule in the architecture document). One round of cuts took the control
   from about 4,830 um^2. What is left is spread over the readers, the sweep,
@@ -236,8 +236,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the APB inputs when this was measured and crossed the die within its 60% of
   the period, the traceback walk's column and run-length registers, and two
   stage registers of the nucleotide traceback elements. The APB read data now
-  comes from a register and the walk steps its element index and makes its
-  step compares a cycle ahead, and placement has not been rerun since. Before
+  comes from a register, the walk steps its element index and makes its step
+  compares a cycle ahead, and the nucleotide traceback element registers its
+  pair score an advance ahead, but placement has not been rerun since. Before
   placement every path passes
   (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
   builds are not routed. Only the reduced arrays are, and they meet timing at
@@ -268,10 +269,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   their target (the reason is in `syn/config.mk`). At 0.50 the first check
   measured 1.009 against 1.01, a thin margin. The full protein build needs a
   macro halo of 4 um for its power grid.
-- The nucleotide traceback element's step-one registers end the chain's longest
-  path (slot code, score select, diagonal add and compares), which is among the
-  failing endpoints after placement. Registering the nucleotide score one
-  advance earlier, as the protein build does, was not done.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
 - The routed reduced builds are the array alone, because the whole design at
