@@ -1424,17 +1424,19 @@ elements, and the worst to an output from the scratch base to the spill's
 write address.
 
 After the cuts of the control (see Area below), the protein engine keeps
-+146.5 ps from its inputs, +287.8 ps from register to register and +233.4 ps
-to its outputs (``make engine_timing-protein``). The nucleotide engine was not
-mapped alone again, and it meets timing within the full synthesis (``make
-timing-nucleotide``).
++141.1 ps from its inputs, +294.8 ps from register to register and +305.2 ps
+to its outputs (``make engine_timing-protein``). The nucleotide engine keeps
++59.7 ps from its inputs, +288.1 ps from register to register and +89.1 ps to
+its outputs (``make engine_timing-nucleotide``). In both the worst path from an
+input runs from the job configuration into a control register, and the worst
+to an output ends at the record port (``rec_o``).
 
 Area
 ~~~~
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-5,955.43 um^2 of standard cells flat, with +146.5 ps of setup slack at the slow
+5,982.83 um^2 of standard cells flat, with +141.1 ps of setup slack at the slow
 corner. Kept apart, its modules add up to about 6,800 um^2, because no logic is
 shared or simplified across their edges, so the split shows where the area
 sits rather than exact shares.
@@ -1442,7 +1444,7 @@ sits rather than exact shares.
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
-32 elements with their cells       3,195     chain of ``uv_tb_pe`` and the adder,
+32 elements with their cells       3,177     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
 Read streams' readers (4)          519       burst queues and landing control
 FIFOs (9)                          273       burst and tag queues, the spill's request
@@ -1452,7 +1454,7 @@ FIFOs (9)                          273       burst and tag queues, the spill's r
 ``uv_traceback_list``              155       work list read and the pair register
 ``uv_traceback_sweep``             594       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              377       walk, runs and operation records
+``uv_traceback_walk``              373       walk, runs and operation records
 Fetch, boundary fetch, plan        644       stream commands, strip geometry and the
                                              checkpoint rule (one plan, shared)
 ``uv_traceback_seek``              189       strip walk for the scratch need and reruns
@@ -1461,7 +1463,7 @@ RAM wrappers, read mux, other                addresses, code unpacking, macro po
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 2,760 um^2 of the flat
+Without the elements the engine's control is about 2,810 um^2 of the flat
 figure, against a budget of about 1,500. Before the cuts below it was about
 4,830 (8,003.78 um^2 flat). The checkpoints, the seek and the split of wide
 strips added to it, and the single walk removed the run RAM (four
