@@ -242,7 +242,7 @@ The same target maps one traceback element (``uv_tb_pe``) of each build and
 times a chain of four of them. Its arithmetic, link codings and figures are
 described with the traceback engine (Traceback engine, Element). In short, it
 is built on the same adder and majority cells as the array element and comes
-to 99.70 um^2 (protein) and 102.10 um^2 (nucleotide) before placement, against
+to 99.70 um^2 (protein) and 102.48 um^2 (nucleotide) before placement, against
 the target of 110 um^2.
 
 A protein row is 32 entries of 6 bits with a 32-to-1 select on the database
@@ -1029,7 +1029,14 @@ through the array and back in one cycle. An inactive row gives zero, and the
 element masks rows past the end of the strip with the strip's row count.
 
 The nucleotide elements keep their own 3-bit query code and active bit,
-shifted in by the engine, and the borrowed-row ports stay low.
+shifted in by the engine, and the borrowed-row ports stay low. They score by
+the same select code as the protein elements. Each picks the match, mismatch
+or N score from its own row and that code, and registers it in its ``sub``
+register on the same advance, so step one starts from a register in both
+builds. Rows shift only between strips, once the chain has drained, so a
+registered score always meets the row it was picked with. The only cells that
+see a score from before a row load are the empty slots of a strip's first
+advances, and their direction bits are never read.
 
 Element
 ~~~~~~~
@@ -1087,9 +1094,10 @@ H, E, F, diagonal and step-one maximum 96      96
 Best diagonal term and its row         42      42
 Border tag (two stages)                2       2
 Residue code (two stages)              10      6
-Score of the next column, or the row   6       4
+Score of the next column               6       6
+Query code and active bit              0       4
 Valid, cell, direction bits            9       9
-Total                                  165     159
+Total                                  165     165
 ====================================== ======= ==========
 
 ``make element_area`` gives the figures below. The chain of four has an input
@@ -1097,18 +1105,20 @@ and output budget of 20% of the period, except on the slot port of the first
 element. In the engine that slot comes straight from the sweep's chain
 registers (``chain_q``), whose latest arrival at a load is 105.9 ps in the
 engine netlist of ``make engine_timing-nucleotide``, so the harness budgets the
-slot port at 110 ps. Register to register, the worst path is the E loop of step
-two in the protein build. In the nucleotide build it is the score select from
-the code on the link, the diagonal add and its compares, and the worst path
-from the slot port follows the same cells.
+slot port at 110 ps. In both builds the worst path starts at a copy of the gap
+extension cost and runs through a subtract, its compare with H minus gap open
+and the selects behind it. In the protein build that is the E loop of step two,
+and in the nucleotide build the F of step one. Before the nucleotide score was
+registered, the nucleotide path ran from the code on the link through the
+score select, the diagonal add and its compares, with 209.1 ps of slack.
 
 =============================== ============ ============
 Traceback element               Protein      Nucleotide
 =============================== ============ ============
-Area before placement           99.70 um^2   102.10 um^2
-Flops                           165          159
-Worst setup slack               364.7 ps     209.1 ps
-Worst setup slack, register to  364.7 ps     214.0 ps
+Area before placement           99.70 um^2   102.48 um^2
+Flops                           165          165
+Worst setup slack               352.2 ps     418.6 ps
+Worst setup slack, register to  352.2 ps     418.6 ps
 register
 =============================== ============ ============
 
@@ -1415,17 +1425,19 @@ elements, and the worst to an output from the scratch base to the spill's
 write address.
 
 After the cuts of the control (see Area below), the protein engine keeps
-+146.5 ps from its inputs, +287.8 ps from register to register and +233.4 ps
-to its outputs (``make engine_timing-protein``). The nucleotide engine was not
-mapped alone again, and it meets timing within the full synthesis (``make
-timing-nucleotide``).
++141.1 ps from its inputs, +294.8 ps from register to register and +305.2 ps
+to its outputs (``make engine_timing-protein``). The nucleotide engine keeps
++59.7 ps from its inputs, +288.1 ps from register to register and +89.1 ps to
+its outputs (``make engine_timing-nucleotide``). In both the worst path from an
+input runs from the job configuration into a control register, and the worst
+to an output ends at the record port (``rec_o``).
 
 Area
 ~~~~
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-5,955.43 um^2 of standard cells flat, with +146.5 ps of setup slack at the slow
+5,982.83 um^2 of standard cells flat, with +141.1 ps of setup slack at the slow
 corner. Kept apart, its modules add up to about 6,800 um^2, because no logic is
 shared or simplified across their edges, so the split shows where the area
 sits rather than exact shares.
@@ -1433,7 +1445,7 @@ sits rather than exact shares.
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
-32 elements with their cells       3,195     chain of ``uv_tb_pe`` and the adder,
+32 elements with their cells       3,177     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
 Read streams' readers (4)          519       burst queues and landing control
 FIFOs (9)                          273       burst and tag queues, the spill's request
@@ -1443,7 +1455,7 @@ FIFOs (9)                          273       burst and tag queues, the spill's r
 ``uv_traceback_list``              155       work list read and the pair register
 ``uv_traceback_sweep``             594       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              377       walk, runs and operation records
+``uv_traceback_walk``              373       walk, runs and operation records
 Fetch, boundary fetch, plan        644       stream commands, strip geometry and the
                                              checkpoint rule (one plan, shared)
 ``uv_traceback_seek``              189       strip walk for the scratch need and reruns
@@ -1452,7 +1464,7 @@ RAM wrappers, read mux, other                addresses, code unpacking, macro po
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 2,760 um^2 of the flat
+Without the elements the engine's control is about 2,810 um^2 of the flat
 figure, against a budget of about 1,500. Before the cuts below it was about
 4,830 (8,003.78 um^2 flat). The checkpoints, the seek and the split of wide
 strips added to it, and the single walk removed the run RAM (four

@@ -147,14 +147,14 @@ are for this design unless the line says otherwise.
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
-| Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
-| Traceback element chain slack, four elements, slow corner | protein +364.7 ps, nucleotide +209.1 ps (+214.0 ps register to register), with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
+| Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
+| Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
@@ -208,8 +208,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
-  (99.70 and 102.10 um^2 against 110, `make element_area`), so the miss is the
-  control, about 2,760 um^2 against about 1,500 (`make engine_timing`, by
+  (99.70 and 102.48 um^2 against 110, `make element_area`), so the miss is the
+  control, about 2,810 um^2 against about 1,500 (`make engine_timing`, by
   submodule in the architecture document). One round of cuts took the control
   from about 4,830 um^2. What is left is spread over the readers, the sweep,
   the fetch and boundary fetch and the walk. The direction RAM stays at 2,048
@@ -243,8 +243,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the APB inputs when this was measured and crossed the die within its 60% of
   the period, the traceback walk's column and run-length registers, and two
   stage registers of the nucleotide traceback elements. The APB read data now
-  comes from a register and the walk steps its element index and makes its
-  step compares a cycle ahead, and placement has not been rerun since. Before
+  comes from a register, the walk steps its element index and makes its step
+  compares a cycle ahead, and the nucleotide traceback element registers its
+  pair score an advance ahead, but placement has not been rerun since. Before
   placement every path passes
   (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
   builds are not routed. Only the reduced arrays are, and they meet timing at
@@ -275,10 +276,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   their target (the reason is in `syn/config.mk`). At 0.50 the first check
   measured 1.009 against 1.01, a thin margin. The full protein build needs a
   macro halo of 4 um for its power grid.
-- The nucleotide traceback element's step-one registers end the chain's longest
-  path (slot code, score select, diagonal add and compares), which is among the
-  failing endpoints after placement. Registering the nucleotide score one
-  advance earlier, as the protein build does, was not done.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
 - The routed reduced builds are the array alone, because the whole design at
