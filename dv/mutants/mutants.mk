@@ -14,7 +14,19 @@ MUTANTS := python3 -B $(MUTANTS_DIR)/mutants.py --root $(ROOT) --table $(MUTANT_
 MUTANT_VL_FLAGS ?=
 VL_LAST_FLAGS = $(MUTANT_VL_FLAGS)
 
-.PHONY: mutants mutants-known mutants-follow $(MUTANT_UNIT_NAMES:%=mutants-%)
+.PHONY: mutants mutants-known mutants-follow mutants-draw $(MUTANT_UNIT_NAMES:%=mutants-%)
+
+# New rows on the given files of rtl/, MUTANT_COUNT per unit with half in
+# control logic, only on lines changed since MUTANT_SINCE when it is set. A file
+# may name its lines (uv_regs.sv:270-290). The seed is recorded in the table.
+MUTANT_SEED ?=
+MUTANT_FILES ?=
+MUTANT_SINCE ?=
+MUTANT_COUNT ?= 2
+
+mutants-draw:
+	@$(MUTANTS) draw --removed $(MUTANTS_DIR)/removed.tsv --units $(MUTANTS_DIR)/units.tsv \
+	  --seed '$(MUTANT_SEED)' --since '$(MUTANT_SINCE)' --count $(MUTANT_COUNT) $(MUTANT_FILES)
 
 # Rows whose line moved get their new line number
 mutants-follow:

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Mutant table of the RTL: run rows against their tests, follow moved lines, copy a row for its miter."""
+"""Mutant table of the RTL: draw rows, run them against their tests, follow moved lines, copy a row for its miter."""
 
 import argparse
 import csv
+import fnmatch
 import os
 import queue
+import random
 import re
 import shutil
 import signal
@@ -77,6 +79,312 @@ def mutated_text(source, row, line):
     lines = Path(source).read_text().split("\n")
     lines[line - 1] = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())] + row["new"]
     return "\n".join(lines)
+
+
+# Draw
+
+CONTROL_WORDS = set("state valid ready start done stop busy idle enable en advance count cnt pending halt "
+                    "halted last first grant gnt pick sel flush abort err error full empty armed settled "
+                    "beat ptr head tail bad irq resume kill hold stall push pop credit take accept fire "
+                    "end stopped started".split())
+DECLARATIONS = set("logic wire reg bit byte int integer localparam parameter typedef genvar input output inout "
+                   "import function task module endmodule package endpackage struct enum automatic".split())
+
+
+def nesting(code):
+    """Depth of (), [] and {} before each character"""
+    result, level = [], [0, 0, 0]
+    for char in code:
+        if char in ")]}":
+            level[")]}".index(char)] -= 1
+        result.append(tuple(level))
+        if char in "([{":
+            level["([{".index(char)] += 1
+    return result
+
+
+def closing(code, start):
+    depth = 0
+    for index in range(start, len(code)):
+        depth += (code[index] in "([{") - (code[index] in ")]}")
+        if depth == 0:
+            return index + 1
+    return None
+
+
+def is_condition(code):
+    return re.match(r"(end\s+)?(else\s+)?if\s*\(|(unique\s+|priority\s+)?case\s*\(", code) is not None
+
+
+def assignment(code):
+    """Span of the statement's own assignment operator"""
+    level = nesting(code)
+    for match in re.finditer(r"(?<![<>=!+\-|&^])(<=|[+\-|&]=|=)(?!=)", code):
+        if level[match.start()] == (0, 0, 0):
+            return match.span()
+    return None
+
+
+def region(code):
+    """The condition or the right-hand side, which faults may touch"""
+    if is_condition(code):
+        return code.index("("), len(code)
+    match = re.match(r"return\b", code)
+    span = assignment(code)
+    return (match.end(), len(code)) if match else (span[1], len(code)) if span else None
+
+
+def line_class(code):
+    span = assignment(code)
+    if is_condition(code) or span is None:
+        return "control" if is_condition(code) else "datapath"
+    target = re.sub(r"^(assign|default\s*:|\w+\s*:)\s*|\[[^\]]*\]", "", code[:span[0]].strip()).split(".")[-1]
+    words = target.strip().lower().split("_")
+    while words and words[-1] in ("q", "d", "o", "i", "n", "ni"):
+        words.pop()
+    return "control" if CONTROL_WORDS & set(words) else "datapath"
+
+
+def candidates(path):
+    """(line, code, nucleotide only) of every line that may be drawn: a condition, an
+    assignment or a return, outside comments, declarations, macro calls and code under
+    `ifndef SYNTHESIS"""
+    found, labels, block, header, skip, depth, macro = [], [], False, False, 0, 0, 0
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        inside = list(labels)
+        for match in re.finditer(r"\bbegin\b(?:\s*:\s*(\w+))?|\bend\b", raw.split("//")[0]):
+            if match.group(0).startswith("begin"):
+                labels.append(match.group(1) or "")
+            elif labels:
+                labels.pop()
+        text = raw
+        if block:
+            if "*/" not in text:
+                continue
+            text, block = text.split("*/", 1)[1], False
+        if "/*" in text:
+            head, _, tail = text.partition("/*")
+            text, block = (head + tail.split("*/", 1)[1], False) if "*/" in tail else (head, True)
+        code = text.split("//")[0].strip()
+        if not code:
+            continue
+
+        # Preprocessor and macro lines
+        if code.startswith("`"):
+            directive = code.split()[0]
+            if directive in ("`ifdef", "`ifndef"):
+                depth += 1
+                skip = depth if not skip and directive == "`ifndef" and "SYNTHESIS" in code else skip
+            elif directive == "`endif":
+                skip, depth = (0 if skip == depth else skip), depth - 1
+            elif directive == "`else" and skip == depth:
+                skip = 0
+            elif directive not in ("`include", "`define", "`undef", "`timescale", "`default_nettype"):
+                macro = code.count("(") - code.count(")")
+            continue
+        if macro > 0:
+            macro += code.count("(") - code.count(")")
+            continue
+        if skip:
+            continue
+        if re.match(r"module\b", code) or header:
+            header = not code.startswith(");")
+            continue
+
+        # Declarations, lines with a comment, loops, port connections, strings
+        word = re.match(r"[A-Za-z_]\w*", code)
+        if (word and word.group(0) in DECLARATIONS) or code != raw.strip() or re.match(r"for\s*\(", code) \
+                or code.startswith(".") or '"' in code or region(code) is None \
+                or (re.match(r"\w+(::\w+)?\s+\w+\s*(\[[^\]]*\]\s*)*=", code) and not code.startswith("assign")):
+            continue
+
+        # A condition on parameters alone is an elaboration choice
+        if is_condition(code):
+            start = code.index("(")
+            names = re.findall(r"(?<![\w'.$])[A-Za-z_]\w*", code[start:closing(code, start) or len(code)])
+            if not any(re.fullmatch(r"[a-z][a-z0-9_]*", name) and name not in ("inside", "or", "and")
+                       for name in names):
+                continue
+        found.append((number, code, any("nuc" in label.lower() for label in inside)))
+    return found
+
+
+def operand_end(code, start):
+    """End of the operand that starts at start, or None"""
+    index = len(code) - len(code[start:].lstrip(" "))
+    match = re.match(r"\d*'[sS]?[bdhoBDHO][0-9a-fA-F_xzXZ?]+|\d+|'[01]", code[index:])
+    if match:
+        return index + match.end()
+    match = re.match(r"[A-Za-z_][\w$]*(::\w+)?'?", code[index:])
+    if not match:
+        return closing(code, index) if index < len(code) and code[index] in "({" else None
+    index += match.end()
+    if code[index - 1] == "'":
+        return closing(code, index)
+    while index < len(code) and code[index] in "[.(":
+        field = re.match(r"\.[A-Za-z_]\w*", code[index:])
+        index = index + field.end() if code[index] == "." and field else \
+            closing(code, index) if code[index] != "." else None
+        if index is None:
+            return None
+    return index
+
+
+def mutations(code):
+    """(operator, new text) of every fault that applies to a line, in a fixed order"""
+    span = region(code)
+    if span is None:
+        return []
+    start, end = span
+    level, own = nesting(code), assignment(code) or (0, 0)
+    found = []
+
+    def add(operator, position, length, replacement):
+        new = code[:position] + replacement + code[position + length:]
+        if new != code and (operator, new) not in found:
+            found.append((operator, new))
+
+    def operand_before(index):
+        before = code[:index].rstrip(" ")
+        return bool(before) and (before[-1].isalnum() or before[-1] in "_)]}'$")
+
+    swaps = {"==": ("eq", "!="), "!=": ("eq", "=="), "&&": ("logic", "||"), "||": ("logic", "&&")}
+    index = start
+    while index < end:
+        three, two, char, select = code[index:index + 3], code[index:index + 2], code[index], level[index][1] > 0
+        step = 1
+        if own[0] <= index < own[1]:
+            pass
+        elif three in ("===", "!==", "<<<", ">>>"):
+            step = 3
+        elif two in swaps:
+            add(swaps[two][0], index, 2, swaps[two][1])
+            step = 2
+        elif two in ("<<", ">>", "->", "+:", "-:", "++", "--", "::", "|=", "&="):
+            step = 2
+        elif two in ("<=", ">="):
+            if not select:
+                add("relational", index, 2, two[0])
+            step = 2
+        elif char in "<>" and not select:
+            add("relational", index, 1, char + "=")
+        elif char in "&|" and code[index - 1] != "~" and operand_before(index):
+            add("bitwise", index, 1, "|" if char == "&" else "&")
+        elif char in "+-" and not select and operand_before(index):
+            add("arith", index, 1, "-" if char == "+" else "+")
+            term = operand_end(code, index + 1)
+            if term is not None and term <= end:
+                add("drop_term", index, term - index, "")
+        elif char == "!" and operand_end(code, index + 1) is not None:
+            add("negation", index, 1, "")
+        elif char == "~" and code[index + 1:index + 2] not in ("&", "|", "^") \
+                and operand_end(code, index + 1) is not None:
+            add("negation", index, 1, "")
+        index += step
+
+    # Constants
+    text = code[start:end]
+    for match in re.finditer(r"(?<![\w'])1'b([01])\b", text):
+        add("const_bit", start + match.start(), 4, "1'b0" if match.group(1) == "1" else "1'b1")
+    for match in re.finditer(r"(?<![\w'])'([01])(?![\w'])", text):
+        add("const_fill", start + match.start(), 2, "'1" if match.group(1) == "0" else "'0")
+    if re.search(r"==|!=|<|>", text):
+        for match in re.finditer(r"(?<![\w'$.])(\d+)(?![\w'.])", text):
+            if level[start + match.start()][1] == 0:
+                add("off_by_one", start + match.start(), len(match.group(1)), str(int(match.group(1)) + 1))
+
+    # Inverted condition of an if, or of a ternary select
+    opening = re.search(r"\bif\s*\(", code)
+    if opening and is_condition(code):
+        close = closing(code, opening.end() - 1)
+        if close:
+            add("condition", 0, len(code), f"{code[:opening.end()]}!({code[opening.end():close - 1]}){code[close - 1:]}")
+    elif not is_condition(code):
+        marks = [i for i in range(start, end) if code[i] == "?" and level[i] == (0, 0, 0)]
+        condition = code[start:marks[0]] if marks else ""
+        if condition.strip() and nesting(condition + " ")[-1] == (0, 0, 0) \
+                and all(min(depth) >= 0 for depth in nesting(condition + " ")):
+            lead = len(condition) - len(condition.lstrip())
+            add("condition", 0, len(code), f"{code[:start]}{condition[:lead]}!({condition.strip()}) {code[marks[0]:]}")
+    return found
+
+
+def changed_lines(root, since, path):
+    """Lines of the file as it is now that differ from the revision"""
+    diff = subprocess.run(["git", "-C", str(root), "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        lines |= set(range(first, first + (1 if match.group(2) is None else int(match.group(2)))))
+    return lines
+
+
+def draw(args):
+    root, table = Path(args.root), Path(args.table)
+    if not args.seed.strip():
+        sys.exit("error: a draw needs a named seed")
+    rows, _ = read_table(table)
+    removed, _ = read_table(args.removed)
+    units, _ = read_table(args.units)
+    taken = {(row["file"], row["old"]) for row in rows + removed}
+    next_id = max(int(row["id"][1:]) for row in rows + removed) + 1
+    exists = {}
+
+    def target(test):
+        if test not in exists:
+            exists[test] = subprocess.run(["make", "-C", str(root), "-n", test], capture_output=True).returncode == 0
+        return exists[test]
+
+    # Candidate lines of each unit, among the lines given
+    pool = {}
+    for spec in args.files:
+        name, _, given = spec.partition(":")
+        unit = next((unit for unit in units if any(fnmatch.fnmatch(name, pattern)
+                                                  for pattern in unit["files"].split(","))), None)
+        if unit is None or not (root / "rtl" / name).exists():
+            sys.exit(f"error: {name} is not in rtl/ or belongs to no unit of {args.units}")
+        wanted = changed_lines(root, args.since, f"rtl/{name}") if args.since else None
+        if given:
+            ranges = [[int(number) for number in part.split("-")] for part in given.split(",")]
+            lines = {line for first, *last in ranges for line in range(first, (last or [first])[0] + 1)}
+            wanted = lines if wanted is None else wanted & lines
+        pool.setdefault(unit["unit"], (unit, []))[1].extend(
+            (name, line, code, nucleotide) for line, code, nucleotide in candidates(root / "rtl" / name)
+            if (wanted is None or line in wanted) and (name, code) not in taken and mutations(code))
+
+    # Half of each unit's rows on control lines, the rest on datapath lines
+    random_source, new_rows = random.Random(args.seed), []
+    for name in sorted(pool):
+        unit, lines = pool[name]
+        control = [line for line in lines if line_class(line[2]) == "control"]
+        datapath = [line for line in lines if line_class(line[2]) == "datapath"]
+        count = min(args.count, len(lines))
+        share = min(len(control), max((count + 1) // 2, count - len(datapath)))
+        hints = [hint.split(":", 1) for hint in unit["hints"].split(",") if ":" in hint]
+        for kind, picked in (("control", random_source.sample(control, share)),
+                             ("datapath", random_source.sample(datapath, count - share))):
+            for file_name, line, code, nucleotide in picked:
+                operator, new = random_source.choice(mutations(code))
+                words = set(re.findall(r"[a-z0-9]+", code.lower()))
+                test = next((test for word, test in hints if word in words and target(test)), unit["test"])
+                test = test.replace("protein", "nucleotide") if nucleotide else test
+                if not target(test):
+                    sys.exit(f"error: {name} names test {test}, which is no make target")
+                new_rows.append([f"m{next_id:02d}", name, kind, file_name, str(line), operator, code, new, test, ""])
+                next_id += 1
+    if not new_rows:
+        sys.exit("error: no candidate line among the lines given")
+
+    since = f" since {args.since}" if args.since else ""
+    with table.open("a") as stream:
+        stream.write(f"# draw seed: {args.seed}, {new_rows[0][0]} to {new_rows[-1][0]} on lines changed{since} "
+                     f"in {' '.join(args.files)}\n")
+        for row in new_rows:
+            stream.write("\t".join(row) + "\n")
+            print(f"{row[0]} {row[1]} {row[2]} {row[3]}:{row[4]} {row[5]}: {row[7]}")
+    print(f"mutants-draw: {len(new_rows)} added, {len(rows) + len(new_rows)} rows in {table}")
+    return 0
 
 
 # Follow
@@ -525,13 +833,20 @@ def main():
     command.add_argument("--coverage", default="0", choices=["0", "1"], help="COVERAGE setting of every build")
     command.add_argument("--known", action="store_true", help="run only the known survivors")
     command.add_argument("--ci-tests", default=None, help="tests of make test")
+    command = commands.add_parser("draw", help="append rows drawn on the given lines, half in control logic")
+    command.add_argument("--seed", required=True, help="name of the draw, recorded in the table")
+    command.add_argument("--removed", required=True)
+    command.add_argument("--units", required=True)
+    command.add_argument("--since", default="", help="only lines changed since this revision")
+    command.add_argument("--count", type=int, default=2, help="rows per unit")
+    command.add_argument("files", nargs="+", help="files in rtl/, each with optional lines (uv_regs.sv:10-20,31)")
     commands.add_parser("follow", help="update the line of every row whose line moved")
     command = commands.add_parser("equiv-copy", help="write a row's mutated module for its miter")
     command.add_argument("--id", required=True)
     command.add_argument("--rtl", required=True, help="unchanged rtl/ folder")
     command.add_argument("--out", required=True, help="folder for the mutated copy")
     args = parser.parse_args()
-    return {"run": run, "follow": follow, "equiv-copy": equiv_copy}[args.command](args)
+    return {"draw": draw, "run": run, "follow": follow, "equiv-copy": equiv_copy}[args.command](args)
 
 
 if __name__ == "__main__":
