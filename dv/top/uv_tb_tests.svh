@@ -1013,6 +1013,18 @@ task automatic check_register_rules();
   reg_expect(queue_reg(2, RegSqSize), 32'h0000_0010, '1, "SQ_SIZE mask");
   reg_write(queue_reg(2, RegSqTail), 32'h10, 1'b1);
   reg_expect(queue_reg(2, RegSqTail), 0, '1, "SQ_TAIL after a refused write");
+
+  // Doorbells in a row and byte strobes on SQ_TAIL, with the block disabled
+  reg_write(queue_reg(2, RegSqTail), 32'h3);
+  reg_expect(queue_reg(2, RegSqTail), 32'h3, '1, "SQ_TAIL after a doorbell");
+  reg_write(queue_reg(2, RegSqTail), 32'h5);
+  reg_expect(queue_reg(2, RegSqTail), 32'h5, '1, "SQ_TAIL after a second doorbell");
+  reg_write(queue_reg(2, RegSqTail), 32'h0000_FF0B, 1'b0, 4'b0001);
+  reg_expect(queue_reg(2, RegSqTail), 32'hB, '1, "SQ_TAIL after a byte 0 write");
+  reg_write(queue_reg(2, RegSqTail), 32'h0000_00FF, 1'b0, 4'b0010);
+  reg_expect(queue_reg(2, RegSqTail), 32'hB, '1, "SQ_TAIL after a byte 1 write");
+  reg_write(queue_reg(2, RegSqTail), 32'h0);
+  reg_expect(queue_reg(2, RegSqTail), 0, '1, "SQ_TAIL back at the head");
   reg_write(RegIrqEnable, 32'hFFFF_FFFF);
   reg_expect(RegIrqEnable, 32'hFF, '1, "IRQ_ENABLE mask");
   reg_write(RegIrqEnable, 32'h0);
