@@ -778,10 +778,10 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 34 rows (see Moved, added and removed rows below). On
-this design ``make mutants`` kills 32 of them, ``m30`` and ``m31`` are proved
-equivalent (Equivalence proofs below), and none is waived. The unit shares of
-the draw were:
+logic, and now holds 40 rows (see Moved, added and removed rows below). On
+this design ``make mutants`` kills 36 of them, ``m30``, ``m31``, ``m37`` and
+``m41`` are proved equivalent (Equivalence proofs below), and none is waived.
+The unit shares of the first draw were:
 
 ================= ========================================= ======= ======== =======================
 Unit              Files                                     Control Datapath Default test
@@ -811,8 +811,27 @@ operator applies. Comments, declarations, port connections, macro calls (so
 every assertion) and code under ```ifndef SYNTHESIS`` were never drawn. A line
 is control when it is a condition or when its target's name is a control word
 (``state``, ``valid``, ``ready``, ``count``, ``pending`` and the like), and
-datapath otherwise. The table is complete, so ``dv/mutants/mutants.py`` no
-longer draws.
+datapath otherwise.
+
+New RTL gets new rows, drawn by ``make mutants-draw`` and appended with the next
+free ids. The draw takes the files in ``MUTANT_FILES``, keeps only the lines
+changed since ``MUTANT_SINCE`` when it is set (a file can also name its lines,
+as in ``uv_regs.sv:260-290``), and draws ``MUTANT_COUNT`` rows per unit (two by
+default), half of them on control lines when the unit has enough. Lines that
+already carry a row are skipped. The fault on a line is drawn from every
+operator that applies to it. The seed is a name given in ``MUTANT_SEED``, so
+the same tree, files and seed give the same rows, and the draw writes it into
+the table as a comment above its rows, with the revision and the files. The
+rows ``m36`` to ``m41`` were drawn with the seed ``ulva-mutants-changed-lines``
+on the lines changed since revision ``5dc80ff``, which added the rows before
+them. The files were ``uv_regs.sv``, ``uv_hit_filter.sv`` and every
+``uv_traceback*.sv`` but ``uv_traceback_array.sv``. The DMA, stream, command,
+result writer, traceback element and traceback array files were being changed
+at the time and get their rows once those changes are in. The hit filter had no
+changed control line, so both its rows are datapath rows. A file of its own is drawn on later in the same way, for example
+``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
+MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with
+``MUTANT_IDS``.
 
 ============== ===============================================================
 Operator       Fault
@@ -908,6 +927,16 @@ the rows drawn in their place stay. ``m06`` stays in ``removed.tsv``, because
 the running job's descriptor index now comes from the active queue, and no
 line sets the reset value that it changed.
 
+Of the rows drawn on the changed lines, ``top_protein_search`` kills ``m36``
+(hit and list ranks swapped), ``traceback_protein`` kills ``m40`` (the strip
+base of the boundary writes kept through a flush) and ``top_protein_reset``
+kills ``m39`` (unmapped queue bits read as ones). ``m38`` turns a tail write
+into an OR with the old tail. It survived the first run, because the test
+wrote ``SQ_TAIL`` only once after each reset. ``check_register_rules`` in
+``top_protein_reset`` now writes two doorbells in a row and two byte-strobed
+values (byte 0 alone, byte 1 alone) and reads each back, and that kills it.
+``m37`` and ``m41`` are proved equivalent below.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -925,7 +954,7 @@ same flops with one reset value changed. The target fails unless every task of
 the sby file reports PASS. The runner sets ``MUTANT_EQUIV_RTL`` to its pristine
 copy, because the slot's own ``rtl/`` holds the mutant while the proof runs.
 
-Both miters close by k-induction in smtbmc. As lemmas we assert that every
+The miters close by k-induction in smtbmc. As lemmas we assert that every
 other register, latch and FIFO entry of the unit is equal in both copies, and
 that the mutated register is equal except in the state in which it is reloaded
 before anything reads it:
@@ -938,6 +967,9 @@ Row     Lemma on the mutated register     Induction                     Time
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
+``m41`` ``ckpts_q`` equal once the strip  4 steps (2 cycles)            under 1 s
+        walk has taken a start since
+        reset
 ======= ================================= ============================= ==========
 
 The times are what sby reported for three runs of each target, one core per
@@ -946,6 +978,16 @@ operation record's clock gate free in the first step, which only widens the
 states it covers.
 We use lemmas because a miter of the whole db_stream walk without them was
 still undecided after 30 minutes of PDR.
+
+The ``m41`` fault is the reset value of the strip walk's checkpoint count
+(``uv_traceback_seek.sv``), and that register drives ``ckpts_o`` directly. Its
+miter therefore asserts ``ckpts_o`` equal only once the walk has taken a start
+since reset, and every other output in every cycle. Every start clears the
+count in both copies. The engine reads ``ckpts_o`` only into the start
+checkpoint of a rerun's sweep pass, while a rerun is busy, and the sweep takes
+it only at its start (``slot_offset_q`` in ``uv_traceback_sweep.sv``). That
+start follows the walk's done, so the walk has been started by then. This last
+step is read from the RTL and is not part of the proof.
 
 We checked that each miter can fail on planted differences. These are
 deliberate test bugs, applied to the mutant's copy in the build folder and
