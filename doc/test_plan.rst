@@ -967,13 +967,20 @@ Row     Lemma on the mutated register     Induction                     Time
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
+``m37`` ``x_q``, ``child_q``, the 64 heap 4 steps (2 cycles, multiclock 88 to 170 s
+        RAM entries and the RAM's read    for the clock gates),
+        data equal but for the            Bitwuzla
+        saturation flag (the read data
+        only after a read)
 ``m41`` ``ckpts_q`` equal once the strip  4 steps (2 cycles)            under 1 s
         walk has taken a start since
         reset
 ======= ================================= ============================= ==========
 
-The times are what sby reported for three runs of each target, one core per
-task on the loaded machine. The ``m30`` miter leaves the latch of the
+The times are what sby reported for three runs of the ``m30`` and ``m31``
+targets and two of the ``m37`` and ``m41`` targets, one core per task on the
+loaded machine. The ``m37`` miter runs smtbmc with Bitwuzla, because with
+Yices its base case was still running after 12 minutes. The ``m30`` miter leaves the latch of the
 operation record's clock gate free in the first step, which only widens the
 states it covers.
 We use lemmas because a miter of the whole db_stream walk without them was
@@ -993,9 +1000,9 @@ We checked that each miter can fail on planted differences. These are
 deliberate test bugs, applied to the mutant's copy in the build folder and
 never to ``rtl/``. ``make mutant_equiv_<id> MUTANT_EQUIV_PLANT=<patch>``
 applies the patch to that copy, works in ``build/mutant_equiv/planted/`` and
-must fail. CI never sets the variable. The first two patches are kept in
+must fail. CI never sets the variable. The first four patches are kept in
 ``dv/mutants/equiv/planted/``, and the other three were scratch copies. All
-five were run on the current miters:
+seven were run on the current miters:
 
 ============================ ======= ===================================== =============================================
 Patch                        Row     Planted fault                         Result
@@ -1003,6 +1010,11 @@ Patch                        Row     Planted fault                         Resul
 ``m31_flush_parse_left``     ``m31`` The same fault on the second clear of Lemma failed at step 3 from reset in both
                                      ``parse_left_q``, which every start   builds, after 1 s each
                                      and stop takes
+``m41_start_ckpts``          ``m41`` The same fault on the clear of        Checkpoint count assertion failed at step 3
+                                     ``ckpts_q`` at a walk start           from reset, after under 1 s
+``m37_saturated_flag``       ``m37`` The record's saturation flag taken    Port assertion failed from reset, after 2 s
+                                     from the stored entry instead of
+                                     from the score
 ``m30_start_row``            ``m30`` The same fault on the load of         Lemma failed at step 3 from reset, after
                                      ``row_q`` at a walk start             2 s. A 20-step bounded check failed the port
                                                                            assertion at step 9
