@@ -112,6 +112,9 @@ module m37_miter
 
   // The read data is undefined after a write, and defined again by the next read
   logic read_last_q;
+  logic rdata_same;
+
+  assign rdata_same = (flagless(u_original.ram_rdata) == flagless(u_mutant.ram_rdata));
 
   always_ff @(posedge clk_i) begin
     if (u_original.ram_req) begin
@@ -123,7 +126,7 @@ module m37_miter
     if (first_step) begin
       assume (u_original.u_heap_ram.g_model.rdata_q == u_mutant.u_heap_ram.g_model.rdata_q);
     end
-    rdata : assert (!read_last_q || (flagless(u_original.ram_rdata) == flagless(u_mutant.ram_rdata)));
+    rdata : assert (!read_last_q || rdata_same);
   end
 
   `undef FLAGLESS
