@@ -928,9 +928,10 @@ the running job's descriptor index now comes from the active queue, and no
 line sets the reset value that it changed.
 
 Of the rows drawn on the changed lines, ``top_protein_search`` kills ``m36``
-(hit and list ranks swapped), ``traceback_protein`` kills ``m40`` (the strip
-base of the boundary writes kept through a flush) and ``top_protein_reset``
-kills ``m39`` (unmapped queue bits read as ones). ``m38`` turns a tail write
+(the rank given to hit records instead of list records), ``traceback_protein``
+kills ``m40`` (the boundary writes' base flag cleared while the base is valid
+and kept through a flush) and ``top_protein_reset`` kills ``m39`` (unused queue
+register bits read as ones). ``m38`` turns a tail write
 into an OR with the old tail. It survived the first run, because the test
 wrote ``SQ_TAIL`` only once after each reset. ``check_register_rules`` in
 ``top_protein_reset`` now writes two doorbells in a row and two byte-strobed
