@@ -781,10 +781,10 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 34 rows (see Moved, added and removed rows below). On
-this design ``make mutants`` kills 32 of them, ``m30`` and ``m31`` are proved
-equivalent (Equivalence proofs below), and none is waived. The unit shares of
-the draw were:
+logic, and now holds 40 rows (see Moved, added and removed rows below). On
+this design ``make mutants`` kills 36 of them, ``m30``, ``m31``, ``m37`` and
+``m41`` are proved equivalent (Equivalence proofs below), and none is waived.
+The unit shares of the first draw were:
 
 ================= ========================================= ======= ======== =======================
 Unit              Files                                     Control Datapath Default test
@@ -814,8 +814,27 @@ operator applies. Comments, declarations, port connections, macro calls (so
 every assertion) and code under ```ifndef SYNTHESIS`` were never drawn. A line
 is control when it is a condition or when its target's name is a control word
 (``state``, ``valid``, ``ready``, ``count``, ``pending`` and the like), and
-datapath otherwise. The table is complete, so ``dv/mutants/mutants.py`` no
-longer draws.
+datapath otherwise.
+
+New RTL gets new rows, drawn by ``make mutants-draw`` and appended with the next
+free ids. The draw takes the files in ``MUTANT_FILES``, keeps only the lines
+changed since ``MUTANT_SINCE`` when it is set (a file can also name its lines,
+as in ``uv_regs.sv:260-290``), and draws ``MUTANT_COUNT`` rows per unit (two by
+default), half of them on control lines when the unit has enough. Lines that
+already carry a row are skipped. The fault on a line is drawn from every
+operator that applies to it. The seed is a name given in ``MUTANT_SEED``, so
+the same tree, files and seed give the same rows, and the draw writes it into
+the table as a comment above its rows, with the revision and the files. The
+rows ``m36`` to ``m41`` were drawn with the seed ``ulva-mutants-changed-lines``
+on the lines changed since revision ``5dc80ff``, which added the rows before
+them. The files were ``uv_regs.sv``, ``uv_hit_filter.sv`` and every
+``uv_traceback*.sv`` but ``uv_traceback_array.sv``. The DMA, stream, command,
+result writer, traceback element and traceback array files were being changed
+at the time and get their rows once those changes are in. The hit filter had no
+changed control line, so both its rows are datapath rows. A file of its own is drawn on later in the same way, for example
+``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
+MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with
+``MUTANT_IDS``.
 
 ============== ===============================================================
 Operator       Fault
@@ -911,6 +930,17 @@ the rows drawn in their place stay. ``m06`` stays in ``removed.tsv``, because
 the running job's descriptor index now comes from the active queue, and no
 line sets the reset value that it changed.
 
+Of the rows drawn on the changed lines, ``top_protein_search`` kills ``m36``
+(the rank given to hit records instead of list records), ``traceback_protein``
+kills ``m40`` (the boundary writes' base flag cleared while the base is valid
+and kept through a flush) and ``top_protein_reset`` kills ``m39`` (unused queue
+register bits read as ones). ``m38`` turns a tail write
+into an OR with the old tail. It survived the first run, because the test
+wrote ``SQ_TAIL`` only once after each reset. ``check_register_rules`` in
+``top_protein_reset`` now writes two doorbells in a row and two byte-strobed
+values (byte 0 alone, byte 1 alone) and reads each back, and that kills it.
+``m37`` and ``m41`` are proved equivalent below.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -928,7 +958,7 @@ same flops with one reset value changed. The target fails unless every task of
 the sby file reports PASS. The runner sets ``MUTANT_EQUIV_RTL`` to its pristine
 copy, because the slot's own ``rtl/`` holds the mutant while the proof runs.
 
-Both miters close by k-induction in smtbmc. As lemmas we assert that every
+The miters close by k-induction in smtbmc. As lemmas we assert that every
 other register, latch and FIFO entry of the unit is equal in both copies, and
 that the mutated register is equal except in the state in which it is reloaded
 before anything reads it:
@@ -941,22 +971,42 @@ Row     Lemma on the mutated register     Induction                     Time
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
+``m37`` ``x_q``, ``child_q``, the 64 heap 4 steps (2 cycles, multiclock 88 to 170 s
+        RAM entries and the RAM's read    for the clock gates),
+        data equal but for the            Bitwuzla
+        saturation flag (the read data
+        only after a read)
+``m41`` ``ckpts_q`` equal once the strip  4 steps (2 cycles)            under 1 s
+        walk has taken a start since
+        reset
 ======= ================================= ============================= ==========
 
-The times are what sby reported for three runs of each target, one core per
-task on the loaded machine. The ``m30`` miter leaves the latch of the
+The times are what sby reported for three runs of the ``m30`` and ``m31``
+targets and two of the ``m37`` and ``m41`` targets, one core per task on the
+loaded machine. The ``m37`` miter runs smtbmc with Bitwuzla, because with
+Yices its base case was still running after 12 minutes. The ``m30`` miter leaves the latch of the
 operation record's clock gate free in the first step, which only widens the
 states it covers.
 We use lemmas because a miter of the whole db_stream walk without them was
 still undecided after 30 minutes of PDR.
 
+The ``m41`` fault is the reset value of the strip walk's checkpoint count
+(``uv_traceback_seek.sv``), and that register drives ``ckpts_o`` directly. Its
+miter therefore asserts ``ckpts_o`` equal only once the walk has taken a start
+since reset, and every other output in every cycle. Every start clears the
+count in both copies. The engine reads ``ckpts_o`` only into the start
+checkpoint of a rerun's sweep pass, while a rerun is busy, and the sweep takes
+it only at its start (``slot_offset_q`` in ``uv_traceback_sweep.sv``). That
+start follows the walk's done, so the walk has been started by then. This last
+step is read from the RTL and is not part of the proof.
+
 We checked that each miter can fail on planted differences. These are
 deliberate test bugs, applied to the mutant's copy in the build folder and
 never to ``rtl/``. ``make mutant_equiv_<id> MUTANT_EQUIV_PLANT=<patch>``
 applies the patch to that copy, works in ``build/mutant_equiv/planted/`` and
-must fail. CI never sets the variable. The first two patches are kept in
+must fail. CI never sets the variable. The first four patches are kept in
 ``dv/mutants/equiv/planted/``, and the other three were scratch copies. All
-five were run on the current miters:
+seven were run on the current miters:
 
 ============================ ======= ===================================== =============================================
 Patch                        Row     Planted fault                         Result
@@ -964,6 +1014,11 @@ Patch                        Row     Planted fault                         Resul
 ``m31_flush_parse_left``     ``m31`` The same fault on the second clear of Lemma failed at step 3 from reset in both
                                      ``parse_left_q``, which every start   builds, after 1 s each
                                      and stop takes
+``m41_start_ckpts``          ``m41`` The same fault on the clear of        Checkpoint count assertion failed at step 3
+                                     ``ckpts_q`` at a walk start           from reset, after under 1 s
+``m37_saturated_flag``       ``m37`` The record's saturation flag taken    Port assertion failed from reset, after 2 s
+                                     from the stored entry instead of
+                                     from the score
 ``m30_start_row``            ``m30`` The same fault on the load of         Lemma failed at step 3 from reset, after
                                      ``row_q`` at a walk start             2 s. A 20-step bounded check failed the port
                                                                            assertion at step 9
