@@ -161,7 +161,8 @@ top_protein_usecase_traceback: $(BUILD_DIR)/top_protein/Vuv_tb_top
 # Reference model against a full-matrix evaluation
 CXX ?= g++
 
-MODEL_CHECK_SOURCES := $(DV)/model/uv_swa_model_check.cc $(DV)/model/uv_swa_model_check_traceback.cc
+MODEL_CHECK_SOURCES := $(DV)/model/uv_swa_model_check.cc $(DV)/model/uv_swa_model_check_traceback.cc \
+  $(DV)/model/uv_swa_model_check_packed.cc
 
 $(BUILD_DIR)/top_model/uv_swa_model_check: $(TOP_MODEL) $(MODEL_CHECK_SOURCES)
 	@mkdir -p $(dir $@)

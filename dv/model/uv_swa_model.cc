@@ -6,12 +6,20 @@
 #include <map>
 #include <vector>
 
+extern "C" void uv_model_run(int handle);
+
 namespace {
 
 constexpr int kScoreMax = 1023;
 constexpr int kExactLimit = 32767;
 constexpr int kTopK = 64;
 constexpr int kNucN = 4;
+
+// Packed jobs
+constexpr int kPackedGroups = 8;
+constexpr int kCodeBadDescriptor = 1;
+constexpr int kCodeBadLength = 2;
+constexpr int kCodeInvalidResidue = 3;
 
 struct Result {
   int index;
@@ -44,12 +52,30 @@ struct Job {
   std::vector<Sequence> sequences;
   std::vector<Result> results;
   std::vector<int> list;
+
+  // A packed job keeps one job per table entry, run against its database.
+  // Its results are theirs in table order, each with its query and local index.
+  int packed = 0;
+  std::vector<int> members;
+  std::vector<std::vector<int>> raw_queries;
+  std::vector<int> result_query;
+  std::vector<int> result_local;
 };
 
 std::map<int, Job> jobs;
 int next_handle = 1;
 
 Job &job_of(int handle) { return jobs.at(handle); }
+
+// Result k of a packed job is result_local[k] of the job of its query
+void resolve(int *handle, int *k) {
+  auto found = jobs.find(*handle);
+  if (found == jobs.end() || !found->second.packed) return;
+  const Job &job = found->second;
+  if (*k < 0 || *k >= int(job.result_local.size())) return;
+  *handle = job.members[job.result_query[*k]];
+  *k = job.result_local[*k];
+}
 
 std::vector<uint8_t> reverse_complement(const std::vector<uint8_t> &seq) {
   std::vector<uint8_t> out(seq.rbegin(), seq.rend());
@@ -141,6 +167,28 @@ bool list_before(const Result &a, const Result &b) {
   return a.strand < b.strand;
 }
 
+// Each query of a packed job is searched on its own, and the results and lists
+// are concatenated in table order
+void run_packed(Job &job) {
+  job.results.clear();
+  job.list.clear();
+  job.result_query.clear();
+  job.result_local.clear();
+  for (int q = 0; q < int(job.members.size()); q++) {
+    Job &member = job_of(job.members[q]);
+    std::copy(&job.score[0][0], &job.score[0][0] + 32 * 32, &member.score[0][0]);
+    member.sequences = job.sequences;
+    uv_model_run(job.members[q]);
+    const int first = job.results.size();
+    for (int k = 0; k < int(member.results.size()); k++) {
+      job.results.push_back(member.results[k]);
+      job.result_query.push_back(q);
+      job.result_local.push_back(k);
+    }
+    for (int k : member.list) job.list.push_back(first + k);
+  }
+}
+
 }  // namespace
 
 extern "C" {
@@ -157,7 +205,12 @@ int uv_model_new_job(int nucleotide, int gap_open, int gap_ext, int threshold, i
   return handle;
 }
 
-void uv_model_free_job(int handle) { jobs.erase(handle); }
+void uv_model_free_job(int handle) {
+  auto found = jobs.find(handle);
+  if (found == jobs.end()) return;
+  for (int member : found->second.members) jobs.erase(member);
+  jobs.erase(found);
+}
 
 void uv_model_set_score(int handle, int query_res, int db_res, int score) {
   job_of(handle).score[query_res & 31][db_res & 31] = score;
@@ -172,7 +225,59 @@ void uv_model_set_nucleotide_scores(int handle, int match, int mismatch, int nsc
 
 // Query and sequences arrive one residue at a time. Codes outside the alphabet
 // only reach the model in jobs that must fail, so they are folded into range.
-void uv_model_add_query_residue(int handle, int residue) { job_of(handle).query.push_back(residue & 31); }
+void uv_model_add_query_residue(int handle, int residue) {
+  Job &job = job_of(handle);
+  if (job.packed) {
+    job.raw_queries.back().push_back(residue);
+    job_of(job.members.back()).query.push_back(residue & 31);
+    return;
+  }
+  job.query.push_back(residue & 31);
+}
+
+// Packed job: the database, scores, gap costs and strands are shared, and each
+// table entry adds a query of its own with its own threshold. The queries are
+// given in table order, each followed by its residues.
+int uv_model_new_packed_job(int nucleotide, int gap_open, int gap_ext, int fwd, int rev) {
+  const int handle = uv_model_new_job(nucleotide, gap_open, gap_ext, 0, fwd, rev);
+  job_of(handle).packed = 1;
+  return handle;
+}
+
+// Returns the query's index in the table
+int uv_model_add_packed_query(int handle, int threshold) {
+  Job &job = job_of(handle);
+  const int member = uv_model_new_job(job.nucleotide, job.gap_open, job.gap_ext, threshold, job.fwd, job.rev);
+  job.members.push_back(member);
+  job.raw_queries.emplace_back();
+  return job.members.size() - 1;
+}
+
+int uv_model_num_queries(int handle) {
+  const Job &job = job_of(handle);
+  return job.packed ? job.members.size() : 1;
+}
+
+// Completion code that the table and the queries give, before any memory
+// access: 0, or BAD_DESCRIPTOR, BAD_LENGTH or INVALID_RESIDUE in that order.
+// Each query takes ceil(LEN / G) groups of G = P / 8 elements.
+int uv_model_packed_code(int handle, int pes, int alpha, long long table_addr) {
+  const Job &job = job_of(handle);
+  const int count = job.raw_queries.size();
+  const int group = pes / kPackedGroups;
+  if (count == 0 || count > kPackedGroups || table_addr % 16 != 0) return kCodeBadDescriptor;
+  int groups = 0;
+  for (const std::vector<int> &query : job.raw_queries) {
+    if (query.empty()) return kCodeBadLength;
+    groups += (int(query.size()) + group - 1) / group;
+  }
+  if (groups > kPackedGroups) return kCodeBadLength;
+  for (const std::vector<int> &query : job.raw_queries)
+    for (int residue : query)
+      if (job.nucleotide ? (residue < 0 || residue > kNucN) : (residue < 0 || residue >= alpha))
+        return kCodeInvalidResidue;
+  return 0;
+}
 
 void uv_model_begin_sequence(int handle, int index, long long addr) {
   Sequence seq;
@@ -188,6 +293,10 @@ void uv_model_add_sequence_residue(int handle, int residue) {
 // Scores every sequence and strand, then forms the hits and the top-64 list
 void uv_model_run(int handle) {
   Job &job = job_of(handle);
+  if (job.packed) {
+    run_packed(job);
+    return;
+  }
   job.results.clear();
   job.list.clear();
   for (const Sequence &seq : job.sequences) {
@@ -216,6 +325,27 @@ void uv_model_run(int handle) {
 
 int uv_model_num_results(int handle) { return job_of(handle).results.size(); }
 
+int uv_model_result_query(int handle, int k) {
+  const Job &job = job_of(handle);
+  return job.packed ? job.result_query.at(k) : 0;
+}
+
+// The top-64 list of one query, as results of the whole job. An unpacked job
+// has query 0 only.
+int uv_model_query_num_list(int handle, int q) {
+  const Job &job = job_of(handle);
+  if (!job.packed) return q == 0 ? int(job.list.size()) : 0;
+  return job_of(job.members.at(q)).list.size();
+}
+
+int uv_model_query_list_result(int handle, int q, int rank) {
+  const Job &job = job_of(handle);
+  if (!job.packed) return q == 0 ? job.list.at(rank) : -1;
+  int first = 0;
+  for (int p = 0; p < q; p++) first += job_of(job.members.at(p)).results.size();
+  return first + job_of(job.members.at(q)).list.at(rank);
+}
+
 int uv_model_num_hits(int handle) {
   int hits = 0;
   for (const Result &r : job_of(handle).results) hits += r.is_hit;
@@ -243,6 +373,7 @@ void uv_model_get_result(int handle, int k, int *index, int *strand, int *score,
 
 // Exact score and end cell of one pair, for the transcript header
 void uv_model_exact_end(int handle, int k, int *score, int *limit, int *end_row, int *end_col) {
+  resolve(&handle, &k);
   Job &job = job_of(handle);
   const Result &r = job.results.at(k);
   const Sequence *seq = nullptr;
@@ -268,6 +399,7 @@ struct RowState {
 RowState row_state;
 
 void uv_model_row_state(int handle, int k, int rows) {
+  resolve(&handle, &k);
   Job &job = job_of(handle);
   const Result &r = job.results.at(k);
   const Sequence *seq = nullptr;
@@ -316,6 +448,7 @@ void uv_model_row_best(int *score, int *col) {
 // Inputs of result k for the traceback model in its own file
 bool uv_model_pair_inputs(int handle, int k, std::vector<uint8_t> *query, std::vector<uint8_t> *db,
                           int score[32][32], int *gap_open, int *gap_ext) {
+  resolve(&handle, &k);
   auto found = jobs.find(handle);
   if (found == jobs.end() || k < 0 || k >= int(found->second.results.size())) return false;
   const Job &job = found->second;
@@ -348,6 +481,7 @@ void uv_model_add_run(int op, int len) { transcript.emplace_back(op, len); }
 // cell, 5 leaves the band, 6 bad operation code.
 int uv_model_rescore(int handle, int k, int start_row, int start_col, int end_row, int end_col, int band_margin,
                      int *score) {
+  resolve(&handle, &k);
   Job &job = job_of(handle);
   const Result &r = job.results.at(k);
   const Sequence *seq = nullptr;

@@ -32,6 +32,7 @@ void uv_model_row_best(int *score, int *col);
 }
 
 int check_traceback(int *checks);
+int check_packed(int *checks);
 
 namespace {
 
@@ -298,6 +299,8 @@ int main() {
 
   int traceback_checks = 0;
   failures += check_traceback(&traceback_checks);
+  int packed_checks = 0;
+  failures += check_packed(&packed_checks);
 
   std::printf("model_check: %d results compared, %d saturated, %d split into strips\n", compared, saturated,
               strip_checks);
@@ -305,6 +308,7 @@ int main() {
     std::printf("%%Error: only %d results split into more than one strip\n", strip_checks);
     failures++;
   }
-  std::printf("model_check: %d passed, %d failed\n", compared + 2 + traceback_checks - failures, failures);
+  std::printf("model_check: %d passed, %d failed\n", compared + 2 + traceback_checks + packed_checks - failures,
+              failures);
   return failures != 0;
 }
