@@ -601,6 +601,98 @@ passed in 17,518,889 cycles against its scaled bound of 75,040,034. A planted
 run longer than 16,383 is built as runs of 16,383 and the rest, as a
 transcript must carry it.
 
+Packed tests
+------------
+
+A packed job runs up to eight short queries against one database in one
+array pass, and each query's hits, list and transcripts must equal those of the
+same query run alone. The model runs a packed job as one search per query table
+entry, each with its own threshold and list, and tags every result with its
+query index. The bench builds the query table and the queries in memory, puts
+junk in the descriptor's ``QLEN`` and ``THRESHOLD`` (which a packed job
+ignores), and matches records by query, database index, strand, type and rank.
+A packed job runs in one strip, so the tests give it a spill area of 0 bytes
+and fail on any spill write or refill read. The descriptor bit, the table
+fields and the record field of the query index are named constants at the top
+of ``uv_tb_pkg``.
+
+G is the group size P/8 (16 protein, 64 nucleotide). None of these tests
+passes yet, because the block does not run packed jobs (see Known failures).
+
+========================== =========== ==========================================================
+Test                       Builds      Covers
+========================== =========== ==========================================================
+``packed_full``            both        Two jobs of eight queries of exactly G residues, each with
+                                       its own threshold, against copies of every query whole and
+                                       in part, each query followed by the next one in table
+                                       order, and random sequences. Junk in the reserved bits of
+                                       the descriptor and of the table entries in the first job
+``packed_lengths``         both        Queries of 1, G - 1, G, G + 1 and 2G residues and one more
+                                       to fill the eighth group, in that order and shuffled
+``packed_single``          both        One query of P residues, which takes all eight groups,
+                                       then the same query as an unpacked job
+``packed_last_row``        both        Every residue scores d against itself, so each query's best
+                                       cell is in its last row. Copies are followed by residue 0,
+                                       by the query again and by the next query. The second job
+                                       has a query of ceil(1023/d) residues, which first reaches
+                                       1023 in its last row
+``packed_short_run``       both        500 (nucleotide, both strands) or 600 length-1 sequences
+                                       with junk padding, packed, unpacked and packed again, with
+                                       AW and W ready low 60% of the time and B held back 50%
+``packed_ties``            both        Each query copied twice into one sequence, one sequence
+                                       repeated five times, and two identical queries
+``packed_strands``         nucleotide  Both strands and the reverse strand alone, with reverse
+                                       complements of every query
+``packed_traceback_hits``  both        ``TB_SEL`` 1 on gapped copies of every query, two jobs
+``packed_traceback_list``  both        ``TB_SEL`` 2 with a full list in at least one query
+``packed_mixed``           both        A packed job, a three-strip unpacked job with its spill
+                                       checks, a traced unpacked job, and a packed job again
+``packed_errors``          both        A good packed job first, then ``QLEN`` 0 and 8193 ignored,
+                                       ``QCOUNT`` 0, 9 and 15 and a table 8 bytes off
+                                       (``BAD_DESCRIPTOR``), a length of 0, nine groups and a
+                                       query of P + 1 (``BAD_LENGTH``), an invalid residue in
+                                       query 5 and in the last residue of query 7
+                                       (``INVALID_RESIDUE``), then a packed and an unpacked job
+``packed_abort``           both        Abort once the pass reads residues, a packed job on another
+                                       queue, and a packed job on the aborted queue
+``packed_bus_error``       both        SLVERR on the whole table read, DECERR on entry 5 alone,
+                                       SLVERR and DECERR on the residues of queries 0 and 6. Each
+                                       must give ``BUS_ERROR`` with the profile client in
+                                       ``ERR_INFO``, as a query read does
+``packed_reset``           both        Reset of block and memory once the pass reads residues, a
+                                       read of ``ID`` whose setup phase is the first cycle after
+                                       ``rst_ni`` rises, the reset values, then a packed job
+``packed_throughput``      both        Eight queries of G residues against 20,000 (nucleotide
+                                       36,000) residues in sequences of 100, 400 and 1,000, read
+                                       latency up to 200 cycles. ``CELLS`` must be the residues
+                                       times the summed query lengths, and ``CELLS / BUSY`` per
+                                       active row must be at least 0.92. Each length prints a line
+                                       that starts with ``throughput packed``
+========================== =========== ==========================================================
+
+Each test expects the completion code that the model gives for its table and
+queries, and fails if that is not the code the test means to provoke. Cover
+points:
+
+* ``packed_full`` and ``packed_lengths``: every query has a hit.
+* ``packed_last_row``: every query has a hit whose end cell (exact pass) is in
+  its last row, and the second job a saturated one.
+* ``packed_short_run``: more than 100 hits in each job.
+* ``packed_ties``: a hit whose best score is at more than one column, and hits
+  for the pair of identical queries.
+* ``packed_strands``: reverse-strand hits in every query.
+* ``packed_traceback_hits``: hits in every query and a gapped transcript.
+* ``packed_traceback_list``: a query with a full list.
+* ``packed_abort`` and ``packed_reset``: a residue read of the pass before the
+  abort or the reset.
+
+The model check compares 120 random packed jobs of both builds, with queries at
+and around the group edges and tables of up to eight groups, result by result
+with the same queries run alone from calls of their own, including the
+traceback headers, the scratch need and the lists. It also checks the model's
+code for 15 tables: no query, nine queries, a table 8 bytes off, a length of 0,
+nine groups, P + 1 residues, invalid residues, and valid tables of eight groups.
+
 Cover points
 ------------
 
@@ -1120,7 +1212,9 @@ Known failures
 Tests that fail on their merits are kept out of ``make test`` and listed in
 ``TOP_TESTS_KNOWN_FAIL``, which ``make top_known_fail`` runs.
 
-The list is empty. Every test, ``traceback_cycles``,
+The list holds the packed tests (Packed tests above), which fail because the
+block does not run packed jobs yet. Each fails at the completion code of its
+first packed job. Every other test, ``traceback_cycles``,
 ``top_<build>_initial_state`` and ``top_<build>_write_order`` included, is in
 ``make test``.
 

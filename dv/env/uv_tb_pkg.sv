@@ -77,6 +77,36 @@ package uv_tb_pkg;
     output int score,
     output int col
   );
+  import "DPI-C" function int uv_model_new_packed_job(
+    input int nucleotide,
+    input int gap_open,
+    input int gap_ext,
+    input int fwd,
+    input int rev
+  );
+  import "DPI-C" function int uv_model_add_packed_query(
+    input int handle,
+    input int threshold
+  );
+  import "DPI-C" function int uv_model_packed_code(
+    input int handle,
+    input int pes,
+    input int alpha,
+    input longint table_addr
+  );
+  import "DPI-C" function int uv_model_result_query(
+    input int handle,
+    input int k
+  );
+  import "DPI-C" function int uv_model_query_num_list(
+    input int handle,
+    input int q
+  );
+  import "DPI-C" function int uv_model_query_list_result(
+    input int handle,
+    input int q,
+    input int rank
+  );
   import "DPI-C" function void uv_model_clear_runs();
   import "DPI-C" function void uv_model_add_run(
     input int op,
@@ -150,6 +180,23 @@ package uv_tb_pkg;
   localparam int ClientResult = 10;
 
   localparam int SlotBytes = 32;
+
+  // Packed jobs: descriptor bits, query table entry fields, the query index of
+  // records, and the array's groups
+  localparam int DescPackedBit = 4;
+  localparam int DescQcountLo = 176;
+  localparam int DescQcountWidth = 4;
+  localparam int TableEntryBytes = 16;
+  localparam int TableAddrLo = 0;
+  localparam int TableAddrWidth = 48;
+  localparam int TableLenLo = 64;
+  localparam int TableLenWidth = 16;
+  localparam int TableThresholdLo = 96;
+  localparam int TableThresholdWidth = 10;
+  localparam int RecordQueryLo = 12;
+  localparam int RecordQueryWidth = 3;
+  localparam int PackedGroups = 8;
+  localparam int PackedQueriesMax = 8;
   localparam int TopK = 64;
   localparam byte unsigned Poison = 8'hA5;
 
@@ -378,6 +425,19 @@ package uv_tb_pkg;
     endfunction
   endclass
 
+  // One entry of a packed job's query table. LEN in the table is the residue
+  // count unless a test sets table_len to another value.
+  class uv_query;
+    byte unsigned residues[];
+    int threshold = 1;
+    int table_len = -1;
+    longint unsigned addr;
+
+    function new(int len);
+      residues = new[len];
+    endfunction
+  endclass
+
   // One job: descriptor fields, inputs, layout and expected results
   class uv_job;
     bit nucleotide;
@@ -419,6 +479,15 @@ package uv_tb_pkg;
     uv_chunk image[$];
     int model;
     int result_of[longint];
+
+    // Packed jobs: the query table replaces the query, QLEN and THRESHOLD
+    bit is_packed;
+    uv_query queries[$];
+    longint unsigned table_addr;
+    int table_offset;
+    bit [127:0] table_xor[$];
+    int ignored_qlen = -1;
+    int ignored_threshold = -1;
 
     function new(bit nucleotide, string name);
       this.nucleotide = nucleotide;
@@ -463,6 +532,39 @@ package uv_tb_pkg;
       return seq;
     endfunction
 
+    // Query of a packed job, placed in table order
+    function uv_query add_query(int len, int threshold);
+      uv_query entry = new(len);
+      foreach (entry.residues[k]) entry.residues[k] = random_residue();
+      entry.threshold = threshold;
+      is_packed = 1'b1;
+      queries.push_back(entry);
+      return entry;
+    endfunction
+
+    function int group_size();
+      return pes / PackedGroups;
+    endfunction
+
+    function int groups_of(int len);
+      return (len + group_size() - 1) / group_size();
+    endfunction
+
+    // Sequence that holds a stretch of packed query q
+    function uv_sequence add_packed_copy(int q, int lead, int from, int count, int trail);
+      uv_sequence seq = new(lead + count + trail);
+      foreach (seq.residues[k]) seq.residues[k] = random_residue();
+      for (int k = 0; k < count; k++) seq.residues[lead+k] = queries[q].residues[from+k];
+      seqs.push_back(seq);
+      return seq;
+    endfunction
+
+    // Query length of result k
+    function int query_len_of(int k);
+      if (!is_packed) return qlen;
+      return queries[uv_model_result_query(model, k)].residues.size();
+    endfunction
+
     // Matrix with a positive diagonal and mostly negative, slightly asymmetric off-diagonal
     function void blosum_like_matrix();
       for (int q = 0; q < 32; q++) begin
@@ -489,7 +591,17 @@ package uv_tb_pkg;
       int per_segment;
       int seq_index = 0;
 
-      query_addr = alloc.take(nucleotide ? (qlen + 1) / 2 : qlen, 16, 16 * $urandom_range(4, 0));
+      if (is_packed) begin
+        foreach (queries[q]) begin
+          int bytes = residue_bytes(queries[q].residues.size());
+          queries[q].addr = alloc.take(bytes > 0 ? bytes : 16, 16, 16 * $urandom_range(4, 0));
+        end
+        table_addr = alloc.take(TableEntryBytes * (queries.size() > 0 ? queries.size() : 1), 16,
+                                16 * $urandom_range(4, 0));
+        query_addr = table_addr + table_offset;
+      end else begin
+        query_addr = alloc.take(nucleotide ? (qlen + 1) / 2 : qlen, 16, 16 * $urandom_range(4, 0));
+      end
       if (!nucleotide) matrix_addr = alloc.take(1024, 16, 16 * $urandom_range(4, 0));
       else matrix_addr = 48'h0000_0BAD_0000 + 16 * $urandom_range(64, 0);
 
@@ -524,17 +636,29 @@ package uv_tb_pkg;
           alloc.take(SlotBytes * (ring_slots > 0 ? ring_slots : 1), 32, 32 * $urandom_range(4, 0));
     endfunction
 
+    function int residue_bytes(int count);
+      return nucleotide ? (count + 1) / 2 : count;
+    endfunction
+
     // Reference results
     function void run_model();
       if (model != 0) uv_model_free_job(model);
-      model = uv_model_new_job(int'(nucleotide), gap_open, gap_ext, threshold, fwd, rev);
+      if (is_packed) model = uv_model_new_packed_job(int'(nucleotide), gap_open, gap_ext, fwd, rev);
+      else model = uv_model_new_job(int'(nucleotide), gap_open, gap_ext, threshold, fwd, rev);
       if (nucleotide) begin
         uv_model_set_nucleotide_scores(model, match, mismatch, nscore);
       end else begin
         for (int q = 0; q < 32; q++)
         for (int d = 0; d < 32; d++) uv_model_set_score(model, q, d, score_of(q, d));
       end
-      foreach (query[k]) uv_model_add_query_residue(model, query[k]);
+      if (is_packed) begin
+        foreach (queries[q]) begin
+          void'(uv_model_add_packed_query(model, queries[q].threshold));
+          foreach (queries[q].residues[k]) uv_model_add_query_residue(model, queries[q].residues[k]);
+        end
+      end else begin
+        foreach (query[k]) uv_model_add_query_residue(model, query[k]);
+      end
       foreach (seqs[k]) begin
         uv_model_begin_sequence(model, k, longint'(seqs[k].addr));
         foreach (seqs[k].residues[j]) uv_model_add_sequence_residue(model, seqs[k].residues[j]);
@@ -542,7 +666,19 @@ package uv_tb_pkg;
       uv_model_run(model);
       result_of.delete();
       for (int k = 0; k < uv_model_num_results(model); k++)
-      result_of[2*result_field(k, "index")+result_field(k, "strand")] = k;
+      result_of[result_key(
+          uv_model_result_query(model, k), result_field(k, "index"), result_field(k, "strand")
+      )] = k;
+    endfunction
+
+    function longint result_key(int q, longint index, longint strand);
+      return (2 * index + strand) * PackedGroups + q;
+    endfunction
+
+    // Completion code that the model expects from the table and the queries
+    function int packed_code();
+      if (model == 0) run_model();
+      return uv_model_packed_code(model, pes, alpha, longint'(query_addr));
     endfunction
 
     function int expected_records();
@@ -560,11 +696,12 @@ package uv_tb_pkg;
       d[2] = fwd[0];
       d[3] = rev[0];
       d[7:4] = junk_reserved ? d[7:4] : 4'h0;
+      d[DescPackedBit] = is_packed;
       d[13:8] = 6'(alpha);
-      d[29:16] = 14'(qlen);
+      d[29:16] = is_packed ? 14'(ignored_qlen >= 0 ? ignored_qlen : $urandom) : 14'(qlen);
       d[37:32] = 6'(gap_open);
       d[45:40] = 6'(gap_ext);
-      d[57:48] = 10'(threshold);
+      d[57:48] = is_packed ? 10'(ignored_threshold >= 0 ? ignored_threshold : $urandom) : 10'(threshold);
       d[69:64] = 6'(match);
       d[77:72] = 6'(mismatch);
       d[85:80] = 6'(nscore);
@@ -579,6 +716,7 @@ package uv_tb_pkg;
         d[511:408] = '0;
         d[383:368] = '0;
       end
+      if (is_packed) d[DescQcountLo+:DescQcountWidth] = DescQcountWidth'(queries.size());
       return d ^ desc_xor;
     endfunction
 
@@ -587,9 +725,13 @@ package uv_tb_pkg;
       uv_chunk chunk;
       image.delete();
 
-      chunk = new(query_addr, nucleotide ? (qlen + 1) / 2 : qlen);
-      pack_residues(chunk.data, 0, query, query.size());
-      image.push_back(chunk);
+      if (is_packed) begin
+        build_table();
+      end else begin
+        chunk = new(query_addr, nucleotide ? (qlen + 1) / 2 : qlen);
+        pack_residues(chunk.data, 0, query, query.size());
+        image.push_back(chunk);
+      end
 
       if (!nucleotide) begin
         chunk = new(matrix_addr, 1024);
@@ -629,6 +771,27 @@ package uv_tb_pkg;
         foreach (chunk.data[b]) chunk.data[b] = Poison;
         image.push_back(chunk);
       end
+    endfunction
+
+    // Query table and the residues of every query. Junk goes into the reserved
+    // bits of the entries with the descriptor's.
+    function void build_table();
+      uv_chunk chunk = new(table_addr, TableEntryBytes * queries.size());
+      foreach (queries[q]) begin
+        bit [127:0] entry = '0;
+        uv_chunk residues;
+        if (junk_reserved) entry = {$urandom, $urandom, $urandom, $urandom};
+        entry[TableAddrLo+:TableAddrWidth] = TableAddrWidth'(queries[q].addr);
+        entry[TableLenLo+:TableLenWidth] = TableLenWidth'(
+            queries[q].table_len >= 0 ? queries[q].table_len : queries[q].residues.size());
+        entry[TableThresholdLo+:TableThresholdWidth] = TableThresholdWidth'(queries[q].threshold);
+        if (q < table_xor.size()) entry ^= table_xor[q];
+        for (int b = 0; b < TableEntryBytes; b++) chunk.data[TableEntryBytes*q+b] = entry[8*b+:8];
+        residues = new(queries[q].addr, residue_bytes(queries[q].residues.size()));
+        pack_residues(residues.data, 0, queries[q].residues, queries[q].residues.size());
+        image.push_back(residues);
+      end
+      image.push_back(chunk);
     endfunction
 
     function void pack_residues(ref byte unsigned data[], input int base,
@@ -691,10 +854,13 @@ package uv_tb_pkg;
         int strand = int'(get_bits(ring, base, 8, 1));
         int index = int'(get_bits(ring, base, 32, 32));
         int rank = int'(get_bits(ring, base, 96, 8));
+        int q = int'(get_bits(ring, base, RecordQueryLo, RecordQueryWidth));
+        int list_len = uv_model_query_num_list(model, q < num_queries() ? q : 0);
         int k;
-        string rec = $sformatf("%s slot %0d", name, slot);
+        string rec = is_packed ? $sformatf("%s slot %0d query %0d", name, slot, q) :
+            $sformatf("%s slot %0d", name, slot);
         if (kind == 1) begin
-          k = find_result(index, strand);
+          k = find_result(index, strand, q);
           if (k < 0 || !result_is_hit(k)) begin
             check(0, $sformatf(
                   "%s: hit record for index %0d strand %0d is not a hit", rec, index, strand));
@@ -706,14 +872,15 @@ package uv_tb_pkg;
           check(rank == 0, $sformatf("%s: hit RANK %0d", rec, rank));
           check_record(ring, base, k, rec);
         end else if (kind == 2) begin
-          if (rank >= model_list) begin
-            check(0, $sformatf("%s: list RANK %0d, the list has %0d", rec, rank, model_list));
+          if (q >= num_queries() || rank >= list_len) begin
+            check(0, $sformatf("%s: list RANK %0d, the list has %0d", rec, rank,
+                               q < num_queries() ? list_len : 0));
             continue;
           end
-          check(!rank_seen.exists(rank), $sformatf("%s: second list record of rank %0d", rec, rank
-                ));
-          rank_seen[rank] = 1;
-          k = uv_model_list_result(model, rank);
+          check(!rank_seen.exists(TopK * q + rank), $sformatf(
+                "%s: second list record of rank %0d", rec, rank));
+          rank_seen[TopK*q+rank] = 1;
+          k = uv_model_query_list_result(model, q, rank);
           check(index == result_field(k, "index") && strand == result_field(k, "strand"), $sformatf(
                 "%s: rank %0d is index %0d strand %0d, expected index %0d strand %0d",
                 rec,
@@ -809,14 +976,24 @@ package uv_tb_pkg;
             ));
       check(get_bits(ring, base, 192, 32) == tag, $sformatf(
             "%s: index %0d TAG %0h, expected %0h", rec, index, get_bits(ring, base, 192, 32), tag));
-      check(get_bits(ring, base, 10, 6) == 0 && get_bits(ring, base, 26, 6) == 0 && get_bits(
+      // QUERY (bits 14:12) picked the model result, so only the bits around it are checked here
+      check(get_bits(ring, base, 10, 2) == 0 && get_bits(ring, base, 15, 1) == 0 && get_bits(
+            ring, base, 26, 6) == 0 && get_bits(
             ring, base, 104, 24) == 0 && get_bits(ring, base, 176, 16) == 0 && get_bits(
             ring, base, 224, 32) == 0, $sformatf("%s: reserved bits set", rec));
     endfunction
 
-    function int find_result(int index, int strand);
-      longint key = 2 * longint'(index) + strand;
+    function int find_result(int index, int strand, int q = 0);
+      longint key = result_key(q, index, strand);
       return result_of.exists(key) ? result_of[key] : -1;
+    endfunction
+
+    function int num_queries();
+      return is_packed ? queries.size() : 1;
+    endfunction
+
+    function int query_of(int k);
+      return uv_model_result_query(model, k);
     endfunction
 
     function bit result_is_hit(int k);

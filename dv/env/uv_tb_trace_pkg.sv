@@ -88,8 +88,9 @@ package uv_tb_trace_pkg;
         for (int k = 0; k < uv_model_num_results(job.model); k++)
         if (job.result_is_hit(k)) traced[k] = 1'b1;
       end else if (tb_sel == 2) begin
-        for (int rank = 0; rank < uv_model_num_list(job.model); rank++)
-        traced[uv_model_list_result(job.model, rank)] = 1'b1;
+        for (int q = 0; q < job.num_queries(); q++)
+        for (int rank = 0; rank < uv_model_query_num_list(job.model, q); rank++)
+        traced[uv_model_query_list_result(job.model, q, rank)] = 1'b1;
       end
     endfunction
 
@@ -108,7 +109,8 @@ package uv_tb_trace_pkg;
           transcript_t t;
           int index = int'(record[63:32]);
           int strand = int'(record[8]);
-          t.k = job.find_result(index, strand);
+          int q = int'(record[RecordQueryLo+:RecordQueryWidth]);
+          t.k = job.find_result(index, strand, q);
           t.slot = first_slot + r;
           t.ops = int'(record[159:128]);
           t.records_needed = (t.ops + RunsPerRecord - 1) / RunsPerRecord;
@@ -117,7 +119,11 @@ package uv_tb_trace_pkg;
           if (t.k < 0 || !traced.exists(t.k)) begin
             check(
                 0, $sformatf(
-                "%s: transcript of index %0d strand %0d, which is not traced", where, index, strand
+                "%s: transcript of query %0d index %0d strand %0d, which is not traced",
+                where,
+                q,
+                index,
+                strand
                 ));
             continue;
           end
@@ -170,8 +176,9 @@ package uv_tb_trace_pkg;
       foreach (traced[k]) begin
         if (!header_of.exists(k))
           check(0, $sformatf(
-                "%s: no transcript for index %0d strand %0d",
+                "%s: no transcript for query %0d index %0d strand %0d",
                 name,
+                job.query_of(k),
                 job.result_field(
                     k, "index"
                 ),
@@ -187,7 +194,9 @@ package uv_tb_trace_pkg;
       expected_t x = model_header(job, t.k);
       int index = int'(r[63:32]);
       int strand = int'(r[8]);
-      string where = $sformatf("%s slot %0d index %0d strand %0d", name, t.slot, index, strand);
+      string where = job.is_packed ?
+          $sformatf("%s slot %0d query %0d index %0d strand %0d", name, t.slot, job.query_of(t.k), index, strand) :
+          $sformatf("%s slot %0d index %0d strand %0d", name, t.slot, index, strand);
       int rescored;
       int violations;
       bit has_gap;
@@ -216,7 +225,7 @@ package uv_tb_trace_pkg;
       check(r[223:192] == job.tag, $sformatf("%s: TAG %h, expected %h", where, r[223:192], job.tag
             ));
       check(
-          r[15:11] == 0 && r[111:110] == 0 && r[127:126] == 0 && r[191:160] == 0 && r[255:224] == 0,
+          r[15] == 0 && r[11] == 0 && r[111:110] == 0 && r[127:126] == 0 && r[191:160] == 0 && r[255:224] == 0,
           $sformatf("%s: reserved bits set", where));
       check(t.records_seen == t.records_needed, $sformatf(
             "%s: %0d operation records, expected %0d for OPS %0d",

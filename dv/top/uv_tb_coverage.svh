@@ -151,8 +151,15 @@ endfunction
 
 // Lengths and ties of a job whose results were checked against the model
 function automatic void cover_checked_job(uv_job job);
-  cover_query_len = job.qlen;
-  cover_query_lengths.sample();
+  if (job.is_packed) begin
+    foreach (job.queries[q]) begin
+      cover_query_len = job.queries[q].residues.size();
+      cover_query_lengths.sample();
+    end
+  end else begin
+    cover_query_len = job.qlen;
+    cover_query_lengths.sample();
+  end
   foreach (job.seqs[k]) begin
     cover_seq_len = job.seqs[k].len;
     cover_seq_lengths.sample();

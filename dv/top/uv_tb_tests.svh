@@ -1222,6 +1222,7 @@ function automatic void select_test(string name);
   foreach (tests[k]) if (tests[k] == test_base) return;
   if (traceback_test(test_base)) return;
   if (checkpoint_test(test_base)) return;
+  if (packed_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"
         ));
   test_finished = 1'b1;
@@ -1262,3 +1263,4 @@ endfunction
 `include "uv_tb_checkpoint_tests.svh"
 `include "uv_tb_usecase_tests.svh"
 `include "uv_tb_apb_tests.svh"
+`include "uv_tb_packed_tests.svh"

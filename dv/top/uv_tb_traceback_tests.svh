@@ -54,7 +54,7 @@ function automatic void prepare_traced(uv_job job, int tb_sel, int segments = 1)
   traced = new(job, tb_sel);
   slots  = job.expected_records() + 1;
   foreach (traced.traced[k])
-  slots += 1 + (job.qlen + job.seqs[job.result_field(k, "index")].len + 14) / 15;
+  slots += 1 + (job.query_len_of(k) + job.seqs[job.result_field(k, "index")].len + 14) / 15;
   job.ring_size = slots + $urandom_range(8);
   job.ring_addr = alloc.take(SlotBytes * job.ring_size, 32, 32 * $urandom_range(4));
   job.build_image();

@@ -198,6 +198,9 @@ interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
+- Packed jobs (up to eight short queries in one pass) are not run by the block
+  yet, so the `packed_*` top-level tests fail at their first packed job and
+  are listed in `TOP_KNOWN_FAIL_<build>` (`make top_known_fail`).
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
