@@ -612,7 +612,10 @@ query index. The bench builds the query table and the queries in memory, puts
 junk in the descriptor's ``QLEN`` and ``THRESHOLD`` (which a packed job
 ignores), and matches records by query, database index, strand, type and rank.
 A packed job runs in one strip, so the tests give it a spill area of 0 bytes
-and fail on any spill write or refill read. The descriptor bit, the table
+and fail on any spill write or refill read. Each job that completes normally
+must have ``CELLS`` equal to the strands times the database residues times the
+summed query lengths, and ``SEQS`` equal to the strands times the sequences
+times ``QCOUNT``. The descriptor bit, the table
 fields and the record field of the query index are named constants at the top
 of ``uv_tb_pkg``.
 
@@ -649,8 +652,11 @@ Test                       Builds      Covers
                                        checks, a traced unpacked job, and a packed job again
 ``packed_errors``          both        A good packed job first, then ``QLEN`` 0 and 8193 ignored,
                                        ``QCOUNT`` 0, 9 and 15 and a table 8 bytes off
-                                       (``BAD_DESCRIPTOR``), a length of 0, nine groups and a
-                                       query of P + 1 (``BAD_LENGTH``), an invalid residue in
+                                       (``BAD_DESCRIPTOR``), an entry ``ADDR`` 8 bytes off
+                                       (``BAD_DESCRIPTOR``) and its order against a length of
+                                       0 in an earlier or a later entry, a length of 0, nine
+                                       groups and a query of P + 1 (``BAD_LENGTH``), an
+                                       invalid residue in
                                        query 5 and in the last residue of query 7
                                        (``INVALID_RESIDUE``), then a packed and an unpacked job
 ``packed_abort``           both        Abort once the pass reads residues, a packed job on another
@@ -690,8 +696,9 @@ The model check compares 120 random packed jobs of both builds, with queries at
 and around the group edges and tables of up to eight groups, result by result
 with the same queries run alone from calls of their own, including the
 traceback headers, the scratch need and the lists. It also checks the model's
-code for 15 tables: no query, nine queries, a table 8 bytes off, a length of 0,
-nine groups, P + 1 residues, invalid residues, and valid tables of eight groups.
+code for 20 tables: no query, nine queries, a table 8 bytes off, an entry
+address 8 bytes off before and after a length of 0, a length of 0, nine
+groups, P + 1 residues, invalid residues, and valid tables of eight groups.
 
 Cover points
 ------------

@@ -88,6 +88,11 @@ package uv_tb_pkg;
     input int handle,
     input int threshold
   );
+  import "DPI-C" function void uv_model_set_query_addr(
+    input int handle,
+    input int q,
+    input longint addr
+  );
   import "DPI-C" function int uv_model_packed_code(
     input int handle,
     input int pes,
@@ -431,6 +436,7 @@ package uv_tb_pkg;
     byte unsigned residues[];
     int threshold = 1;
     int table_len = -1;
+    int addr_offset;
     longint unsigned addr;
 
     function new(int len);
@@ -593,7 +599,7 @@ package uv_tb_pkg;
 
       if (is_packed) begin
         foreach (queries[q]) begin
-          int bytes = residue_bytes(queries[q].residues.size());
+          int bytes = residue_bytes(queries[q].residues.size()) + queries[q].addr_offset;
           queries[q].addr = alloc.take(bytes > 0 ? bytes : 16, 16, 16 * $urandom_range(4, 0));
         end
         table_addr = alloc.take(TableEntryBytes * (queries.size() > 0 ? queries.size() : 1), 16,
@@ -654,6 +660,7 @@ package uv_tb_pkg;
       if (is_packed) begin
         foreach (queries[q]) begin
           void'(uv_model_add_packed_query(model, queries[q].threshold));
+          uv_model_set_query_addr(model, q, longint'(queries[q].addr + queries[q].addr_offset));
           foreach (queries[q].residues[k]) uv_model_add_query_residue(model, queries[q].residues[k]);
         end
       end else begin
@@ -781,13 +788,13 @@ package uv_tb_pkg;
         bit [127:0] entry = '0;
         uv_chunk residues;
         if (junk_reserved) entry = {$urandom, $urandom, $urandom, $urandom};
-        entry[TableAddrLo+:TableAddrWidth] = TableAddrWidth'(queries[q].addr);
+        entry[TableAddrLo+:TableAddrWidth] = TableAddrWidth'(queries[q].addr + queries[q].addr_offset);
         entry[TableLenLo+:TableLenWidth] = TableLenWidth'(
             queries[q].table_len >= 0 ? queries[q].table_len : queries[q].residues.size());
         entry[TableThresholdLo+:TableThresholdWidth] = TableThresholdWidth'(queries[q].threshold);
         if (q < table_xor.size()) entry ^= table_xor[q];
         for (int b = 0; b < TableEntryBytes; b++) chunk.data[TableEntryBytes*q+b] = entry[8*b+:8];
-        residues = new(queries[q].addr, residue_bytes(queries[q].residues.size()));
+        residues = new(queries[q].addr + queries[q].addr_offset, residue_bytes(queries[q].residues.size()));
         pack_residues(residues.data, 0, queries[q].residues, queries[q].residues.size());
         image.push_back(residues);
       end

@@ -58,6 +58,7 @@ struct Job {
   int packed = 0;
   std::vector<int> members;
   std::vector<std::vector<int>> raw_queries;
+  std::vector<long long> query_addrs;
   std::vector<int> result_query;
   std::vector<int> result_local;
 };
@@ -250,28 +251,35 @@ int uv_model_add_packed_query(int handle, int threshold) {
   const int member = uv_model_new_job(job.nucleotide, job.gap_open, job.gap_ext, threshold, job.fwd, job.rev);
   job.members.push_back(member);
   job.raw_queries.emplace_back();
+  job.query_addrs.push_back(0);
   return job.members.size() - 1;
 }
+
+// ADDR of table entry q, for the alignment check
+void uv_model_set_query_addr(int handle, int q, long long addr) { job_of(handle).query_addrs.at(q) = addr; }
 
 int uv_model_num_queries(int handle) {
   const Job &job = job_of(handle);
   return job.packed ? job.members.size() : 1;
 }
 
-// Completion code that the table and the queries give, before any memory
-// access: 0, or BAD_DESCRIPTOR, BAD_LENGTH or INVALID_RESIDUE in that order.
-// Each query takes ceil(LEN / G) groups of G = P / 8 elements.
+// Completion code that the descriptor, the table and the queries give: 0, or
+// the code of the first failing check. QCOUNT and the table address come
+// first, then each entry in table order (ADDR, LEN, the groups so far), and
+// the residues last. Each query takes ceil(LEN / G) groups of G = P / 8.
 int uv_model_packed_code(int handle, int pes, int alpha, long long table_addr) {
   const Job &job = job_of(handle);
   const int count = job.raw_queries.size();
   const int group = pes / kPackedGroups;
   if (count == 0 || count > kPackedGroups || table_addr % 16 != 0) return kCodeBadDescriptor;
   int groups = 0;
-  for (const std::vector<int> &query : job.raw_queries) {
-    if (query.empty()) return kCodeBadLength;
-    groups += (int(query.size()) + group - 1) / group;
+  for (int q = 0; q < count; q++) {
+    const int len = job.raw_queries[q].size();
+    if (job.query_addrs[q] % 16 != 0) return kCodeBadDescriptor;
+    if (len == 0) return kCodeBadLength;
+    groups += (len + group - 1) / group;
+    if (groups > kPackedGroups) return kCodeBadLength;
   }
-  if (groups > kPackedGroups) return kCodeBadLength;
   for (const std::vector<int> &query : job.raw_queries)
     for (int residue : query)
       if (job.nucleotide ? (residue < 0 || residue > kNucN) : (residue < 0 || residue >= alpha))

@@ -10,6 +10,7 @@ extern "C" {
 int uv_model_new_job(int nucleotide, int gap_open, int gap_ext, int threshold, int fwd, int rev);
 int uv_model_new_packed_job(int nucleotide, int gap_open, int gap_ext, int fwd, int rev);
 int uv_model_add_packed_query(int handle, int threshold);
+void uv_model_set_query_addr(int handle, int q, long long addr);
 int uv_model_num_queries(int handle);
 int uv_model_packed_code(int handle, int pes, int alpha, long long table_addr);
 void uv_model_free_job(int handle);
@@ -264,6 +265,7 @@ int check_packed(int *checks) {
     long long table_addr;
     int bad_query;
     int code;
+    int misaligned = -1;
   };
   const std::vector<Case> cases = {
       {"no query", false, {}, 0x2000, -1, 1},
@@ -278,6 +280,11 @@ int check_packed(int *checks) {
       {"P + 1 residues", true, {513}, 0x2000, -1, 2},
       {"invalid residue in query 3", false, {16, 15, 1, 17, 2}, 0x2000, 3, 3},
       {"invalid residue in query 7", true, {64, 64, 64, 64, 64, 64, 64, 64}, 0x2000, 7, 3},
+      {"entry 3 ADDR 8 bytes off", false, {16, 16, 16, 16}, 0x2000, -1, 1, 3},
+      {"entry 1 LEN 0 ahead of entry 3 ADDR off", true, {64, 0, 64, 64}, 0x2000, -1, 2, 3},
+      {"entry 1 ADDR off ahead of entry 2 LEN 0", false, {16, 16, 0}, 0x2000, -1, 1, 1},
+      {"eight groups, then entry 1 ADDR off", false, {128, 1}, 0x2000, -1, 1, 1},
+      {"entry 2 ADDR off with an invalid residue in entry 0", true, {64, 64, 64}, 0x2000, 0, 1, 2},
       {"eight groups of P residues", false, {128}, 0x2000, -1, 0},
       {"eight groups of P residues", true, {512}, 0x2000, -1, 0},
       {"eight groups in eight queries", false, {16, 15, 1, 16, 9, 16, 16, 16}, 0x2010, -1, 0},
@@ -297,6 +304,8 @@ int check_packed(int *checks) {
       queries.push_back(query);
     }
     const int handle = packed_job(s, queries, std::vector<int>(queries.size(), 1), {{0x1000, {0, 1, 2}}});
+    for (size_t q = 0; q < queries.size(); q++)
+      uv_model_set_query_addr(handle, q, 0x3000 + 0x400 * q + (int(q) == c.misaligned ? 8 : 0));
     const int code = uv_model_packed_code(handle, s.pes, s.alpha, c.table_addr);
     codes++;
     if (code != c.code) {

@@ -127,13 +127,29 @@ function automatic void prepare_packed(uv_job job, int segments = 1);
         "%s: the model gives code %0d for a table meant to be valid", job.name, job.packed_code()));
 endfunction
 
-// A packed job runs in one strip, so it never touches the spill area
+// A packed job runs in one strip, so it never touches the spill area. CELLS
+// counts the summed query lengths per residue, and SEQS every result of every
+// query.
 task automatic run_packed_job(uv_job job, int q, int unsigned timeout = 2_000_000);
   int unsigned since = cycle;
   int spills = 0;
   int refills = 0;
+  int strands = job.fwd + (Nucleotide ? job.rev : 0);
+  longint unsigned columns = 0;
+  longint unsigned rows = 0;
+  longint unsigned cells;
+  logic [31:0] results;
+  foreach (job.seqs[k]) columns += job.seqs[k].len;
+  foreach (job.queries[k]) rows += job.queries[k].residues.size();
   note(packed_summary(job));
+  reg_write(RegPerfCtrl, 32'h1);
   run_job(job, q, CodeOk, 1'b0, -1, timeout);
+  read_counter64(RegPerfCells, cells);
+  reg_read(RegPerfSeqs, results);
+  check(cells == strands * columns * rows, $sformatf(
+        "%s: CELLS %0d, expected %0d", job.name, cells, strands * columns * rows));
+  check(results == strands * job.seqs.size() * job.queries.size(), $sformatf(
+        "%s: SEQS %0d, expected %0d", job.name, results, strands * job.seqs.size() * job.queries.size()));
   foreach (aw_log[k]) if (aw_log[k].cycle >= since && aw_log[k].id == WrSpill) spills++;
   foreach (ar_log[k]) if (ar_log[k].cycle >= since && ar_log[k].id == RdRefill) refills++;
   check(spills == 0 && refills == 0, $sformatf(
@@ -539,6 +555,25 @@ task automatic test_packed_errors();
     run_packed_error(job, 0, CodeBadDescriptor);
   end
 
+  // Entry addresses, checked in table order with the lengths
+  for (int variant = 0; variant < 3; variant++) begin
+    job = packed_job($sformatf("entry address %0d", variant), '{PackedGroupSize, 5, 1, PackedGroupSize, 3});
+    case (variant)
+      0: job.queries[3].addr_offset = 8;
+      1: begin
+        job.queries[1].residues = new[0];
+        job.queries[3].addr_offset = 4;
+      end
+      default: begin
+        job.queries[1].addr_offset = 8;
+        job.queries[2].residues = new[0];
+      end
+    endcase
+    for (int k = 0; k < 10; k++) void'(job.add_random_sequence(rand_range(1, 100)));
+    prepare(job, 1);
+    run_packed_error(job, 0, variant == 1 ? CodeBadLength : CodeBadDescriptor);
+  end
+
   // Lengths
   for (int variant = 0; variant < 3; variant++) begin
     int bad[$];
@@ -730,12 +765,9 @@ task automatic test_packed_throughput();
     end
     for (int s = 0; s < seqs; s++) void'(job.add_random_sequence(lengths[k]));
     prepare_packed(job, 1);
-    reg_write(RegPerfCtrl, 32'h1);
     run_packed_job(job, 0, 8 * seqs * lengths[k] + 200_000);
     read_counter64(RegPerfBusy, busy);
     read_counter64(RegPerfCells, cells);
-    check(cells == longint'(seqs) * lengths[k] * rows, $sformatf(
-          "%s: CELLS %0d, expected %0d", job.name, cells, longint'(seqs) * lengths[k] * rows));
     rate = busy ? real'(cells) / real'(busy) : 0.0;
     $display(
         "throughput packed %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.3f per active row (target 0.92)",
