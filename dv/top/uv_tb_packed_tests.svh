@@ -469,7 +469,17 @@ task automatic test_packed_traceback_list();
   test_start();
   set_spill(0);
   job = packed_traced_job("packed, every list traced", Nucleotide ? 90 : 110, 150);
-  job.queries[0].threshold = Nucleotide ? 12 : 15;
+
+  // Query 0 takes the 71st best score of its results as its threshold, so its
+  // list is full whatever the random sequences score
+  job.run_model();
+  begin
+    int scores[$];
+    for (int k = 0; k < uv_model_num_results(job.model); k++)
+      if (job.query_of(k) == 0) scores.push_back(int'(job.result_field(k, "score")));
+    scores.rsort();
+    job.queries[0].threshold = scores.size() > TopK + 6 && scores[TopK+6] > 0 ? scores[TopK+6] : 1;
+  end
   job.queries[3].threshold = Nucleotide ? 14 : 18;
   prepare_traced(job, 2, 2);
   check(job.packed_code() == CodeOk, $sformatf("%s: the model rejects the table", job.name));
