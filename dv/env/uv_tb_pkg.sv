@@ -602,8 +602,12 @@ package uv_tb_pkg;
           int bytes = residue_bytes(queries[q].residues.size()) + queries[q].addr_offset;
           queries[q].addr = alloc.take(bytes > 0 ? bytes : 16, 16, 16 * $urandom_range(4, 0));
         end
-        table_addr = alloc.take(TableEntryBytes * (queries.size() > 0 ? queries.size() : 1), 16,
-                                16 * $urandom_range(4, 0));
+        table_addr = alloc.take(
+            TableEntryBytes * (queries.size() > 0 ? queries.size() : 1),
+            16,
+            16 * $urandom_range(
+                4, 0)
+        );
         query_addr = table_addr + table_offset;
       end else begin
         query_addr = alloc.take(nucleotide ? (qlen + 1) / 2 : qlen, 16, 16 * $urandom_range(4, 0));
@@ -661,7 +665,8 @@ package uv_tb_pkg;
         foreach (queries[q]) begin
           void'(uv_model_add_packed_query(model, queries[q].threshold));
           uv_model_set_query_addr(model, q, longint'(queries[q].addr + queries[q].addr_offset));
-          foreach (queries[q].residues[k]) uv_model_add_query_residue(model, queries[q].residues[k]);
+          foreach (queries[q].residues[k])
+          uv_model_add_query_residue(model, queries[q].residues[k]);
         end
       end else begin
         foreach (query[k]) uv_model_add_query_residue(model, query[k]);
@@ -673,9 +678,8 @@ package uv_tb_pkg;
       uv_model_run(model);
       result_of.delete();
       for (int k = 0; k < uv_model_num_results(model); k++)
-      result_of[result_key(
-          uv_model_result_query(model, k), result_field(k, "index"), result_field(k, "strand")
-      )] = k;
+      result_of[result_key(uv_model_result_query(model, k), result_field(k, "index"),
+                           result_field(k, "strand"))] = k;
     endfunction
 
     function longint result_key(int q, longint index, longint strand);
@@ -794,7 +798,8 @@ package uv_tb_pkg;
         entry[TableThresholdLo+:TableThresholdWidth] = TableThresholdWidth'(queries[q].threshold);
         if (q < table_xor.size()) entry ^= table_xor[q];
         for (int b = 0; b < TableEntryBytes; b++) chunk.data[TableEntryBytes*q+b] = entry[8*b+:8];
-        residues = new(queries[q].addr + queries[q].addr_offset, residue_bytes(queries[q].residues.size()));
+        residues = new(queries[q].addr + queries[q].addr_offset,
+                       residue_bytes(queries[q].residues.size()));
         pack_residues(residues.data, 0, queries[q].residues, queries[q].residues.size());
         image.push_back(residues);
       end
@@ -864,8 +869,11 @@ package uv_tb_pkg;
         int q = int'(get_bits(ring, base, RecordQueryLo, RecordQueryWidth));
         int list_len = uv_model_query_num_list(model, q < num_queries() ? q : 0);
         int k;
-        string rec = is_packed ? $sformatf("%s slot %0d query %0d", name, slot, q) :
-            $sformatf("%s slot %0d", name, slot);
+        string rec = is_packed ? $sformatf(
+            "%s slot %0d query %0d", name, slot, q
+        ) : $sformatf(
+            "%s slot %0d", name, slot
+        );
         if (kind == 1) begin
           k = find_result(index, strand, q);
           if (k < 0 || !result_is_hit(k)) begin
@@ -880,8 +888,9 @@ package uv_tb_pkg;
           check_record(ring, base, k, rec);
         end else if (kind == 2) begin
           if (q >= num_queries() || rank >= list_len) begin
-            check(0, $sformatf("%s: list RANK %0d, the list has %0d", rec, rank,
-                               q < num_queries() ? list_len : 0));
+            check(0, $sformatf(
+                  "%s: list RANK %0d, the list has %0d", rec, rank, q < num_queries() ? list_len : 0
+                  ));
             continue;
           end
           check(!rank_seen.exists(TopK * q + rank), $sformatf(
@@ -985,9 +994,9 @@ package uv_tb_pkg;
             "%s: index %0d TAG %0h, expected %0h", rec, index, get_bits(ring, base, 192, 32), tag));
       // QUERY (bits 14:12) picked the model result, so only the bits around it are checked here
       check(get_bits(ring, base, 10, 2) == 0 && get_bits(ring, base, 15, 1) == 0 && get_bits(
-            ring, base, 26, 6) == 0 && get_bits(
-            ring, base, 104, 24) == 0 && get_bits(ring, base, 176, 16) == 0 && get_bits(
-            ring, base, 224, 32) == 0, $sformatf("%s: reserved bits set", rec));
+            ring, base, 26, 6) == 0 && get_bits(ring, base, 104, 24) == 0 && get_bits(
+            ring, base, 176, 16) == 0 && get_bits(ring, base, 224, 32) == 0, $sformatf(
+            "%s: reserved bits set", rec));
     endfunction
 
     function int find_result(int index, int strand, int q = 0);

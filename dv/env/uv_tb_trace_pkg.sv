@@ -117,14 +117,13 @@ package uv_tb_trace_pkg;
           t.records_seen = 0;
           t.header = record;
           if (t.k < 0 || !traced.exists(t.k)) begin
-            check(
-                0, $sformatf(
-                "%s: transcript of query %0d index %0d strand %0d, which is not traced",
-                where,
-                q,
-                index,
-                strand
-                ));
+            check(0, $sformatf(
+                  "%s: transcript of query %0d index %0d strand %0d, which is not traced",
+                  where,
+                  q,
+                  index,
+                  strand
+                  ));
             continue;
           end
           check(!header_of.exists(t.k), $sformatf(
@@ -178,7 +177,9 @@ package uv_tb_trace_pkg;
           check(0, $sformatf(
                 "%s: no transcript for query %0d index %0d strand %0d",
                 name,
-                job.query_of(k),
+                job.query_of(
+                    k
+                ),
                 job.result_field(
                     k, "index"
                 ),
@@ -194,9 +195,18 @@ package uv_tb_trace_pkg;
       expected_t x = model_header(job, t.k);
       int index = int'(r[63:32]);
       int strand = int'(r[8]);
-      string where = job.is_packed ?
-          $sformatf("%s slot %0d query %0d index %0d strand %0d", name, t.slot, job.query_of(t.k), index, strand) :
-          $sformatf("%s slot %0d index %0d strand %0d", name, t.slot, index, strand);
+      string where = job.is_packed ? $sformatf(
+          "%s slot %0d query %0d index %0d strand %0d",
+          name,
+          t.slot,
+          job.query_of(
+              t.k
+          ),
+          index,
+          strand
+      ) : $sformatf(
+          "%s slot %0d index %0d strand %0d", name, t.slot, index, strand
+      );
       int rescored;
       int violations;
       bit has_gap;

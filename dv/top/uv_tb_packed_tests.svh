@@ -68,9 +68,15 @@ function automatic string packed_summary(uv_job job);
   string text = "";
   packed_cover_t c = packed_cover(job);
   foreach (job.queries[q])
-    text = {text, $sformatf(" q%0d: %0d/%0d/%0d", q, job.queries[q].residues.size(), job.queries[q].threshold,
-                            c.hits[q])};
-  return $sformatf("%s: %0d sequences, queries (length/threshold/hits)%s", job.name, job.seqs.size(), text);
+  text = {
+    text,
+    $sformatf(
+        " q%0d: %0d/%0d/%0d", q, job.queries[q].residues.size(), job.queries[q].threshold, c.hits[q]
+    )
+  };
+  return $sformatf(
+      "%s: %0d sequences, queries (length/threshold/hits)%s", job.name, job.seqs.size(), text
+  );
 endfunction
 
 // Scores as the search test uses them, with gap costs that leave gapped copies a hit
@@ -108,12 +114,16 @@ function automatic void add_packed_database(uv_job job, int randoms, int max_len
     int len = job.queries[q].residues.size();
     int from = rand_range(0, len - 1);
     void'(job.add_packed_copy(q, rand_range(0, 40), 0, len, rand_range(0, 40)));
-    void'(job.add_packed_copy(q, rand_range(0, 40), from, rand_range(1, len - from), rand_range(0, 40)));
+    void'(job.add_packed_copy(
+        q, rand_range(0, 40), from, rand_range(1, len - from), rand_range(0, 40)
+    ));
     if (q + 1 < job.queries.size()) begin
       int lead = rand_range(0, 20);
-      uv_sequence seq = job.add_packed_copy(q, lead, 0, len,
-                                            job.queries[q+1].residues.size() + rand_range(0, 20));
-      foreach (job.queries[q+1].residues[k]) seq.residues[lead+len+k] = job.queries[q+1].residues[k];
+      uv_sequence seq = job.add_packed_copy(
+          q, lead, 0, len, job.queries[q+1].residues.size() + rand_range(0, 20)
+      );
+      foreach (job.queries[q+1].residues[k])
+      seq.residues[lead+len+k] = job.queries[q+1].residues[k];
     end
   end
   for (int k = 0; k < randoms; k++) void'(job.add_random_sequence(rand_range(1, max_len)));
@@ -149,7 +159,11 @@ task automatic run_packed_job(uv_job job, int q, int unsigned timeout = 2_000_00
   check(cells == strands * columns * rows, $sformatf(
         "%s: CELLS %0d, expected %0d", job.name, cells, strands * columns * rows));
   check(results == strands * job.seqs.size() * job.queries.size(), $sformatf(
-        "%s: SEQS %0d, expected %0d", job.name, results, strands * job.seqs.size() * job.queries.size()));
+        "%s: SEQS %0d, expected %0d",
+        job.name,
+        results,
+        strands * job.seqs.size() * job.queries.size()
+        ));
   foreach (aw_log[k]) if (aw_log[k].cycle >= since && aw_log[k].id == WrSpill) spills++;
   foreach (ar_log[k]) if (ar_log[k].cycle >= since && ar_log[k].id == RdRefill) refills++;
   check(spills == 0 && refills == 0, $sformatf(
@@ -189,7 +203,13 @@ task automatic test_packed_lengths();
   test_start();
   set_spill(0);
   for (int round = 0; round < 2; round++) begin
-    int lengths[$] = '{1, PackedGroupSize - 1, PackedGroupSize, PackedGroupSize + 1, 2 * PackedGroupSize};
+    int lengths[$] = '{
+        1,
+        PackedGroupSize - 1,
+        PackedGroupSize,
+        PackedGroupSize + 1,
+        2 * PackedGroupSize
+    };
     uv_job job;
     packed_cover_t c;
     lengths.push_back(rand_range(1, PackedGroupSize));
@@ -199,7 +219,8 @@ task automatic test_packed_lengths();
     add_packed_database(job, Nucleotide ? 40 : 120, Nucleotide ? 500 : 300);
     prepare_packed(job, 2);
     c = packed_cover(job);
-    foreach (job.queries[q]) check(c.hits[q] > 0, $sformatf("%s: query %0d has no hit", job.name, q));
+    foreach (job.queries[q])
+    check(c.hits[q] > 0, $sformatf("%s: query %0d has no hit", job.name, q));
     run_packed_job(job, round);
   end
 endtask
@@ -231,8 +252,15 @@ task automatic test_packed_single();
   foreach (job.seqs[k]) void'(alone.add_sequence(job.seqs[k].residues));
   prepare(alone, 1);
   check(uv_model_num_hits(alone.model) == uv_model_num_hits(job.model), $sformatf(
-        "%s: model gives %0d hits packed and %0d alone", job.name, uv_model_num_hits(job.model),
-        uv_model_num_hits(alone.model)));
+        "%s: model gives %0d hits packed and %0d alone",
+        job.name,
+        uv_model_num_hits(
+            job.model
+        ),
+        uv_model_num_hits(
+            alone.model
+        )
+        ));
   run_job(alone, 1);
 endtask
 
@@ -245,7 +273,8 @@ function automatic void flat_scores(uv_job job, int diagonal);
     job.nscore = -diagonal;
   end else begin
     job.alpha = 20;
-    for (int q = 0; q < 32; q++) for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? diagonal : -4);
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? diagonal : -4);
   end
   job.gap_open = 11;
   job.gap_ext  = 2;
@@ -261,7 +290,7 @@ function automatic void add_last_row_copies(uv_job job);
     seq = job.add_packed_copy(q, rand_range(0, 30), 0, len, PackedGroupSize);
     for (int k = seq.len - PackedGroupSize; k < seq.len; k++) seq.residues[k] = 0;
     lead = rand_range(0, 30);
-    seq = job.add_packed_copy(q, lead, 0, len, len + rand_range(0, 20));
+    seq  = job.add_packed_copy(q, lead, 0, len, len + rand_range(0, 20));
     for (int k = 0; k < len; k++) seq.residues[lead+len+k] = job.queries[q].residues[k];
     if (q + 1 < job.queries.size()) begin
       int next = job.queries[q+1].residues.size();
@@ -300,12 +329,15 @@ task automatic test_packed_last_row();
       if (Nucleotide) foreach (entry.residues[r]) entry.residues[r] = 8'($urandom_range(3, 0));
     end
     add_last_row_copies(job);
-    for (int k = 0; k < (Nucleotide ? 20 : 60); k++) void'(job.add_random_sequence(rand_range(1, 300)));
+    for (int k = 0; k < (Nucleotide ? 20 : 60); k++)
+    void'(job.add_random_sequence(rand_range(1, 300)));
     prepare_packed(job, 1);
     c = packed_cover(job);
     foreach (job.queries[q])
-      check(c.last_row_hits[q] > 0, $sformatf("%s: query %0d has no hit ending in its last row", job.name, q));
-    if (saturate) check(c.saturated_last_row > 0, $sformatf("%s: no hit saturates in its last row", job.name));
+    check(c.last_row_hits[q] > 0, $sformatf(
+          "%s: query %0d has no hit ending in its last row", job.name, q));
+    if (saturate)
+      check(c.saturated_last_row > 0, $sformatf("%s: no hit saturates in its last row", job.name));
     run_packed_job(job, saturate);
   end
 endtask
@@ -374,7 +406,8 @@ task automatic test_packed_ties();
     uv_sequence seq = job.add_packed_copy(0, 5, 0, job.queries[0].residues.size(), 5);
     for (int k = 0; k < 4; k++) void'(job.add_sequence(seq.residues));
   end
-  for (int k = 0; k < (Nucleotide ? 30 : 80); k++) void'(job.add_random_sequence(rand_range(1, 200)));
+  for (int k = 0; k < (Nucleotide ? 30 : 80); k++)
+    void'(job.add_random_sequence(rand_range(1, 200)));
   prepare_packed(job, 2);
   c = packed_cover(job);
   check(c.tied > 0, $sformatf("%s: no hit with its best score at two columns", job.name));
@@ -391,22 +424,29 @@ task automatic test_packed_strands();
   if (!Nucleotide) return;
   foreach (lengths[k]) lengths[k] = rand_range(PackedGroupSize / 2, PackedGroupSize);
   for (int round = 0; round < 2; round++) begin
-    uv_job job = packed_job(round ? "packed, reverse strand only" : "packed, both strands", lengths);
+    uv_job job = packed_job(
+        round ? "packed, reverse strand only" : "packed, both strands", lengths
+    );
     packed_cover_t c;
     int reverse_queries = 0;
     job.fwd = round == 0;
     job.rev = 1;
     add_packed_database(job, 30, 500);
     foreach (job.queries[q]) begin
-      uv_sequence seq = job.add_packed_copy(q, rand_range(0, 40), 0, job.queries[q].residues.size(),
-                                            rand_range(0, 40));
+      uv_sequence seq = job.add_packed_copy(
+          q, rand_range(0, 40), 0, job.queries[q].residues.size(), rand_range(0, 40)
+      );
       reverse_complement(seq);
     end
     prepare_packed(job, 2);
     c = packed_cover(job);
     foreach (job.queries[q]) reverse_queries += c.reverse_hits[q] > 0;
     check(reverse_queries == job.queries.size(), $sformatf(
-          "%s: %0d of %0d queries have reverse-strand hits", job.name, reverse_queries, job.queries.size()));
+          "%s: %0d of %0d queries have reverse-strand hits",
+          job.name,
+          reverse_queries,
+          job.queries.size()
+          ));
     run_packed_job(job, round);
   end
 endtask
@@ -416,7 +456,7 @@ function automatic uv_job packed_traced_job(string name, int randoms, int max_le
   int lengths[PackedGroups];
   uv_job job;
   foreach (lengths[k]) lengths[k] = rand_range(PackedGroupSize / 2, PackedGroupSize);
-  lengths[rand_range(0, PackedGroups - 1)] = PackedGroupSize;
+  lengths[rand_range(0, PackedGroups-1)] = PackedGroupSize;
   job = packed_job(name, lengths);
   if (!Nucleotide) for (int q = 0; q < 32; q++) job.set_score(q, q, rand_range(8, 12));
   foreach (job.queries[q]) begin
@@ -428,11 +468,14 @@ function automatic uv_job packed_traced_job(string name, int randoms, int max_le
     foreach (job.queries[q].residues[k]) begin
       if ($urandom_range(99) < 4)
         for (int g = rand_range(1, 3); g > 0; g--) residues.push_back(job.random_residue());
-      residues.push_back($urandom_range(99) < 8 ? job.random_residue() : job.queries[q].residues[k]);
+      residues.push_back($urandom_range(99
+                         ) < 8 ? job.random_residue() : job.queries[q].residues[k]);
     end
     repeat (trail) residues.push_back(job.random_residue());
     seq = job.add_sequence(residues);
-    void'(job.add_packed_copy(q, rand_range(0, 60), 0, job.queries[q].residues.size(), rand_range(0, 60)));
+    void'(job.add_packed_copy(
+        q, rand_range(0, 60), 0, job.queries[q].residues.size(), rand_range(0, 60)
+    ));
     if (Nucleotide && q % 2 == 1) reverse_complement(seq);
   end
   for (int k = 0; k < randoms; k++) void'(job.add_random_sequence(rand_range(1, max_len)));
@@ -446,13 +489,18 @@ task automatic test_packed_traceback_hits();
   set_spill(0);
   for (int round = 0; round < 2; round++) begin
     int queries_traced[int];
-    job = packed_traced_job($sformatf("packed, every hit traced, round %0d", round), Nucleotide ? 16 : 30,
-                            Nucleotide ? 400 : 300);
+    job = packed_traced_job(
+        $sformatf(
+            "packed, every hit traced, round %0d", round
+        ),
+        Nucleotide ? 16 : 30,
+        Nucleotide ? 400 : 300
+    );
     prepare_traced(job, 1, round + 1);
     check(job.packed_code() == CodeOk, $sformatf("%s: the model rejects the table", job.name));
     set_scratch(scratch_need(job));
     for (int k = 0; k < uv_model_num_results(job.model); k++)
-      if (job.result_is_hit(k)) queries_traced[job.query_of(k)] = 1;
+    if (job.result_is_hit(k)) queries_traced[job.query_of(k)] = 1;
     check(queries_traced.num() == job.queries.size(), $sformatf(
           "%s: hits in %0d of %0d queries", job.name, queries_traced.num(), job.queries.size()));
     note(packed_summary(job));
@@ -476,7 +524,7 @@ task automatic test_packed_traceback_list();
   begin
     int scores[$];
     for (int k = 0; k < uv_model_num_results(job.model); k++)
-      if (job.query_of(k) == 0) scores.push_back(int'(job.result_field(k, "score")));
+    if (job.query_of(k) == 0) scores.push_back(int'(job.result_field(k, "score")));
     scores.rsort();
     job.queries[0].threshold = scores.size() > TopK + 6 && scores[TopK+6] > 0 ? scores[TopK+6] : 1;
   end
@@ -544,7 +592,8 @@ task automatic test_packed_errors();
 
   // QLEN and THRESHOLD of the descriptor are ignored
   for (int variant = 0; variant < 2; variant++) begin
-    job = packed_job($sformatf("descriptor QLEN %0d ignored", variant ? 8193 : 0), '{PackedGroupSize, 3});
+    job = packed_job($sformatf("descriptor QLEN %0d ignored", variant ? 8193 : 0),
+                     '{PackedGroupSize, 3});
     job.ignored_qlen = variant ? 8193 : 0;
     job.ignored_threshold = variant ? 1023 : 0;
     add_packed_database(job, 10, 100);
@@ -567,7 +616,8 @@ task automatic test_packed_errors();
 
   // Entry addresses, checked in table order with the lengths
   for (int variant = 0; variant < 3; variant++) begin
-    job = packed_job($sformatf("entry address %0d", variant), '{PackedGroupSize, 5, 1, PackedGroupSize, 3});
+    job = packed_job($sformatf("entry address %0d", variant),
+                     '{PackedGroupSize, 5, 1, PackedGroupSize, 3});
     case (variant)
       0: job.queries[3].addr_offset = 8;
       1: begin
@@ -610,7 +660,7 @@ task automatic test_packed_errors();
     job = packed_job($sformatf("invalid residue in query %0d", q), lengths);
     add_packed_database(job, 10, 100);
     prepare(job, 1);
-    job.queries[q].residues[variant ? PackedGroupSize - 1 : rand_range(0, PackedGroupSize - 1)] =
+    job.queries[q].residues[variant?PackedGroupSize-1 : rand_range(0, PackedGroupSize-1)] =
         Nucleotide ? 8'(rand_range(5, 15)) : 8'(rand_range(job.alpha, 255));
     job.run_model();
     job.build_image();
@@ -634,7 +684,8 @@ function automatic uv_job packed_long_job(string name);
   uv_job job;
   foreach (lengths[k]) lengths[k] = PackedGroupSize;
   job = packed_job(name, lengths);
-  for (int k = 0; k < (Nucleotide ? 150 : 300); k++) void'(job.add_random_sequence(rand_range(100, 400)));
+  for (int k = 0; k < (Nucleotide ? 150 : 300); k++)
+  void'(job.add_random_sequence(rand_range(100, 400)));
   add_packed_database(job, 0, 1);
   prepare_packed(job, 1);
   return job;
@@ -647,7 +698,8 @@ task automatic wait_pass(string name, int unsigned since, output bit seen);
   while (!seen && cycle - since < 200_000) begin
     @(posedge clk);
     foreach (ar_log[k])
-      if (ar_log[k].cycle >= since && (ar_log[k].id == RdStreamA || ar_log[k].id == RdStreamB)) seen = 1'b1;
+    if (ar_log[k].cycle >= since && (ar_log[k].id == RdStreamA || ar_log[k].id == RdStreamB))
+      seen = 1'b1;
   end
   check(seen, $sformatf("%s: no residue read of its pass seen", name));
 endtask
@@ -659,7 +711,7 @@ task automatic test_packed_abort();
   bit seen;
   test_start();
   set_spill(0);
-  job = packed_long_job("packed, aborted in its pass");
+  job   = packed_long_job("packed, aborted in its pass");
   other = packed_job("packed, after the abort", '{PackedGroupSize, 1, PackedGroupSize + 3});
   add_packed_database(other, 20, 200);
   prepare_packed(other, 1);
@@ -700,7 +752,9 @@ task automatic test_packed_bus_error();
     prepare_packed(job, 1);
     case (variant)
       0: mem_fault(1'b0, job.table_addr, job.table_addr + TableEntryBytes * PackedGroups, 1'b0);
-      1: mem_fault(1'b0, job.table_addr + TableEntryBytes * 5, job.table_addr + TableEntryBytes * 6, 1'b1);
+      1:
+      mem_fault(1'b0, job.table_addr + TableEntryBytes * 5, job.table_addr + TableEntryBytes * 6,
+                1'b1);
       2: mem_fault(1'b0, job.queries[0].addr, job.queries[0].addr + 16, 1'b0);
       default: mem_fault(1'b0, job.queries[6].addr, job.queries[6].addr + 16, 1'b1);
     endcase
@@ -730,8 +784,12 @@ task automatic test_packed_reset();
   submit(job, 1);
   wait_pass(job.name, since, seen);
   repeat (rand_range(200, 2000)) @(posedge clk);
-  note($sformatf("%s: reset with %0d reads and %0d writes outstanding", job.name, reads_outstanding,
-                 writes_outstanding));
+  note($sformatf(
+       "%s: reset with %0d reads and %0d writes outstanding",
+       job.name,
+       reads_outstanding,
+       writes_outstanding
+       ));
   #0.2 rst_n = 1'b0;
   repeat (3) @(posedge clk);
   rst_n <= 1'b1;
@@ -781,8 +839,8 @@ task automatic test_packed_throughput();
     rate = busy ? real'(cells) / real'(busy) : 0.0;
     $display(
         "throughput packed %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.3f per active row (target 0.92)",
-        Nucleotide ? "nucleotide" : "protein", job.queries.size(), PackedGroupSize, seqs, lengths[k], busy, cells,
-        rate / rows);
+        Nucleotide ? "nucleotide" : "protein", job.queries.size(), PackedGroupSize, seqs,
+        lengths[k], busy, cells, rate / rows);
     check(rate >= 0.92 * rows, $sformatf(
           "%s: %0.3f cell updates per cycle and active row, below 0.92", job.name, rate / rows));
   end
