@@ -419,19 +419,18 @@ endtask
 // packed descriptor with BAD_DESCRIPTOR, and counts of 0 and 9 and a misaligned
 // table are bad descriptors in any case.
 function automatic void packed_table(uv_job job, int count);
-  int group = Pes / 8;
-  job.packed_job = 1'b1;
-  job.qcount = count;
-  job.query_table.delete();
+  int group = Pes / PackedGroups;
+  job.is_packed = 1'b1;
+  job.queries.delete();
   for (int k = 0; k < count; k++) begin
-    bit [127:0] entry = '0;
-    int len = 1 + (job.qlen - 1) % group;
-    entry[47:0]   = 48'(job.query_addr);
-    entry[79:64]  = 16'(len);
-    entry[105:96] = 10'(rand_range(1, 60));
-    job.query_table.push_back(entry);
+    uv_query entry = new(1 + (job.qlen - 1) % group);
+    foreach (entry.residues[r]) entry.residues[r] = job.query[r];
+    entry.threshold = rand_range(1, 60);
+    entry.addr = job.query_addr;
+    job.queries.push_back(entry);
   end
   job.table_addr = alloc.take(16 * (count > 0 ? count : 1), 16, 16 * $urandom_range(4, 0));
+  job.query_addr = job.table_addr;
 endfunction
 
 task automatic test_errors();
@@ -486,7 +485,7 @@ task automatic test_errors();
       15: packed_table(job, 9);
       16: begin
         packed_table(job, 2);
-        job.table_addr += 8;
+        job.query_addr += 8;
       end
     endcase
     job.build_image();
@@ -1262,6 +1261,7 @@ function automatic void select_test(string name);
   foreach (tests[k]) if (tests[k] == test_base) return;
   if (traceback_test(test_base)) return;
   if (checkpoint_test(test_base)) return;
+  if (packed_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"
         ));
   test_finished = 1'b1;
@@ -1302,3 +1302,4 @@ endfunction
 `include "uv_tb_checkpoint_tests.svh"
 `include "uv_tb_usecase_tests.svh"
 `include "uv_tb_apb_tests.svh"
+`include "uv_tb_packed_tests.svh"
