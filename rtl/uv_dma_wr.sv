@@ -1,5 +1,6 @@
 // Write side of the DMA. Clients push beats into their own region of a shared
-// staging RAM, and a request is taken only once its whole burst is staged.
+// staging RAM, and a request is taken only once its whole burst is staged. A
+// request may also come after the beats of later bursts, and takes the oldest.
 // Bursts queue for W in AW order, and the RAM's read register drives W, so W
 // never waits on a client. Each client
 // has a small response FIFO with room reserved when its AW is issued, so BREADY
@@ -462,7 +463,9 @@ module uv_dma_wr
     end
   end
 
-  // Burst lengths as the last flags cut the pushed beats, against the requests
+  // Burst lengths as the last flags cut the pushed beats, against the
+  // requests. A late-length client marks no last, and its request must find
+  // enough of its beats pushed and not yet taken.
   int unsigned pushed_beats [NumWrClients];
   int unsigned pushed_bursts[NumWrClients] [$];
 
@@ -475,7 +478,10 @@ module uv_dma_wr
       end
     end else begin
       for (int unsigned k = 0; k < NumWrClients; k++) begin
-        if (accept[k]) begin
+        if (accept[k] && WrLateLength[k]) begin
+          `UV_ASSERT_I(ReqWithinPushed, pushed_beats[k] > int'(wr_req_i[k].len))
+          pushed_beats[k] = pushed_beats[k] - int'(wr_req_i[k].len) - 1;
+        end else if (accept[k]) begin
           `UV_ASSERT_I(
               ReqMatchesLast,
               (pushed_bursts[k].size() != 0) && (pushed_bursts[k][0] == int'(wr_req_i[k].len) + 1))
@@ -485,7 +491,7 @@ module uv_dma_wr
         end
         if (push[k]) begin
           pushed_beats[k]++;
-          if (wr_data_i[k].last) begin
+          if (wr_data_i[k].last && !WrLateLength[k]) begin
             pushed_bursts[k].push_back(pushed_beats[k]);
             pushed_beats[k] = 0;
           end

@@ -161,6 +161,11 @@ package uv_pkg;
   localparam int unsigned WrScratch = 1;
   localparam int unsigned WrResult = 2;
 
+  // Write clients that learn a burst's length only after its beats are
+  // staged. Their beats carry no last flag, and each request takes the
+  // client's oldest staged beats.
+  localparam logic [NumWrClients-1:0] WrLateLength = NumWrClients'(1) << WrResult;
+
   // Units that report errors and idle state to the command processor; the
   // lowest index wins when several report an error in one cycle
   localparam int unsigned UnitProfile = 0;

@@ -483,6 +483,7 @@ module uv_swa_top
       .job_cfg_i      (job_cfg),
       .job_start_i    (job_start),
       .job_stop_i     (job_stop),
+      .flush_i        (list_done),
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
