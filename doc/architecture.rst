@@ -698,7 +698,11 @@ Each client has one fixed AXI ID, so a client's data returns in order while the
 memory may reorder between clients. Reads reserve landing space for the whole
 burst before AR is issued, and writes have their whole burst staged before AW is
 issued. Neither channel can then block the other or wait on a slow client. The
-DMA counts outstanding bursts against the limits of 16 reads and 8 writes. An
+DMA counts outstanding bursts against the limits of 16 reads and 8 writes.
+A write client may stage beats before it knows the length of their burst.
+The result writer does this (``WrLateLength`` in ``uv_pkg``): its beats carry
+no last flag, and each request takes the oldest beats it has staged, which the
+DMA's staging counts already allow. An
 error response is passed back to the client with the data or the B response, and
 every issued burst always completes.
 
@@ -764,7 +768,9 @@ Buffer               Depth    Need it covers
 Landing RAM          256      regions as in the table above
 Read output          1 or 2   one beat per stream client, two for refill, none
                               for the clients that take every beat
-Staging RAM          64       32 beats for spill, 16 each for scratch and results
+Staging RAM          64       32 beats for spill, 16 for scratch, and 16 for
+                              results, one run of up to eight records, whose
+                              beats drain to W as the next run's come in
 W output             1        the staging RAM's own read register
 W order FIFO         8        one entry per write outstanding
 Response FIFOs       8 each   one response per write outstanding
@@ -891,9 +897,45 @@ popped worst first, and each record carries its rank.
 
 The result writer owns the running job's result ring. Records go to consecutive
 slots from slot 1, and the completion entry goes to slot 0 only after every
-record write has its B response. A record's address is the ring base plus its
-slot, formed by one adder as the request goes out, since the base holds still
-for the whole job.
+record write has its B response. Records bound for consecutive slots are merged
+into one write burst, a run of up to eight records (16 beats). A record's two
+beats go from the sender's output register straight into the result writer's
+region of the DMA staging RAM, so the writer keeps no record data of its own.
+The run's request follows once the run is closed, because only then is its
+length known. The DMA takes such a request against the oldest beats the client
+has staged (see DMA). A run's address is the ring base plus its first slot,
+formed by one adder as the request goes out, since the base holds still for the
+whole job.
+
+A run closes between two records, never inside one, for any of these reasons:
+
+* it holds eight records, the largest burst the DMA issues
+* its last slot is the last one of a 4 KB page, so no burst crosses a page
+* its last slot is the last one of the ring, so no burst wraps
+* no record has come for 16 cycles (``IdleFlush``)
+* the end of the list pass (``list_done`` of the hit filter), a completion
+  request or job stop
+* the next record cannot join it: a reservation, a header fill, or a record
+  that the full ring drops
+
+While a run's request waits for the DMA, the next record waits too, so at most
+one run is open and the request fields need no register of their own. The
+writer keeps the first slot, the record count and a flag for a sealed run (full,
+page end or fill), a pending flush, a 4-bit quiet counter and the request flag,
+about 35 flops.
+
+``IdleFlush`` is 16 cycles. A record needs two cycles to stage, so records
+that come in quick succession, such as several hits of one sequence, which a
+coming feature reports up to eight at a time, fall well inside the window and
+fill whole bursts. A lone record waits at most 16 cycles longer for its write.
+That is small against write responses of up to 200 cycles, and nobody reading
+the ring waits for it, because the traceback engine's read-back and the
+completion entry both come after a flush. A longer window would merge records
+that are far apart (list records come about one heap walk apart, up to about
+28 cycles for a full heap, and operation records one per 15 runs of the walk)
+but would hold every lone hit longer for little gain. With 8 writes
+outstanding and 200 cycles of write response latency, bursts of 16 beats carry
+0.64 beats per cycle, against 0.08 for one record per burst.
 
 A transcript header gives the number of runs that follow, which the
 traceback engine knows only at the end of its walk, so the engine first
@@ -901,7 +943,9 @@ reserves a slot for it (``tb_reserve``). A reservation takes the next slot
 exactly as a record does. It counts in ``RECORDS`` and in the ring-full
 check, and it writes nothing. The writer keeps the reserved slot, and the
 header that arrives later with ``tb_fill`` is written there, even if the ring
-has filled up meanwhile. One slot is held at a time.
+has filled up meanwhile. One slot is held at a time. A reservation ends the
+open run, the operation records behind it form runs of their own, and the
+header is a one-record burst.
 
 =========== ====================================================================
 Case        Result
@@ -910,7 +954,8 @@ Ring full   The reservation ends the job with ``RING_OVERFLOW`` as a record
             would, and the header meant for the slot is dropped
 Job stop    Between the reservation and the header, the slot stays unwritten,
             and the completion entry has a code other than 0 and so
-            ``RECORDS`` = 0
+            ``RECORDS`` = 0. The open run is closed and written, since its
+            beats are already staged, and what it writes does not matter
 Normal end  The completion entry waits for the header's B response like any
             other, and the job never commits with a slot held
 =========== ====================================================================
@@ -940,7 +985,7 @@ until the record is taken. The result writer counts the slots already taken,
 so the record address needs no decrement, and its beat data is an AND-OR over
 the two halves of its three sources. The table predates the slot
 reservation, which adds 26 flops to the result writer (the reserved slot and
-two flags). What is left in the hit filter is the
+two flags), and the merging of runs, which adds about 35 more. What is left in the hit filter is the
 two 122-bit entries and the two 59-bit key compares of the walk, and in the
 result writer the record select and the 24-bit slot and hit counts.
 

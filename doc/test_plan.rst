@@ -601,6 +601,47 @@ passed in 17,518,889 cycles against its scaled bound of 75,040,034. A planted
 run longer than 16,383 is built as runs of 16,383 and the rest, as a
 transcript must carry it.
 
+Result writer unit testbench
+----------------------------
+
+``dv/result_writer/tb_result_writer.sv`` drives ``uv_result_writer`` behind
+the real DMA and the AXI memory, in the role of the hit filter, the traceback
+engine and the command processor. It logs when each record is offered and
+taken, every flush and every AW, and after each job a reference of its own
+predicts the bursts from that log. Plain records bound for consecutive slots
+share a burst unless eight records, a 4 KB page end, the ring end, a quiet gap
+of 16 cycles or more, a flush, a reservation or a header fill lies between
+them, and a header fill is a burst of one record. The AWs must match that list
+exactly, in order, followed by the completion entry, which must be issued with
+no ring write outstanding. The bench also checks every slot's contents, the
+completion entry's fields, and that no burst crosses a 4 KB page.
+
+=============== ================================================================
+Phase           Covers
+=============== ================================================================
+full bursts     20 records back to back split as 8, 8 and 4, with write latency
+                of 20 to 200 cycles
+page cut        A ring whose slot 5 starts a page, so 12 records split as 4 and 8
+ring end        A ring of 7 slots, whose run of 6 records goes out at once, and a
+                ring of 4 slots, whose fourth record overflows
+                (``RING_OVERFLOW`` and a completion with no records)
+idle flush      Gaps of 15 cycles keep a run open, gaps of 16 close it, and a
+                lone record goes out within 26 cycles
+pass end        A flush issues the open run within 8 cycles, and records after
+                it form a new run
+reserved slots  A reservation ends the run before it, operation records run
+                behind it, and each header fills its slot as a burst of its own
+write error     SLVERR on one slot of a run: one ``BUS_ERROR`` report, job stop
+                and a completion with no records
+job stop        A stop with a run open issues the run, then ``ABORTED``
+random          40 jobs with ring bases just below a page end, rings of 8 to 90
+                slots, random gaps, flushes and transcripts, and random write
+                latency and stalls
+=============== ================================================================
+
+``make test_result_writer`` runs two named seeds (heron, plover), and ``make
+test`` includes it.
+
 Cover points
 ------------
 

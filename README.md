@@ -49,8 +49,9 @@ What works today, and is exercised by `make test`:
   per-sequence best score and end column.
 - Spill and refill of the boundary row and the carried best record per sequence
   and strand, with read-ahead of the refill and flush of the array on a job stop.
-- Threshold hits and the top-64 list in a heap, written into the result ring,
-  with the completion entry written last after every B response.
+- Threshold hits and the top-64 list in a heap, written into the result ring
+  in bursts of up to eight records to consecutive slots, with the completion
+  entry written last after every B response.
 - Job stop on errors and abort with flush of the array, and bus errors from any
   client.
 - The DMA with up to 16 reads and 8 writes outstanding, one ID per client,
@@ -71,7 +72,7 @@ What works today, and is exercised by `make test`:
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, `uv_protein.f` and `uv_nucleotide.f` file lists, `common/` shared blocks and cell wrappers |
-| `dv/` | Testbenches: `array/`, `dma/`, `seek/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
+| `dv/` | Testbenches: `array/`, `dma/`, `result_writer/`, `seek/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
 | `formal/` | SymbiYosys proofs and their harnesses |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `test_plan.rst` |
 | `syn/` | Elaboration checks, element area, synthesis, timing, area and layout reports for the OpenROAD flow, and the netlist simulation |
