@@ -80,6 +80,7 @@ module uv_dma_formal
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req_i),
+      .rd_req_down_i  ('0),
       .rd_data_valid_o(rd_data_valid),
       .rd_data_ready_i(rd_data_ready_i),
       .rd_data_o      (rd_data),

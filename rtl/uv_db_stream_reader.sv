@@ -3,9 +3,10 @@
 // the output side, so several bursts (possibly of several sequences) are in
 // flight. The rest of the newest sequence info waits beside the queue until the
 // boundary has taken it and the request side has started on it. Beats are
-// unpacked one residue per cycle. A reverse-strand reader asks for each
-// sequence from its last beat down, one beat per burst, and unpacks every beat
-// from its top residue down, complementing the codes.
+// unpacked one residue per cycle. A reverse-strand reader walks each sequence
+// from its last beat down in bursts that the DMA hands over highest beat
+// first, and unpacks every beat from its top residue down, complementing the
+// codes.
 `include "uv_assert.svh"
 
 module uv_db_stream_reader
@@ -31,6 +32,7 @@ module uv_db_stream_reader
     output logic          req_valid_o,
     input  logic          req_ready_i,
     output uv_dma_req_t   req_o,
+    output logic          req_down_o,
     input  logic          data_valid_i,
     output logic          data_ready_o,
     input  uv_dma_rdata_t data_i,
@@ -107,6 +109,7 @@ module uv_db_stream_reader
   logic       [  BeatCntW-1:0]            beats_q;
   logic       [     SizeW-1:0]            size;
   logic       [ BeatAddrW-1:0]            cur_next;
+  logic       [ PageBeatW-1:0]            req_beat;
   logic                                   issue;
   logic                                   walk_load;
   logic                                   walk_clk;
@@ -231,11 +234,16 @@ module uv_db_stream_reader
     end
   end
 
-  // Burst sizes and addresses. A reverse burst is one beat, so its beats need
-  // no reordering and the walk steps down one beat at a time.
+  // Burst sizes and addresses. A forward walk position is the burst's first
+  // beat and a reverse one its top beat, so a reverse burst starts size - 1
+  // beats below the position and ends at the page start at the latest.
   always_comb begin
     logic [PageBeatW:0] room;
-    room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
+    if (reverse_i) begin
+      room = {1'b0, cur_q[PageBeatW-1:0]} + 1'b1;
+    end else begin
+      room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
+    end
     size = SizeW'(BurstMax);
     if (left_q < SeqBeatW'(size)) begin
       size = left_q[SizeW-1:0];
@@ -243,17 +251,17 @@ module uv_db_stream_reader
     if (room < (PageBeatW + 1)'(size)) begin
       size = room[SizeW-1:0];
     end
-    if (reverse_i) begin
-      size = SizeW'(1);
-    end
   end
+
+  assign req_beat = reverse_i ? cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1) :
+      cur_q[PageBeatW-1:0];
 
   always_comb begin
     logic [PageBeatW:0] page_beat;
     logic [  PageW-1:0] page;
     page = cur_q[BeatAddrW-1:PageBeatW];
     if (reverse_i) begin
-      page_beat = {1'b0, cur_q[PageBeatW-1:0]} - 1'b1;
+      page_beat = {1'b0, cur_q[PageBeatW-1:0]} - (PageBeatW + 1)'(size);
       if (page_beat[PageBeatW]) begin
         page = page - 1'b1;
       end
@@ -351,7 +359,11 @@ module uv_db_stream_reader
   end
 
   assign req_valid_o = req_valid_q;
-  assign req_o = '{addr: {cur_q, BeatOffW'(0)}, len: BurstLenW'(size - 1'b1)};
+  assign req_o = '{
+          addr: {cur_q[BeatAddrW-1:PageBeatW], req_beat, BeatOffW'(0)},
+          len: BurstLenW'(size - 1'b1)
+      };
+  assign req_down_o = reverse_i;
 
   // Residue store. Each residue is kept as its code and one flag for a value
   // past the alphabet, which is all the output stage looks at, so the store is
@@ -544,6 +556,45 @@ module uv_db_stream_reader
     end
   end
 
+  // Burst sizes in flight, and the byte address where the next burst of the
+  // sequence must start (forward) or end (reverse), in full-width arithmetic
+  int unsigned             sizes_q         [$];
+  int unsigned             beat_in_burst_q;
+  logic                    follow_q;
+  logic        [AddrW-1:0] expect_q;
+  logic        [AddrW-1:0] burst_edge;
+
+  assign burst_edge = reverse_i ? req_o.addr + (AddrW'(req_o.len) << BeatOffW) : req_o.addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sizes_q.delete();
+      beat_in_burst_q <= 0;
+      follow_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        sizes_q.push_back(int'(size));
+        follow_q <= (left_q != SeqBeatW'(size));
+        expect_q <= reverse_i ? req_o.addr - AddrW'(BeatBytes) :
+            req_o.addr + (AddrW'(size) << BeatOffW);
+      end
+      if (stop_i || start_i) begin
+        follow_q <= 1'b0;
+      end
+      if (data_take) begin
+        `UV_ASSERT_I(LastAtBurstEnd, data_i.last == (beat_in_burst_q + 1 == sizes_q[0]))
+        if (beat_in_burst_q + 1 == sizes_q[0]) begin
+          void'(sizes_q.pop_front());
+          beat_in_burst_q <= 0;
+        end else begin
+          beat_in_burst_q <= beat_in_burst_q + 1;
+        end
+      end
+    end
+  end
+
+  `UV_ASSERT(BurstsAdjoin, accept && follow_q && !start_i |-> (burst_edge == expect_q))
+  `UV_ASSERT(ReqDirection, req_valid_o |-> (req_down_o == reverse_i))
   `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
   `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_len)))
   `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)

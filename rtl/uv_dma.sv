@@ -3,6 +3,8 @@
 // one client comes back in order. Reads reserve landing room and writes stage
 // their whole burst before the address goes out, so neither R nor W ever waits
 // on a client.
+// A stream client can have a burst handed over highest address first, while
+// the burst on AXI stays ascending.
 `include "uv_assert.svh"
 
 module uv_dma
@@ -15,6 +17,7 @@ module uv_dma
     input  logic          [NumRdClients-1:0] rd_req_valid_i,
     output logic          [NumRdClients-1:0] rd_req_ready_o,
     input  uv_dma_req_t   [NumRdClients-1:0] rd_req_i,
+    input  logic          [NumRdClients-1:0] rd_req_down_i,
     output logic          [NumRdClients-1:0] rd_data_valid_o,
     input  logic          [NumRdClients-1:0] rd_data_ready_i,
     output uv_dma_rdata_t [NumRdClients-1:0] rd_data_o,
@@ -89,6 +92,7 @@ module uv_dma
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),
+      .rd_req_down_i  (rd_req_down_i),
       .rd_data_valid_o(rd_data_valid_o),
       .rd_data_ready_i(rd_data_ready_i),
       .rd_data_o      (rd_data_o),

@@ -5,7 +5,9 @@
 // back when a beat is granted its RAM read. Client valids and lengths are
 // registered before the room check and the round-robin, and the winner sees a
 // registered ready a cycle later, so no client input reaches the room
-// arithmetic.
+// arithmetic. A stream client may ask for a burst to be handed over highest
+// address first: its beats then land from the top of the burst's room down,
+// and the burst drains only once its last beat has landed.
 `include "uv_assert.svh"
 
 module uv_dma_rd
@@ -18,6 +20,7 @@ module uv_dma_rd
     input  logic          [NumRdClients-1:0] rd_req_valid_i,
     output logic          [NumRdClients-1:0] rd_req_ready_o,
     input  uv_dma_req_t   [NumRdClients-1:0] rd_req_i,
+    input  logic          [NumRdClients-1:0] rd_req_down_i,
     output logic          [NumRdClients-1:0] rd_data_valid_o,
     input  logic          [NumRdClients-1:0] rd_data_ready_i,
     output uv_dma_rdata_t [NumRdClients-1:0] rd_data_o,
@@ -93,6 +96,13 @@ module uv_dma_rd
   localparam logic [NumRdClients-1:0] AlwaysReady =
       (NumRdClients'(1) << RdCmd) | (NumRdClients'(1) << RdTraceback);
 
+  // Clients that may ask for descending bursts, and how many bursts each keeps
+  // in flight. Their regions must be a power of two, so a burst's room wraps
+  // with its offset bits.
+  localparam logic [NumRdClients-1:0] DownCapable =
+      (NumRdClients'(1) << RdStreamA) | (NumRdClients'(1) << RdStreamB);
+  localparam int unsigned DownBursts = 8;
+
   localparam int unsigned LandDepth = 256;
   localparam int unsigned LandAddrW = $clog2(LandDepth);
 
@@ -125,8 +135,11 @@ module uv_dma_rd
   logic          [NumRdClients-1:0][LandAddrW-1:0] rd_addr;
   logic          [NumRdClients-1:0]                region_free;
 
+  logic          [NumRdClients-1:0]                land_last;
+
   logic                                            land_wr_en;
   logic          [   LandAddrW-1:0]                land_wr_addr;
+  logic                                            land_wr_last;
   logic                                            land_rd_en;
   logic          [   LandAddrW-1:0]                land_rd_addr;
   logic          [       DataW-1:0]                land_rd_data;
@@ -263,10 +276,12 @@ module uv_dma_rd
 
   always_comb begin
     land_wr_addr = '0;
+    land_wr_last = 1'b0;
     for (int unsigned k = 0; k < NumRdClients; k++) begin
       r_hit[k] = r_take && (axi_rid_i == AxiIdW'(k));
       if (r_hit[k]) begin
         land_wr_addr = wr_addr[k];
+        land_wr_last = land_last[k];
       end
     end
   end
@@ -289,10 +304,11 @@ module uv_dma_rd
 
   // The last and err tags stay in flops. They are read beside the data RAM
   // from the same registered address and held in a register of their own, so
-  // their 256-to-1 read mux starts from a register.
+  // their 256-to-1 read mux starts from a register. The last tag marks the
+  // beat that drains last, which in a descending burst is the first to land.
   always_ff @(posedge clk_i) begin
     if (land_wr_en) begin
-      land_tag_q[land_wr_addr] <= {axi_rlast_i, r_err};
+      land_tag_q[land_wr_addr] <= {land_wr_last, r_err};
     end
   end
 
@@ -366,16 +382,10 @@ module uv_dma_rd
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         room_q   <= RoomW'(Size);
-        wr_off_q <= '0;
         rd_off_q <= '0;
-        wr_lap_q <= 1'b0;
         rd_lap_q <= 1'b0;
       end else begin
         room_q <= room_q - take_beats + RoomW'(drain_gnt[k]);
-        if (r_hit[k]) begin
-          wr_off_q <= (wr_off_q == OffW'(Size - 1)) ? '0 : wr_off_q + 1'b1;
-          wr_lap_q <= wr_lap_q ^ (wr_off_q == OffW'(Size - 1));
-        end
         if (drain_gnt[k]) begin
           rd_off_q <= (rd_off_q == OffW'(Size - 1)) ? '0 : rd_off_q + 1'b1;
           rd_lap_q <= rd_lap_q ^ (rd_off_q == OffW'(Size - 1));
@@ -383,10 +393,99 @@ module uv_dma_rd
       end
     end
 
+    if (DownCapable[k]) begin : gen_down
+      typedef struct packed {
+        logic                 down;
+        logic [BurstLenW-1:0] len;
+      } burst_t;
+
+      localparam int unsigned CountW = $clog2(DownBursts + 1);
+
+      burst_t                 head;
+      logic                   head_valid;
+      logic                   burst_room;
+      logic   [   CountW-1:0] burst_count;
+      logic   [BurstLenW-1:0] beat_q;
+      logic                   burst_end;
+      logic   [       OffW:0] step;
+      logic   [       OffW:0] wr_next;
+      logic   [     OffW-1:0] land_off;
+
+      // Bursts in flight in request order. The head is the burst whose beats
+      // arrive now, because a client's data comes back in order.
+      uv_fifo #(
+          .Width($bits(burst_t)),
+          .Depth(DownBursts)
+      ) u_bursts (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_valid_i (offer_q[k]),
+          .in_ready_o (burst_room),
+          .in_data_i  (burst_t'{down: rd_req_down_i[k], len: want_len_q[k]}),
+          .out_valid_o(head_valid),
+          .out_ready_i(r_hit[k] && axi_rlast_i),
+          .out_data_o (head),
+          .count_o    (burst_count)
+      );
+
+      // A descending burst fills its room from the top, and the landed pointer
+      // jumps over the whole burst with its last beat
+      assign burst_end = r_hit[k] && axi_rlast_i;
+      assign step = !head.down ? (OffW + 1)'(1) : burst_end ? (OffW + 1)'(head.len) + 1'b1 : '0;
+      assign wr_next = {1'b0, wr_off_q} + step;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wr_off_q <= '0;
+          wr_lap_q <= 1'b0;
+          beat_q   <= '0;
+        end else if (r_hit[k]) begin
+          wr_off_q <= wr_next[OffW-1:0];
+          wr_lap_q <= wr_lap_q ^ wr_next[OffW];
+          if (head.down) begin
+            beat_q <= axi_rlast_i ? '0 : beat_q + 1'b1;
+          end
+        end
+      end
+
+      assign land_off = head.down ? wr_off_q + OffW'(head.len - beat_q) : wr_off_q;
+      assign wr_addr[k] = LandAddrW'(Base) | LandAddrW'(land_off);
+      assign land_last[k] = head.down ? (beat_q == '0) : axi_rlast_i;
+      assign req_fits[k] = want_q[k] && (room_q > RoomW'(want_len_q[k])) && burst_room;
+
+      if ((1 << OffW) != Size) begin : gen_bad_down
+        $error("descending client %0d needs a power-of-two region", k);
+      end
+
+      `UV_ASSERT(BurstQueued, r_hit[k] |-> head_valid)
+      `UV_ASSERT(DownBeatInBurst, r_hit[k] && head.down |-> (beat_q <= head.len))
+      `UV_ASSERT(DownLastOnLen, r_hit[k] && head.down |-> (axi_rlast_i == (beat_q == head.len)))
+      `UV_ASSERT(DownBeatIdle, !head_valid || !head.down |-> (beat_q == '0))
+      `UV_ASSERT(FreeNoBursts, region_free[k] |-> (burst_count == '0))
+    end else begin : gen_up
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wr_off_q <= '0;
+          wr_lap_q <= 1'b0;
+        end else if (r_hit[k]) begin
+          wr_off_q <= (wr_off_q == OffW'(Size - 1)) ? '0 : wr_off_q + 1'b1;
+          wr_lap_q <= wr_lap_q ^ (wr_off_q == OffW'(Size - 1));
+        end
+      end
+
+      assign wr_addr[k]   = LandAddrW'(Base) | LandAddrW'(wr_off_q);
+      assign land_last[k] = axi_rlast_i;
+      assign req_fits[k]  = want_q[k] && (room_q > RoomW'(want_len_q[k]));
+
+      logic unused_down;
+      assign unused_down = rd_req_down_i[k];
+
+      `UV_ASSERT(AscendingOnly, rd_req_valid_i[k] |-> !rd_req_down_i[k])
+    end
+
     assign landed_any = (wr_off_q != rd_off_q) || (wr_lap_q != rd_lap_q);
-    assign wr_addr[k] = LandAddrW'(Base) | LandAddrW'(wr_off_q);
     assign rd_addr[k] = LandAddrW'(Base) | LandAddrW'(rd_off_q);
-    assign req_fits[k] = want_q[k] && (room_q > RoomW'(want_len_q[k]));
     assign drain_req[k] = landed_any && has_credit;
     assign region_free[k] = (room_q == RoomW'(Size));
 
@@ -441,7 +540,8 @@ module uv_dma_rd
       `UV_ASSERT(CreditInRange, credit_q <= 2'(OutDepth))
     end
 
-    `UV_ASSERT_HANDSHAKE(ReqHandshake, rd_req_valid_i[k], rd_req_ready_o[k], rd_req_i[k])
+    `UV_ASSERT_HANDSHAKE(ReqHandshake, rd_req_valid_i[k], rd_req_ready_o[k], {
+                         rd_req_down_i[k], rd_req_i[k]})
     `UV_ASSERT(ReqAligned, rd_req_valid_i[k] |-> (rd_req_i[k].addr[BeatOffW-1:0] == '0))
     `UV_ASSERT(ReqNoPageCross,
                rd_req_valid_i[k] |->

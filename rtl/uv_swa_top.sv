@@ -126,6 +126,7 @@ module uv_swa_top
   logic            [NumRdClients-1:0]           rd_req_valid;
   logic            [NumRdClients-1:0]           rd_req_ready;
   uv_dma_req_t     [NumRdClients-1:0]           rd_req;
+  logic            [NumRdClients-1:0]           rd_req_down;
   logic            [NumRdClients-1:0]           rd_data_valid;
   logic            [NumRdClients-1:0]           rd_data_ready;
   uv_dma_rdata_t   [NumRdClients-1:0]           rd_data;
@@ -270,12 +271,20 @@ module uv_swa_top
       .unit_idle_i       (unit_idle)
   );
 
+  // Only the stream readers ask for descending bursts
+  assign rd_req_down[RdCmd]       = 1'b0;
+  assign rd_req_down[RdProfile]   = 1'b0;
+  assign rd_req_down[RdStreamHd]  = 1'b0;
+  assign rd_req_down[RdRefill]    = 1'b0;
+  assign rd_req_down[RdTraceback] = 1'b0;
+
   uv_dma u_dma (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),
+      .rd_req_down_i  (rd_req_down),
       .rd_data_valid_o(rd_data_valid),
       .rd_data_ready_i(rd_data_ready),
       .rd_data_o      (rd_data),
@@ -372,6 +381,7 @@ module uv_swa_top
       .res_req_valid_o (rd_req_valid[RdStreamB:RdStreamA]),
       .res_req_ready_i (rd_req_ready[RdStreamB:RdStreamA]),
       .res_req_o       (rd_req[RdStreamB:RdStreamA]),
+      .res_req_down_o  (rd_req_down[RdStreamB:RdStreamA]),
       .res_data_valid_i(rd_data_valid[RdStreamB:RdStreamA]),
       .res_data_ready_o(rd_data_ready[RdStreamB:RdStreamA]),
       .res_data_i      (rd_data[RdStreamB:RdStreamA]),

@@ -17,6 +17,11 @@ module tb_dma;
   localparam logic [NumRdClients-1:0] RdTakesAll =
       (NumRdClients'(1) << RdCmd) | (NumRdClients'(1) << RdTraceback);
 
+  // Read clients that may ask for a burst highest address first
+  localparam logic [NumRdClients-1:0] RdDown =
+      (NumRdClients'(1) << RdStreamA) | (NumRdClients'(1) << RdStreamB);
+  localparam int unsigned PageBeats = PageBytes / BeatBytes;
+
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [1:0] RespDecerr = 2'b11;
 
@@ -27,9 +32,15 @@ module tb_dma;
     addr_t       addr;
     int unsigned len;
     int unsigned beat;
+    bit          down;
     bit          ar_seen;
     bit          burst_err;
   } rd_burst_t;
+
+  typedef struct {
+    addr_t       addr;
+    int unsigned len;
+  } rd_plan_t;
 
   typedef struct {
     addr_t       addr;
@@ -49,6 +60,7 @@ module tb_dma;
   logic          [NumRdClients-1:0] rd_req_valid;
   logic          [NumRdClients-1:0] rd_req_ready;
   uv_dma_req_t   [NumRdClients-1:0] rd_req;
+  logic          [NumRdClients-1:0] rd_req_down;
   logic          [NumRdClients-1:0] rd_data_valid;
   logic          [NumRdClients-1:0] rd_data_ready;
   uv_dma_rdata_t [NumRdClients-1:0] rd_data;
@@ -107,6 +119,7 @@ module tb_dma;
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),
+      .rd_req_down_i  (rd_req_down),
       .rd_data_valid_o(rd_data_valid),
       .rd_data_ready_i(rd_data_ready),
       .rd_data_o      (rd_data),
@@ -213,6 +226,9 @@ module tb_dma;
   int unsigned rd_ready_pct          [NumRdClients];
   int unsigned rd_len_max            [NumRdClients];
   bit          rd_stream             [NumRdClients];
+  bit          rd_stream_down        [NumRdClients];
+  bit          rd_sequences          [NumRdClients];
+  int unsigned rd_down_pct           [NumRdClients];
   bit          rd_hold               [NumRdClients];
   int unsigned wr_left               [NumWrClients];
   int unsigned wr_data_pct           [NumWrClients];
@@ -231,6 +247,12 @@ module tb_dma;
 
   // Scoreboard state
   rd_burst_t   rd_exp                [NumRdClients] [$];
+  rd_plan_t    rd_plan               [NumRdClients] [$];
+  addr_t       rd_order              [NumRdClients] [$];
+  int unsigned seq_count = 0;
+  int unsigned seq_one_beat = 0;
+  int unsigned seq_straddle = 0;
+  int unsigned seq_multi_burst = 0;
   wr_burst_t   wr_gen                [NumWrClients];
   bit          wr_gen_busy           [NumWrClients];
   bit          wr_gen_queued         [NumWrClients];
@@ -294,18 +316,39 @@ module tb_dma;
       if (!rst_n) begin
         rd_req_valid[k]  <= 1'b0;
         rd_req[k]        <= '0;
+        rd_req_down[k]   <= 1'b0;
         rd_data_ready[k] <= 1'b0;
         rd_exp[k].delete();
+        rd_plan[k].delete();
+        rd_order[k].delete();
       end else begin
         if (rd_req_valid[k] && rd_req_ready[k]) begin
           rd_exp[k].push_back('{addr: rd_req[k].addr, len: int'(rd_req[k].len), beat: 0,
-                              ar_seen: 0, burst_err: 0});
+                              down: rd_req_down[k], ar_seen: 0, burst_err: 0});
+        end
+        if (rd_sequences[k] && rd_plan[k].size() == 0 && rd_left[k] != 0) begin
+          plan_sequence(k);
+          rd_left[k]--;
         end
         if (!rd_req_valid[k] || rd_req_ready[k]) begin
-          if (rd_left[k] != 0 && chance(rd_req_pct[k])) begin
+          if (rd_sequences[k]) begin
+            if (rd_plan[k].size() != 0 && chance(rd_req_pct[k])) begin
+              rd_plan_t b;
+              b = rd_plan[k].pop_front();
+              rd_req_valid[k] <= 1'b1;
+              rd_req[k] <= '{addr: b.addr, len: BurstLenW'(b.len)};
+              rd_req_down[k] <= 1'b1;
+            end else begin
+              rd_req_valid[k] <= 1'b0;
+            end
+          end else if (rd_left[k] != 0 && chance(rd_req_pct[k])) begin
             int unsigned start;
             int unsigned len;
-            if (rd_stream[k]) begin
+            if (rd_stream[k] && rd_stream_down[k]) begin
+              start = (rd_stream_next[k] + RdBeats - 4) % RdBeats;
+              len = 3;
+              rd_stream_next[k] = start;
+            end else if (rd_stream[k]) begin
               start = rd_stream_next[k];
               len = 3;
               rd_stream_next[k] = (start + 4) % RdBeats;
@@ -318,6 +361,7 @@ module tb_dma;
             end
             rd_req_valid[k] <= 1'b1;
             rd_req[k] <= '{addr: RdBase + addr_t'(start) * BeatBytes, len: BurstLenW'(len)};
+            rd_req_down[k] <= rd_stream_down[k] || (RdDown[k] && chance(rd_down_pct[k]));
             rd_left[k]--;
           end else begin
             rd_req_valid[k] <= 1'b0;
@@ -332,6 +376,51 @@ module tb_dma;
     end
   end
 
+  // A sequence read backward, as a reverse-strand reader reads it: split into
+  // bursts from its last beat down, each within a 4 KB page. Its beats must
+  // arrive from the last beat down, whatever the split.
+  function automatic void plan_sequence(int unsigned k);
+    int unsigned first;
+    int unsigned beats;
+    int unsigned top;
+    int unsigned bursts = 0;
+    int unsigned kind = $urandom_range(3);
+    if (kind == 0) begin
+      beats = 1;
+      first = $urandom_range(RdBeats - 1);
+    end else if (kind == 1) begin
+      // Straddles a page boundary by at least one beat on each side
+      beats = $urandom_range(40, 2);
+      first = PageBeats * $urandom_range(RdBeats / PageBeats - 1, 1) - $urandom_range(beats - 1, 1);
+    end else begin
+      beats = $urandom_range(48, 1);
+      first = $urandom_range(RdBeats - beats);
+    end
+    seq_count++;
+    seq_one_beat += (beats == 1);
+    seq_straddle += (first / PageBeats != (first + beats - 1) / PageBeats);
+    for (int i = int'(first + beats) - 1; i >= int'(first); i--) begin
+      rd_order[k].push_back(RdBase + addr_t'(i) * BeatBytes);
+    end
+    top = first + beats - 1;
+    while (1) begin
+      int unsigned size = $urandom_range(BurstMax, 1);
+      if (size > top - first + 1) begin
+        size = top - first + 1;
+      end
+      if (size > top % PageBeats + 1) begin
+        size = top % PageBeats + 1;
+      end
+      rd_plan[k].push_back('{addr: RdBase + addr_t'(top - size + 1) * BeatBytes, len: size - 1});
+      bursts++;
+      if (top - size + 1 == first) begin
+        break;
+      end
+      top -= size;
+    end
+    seq_multi_burst += (bursts > 1);
+  endfunction
+
   function automatic void check_read_beat(int unsigned k, uv_dma_rdata_t beat);
     addr_t addr;
     bit    err;
@@ -343,8 +432,23 @@ module tb_dma;
     if (!rd_exp[k][0].ar_seen) begin
       fail($sformatf("read client %0d got a beat before its AR", k));
     end
-    addr = rd_exp[k][0].addr + addr_t'(rd_exp[k][0].beat) * BeatBytes;
-    err  = rd_exp[k][0].burst_err || in_error_range(1'b0, addr, addr + addr_t'(BeatBytes));
+    if (rd_exp[k][0].down) begin
+      addr = rd_exp[k][0].addr + addr_t'(rd_exp[k][0].len - rd_exp[k][0].beat) * BeatBytes;
+    end else begin
+      addr = rd_exp[k][0].addr + addr_t'(rd_exp[k][0].beat) * BeatBytes;
+    end
+    if (rd_sequences[k]) begin
+      if (rd_order[k].size() == 0) begin
+        fail($sformatf("read client %0d got a beat past its sequences", k));
+      end else begin
+        addr_t want = rd_order[k].pop_front();
+        if (addr != want) begin
+          fail($sformatf("read client %0d: beat of %h where the sequence has %h", k, addr, want));
+        end
+        addr = want;
+      end
+    end
+    err = rd_exp[k][0].burst_err || in_error_range(1'b0, addr, addr + addr_t'(BeatBytes));
     if (beat.err != err) begin
       fail($sformatf("read client %0d at %h: err %0d, expected %0d", k, addr, beat.err, err));
     end
@@ -684,6 +788,9 @@ module tb_dma;
       rd_ready_pct[k] = ready_pct;
       rd_len_max[k] = BurstMax;
       rd_stream[k] = 1'b0;
+      rd_stream_down[k] = 1'b0;
+      rd_sequences[k] = 1'b0;
+      rd_down_pct[k] = 50;
       rd_hold[k] = 1'b0;
     end
     for (int unsigned k = 0; k < NumWrClients; k++) begin
@@ -700,7 +807,8 @@ module tb_dma;
   function automatic bit all_done();
     bit done = idle && (u_mem.reads_in_flight() == 0) && (u_mem.writes_in_flight() == 0);
     for (int unsigned k = 0; k < NumRdClients; k++) begin
-      done &= (rd_left[k] == 0) && !rd_req_valid[k] && (rd_exp[k].size() == 0);
+      done &= (rd_left[k] == 0) && !rd_req_valid[k] && (rd_exp[k].size() == 0) &&
+          (rd_plan[k].size() == 0) && (rd_order[k].size() == 0);
     end
     for (int unsigned k = 0; k < NumWrClients; k++) begin
       done &= (wr_left[k] == 0) && !wr_gen_busy[k] && (wr_pending[k].size() == 0) &&
@@ -853,7 +961,7 @@ module tb_dma;
   endtask
 
   // One client streaming 4-beat bursts against a fixed latency
-  task automatic run_throughput(string name, int unsigned client, int unsigned bursts,
+  task automatic run_throughput(string name, int unsigned client, int unsigned bursts, bit down,
                                 real min_rate);
     int unsigned errors_before = errors;
     longint unsigned start_cycle = 0;
@@ -869,6 +977,7 @@ module tb_dma;
     u_mem.set_stalls(0, 0, 0, 0, 0);
     set_clients(0, 0, 100, 100);
     rd_stream[client] = 1'b1;
+    rd_stream_down[client] = down;
     rd_left[client] = bursts;
     first_beats = rd_beats_seen[client];
     while (rd_beats_seen[client] < first_beats + skip) begin
@@ -885,6 +994,41 @@ module tb_dma;
     if (rate < min_rate) begin
       fail($sformatf("%s: %0.3f beats per cycle, need %0.3f", name, rate, min_rate));
     end
+    finish_phase(name, errors_before);
+  endtask
+
+  // Streams A and B read sequences backward in descending bursts while the
+  // other clients run random traffic. Every kind of sequence must have come up.
+  task automatic run_sequences(string name, int unsigned sequences, int unsigned ready_pct,
+                               bit with_errors);
+    int unsigned errors_before = errors;
+    int unsigned count_before = seq_count;
+    int unsigned one_beat_before = seq_one_beat;
+    int unsigned straddle_before = seq_straddle;
+    int unsigned multi_before = seq_multi_burst;
+    bit timed_out;
+    reads_out_max  = 0;
+    writes_out_max = 0;
+    if (with_errors) begin
+      inject_errors();
+    end else begin
+      no_errors();
+    end
+    set_clients(60, 40, 70, ready_pct);
+    rd_sequences[RdStreamA] = 1'b1;
+    rd_sequences[RdStreamB] = 1'b1;
+    rd_left[RdStreamA] = sequences;
+    rd_left[RdStreamB] = sequences;
+    wait_done(name, timed_out);
+    $display(
+        "%s: %0d sequences, %0d of one beat, %0d across a 4 KB boundary, %0d of several bursts",
+        name, seq_count - count_before, seq_one_beat - one_beat_before,
+        seq_straddle - straddle_before, seq_multi_burst - multi_before);
+    if (seq_one_beat == one_beat_before || seq_straddle == straddle_before ||
+        seq_multi_burst == multi_before) begin
+      fail($sformatf("%s: a kind of sequence never came up", name));
+    end
+    set_clients(0, 0, 0, 0);
     finish_phase(name, errors_before);
   endtask
 
@@ -1086,12 +1230,22 @@ module tb_dma;
     u_mem.set_stalls(20, 20, 20, 20, 20);
     run_random("after_reset", 100, 60, 60, 70, 1'b1, 1'b1);
 
+    // Sequences read backward, against slow and fast memory
+    u_mem.set_read_latency(0, 200);
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    u_mem.set_ordering(1'b1, 1'b1);
+    run_sequences("reverse_sequences", 200, 70, 1'b1);
+    u_mem.set_read_latency(0, 3);
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    run_sequences("reverse_sequences_fast", 200, 100, 1'b0);
+
     // Staging filled to its size on every write client
     run_staging("write_staging");
 
     // Streaming rates against 200 cycles of read latency
-    run_throughput("stream_throughput", RdStreamA, 400, 0.125);
-    run_throughput("refill_throughput", RdRefill, 600, 0.25);
+    run_throughput("stream_throughput", RdStreamA, 400, 1'b0, 0.125);
+    run_throughput("stream_down_throughput", RdStreamB, 400, 1'b1, 0.125);
+    run_throughput("refill_throughput", RdRefill, 600, 1'b0, 0.25);
 
     $display("dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
