@@ -430,9 +430,21 @@ per residue, where the values 8 to 15 are kept as 7 so that they still count as
 invalid. The store loads only after the last residue of the beat before it has
 been taken, so the data ready stays a register, and the next beat waits in the
 DMA's output register. That costs a cycle at every beat change, which is hidden
-because a stream is taken at most every other advance. A reverse strand is read
-one beat per burst, from the sequence's last beat down, so its beats arrive in
-the order they are unpacked and need no burst store.
+because a stream is taken at most every other advance.
+
+A reverse strand is read from the sequence's last beat down. Its walk position
+is the top beat of the next burst, and the burst reaches down by up to 16
+beats, never below the sequence's first beat or the start of the position's
+4 KB page. The reader marks these requests as descending, and the DMA hands
+each such burst over highest beat first (see DMA), so the beats still arrive in
+the order they are unpacked and the reader needs no burst store. On AXI the
+burst is an ordinary INCR burst with ascending addresses. For example, a
+sequence of 70 nucleotides whose three residue beats are the last two beats of
+one page and the first beat of the next is read as a one-beat burst of that
+first beat, then a two-beat burst of the other two, handed over as beat 255 and
+then beat 254. Forward and reverse walks differ only in the room to the page
+edge, the sign of the step and the burst's start, which lies size - 1 beats
+below the position.
 
 ==================== ======= =============================================
 Buffer               Depth   Need it covers
@@ -443,10 +455,11 @@ Sequence lengths     4       requests up to four sequences ahead, 448
 Newest info          1       the boundary takes an info within a few cycles
 Residue store        1 beat  the beat being unpacked, with the next one
                              waiting in the DMA's output register
-Bursts in flight     6       up to 32 beats forward, and six one-beat
-                             bursts (192 residues) on a reverse strand,
-                             about 380 cycles of read latency at one
-                             residue every other advance
+Bursts in flight     6       up to 32 beats on either strand, at length
+                             100 six bursts of four beats (768
+                             nucleotide residues), about 1,500 cycles of
+                             read latency at one residue every other
+                             advance
 Walker burst tags    4       header bursts in flight, four bits each
 Segment entries      2 + 2   list entries waiting for the request side,
                              and segments waiting for the parser
@@ -752,6 +765,24 @@ get an output register each, filled against a credit. The credit comes back a
 cycle after the client takes the beat, so one register sustains a quarter of a
 beat per cycle, and the refill reader, which needs a little more, gets two.
 
+A stream reader can ask for a burst to be handed over highest address first
+(``rd_req_down_i`` beside the request), which is how the reverse strand is read.
+The burst still goes out as INCR with ascending addresses, and we reverse it in
+the landing region instead. Its first beat lands in the highest slot of the
+room reserved for it and each later beat one slot lower, so the drain, which
+reads a region in slot order, hands the beats over from the highest address
+down. The drain must not start on such a burst before its last beat has landed,
+so the region's landed pointer jumps over the whole burst with RLAST instead of
+moving with every beat. The last tag goes on the first beat to arrive, because
+that beat leaves last. To know where a beat lands, each stream client keeps the
+length and direction of its bursts in flight in an 8-entry FIFO whose head is
+the burst now arriving, since a client's data comes back in order. A request
+waits while the FIFO is full. Eight bursts cover the unit bench's rate of 1/8
+beat per cycle in four-beat bursts against 200 cycles of latency, which needs
+seven, and the reader itself keeps at most six. Only streams A and B may ask
+for descending bursts, which an assertion checks. Their regions of 32 beats are
+a power of two, so a burst's slots wrap with the offset bits.
+
 On the write side the staging RAM's read register is the W output stage. A beat
 is read whenever W is empty or taken in this cycle, so WREADY reaches the RAM
 read enable directly and W streams one beat per cycle with no buffer behind the
@@ -764,6 +795,8 @@ Buffer               Depth    Need it covers
 Landing RAM          256      regions as in the table above
 Read output          1 or 2   one beat per stream client, two for refill, none
                               for the clients that take every beat
+Stream bursts        8 each   length and direction of every burst in flight
+                              of streams A and B
 Staging RAM          64       32 beats for spill, 16 each for scratch and results
 W output             1        the staging RAM's own read register
 W order FIFO         8        one entry per write outstanding

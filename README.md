@@ -54,7 +54,9 @@ What works today, and is exercised by `make test`:
 - Job stop on errors and abort with flush of the array, and bus errors from any
   client.
 - The DMA with up to 16 reads and 8 writes outstanding, one ID per client,
-  registered client ready outputs and reserved landing space.
+  registered client ready outputs and reserved landing space. The reverse
+  strand is read in bursts of up to 16 beats, which the DMA hands to the
+  stream reader highest address first.
 - Performance counters.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
@@ -259,10 +261,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
   (in the boundary manager's result FIFO) instead of 8, and bursts of very
   short sequences stall the array sooner.
-- The stream readers read the reverse strand in one-beat bursts, six in
-  flight, which keeps 192 residues in flight per stream. With read latency
-  random up to 200 cycles this still meets the throughput target on both
-  strands (`make top_nucleotide_throughput_both`).
 - The nucleotide build is placed at density 0.50, because at 0.60 the
   routability rounds of global placement never brought the congestion under
   their target (the reason is in `syn/config.mk`). At 0.50 the first check
