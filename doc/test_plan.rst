@@ -333,9 +333,9 @@ The nucleotide build with both strands scored gave these figures on the
 =========================================== ====== =================
 Target                                      Length Nucleotide
 =========================================== ====== =================
-``top_nucleotide_throughput_both``          100    478.0 (0.934 x P)
-\                                           400    480.4 (0.938 x P)
-\                                           1,000  480.6 (0.939 x P)
+``top_nucleotide_throughput_both``          100    477.8 (0.933 x P)
+\                                           400    482.3 (0.942 x P)
+\                                           1,000  482.2 (0.942 x P)
 ``top_nucleotide_throughput_both_full_100`` 100    508.7 (0.994 x P)
 ``top_nucleotide_throughput_both_full_400`` 400    511.2 (0.998 x P)
 =========================================== ====== =================

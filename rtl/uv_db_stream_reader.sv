@@ -77,6 +77,7 @@ module uv_db_stream_reader
   } req_state_e;
 
   logic                                   run_q;
+  logic                                   reverse_q;
 
   // Info queue with a request pointer between the output and write pointers
   logic       [   SeqLenW-1:0]            len_q         [InfoDepth];
@@ -155,6 +156,17 @@ module uv_db_stream_reader
       run_q <= 1'b0;
     end else if (start_i) begin
       run_q <= 1'b1;
+    end
+  end
+
+  // The strand is fixed for a pass. A copy taken at the pass start keeps the
+  // job configuration off the request address, which reaches the DMA in the
+  // same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reverse_q <= 1'b0;
+    end else if (start_i) begin
+      reverse_q <= reverse_i;
     end
   end
 
@@ -239,7 +251,7 @@ module uv_db_stream_reader
   // beats below the position and ends at the page start at the latest.
   always_comb begin
     logic [PageBeatW:0] room;
-    if (reverse_i) begin
+    if (reverse_q) begin
       room = {1'b0, cur_q[PageBeatW-1:0]} + 1'b1;
     end else begin
       room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
@@ -253,14 +265,14 @@ module uv_db_stream_reader
     end
   end
 
-  assign req_beat = reverse_i ? cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1) :
+  assign req_beat = reverse_q ? cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1) :
       cur_q[PageBeatW-1:0];
 
   always_comb begin
     logic [PageBeatW:0] page_beat;
     logic [  PageW-1:0] page;
     page = cur_q[BeatAddrW-1:PageBeatW];
-    if (reverse_i) begin
+    if (reverse_q) begin
       page_beat = {1'b0, cur_q[PageBeatW-1:0]} - (PageBeatW + 1)'(size);
       if (page_beat[PageBeatW]) begin
         page = page - 1'b1;
@@ -325,7 +337,7 @@ module uv_db_stream_reader
     if (req_state_q == REQ_ADDR) begin
       logic [HalfW:0] low;
       logic [BeatAddrW-HalfW-1:0] high;
-      low  = {1'b0, seq_beat_q[HalfW-1:0]} + (HalfW + 1)'(reverse_i ? seq_beats : SeqBeatW'(1));
+      low  = {1'b0, seq_beat_q[HalfW-1:0]} + (HalfW + 1)'(reverse_q ? seq_beats : SeqBeatW'(1));
       high = seq_beat_q[BeatAddrW-1:HalfW];
       if (low[HalfW]) begin
         high = high + 1'b1;
@@ -363,7 +375,7 @@ module uv_db_stream_reader
           addr: {cur_q[BeatAddrW-1:PageBeatW], req_beat, BeatOffW'(0)},
           len: BurstLenW'(size - 1'b1)
       };
-  assign req_down_o = reverse_i;
+  assign req_down_o = reverse_q;
 
   // Residue store. Each residue is kept as its code and one flag for a value
   // past the alphabet, which is all the output stage looks at, so the store is
@@ -397,7 +409,7 @@ module uv_db_stream_reader
   // Unpacker, with both outcomes of the late residue ready worked out
   assign res_take = res_valid_o && res_ready_i;
   assign seq_last = (remain_q == SeqLenW'(1));
-  assign beat_end = reverse_i ? (index_q == '0) : (index_q == '1);
+  assign beat_end = reverse_q ? (index_q == '0) : (index_q == '1);
   assign next_len = len_q[out_next[InfoIdxW-1:0]];
 
   // A reverse walk starts at the top residue of the sequence's last beat
@@ -422,7 +434,7 @@ module uv_db_stream_reader
       if (take) begin
         unpack_next[t].first  = 1'b0;
         unpack_next[t].remain = remain_q - 1'b1;
-        unpack_next[t].index  = reverse_i ? index_q - 1'b1 : index_q + 1'b1;
+        unpack_next[t].index  = reverse_q ? index_q - 1'b1 : index_q + 1'b1;
         if (seq_last || beat_end) begin
           unpack_next[t].drain = 1'b0;
         end
@@ -432,13 +444,13 @@ module uv_db_stream_reader
           unpack_next[t].busy    = (out_next != wr_ptr_q);
           unpack_next[t].first   = 1'b1;
           unpack_next[t].remain  = next_len;
-          unpack_next[t].index   = first_index(next_len, reverse_i);
+          unpack_next[t].index   = first_index(next_len, reverse_q);
         end
       end else if (!seq_busy_q && run_q && (out_ptr_q != wr_ptr_q)) begin
         unpack_next[t].busy   = 1'b1;
         unpack_next[t].first  = 1'b1;
         unpack_next[t].remain = out_len;
-        unpack_next[t].index  = first_index(out_len, reverse_i);
+        unpack_next[t].index  = first_index(out_len, reverse_q);
       end
     end
   end
@@ -486,7 +498,7 @@ module uv_db_stream_reader
     // N, because the array must never see codes 5 to 7 and the job stops anyway.
     always_comb begin
       nuc_code = raw[NucResW-1:0];
-      if (reverse_i && !raw[NucResW-1]) begin
+      if (reverse_q && !raw[NucResW-1]) begin
         nuc_code = {1'b0, ~raw[NucResW-2:0]};
       end
       if (invalid) begin
@@ -512,7 +524,7 @@ module uv_db_stream_reader
   assign seq_valid_o = run_q && seq_pending_q;
   assign seq_o = '{
           db_index: seq_index_q,
-          strand: reverse_i ? STRAND_REV : STRAND_FWD,
+          strand: reverse_q ? STRAND_REV : STRAND_FWD,
           seq_len: seq_len,
           seq_addr: {seq_beat_q, BeatOffW'(0)},
           spill_addr: {seq_spill_q, BeatOffW'(0)}
@@ -564,7 +576,7 @@ module uv_db_stream_reader
   logic        [AddrW-1:0] expect_q;
   logic        [AddrW-1:0] burst_edge;
 
-  assign burst_edge = reverse_i ? req_o.addr + (AddrW'(req_o.len) << BeatOffW) : req_o.addr;
+  assign burst_edge = reverse_q ? req_o.addr + (AddrW'(req_o.len) << BeatOffW) : req_o.addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -575,7 +587,7 @@ module uv_db_stream_reader
       if (accept) begin
         sizes_q.push_back(int'(size));
         follow_q <= (left_q != SeqBeatW'(size));
-        expect_q <= reverse_i ? req_o.addr - AddrW'(BeatBytes) :
+        expect_q <= reverse_q ? req_o.addr - AddrW'(BeatBytes) :
             req_o.addr + (AddrW'(size) << BeatOffW);
       end
       if (stop_i || start_i) begin
@@ -594,7 +606,8 @@ module uv_db_stream_reader
   end
 
   `UV_ASSERT(BurstsAdjoin, accept && follow_q && !start_i |-> (burst_edge == expect_q))
-  `UV_ASSERT(ReqDirection, req_valid_o |-> (req_down_o == reverse_i))
+  `UV_ASSERT(ReqDirection, req_valid_o |-> (req_down_o == reverse_q))
+  `UV_ASSERT(StrandSteady, req_valid_o || res_valid_o |-> (reverse_q == reverse_i))
   `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
   `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_len)))
   `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)
