@@ -444,7 +444,9 @@ one page and the first beat of the next is read as a one-beat burst of that
 first beat, then a two-beat burst of the other two, handed over as beat 255 and
 then beat 254. Forward and reverse walks differ only in the room to the page
 edge, the sign of the step and the burst's start, which lies size - 1 beats
-below the position.
+below the position. The reader takes its strand from the job configuration at
+the pass start, so the strand bits stay off the path from the size compares
+through the request address into the DMA's AR address register.
 
 ==================== ======= =============================================
 Buffer               Depth   Need it covers
@@ -842,6 +844,17 @@ about 1,300 of the 1,860 flops. The tags would need a third column of macros
 to move into the RAM, which costs more area than the flops. The DMA alone keeps
 883.3 ps of slack from register to register at the slow corner (832.0 ps
 before), with ideal clocks.
+
+The table predates the descending stream bursts. Mapped the same way, with
+the constraint file's port budget of a third of the period, the DMA went from
+1,081.9 um^2 and 1,860 flops to 1,209.4 um^2 and 1,968 flops with them. The
+108 new flops are the two 8 x 5-bit burst FIFOs with their pointers and counts
+and a beat counter per stream client. Slack went from 972.6 ps to 732.0 ps
+from register to register and from 503.8 ps to 309.8 ps from the inputs, so
+the unit still meets 575 MHz. In the same runs the nucleotide streamer went
+from 1,148.6 um^2 to 1,134.9 um^2, and its worst port path from 208.9 ps to
+351.9 ps of slack, because the readers no longer give the reverse strand a
+burst size of its own and take the strand at the pass start.
 
 Command processor and registers
 -------------------------------

@@ -230,7 +230,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   library's flops have only an inverted output) and loading reset values
   synchronously would save about 130 um^2 in the registers, command processor,
   DMA and hit filter, but would break the rule of asynchronous reset, so it
-  was not done.
+  was not done. These figures predate the descending stream bursts, which
+  took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
+  burst FIFOs and beat counters, in the architecture document, DMA). `make
+  synth` has not been rerun since.
 - The full builds miss setup after placement, with wires estimated from the
   placement and after the flow's timing repair: protein -8.0 ps on 8
   endpoints and nucleotide -18.4 ps on 6 (`make place-<build>`). The worst
