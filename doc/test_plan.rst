@@ -469,6 +469,32 @@ traceback changes scores that the model checks.
 ``traceback_limit`` reaches the 16-bit limit with a query longer than P. The
 1000 x 1000 cycle figure is measured in the unit testbench.
 
+DMA unit testbench
+------------------
+
+``test_dma`` (``dv/dma``) drives every client port of ``uv_dma`` from the bench
+against the AXI memory model, whose read area holds a known pattern per beat
+address. Each read beat is checked against the pattern of the address the
+bench expects, with its error and last flags. The phases run random traffic
+with reordering, latency up to 200 cycles, backpressure and injected errors, a
+client that stops taking data, held write responses, a reset with bursts in
+flight, full write staging and the streaming rates of the stream and refill
+clients. In the random phases streams A and B ask for half of their bursts
+highest address first, and the bench expects those beats from the burst's last
+address down.
+
+The two ``reverse_sequences`` phases read 200 sequences on each of streams A
+and B backward, the way a reverse-strand reader does, at latency up to 200
+cycles with errors and at latency up to 3 cycles without stalls. A quarter of
+the sequences are one beat long and a quarter straddle a 4 KB boundary, and
+the rest are 1 to 48 beats. The bench splits each sequence from its last beat
+down into bursts of random size, cut at the page start, and expects its beats
+in descending address order whatever the split. The phase fails unless
+one-beat, straddling and multi-burst sequences all came up.
+``stream_down_throughput`` checks the 1/8 beat per cycle of four-beat
+descending bursts against 200 cycles of read latency, as ``stream_throughput``
+does for ascending ones.
+
 Traceback unit testbench
 ------------------------
 
