@@ -3,9 +3,10 @@
 // the output side, so several bursts (possibly of several sequences) are in
 // flight. The rest of the newest sequence info waits beside the queue until the
 // boundary has taken it and the request side has started on it. Beats are
-// unpacked one residue per cycle. A reverse-strand reader asks for each
-// sequence from its last beat down, one beat per burst, and unpacks every beat
-// from its top residue down, complementing the codes.
+// unpacked one residue per cycle. A reverse-strand reader walks each sequence
+// from its last beat down in bursts that the DMA hands over highest beat
+// first, and unpacks every beat from its top residue down, complementing the
+// codes.
 `include "uv_assert.svh"
 
 module uv_db_stream_reader
@@ -31,6 +32,7 @@ module uv_db_stream_reader
     output logic          req_valid_o,
     input  logic          req_ready_i,
     output uv_dma_req_t   req_o,
+    output logic          req_down_o,
     input  logic          data_valid_i,
     output logic          data_ready_o,
     input  uv_dma_rdata_t data_i,
@@ -75,6 +77,7 @@ module uv_db_stream_reader
   } req_state_e;
 
   logic                                   run_q;
+  logic                                   reverse_q;
 
   // Info queue with a request pointer between the output and write pointers
   logic       [   SeqLenW-1:0]            len_q         [InfoDepth];
@@ -107,6 +110,7 @@ module uv_db_stream_reader
   logic       [  BeatCntW-1:0]            beats_q;
   logic       [     SizeW-1:0]            size;
   logic       [ BeatAddrW-1:0]            cur_next;
+  logic       [ PageBeatW-1:0]            req_beat;
   logic                                   issue;
   logic                                   walk_load;
   logic                                   walk_clk;
@@ -152,6 +156,17 @@ module uv_db_stream_reader
       run_q <= 1'b0;
     end else if (start_i) begin
       run_q <= 1'b1;
+    end
+  end
+
+  // The strand is fixed for a pass. A copy taken at the pass start keeps the
+  // job configuration off the request address, which reaches the DMA in the
+  // same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reverse_q <= 1'b0;
+    end else if (start_i) begin
+      reverse_q <= reverse_i;
     end
   end
 
@@ -231,11 +246,16 @@ module uv_db_stream_reader
     end
   end
 
-  // Burst sizes and addresses. A reverse burst is one beat, so its beats need
-  // no reordering and the walk steps down one beat at a time.
+  // Burst sizes and addresses. A forward walk position is the burst's first
+  // beat and a reverse one its top beat, so a reverse burst starts size - 1
+  // beats below the position and ends at the page start at the latest.
   always_comb begin
     logic [PageBeatW:0] room;
-    room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
+    if (reverse_q) begin
+      room = {1'b0, cur_q[PageBeatW-1:0]} + 1'b1;
+    end else begin
+      room = (PageBeatW + 1)'(1 << PageBeatW) - {1'b0, cur_q[PageBeatW-1:0]};
+    end
     size = SizeW'(BurstMax);
     if (left_q < SeqBeatW'(size)) begin
       size = left_q[SizeW-1:0];
@@ -243,17 +263,17 @@ module uv_db_stream_reader
     if (room < (PageBeatW + 1)'(size)) begin
       size = room[SizeW-1:0];
     end
-    if (reverse_i) begin
-      size = SizeW'(1);
-    end
   end
+
+  assign req_beat = reverse_q ? cur_q[PageBeatW-1:0] - PageBeatW'(size - 1'b1) :
+      cur_q[PageBeatW-1:0];
 
   always_comb begin
     logic [PageBeatW:0] page_beat;
     logic [  PageW-1:0] page;
     page = cur_q[BeatAddrW-1:PageBeatW];
-    if (reverse_i) begin
-      page_beat = {1'b0, cur_q[PageBeatW-1:0]} - 1'b1;
+    if (reverse_q) begin
+      page_beat = {1'b0, cur_q[PageBeatW-1:0]} - (PageBeatW + 1)'(size);
       if (page_beat[PageBeatW]) begin
         page = page - 1'b1;
       end
@@ -317,7 +337,7 @@ module uv_db_stream_reader
     if (req_state_q == REQ_ADDR) begin
       logic [HalfW:0] low;
       logic [BeatAddrW-HalfW-1:0] high;
-      low  = {1'b0, seq_beat_q[HalfW-1:0]} + (HalfW + 1)'(reverse_i ? seq_beats : SeqBeatW'(1));
+      low  = {1'b0, seq_beat_q[HalfW-1:0]} + (HalfW + 1)'(reverse_q ? seq_beats : SeqBeatW'(1));
       high = seq_beat_q[BeatAddrW-1:HalfW];
       if (low[HalfW]) begin
         high = high + 1'b1;
@@ -351,7 +371,11 @@ module uv_db_stream_reader
   end
 
   assign req_valid_o = req_valid_q;
-  assign req_o = '{addr: {cur_q, BeatOffW'(0)}, len: BurstLenW'(size - 1'b1)};
+  assign req_o = '{
+          addr: {cur_q[BeatAddrW-1:PageBeatW], req_beat, BeatOffW'(0)},
+          len: BurstLenW'(size - 1'b1)
+      };
+  assign req_down_o = reverse_q;
 
   // Residue store. Each residue is kept as its code and one flag for a value
   // past the alphabet, which is all the output stage looks at, so the store is
@@ -385,7 +409,7 @@ module uv_db_stream_reader
   // Unpacker, with both outcomes of the late residue ready worked out
   assign res_take = res_valid_o && res_ready_i;
   assign seq_last = (remain_q == SeqLenW'(1));
-  assign beat_end = reverse_i ? (index_q == '0) : (index_q == '1);
+  assign beat_end = reverse_q ? (index_q == '0) : (index_q == '1);
   assign next_len = len_q[out_next[InfoIdxW-1:0]];
 
   // A reverse walk starts at the top residue of the sequence's last beat
@@ -410,7 +434,7 @@ module uv_db_stream_reader
       if (take) begin
         unpack_next[t].first  = 1'b0;
         unpack_next[t].remain = remain_q - 1'b1;
-        unpack_next[t].index  = reverse_i ? index_q - 1'b1 : index_q + 1'b1;
+        unpack_next[t].index  = reverse_q ? index_q - 1'b1 : index_q + 1'b1;
         if (seq_last || beat_end) begin
           unpack_next[t].drain = 1'b0;
         end
@@ -420,13 +444,13 @@ module uv_db_stream_reader
           unpack_next[t].busy    = (out_next != wr_ptr_q);
           unpack_next[t].first   = 1'b1;
           unpack_next[t].remain  = next_len;
-          unpack_next[t].index   = first_index(next_len, reverse_i);
+          unpack_next[t].index   = first_index(next_len, reverse_q);
         end
       end else if (!seq_busy_q && run_q && (out_ptr_q != wr_ptr_q)) begin
         unpack_next[t].busy   = 1'b1;
         unpack_next[t].first  = 1'b1;
         unpack_next[t].remain = out_len;
-        unpack_next[t].index  = first_index(out_len, reverse_i);
+        unpack_next[t].index  = first_index(out_len, reverse_q);
       end
     end
   end
@@ -474,7 +498,7 @@ module uv_db_stream_reader
     // N, because the array must never see codes 5 to 7 and the job stops anyway.
     always_comb begin
       nuc_code = raw[NucResW-1:0];
-      if (reverse_i && !raw[NucResW-1]) begin
+      if (reverse_q && !raw[NucResW-1]) begin
         nuc_code = {1'b0, ~raw[NucResW-2:0]};
       end
       if (invalid) begin
@@ -500,7 +524,7 @@ module uv_db_stream_reader
   assign seq_valid_o = run_q && seq_pending_q;
   assign seq_o = '{
           db_index: seq_index_q,
-          strand: reverse_i ? STRAND_REV : STRAND_FWD,
+          strand: reverse_q ? STRAND_REV : STRAND_FWD,
           seq_len: seq_len,
           seq_addr: {seq_beat_q, BeatOffW'(0)},
           spill_addr: {seq_spill_q, BeatOffW'(0)}
@@ -544,6 +568,46 @@ module uv_db_stream_reader
     end
   end
 
+  // Burst sizes in flight, and the byte address where the next burst of the
+  // sequence must start (forward) or end (reverse), in full-width arithmetic
+  int unsigned             sizes_q         [$];
+  int unsigned             beat_in_burst_q;
+  logic                    follow_q;
+  logic        [AddrW-1:0] expect_q;
+  logic        [AddrW-1:0] burst_edge;
+
+  assign burst_edge = reverse_q ? req_o.addr + (AddrW'(req_o.len) << BeatOffW) : req_o.addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sizes_q.delete();
+      beat_in_burst_q <= 0;
+      follow_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        sizes_q.push_back(int'(size));
+        follow_q <= (left_q != SeqBeatW'(size));
+        expect_q <= reverse_q ? req_o.addr - AddrW'(BeatBytes) :
+            req_o.addr + (AddrW'(size) << BeatOffW);
+      end
+      if (stop_i || start_i) begin
+        follow_q <= 1'b0;
+      end
+      if (data_take) begin
+        `UV_ASSERT_I(LastAtBurstEnd, data_i.last == (beat_in_burst_q + 1 == sizes_q[0]))
+        if (beat_in_burst_q + 1 == sizes_q[0]) begin
+          void'(sizes_q.pop_front());
+          beat_in_burst_q <= 0;
+        end else begin
+          beat_in_burst_q <= beat_in_burst_q + 1;
+        end
+      end
+    end
+  end
+
+  `UV_ASSERT(BurstsAdjoin, accept && follow_q && !start_i |-> (burst_edge == expect_q))
+  `UV_ASSERT(ReqDirection, req_valid_o |-> (req_down_o == reverse_q))
+  `UV_ASSERT(StrandSteady, req_valid_o || res_valid_o |-> (reverse_q == reverse_i))
   `UV_ASSERT(FirstAlternates, res_valid_o |-> (res_o.first == !in_seq_q))
   `UV_ASSERT(LastAtLength, res_valid_o |-> (res_o.last == (taken_q + 1'b1 == out_len)))
   `UV_ASSERT(EndAfterLast, stream_end_o |-> !in_seq_q && !res_valid_o)

@@ -55,7 +55,9 @@ What works today, and is exercised by `make test`:
 - Job stop on errors and abort with flush of the array, and bus errors from any
   client.
 - The DMA with up to 16 reads and 8 writes outstanding, one ID per client,
-  registered client ready outputs and reserved landing space.
+  registered client ready outputs and reserved landing space. The reverse
+  strand is read in bursts of up to 16 beats, which the DMA hands to the
+  stream reader highest address first.
 - Performance counters.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
@@ -141,7 +143,7 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997, 0.999 x P | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
 | Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run) | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
-| Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.934, 0.938, 0.939 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
+| Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Protein element area after placement | 128.49 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.85% (17,417 of 29,101 um^2) and nucleotide 71.29% (29,309 of 41,110 um^2) | at least 65% | `make place-<build>` |
@@ -238,7 +240,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   library's flops have only an inverted output) and loading reset values
   synchronously would save about 130 um^2 in the registers, command processor,
   DMA and hit filter, but would break the rule of asynchronous reset, so it
-  was not done.
+  was not done. These figures predate the descending stream bursts, which
+  took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
+  burst FIFOs and beat counters, in the architecture document, DMA). `make
+  synth` has not been rerun since.
 - The full builds miss setup after placement, with wires estimated from the
   placement and after the flow's timing repair: protein -8.0 ps on 8
   endpoints and nucleotide -18.4 ps on 6 (`make place-<build>`). The worst
@@ -270,10 +275,6 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The hit filter has no input FIFO of its own, so about 5 hits are buffered
   (in the boundary manager's result FIFO) instead of 8, and bursts of very
   short sequences stall the array sooner.
-- The stream readers read the reverse strand in one-beat bursts, six in
-  flight, which keeps 192 residues in flight per stream. With read latency
-  random up to 200 cycles this still meets the throughput target on both
-  strands (`make top_nucleotide_throughput_both`).
 - The nucleotide build is placed at density 0.50, because at 0.60 the
   routability rounds of global placement never brought the congestion under
   their target (the reason is in `syn/config.mk`). At 0.50 the first check
