@@ -59,11 +59,12 @@ export ADDITIONAL_LEFS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(UV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The full protein build takes a wider macro halo. At 2 um the macro placer
-# left an M2 channel under 1 um wide among the profile matrix and hit filter
-# RAMs, which the power grid could not repair (PDN-0179). At 4 um the grid
-# is built.
+# The full builds take a wider macro halo. At 2 um the macro placer left an
+# M2 channel under 1 um wide among the RAMs, which the power grid could not
+# repair (PDN-0179), in the protein build and on the current RTL also in
+# the nucleotide build. At 4 um the protein grid is built.
 UV_MACRO_HALO_protein := 4 4
+UV_MACRO_HALO_nucleotide := 4 4
 export MACRO_PLACE_HALO = $(or $(UV_MACRO_HALO_$(UV_VARIANT)),2 2)
 
 # The platform keeps ICG cells out, but the clock-gate wrapper maps to its

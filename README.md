@@ -142,9 +142,10 @@ are for this design unless the line says otherwise.
 |---|---|---|---|
 | Cell updates per cycle, 2P query, 2,000 sequences of length 100, 400, 1,000 | protein 0.994, 0.998, 0.999 x P and nucleotide 0.988, 0.997, 0.999 x P | at least 0.92 x P | `make top_<build>_throughput_full_<length>` |
 | Cell updates per cycle, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | protein 0.941, 0.942, 0.934 x P, nucleotide 0.935, 0.941, 0.939 x P | at least 0.92 x P | `make top_<build>_throughput_strips` |
-| Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run) | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
+| Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run), reverse strand in bursts of up to 16 beats | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
+| Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
-| Protein element area after placement | 128.49 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
+| Protein element area after placement | 128.30 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.85% (17,417 of 29,101 um^2) and nucleotide 71.29% (29,309 of 41,110 um^2) | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
