@@ -147,7 +147,7 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Protein element area after placement | 128.30 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 59.85% (17,417 of 29,101 um^2) and nucleotide 71.29% (29,309 of 41,110 um^2) | at least 65% | `make place-<build>` |
+| Array share of standard-cell area after placement | protein 60.22% (17,386 of 28,872 um^2); nucleotide 71.29% (29,309 of 41,110 um^2) on the RTL before the registered APB read, the walk and traceback element changes and the merged and reverse bursts | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
@@ -157,7 +157,7 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
 | Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
-| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -18.4 ps on 6 endpoints on the older RTL of the row above; hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
@@ -188,9 +188,9 @@ first sequence read to the B response of the last record.
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
-floorplan and placement took 44 minutes and 2.8 GB at most in the protein
-build and 42 minutes and 3.6 GB in the nucleotide build, and the timing repair
-5 minutes in each. The element figures come from Yosys with the ASAP7
+floorplan and placement took 41 minutes and 2.7 GB at most in the protein
+build (42 minutes and 3.6 GB in the nucleotide build, on older RTL), and the
+timing repair 3 to 5 minutes. The element figures come from Yosys with the ASAP7
 slow-corner Liberty and the mapping settings of `syn/config.mk`,
 before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
@@ -245,20 +245,20 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
   burst FIFOs and beat counters, in the architecture document, DMA). `make
   synth` has not been rerun since.
-- The full builds miss setup after placement, with wires estimated from the
-  placement and after the flow's timing repair: protein -8.0 ps on 8
-  endpoints and nucleotide -18.4 ps on 6 (`make place-<build>`). The worst
-  endpoints are the APB read data (`apb_prdata_o`), which was combinational from
-  the APB inputs when this was measured and crossed the die within its 60% of
-  the period, the traceback walk's column and run-length registers, and two
-  stage registers of the nucleotide traceback elements. The APB read data now
-  comes from a register, the walk steps its element index and makes its step
-  compares a cycle ahead, and the nucleotide traceback element registers its
-  pair score an advance ahead, but placement has not been rerun since. Before
-  placement every path passes
-  (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
-  builds are not routed. Only the reduced arrays are, and they meet timing at
-  both corners.
+- The protein build misses setup after placement by 1.8 ps on 7 endpoints,
+  with wires estimated from the placement and after the flow's timing repair
+  (`make place-protein`, -8.0 ps before the registered APB read and -7.6 ps
+  before the walk's run count was moved off the direction RAM's read path).
+  Every failing endpoint is a column or word register of the traceback walk,
+  which a step loads from the direction RAM's read data through the element
+  select and the step decode within one cycle. Registering the selected
+  direction bits would cost a cycle per step, about 1,000 cycles of a
+  1000 x 1000 traceback, and was not done. The nucleotide build has not been
+  placed on the current RTL. `make place-nucleotide` stopped at the power grid
+  (PDN-0179, an M2 channel among the RAMs) with the 2 um macro halo, and the
+  4 um halo of the protein build is now set for it but not yet run. Its last
+  placement, on older RTL, missed setup by 18.4 ps. The full builds are not
+  routed. Only the reduced arrays are, and they meet timing at both corners.
 - The banded pass with its reruns takes 20,745 cycles for the long-gap
   1000 x 1000 pair and 22,114 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
