@@ -947,9 +947,14 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 40 rows (see Moved, added and removed rows below). On
-this design ``make mutants`` kills 36 of them, ``m30``, ``m31``, ``m37`` and
-``m41`` are proved equivalent (Equivalence proofs below), and none is waived.
+logic, and now holds 48 rows (see Moved, added and removed rows below). On
+this design ``make mutants`` kills 43 of them, ``m30``, ``m31``, ``m37`` and
+``m41`` are proved equivalent (Equivalence proofs below), and ``m49`` is
+waived. It sets the walk's late run-count flag on a flush instead of clearing
+it, which changes the count only if a walk starts in the cycle right after the
+flush. The engine never does that, because a flush ends the job and the next
+walk follows the passes of a new job, and no test can reach it from the
+engine's ports.
 The unit shares of the first draw were:
 
 ================= ========================================= ======= ======== =======================
@@ -997,7 +1002,14 @@ them. The files were ``uv_regs.sv``, ``uv_hit_filter.sv`` and every
 ``uv_traceback*.sv`` but ``uv_traceback_array.sv``. The DMA, stream, command,
 result writer, traceback element and traceback array files were being changed
 at the time and get their rows once those changes are in. The hit filter had no
-changed control line, so both its rows are datapath rows. A file of its own is drawn on later in the same way, for example
+changed control line, so both its rows are datapath rows. The rows ``m42``
+to ``m49`` were drawn with the seed ``packed-spec-and-burst-lines`` on the
+lines changed since revision ``5e6359d`` in the command processor, the
+traceback element and array, the walk, the result writer, the DMA read side
+and the stream reader. The command processor's changed lines gave no row.
+``m43`` (the reverse strand's residue index) acts only on a reverse strand, so
+its test is ``top_nucleotide_search`` instead of the unit's default. A file of
+its own is drawn on later in the same way, for example
 ``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
 MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with
 ``MUTANT_IDS``.

@@ -168,7 +168,7 @@ are for this design unless the line says otherwise.
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 40 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m41 on the lines changed in the registers, hit filter and traceback engine: 36 killed, m30, m31, m37 and m41 proved equivalent by sby miters, none waived, on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 48 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m49 on changed lines: 43 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.0% of branch arms, traceback top module 95.6% and 97.2%), every bin that is not waived hit, 16 points not hit and 4 bins waived with their reasons; all 233 runs of the tests of `make test` passed, in one run of 59 minutes at `-j4` | 90% of lines and branches per unit | `make coverage` |
 | CI on 8 cores, clean clone, empty HOME | passed in 35 minutes 35 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) while a full-size placement shared the machine for its first half; `make test` with its builds took 33 minutes and the mutants 36, ending last. The CI run of the previous landing, on the same RTL, passed in 28 minutes 14 seconds | under 30 minutes | `.ci/run` |
 
