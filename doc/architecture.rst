@@ -1606,6 +1606,9 @@ the nucleotide build, two stage registers of traceback elements (see the
 README's known issues). The APB read data has since been moved into a
 register and placement has not been rerun. The arrays laid out alone are
 routed with ``make pnr-<build>-small`` and meet setup and hold at both corners.
+The rest of the design is laid out in two more partitions, the units around
+the array and the traceback engine, as the README describes under Place and
+route.
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

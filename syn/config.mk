@@ -3,19 +3,22 @@ UV_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 UV_RTL_DIR := $(abspath $(UV_SYN_DIR)/../rtl)
 UV_BUILD ?= protein
 
-# A reduced build sets UV_PES, the element count of both kinds. The routed
-# reduced builds take the array alone (UV_UNIT = uv_array), because the rest
-# of the design is too large to route here at any element count. Each gets
-# its own flow variant.
+# The whole design is too large to route here, so it is routed in partitions,
+# each its own flow variant. UV_UNIT names the unit laid out alone (uv_array
+# or uv_traceback), or is units for the top without the array and traceback
+# engine, whose connections to them become partition ports (UV_CUT). A
+# reduced build sets UV_PES, the element count of both kinds.
 UV_PES ?=
 UV_UNIT ?=
 UV_VARIANT = $(UV_BUILD)$(if $(UV_UNIT),_$(UV_UNIT:uv_%=%))$(if $(UV_PES),_pes$(UV_PES))
+UV_CUT_units := u_array u_traceback
+export UV_CUT = $(UV_CUT_$(UV_UNIT))
 
 UV_BUILD_ENUM_protein := uv_pkg::BUILD_PROTEIN
 UV_BUILD_ENUM_nucleotide := uv_pkg::BUILD_NUCLEOTIDE
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(if $(UV_UNIT),$(UV_UNIT),uv_swa_top)
+export DESIGN_NAME = $(if $(filter uv_%,$(UV_UNIT)),$(UV_UNIT),uv_swa_top)
 export DESIGN_NICKNAME = uv_swa
 export FLOW_VARIANT = $(UV_VARIANT)
 
@@ -31,7 +34,8 @@ export SYNTH_HDL_FRONTEND = slang
 # Units under the top stay separate modules so the area report can charge
 # every cell to one of them. Each unit is flattened inside. Hierarchical
 # optimization still carries constants and unused outputs across the unit
-# ports, which would otherwise keep logic behind tied-off client ports.
+# ports, which would otherwise keep logic behind tied-off client ports. The
+# same hook cuts the units of UV_CUT out of the top.
 export SYNTH_CANONICALIZE_TCL = $(UV_SYN_DIR)/keep_units.tcl
 export SYNTH_OPT_HIER = 1
 export SYNTH_ARGS = -noabc
@@ -62,8 +66,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # The full protein build takes a wider macro halo. At 2 um the macro placer
 # left an M2 channel under 1 um wide among the profile matrix and hit filter
 # RAMs, which the power grid could not repair (PDN-0179). At 4 um the grid
-# is built.
+# is built. The units partition holds the same RAMs and takes the same halo.
 UV_MACRO_HALO_protein := 4 4
+UV_MACRO_HALO_protein_units := 4 4
 export MACRO_PLACE_HALO = $(or $(UV_MACRO_HALO_$(UV_VARIANT)),2 2)
 
 # The platform keeps ICG cells out, but the clock-gate wrapper maps to its

@@ -1,6 +1,6 @@
-# Placement of the full builds and layout of reduced builds, outside CI
+# Placement of the full builds and layout of partitions, outside CI
 
-# Element counts of the routed reduced builds. The protein array of 32
+# Element counts of the routed reduced arrays. The protein array of 32
 # elements synthesizes to 32,249 cells, and the nucleotide one of 64 to about
 # 25,000.
 LAYOUT_SMALL_PES_protein ?= 32
@@ -8,14 +8,22 @@ LAYOUT_SMALL_PES_nucleotide ?= 64
 LAYOUT_THREADS ?= 4
 LAYOUT_ARRAY := u_array
 
-layout_make = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(ORFS_WORK) \
-  NUM_CORES=$(LAYOUT_THREADS) UV_BUILD=$(1) $(if $(2),UV_UNIT=uv_array UV_PES=$(2))
-layout_variant = $(1)$(if $(2),_array_pes$(2))
-layout_logs = $(ORFS_WORK)/logs/asap7/uv_swa/$(call layout_variant,$(1),$(2))
-layout_reports = $(ORFS_WORK)/reports/asap7/uv_swa/$(call layout_variant,$(1),$(2))
+# Partitions routed at full size, each with the unit it lays out
+LAYOUT_PARTITIONS := units traceback
+LAYOUT_UNIT_units := units
+LAYOUT_UNIT_traceback := uv_traceback
 
-.PHONY: $(BUILDS:%=place-%) $(BUILDS:%=pnr-%-small) $(BUILDS:%=layout-report-%) \
-  $(BUILDS:%=layout-report-%-small)
+#   $(call layout_make,<build>[,<unit>[,<elements>]])
+layout_make = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(ORFS_WORK) \
+  NUM_CORES=$(LAYOUT_THREADS) UV_BUILD=$(1) $(if $(2),UV_UNIT=$(2)) $(if $(3),UV_PES=$(3))
+layout_variant = $(1)$(if $(2),_$(2:uv_%=%))$(if $(3),_pes$(3))
+layout_logs = $(ORFS_WORK)/logs/asap7/uv_swa/$(call layout_variant,$(1),$(2),$(3))
+layout_reports = $(ORFS_WORK)/reports/asap7/uv_swa/$(call layout_variant,$(1),$(2),$(3))
+
+LAYOUT_ROUTED = $(foreach build,$(BUILDS),pnr-$(build)-small $(LAYOUT_PARTITIONS:%=pnr-$(build)-%))
+
+.PHONY: pnr $(BUILDS:%=pnr-%) $(LAYOUT_ROUTED) $(BUILDS:%=place-%) $(BUILDS:%=layout-report-%) \
+  $(LAYOUT_ROUTED:pnr-%=layout-report-%)
 
 # Full build: floorplan, macro placement, placement and repair at the slow
 # corner only, then the flow's timing repair after placement
@@ -37,22 +45,59 @@ $(BUILDS:%=place-%): place-%: sources-%
 	  UV_ARRAY=$(LAYOUT_ARRAY) RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=3_units run
 	@$(MAKE) layout-report-$*
 
-# Reduced array through clock trees, routing and the final reports at both
-# corners. The array is laid out alone, so it has no array instance.
+# Every routed partition of both builds, one after another, because each
+# takes most of the machine's memory
+pnr:
+	@status=0; \
+	for target in $(LAYOUT_ROUTED); do \
+	  $(MAKE) $$target || { echo "pnr: $$target failed"; status=1; }; \
+	done; \
+	exit $$status
+
+$(BUILDS:%=pnr-%): pnr-%:
+	@status=0; \
+	for target in $(filter pnr-$*-%,$(LAYOUT_ROUTED)); do \
+	  $(MAKE) $$target || { echo "pnr: $$target failed"; status=1; }; \
+	done; \
+	exit $$status
+
+# One partition through clock trees, routing and the final reports at both
+# corners, then its figures
+#   $(call layout_route,<build>,<unit>,<elements>,<array instance>,<report target>)
+define layout_route
+@test -d $(FLOW_HOME) || { echo "error: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
+$(call layout_make,$(1),$(2),$(3)) synth
+@mkdir -p $(call layout_logs,$(1),$(2),$(3))
+/usr/bin/time -v -o $(call layout_logs,$(1),$(2),$(3))/pnr_time.txt \
+  $(call layout_make,$(1),$(2),$(3)) finish
+$(call layout_make,$(1),$(2),$(3)) UV_STAGE=6_final UV_ARRAY=$(4) \
+  RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=6_units run
+@$(MAKE) $(5)
+endef
+
+# The reduced array is laid out alone, so it has no array instance
 $(BUILDS:%=pnr-%-small): pnr-%-small: sources-%
-	@test -d $(FLOW_HOME) || { echo "error: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
-	$(call layout_make,$*,$(LAYOUT_SMALL_PES_$*)) synth
-	@mkdir -p $(call layout_logs,$*,$(LAYOUT_SMALL_PES_$*))
-	/usr/bin/time -v -o $(call layout_logs,$*,$(LAYOUT_SMALL_PES_$*))/pnr_time.txt \
-	  $(call layout_make,$*,$(LAYOUT_SMALL_PES_$*)) finish
-	$(call layout_make,$*,$(LAYOUT_SMALL_PES_$*)) UV_STAGE=6_final UV_ARRAY= \
-	  RUN_SCRIPT=$(SYN)/unit_report.tcl RUN_LOG_NAME_STEM=6_units run
-	@$(MAKE) layout-report-$*-small
+	$(call layout_route,$*,uv_array,$(LAYOUT_SMALL_PES_$*),,layout-report-$*-small)
+
+# The partitions hold no array
+$(BUILDS:%=pnr-%-units): pnr-%-units: sources-%
+	$(call layout_route,$*,$(LAYOUT_UNIT_units),,-,layout-report-$*-units)
+
+$(BUILDS:%=pnr-%-traceback): pnr-%-traceback: sources-%
+	$(call layout_route,$*,$(LAYOUT_UNIT_traceback),,-,layout-report-$*-traceback)
 
 # Figures from the reports of a finished run
 $(BUILDS:%=layout-report-%): layout-report-%:
 	@python3 $(SYN)/layout_report.py place $(call layout_reports,$*) $(call layout_logs,$*)
 
 $(BUILDS:%=layout-report-%-small): layout-report-%-small:
-	@python3 $(SYN)/layout_report.py route $(call layout_reports,$*,$(LAYOUT_SMALL_PES_$*)) \
-	  $(call layout_logs,$*,$(LAYOUT_SMALL_PES_$*))
+	@python3 $(SYN)/layout_report.py route $(call layout_reports,$*,uv_array,$(LAYOUT_SMALL_PES_$*)) \
+	  $(call layout_logs,$*,uv_array,$(LAYOUT_SMALL_PES_$*))
+
+$(BUILDS:%=layout-report-%-units): layout-report-%-units:
+	@python3 $(SYN)/layout_report.py partition $(call layout_reports,$*,$(LAYOUT_UNIT_units)) \
+	  $(call layout_logs,$*,$(LAYOUT_UNIT_units))
+
+$(BUILDS:%=layout-report-%-traceback): layout-report-%-traceback:
+	@python3 $(SYN)/layout_report.py partition $(call layout_reports,$*,$(LAYOUT_UNIT_traceback)) \
+	  $(call layout_logs,$*,$(LAYOUT_UNIT_traceback))

@@ -34,7 +34,7 @@ def value(text, pattern, path, what):
     return match.group(1)
 
 
-def units(reports, stage):
+def units(reports, stage, array):
     path = reports / f"{stage}_units.rpt"
     text = read(path)
     if "\n== End" not in text:
@@ -53,27 +53,46 @@ def units(reports, stage):
             fail(f"cannot parse unit line '{line}' in {path}")
     if "total" not in figures:
         fail(f"{path} has no unit total")
-    elements = section(text, "Array elements", path)
     slack = section(text, "Slack", path)
-    gates = section(text, "Array clock gates", path)
-    return {
+    result = {
         "units": figures,
-        "pes": int(value(elements, r"^elements (\d+)$", path, "element count")),
-        "element": float(value(elements, r"^element area ([0-9.]+) um\^2 average", path, "element area")),
-        "per_element": float(value(elements, r"^array area per element ([0-9.]+)", path, "array area per element")),
-        "array": value(section(text, "Array share", path), r"^array unit (\S+)$", path, "array unit"),
-        "share": float(value(section(text, "Array share", path), r"^array share ([0-9.]+) %", path, "array share")),
         "slack": {
             (corner, check): (float(worst), float(tns))
             for corner, check, worst in re.findall(r"^corner (\S+) (setup|hold) worst slack (\S+) ps$", slack, re.M)
             for tns in [value(slack, rf"^corner {corner} {check} total negative slack (\S+) ps$", path, "TNS")]
         },
-        "gates": {
-            name: int(count)
-            for name, count in re.findall(r"^array (clock gates|gated clock sinks|gated clock tree cells|"
-                                          r"clock gates driving their sinks directly) (\d+)$", gates, re.M)
-        },
+        "clock gates": gate_counts(section(text, "Clock gates", path), "", path),
     }
+    if stage == "6_final":
+        routing = section(text, "Routing", path)
+        result["routing"] = {
+            name: int(value(routing, rf"^{name} nets (\d+)$", path, f"{name} nets"))
+            for name in ("signal", "routed", "unrouted")
+        }
+    if array:
+        elements = section(text, "Array elements", path)
+        share = section(text, "Array share", path)
+        result.update({
+            "pes": int(value(elements, r"^elements (\d+)$", path, "element count")),
+            "element": float(value(elements, r"^element area ([0-9.]+) um\^2 average", path, "element area")),
+            "per_element": float(value(elements, r"^array area per element ([0-9.]+)", path,
+                                       "array area per element")),
+            "array": value(share, r"^array unit (\S+)$", path, "array unit"),
+            "share": float(value(share, r"^array share ([0-9.]+) %", path, "array share")),
+            "gates": gate_counts(section(text, "Array clock gates", path), "array ", path),
+        })
+    return result
+
+
+def gate_counts(text, prefix, path):
+    gates = {
+        name: int(count)
+        for name, count in re.findall(rf"^{prefix}(clock gates|gated clock sinks|gated clock tree cells|"
+                                      r"clock gates driving their sinks directly) (\d+)$", text, re.M)
+    }
+    if len(gates) != 4:
+        fail(f"cannot parse the {prefix}clock gate lines in {path}")
+    return gates
 
 
 def run_time(logs, name):
@@ -91,27 +110,67 @@ def flow_worst_slack(reports, name):
     return float(value(read(path), r"^worst slack max (\S+)$", path, "worst setup slack"))
 
 
+def routed(name, reports, logs, figures):
+    """Figures of a routed run, and the problems among them."""
+    worst = flow_worst_slack(reports, "6_finish.rpt")
+    print(f"{name}: flow final report, worst setup slack {worst:.1f} ps over both corners")
+    drc_log = read(logs / "5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)", drc_log)
+    if not counts:
+        fail(f"cannot parse the violation count in {logs / '5_2_route.log'}")
+    drc = int(counts[-1])
+    listed = read(reports / "5_route_drc.rpt").count("violation type:")
+    print(f"{name}: router DRC violations {drc} ({listed} in 5_route_drc.rpt)")
+    routing = figures["routing"]
+    print(f"{name}: signal nets {routing['signal']}, routed {routing['routed']}, unrouted {routing['unrouted']}")
+    gates = figures["clock gates"]
+    print(f"{name}: clock gates {gates['clock gates']}, gated sinks {gates['gated clock sinks']}, "
+          f"tree cells below the gates {gates['gated clock tree cells']}")
+    peak, wall = run_time(logs, "pnr_time.txt")
+    print(f"{name}: layout peak memory {peak:.1f} GB, run time {wall}")
+
+    problems = []
+    if drc or listed:
+        problems.append(f"{max(drc, listed)} DRC violations")
+    if routing["unrouted"]:
+        problems.append(f"{routing['unrouted']} unrouted nets")
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            slack = figures["slack"].get((corner, check))
+            if slack is None:
+                fail(f"no {corner} {check} slack in {reports}/6_final_units.rpt")
+            if slack[0] < 0:
+                problems.append(f"{corner} {check} slack {slack[0]:.1f} ps")
+    return problems
+
+
 def main():
-    if len(sys.argv) != 4 or sys.argv[1] not in ("place", "route"):
-        fail("usage: layout_report.py place|route <reports dir> <logs dir>")
+    if len(sys.argv) != 4 or sys.argv[1] not in ("place", "route", "partition"):
+        fail("usage: layout_report.py place|route|partition <reports dir> <logs dir>")
     mode, reports, logs = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
     stage = "3_6_place_repair_timing" if mode == "place" else "6_final"
-    figures = units(reports, stage)
+    figures = units(reports, stage, mode != "partition")
     name = reports.resolve().name
-    array = figures["units"].get(figures["array"])
-    if array is None:
-        fail(f"no unit {figures['array']} in {reports}/{stage}_units.rpt")
     total = figures["units"]["total"]
 
-    print(f"{name}: {figures['pes']} elements, {total[0]} cells, standard cells {total[1]:.1f} um^2, "
-          f"macros {total[2]:.1f} um^2")
-    print(f"{name}: element area {figures['element']:.2f} um^2 (own cells), "
-          f"array area per element {figures['per_element']:.2f} um^2")
-    print(f"{name}: array {array[1]:.1f} um^2, share {figures['share']:.2f}% of standard-cell area")
-    for (corner, check), (worst, tns) in sorted(figures["slack"].items()):
-        print(f"{name}: {corner} {check} worst slack {worst:.1f} ps, total negative slack {tns:.1f} ps")
+    if mode == "partition":
+        print(f"{name}: {total[0]} cells, standard cells {total[1]:.1f} um^2, macros {total[2]:.1f} um^2")
+        for unit, (cells, std, macro, share) in figures["units"].items():
+            if unit != "total":
+                print(f"{name}: unit {unit} {cells} cells, {std:.1f} um^2 of standard cells, {macro:.1f} um^2 of macros")
+    else:
+        array = figures["units"].get(figures["array"])
+        if array is None:
+            fail(f"no unit {figures['array']} in {reports}/{stage}_units.rpt")
+        print(f"{name}: {figures['pes']} elements, {total[0]} cells, standard cells {total[1]:.1f} um^2, "
+              f"macros {total[2]:.1f} um^2")
+        print(f"{name}: element area {figures['element']:.2f} um^2 (own cells), "
+              f"array area per element {figures['per_element']:.2f} um^2")
+        print(f"{name}: array {array[1]:.1f} um^2, share {figures['share']:.2f}% of standard-cell area")
     if not figures["slack"]:
         fail(f"no slack lines in {reports}/{stage}_units.rpt")
+    for (corner, check), (worst, tns) in sorted(figures["slack"].items()):
+        print(f"{name}: {corner} {check} worst slack {worst:.1f} ps, total negative slack {tns:.1f} ps")
 
     if mode == "place":
         worst = flow_worst_slack(reports, "3_detailed_place.rpt")
@@ -137,36 +196,13 @@ def main():
             fail(", ".join(misses))
         return
 
-    worst = flow_worst_slack(reports, "6_finish.rpt")
-    print(f"{name}: flow final report, worst setup slack {worst:.1f} ps over both corners")
-    drc_log = read(logs / "5_2_route.log")
-    counts = re.findall(r"Number of violations = (\d+)", drc_log)
-    if not counts:
-        fail(f"cannot parse the violation count in {logs / '5_2_route.log'}")
-    drc = int(counts[-1])
-    listed = read(reports / "5_route_drc.rpt").count("violation type:")
-    print(f"{name}: router DRC violations {drc} ({listed} in 5_route_drc.rpt)")
-    gates = figures["gates"]
-    if len(gates) != 4:
-        fail(f"cannot parse the clock gate lines in {reports}/{stage}_units.rpt")
-    print(f"{name}: array clock gates {gates['clock gates']}, gated sinks {gates['gated clock sinks']}, "
-          f"tree cells below the gates {gates['gated clock tree cells']}")
-    peak, wall = run_time(logs, "pnr_time.txt")
-    print(f"{name}: layout peak memory {peak:.1f} GB, run time {wall}")
-
-    problems = []
-    if drc or listed:
-        problems.append(f"{max(drc, listed)} DRC violations")
-    setup = figures["slack"].get(("WC", "setup"))
-    hold = figures["slack"].get(("BC", "hold"))
-    if setup is None or hold is None:
-        fail(f"no WC setup or BC hold slack in {reports}/{stage}_units.rpt")
-    if setup[0] < 0:
-        problems.append(f"WC setup slack {setup[0]:.1f} ps")
-    if hold[0] < 0:
-        problems.append(f"BC hold slack {hold[0]:.1f} ps")
-    if gates["gated clock tree cells"] == 0:
-        problems.append("no clock tree cells below the array clock gates")
+    problems = routed(name, reports, logs, figures)
+    if mode == "route":
+        gates = figures["gates"]
+        print(f"{name}: array clock gates {gates['clock gates']}, gated sinks {gates['gated clock sinks']}, "
+              f"tree cells below the gates {gates['gated clock tree cells']}")
+        if gates["gated clock tree cells"] == 0:
+            problems.append("no clock tree cells below the array clock gates")
     if problems:
         fail(", ".join(problems))
 

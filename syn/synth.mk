@@ -4,7 +4,7 @@ ORFS_WORK = $(BUILD_DIR)/orfs
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk \
   WORK_HOME=$(ORFS_WORK) UV_BUILD=$*
 
-.PHONY: synth $(BUILDS:%=synth-%) $(BUILDS:%=pnr-%)
+.PHONY: synth $(BUILDS:%=synth-%)
 
 synth: $(BUILDS:%=synth-%)
 
@@ -15,8 +15,3 @@ $(BUILDS:%=synth-%): synth-%: sources-%
 	@report=$(ORFS_WORK)/reports/asap7/uv_swa/$*/synth_stat.txt; \
 	test -f $$report || { echo "error: no synthesis report $$report"; exit 1; }; \
 	grep -E 'Chip area|cells$$' $$report | sed 's/^/synth $*: /'
-
-# Full layout of one build. Start one at a time: it takes hours and much memory.
-$(BUILDS:%=pnr-%): pnr-%: sources-%
-	@test -d $(FLOW_HOME) || { echo "error: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
-	$(ORFS_MAKE)

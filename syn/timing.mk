@@ -14,7 +14,7 @@ TIMING_LIBS = $(addprefix $(TIMING_NLDM)/asap7sc7p5t_, \
 
 synth_netlist = $(ORFS_WORK)/results/asap7/uv_swa/$(1)/1_2_yosys.v
 
-.PHONY: timing area $(BUILDS:%=timing-%) $(BUILDS:%=area-%)
+.PHONY: timing area port-budgets $(BUILDS:%=timing-%) $(BUILDS:%=area-%) $(BUILDS:%=port-budgets-%)
 
 timing: $(BUILDS:%=timing-%)
 
@@ -55,5 +55,25 @@ $(BUILDS:%=area-%): area-%:
 	  for section in '== Unit area' '^total ' '^array share ' '== End'; do \
 	    grep -q -E "$$section" $(TIMING_DIR)/$*.area.rpt \
 	      || { echo "area $*: report $(TIMING_DIR)/$*.area.rpt lacks '$$section'"; exit 1; }; \
+	  done; \
+	  exit $$status
+
+# Arrival and need at the ports of the partitions cut from the full netlist,
+# checked against the partition table of the constraints
+port-budgets: $(BUILDS:%=port-budgets-%)
+
+$(BUILDS:%=port-budgets-%): port-budgets-%:
+	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
+	@mkdir -p $(TIMING_DIR)
+	@status=0; \
+	  BUDGET_INSTANCES="u_array u_traceback" TIMING_NETLIST=$(call synth_netlist,$*) \
+	  TIMING_SDC=$(SYN)/constraint.sdc TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(TOP) \
+	  $(STA) -no_splash -no_init -exit $(SYN)/port_budget.tcl > $(TIMING_DIR)/$*.budget.log 2>&1 \
+	  || status=$$?; \
+	  grep -v '^Warning' $(TIMING_DIR)/$*.budget.log > $(TIMING_DIR)/$*.budget.rpt; \
+	  grep -E '^(timing: error|budget: )' $(TIMING_DIR)/$*.budget.rpt | sed 's/^/port-budgets $*: /'; \
+	  for section in '== Ports of u_array' '== Ports of u_traceback' '== Partition table' '== End'; do \
+	    grep -q "$$section" $(TIMING_DIR)/$*.budget.rpt \
+	      || { echo "port-budgets $*: report $(TIMING_DIR)/$*.budget.rpt lacks '$$section'"; exit 1; }; \
 	  done; \
 	  exit $$status

@@ -1,11 +1,13 @@
-# Area per unit and per array element, slack per corner and array clock gates
+# Area per unit and per array element, slack per corner, clock gates and routing
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(UV_STAGE)
-# A design that is the array itself has no array instance, and every cell
-# is charged to the array
+# UV_ARRAY names the array instance. A design that is the array itself has
+# none (empty), and every cell is charged to the array. A partition without
+# the array has UV_ARRAY set to -.
 set array_instance [expr {[info exists ::env(UV_ARRAY)] ? $::env(UV_ARRAY) : ""}]
-set array [expr {$array_instance eq "" ? $::env(DESIGN_NAME) : $array_instance}]
+set has_array [expr {$array_instance ne "-"}]
+set array [expr {$array_instance eq "" ? $::env(DESIGN_NAME) : ($has_array ? $array_instance : "")}]
 set report_path $::env(REPORTS_DIR)/${stage}_units.rpt
 
 set sdc [expr {[info exists ::env(UV_SDC)] ? $::env(UV_SDC) : $stage}]
@@ -225,8 +227,8 @@ foreach inst [$block getInsts] {
     incr element_count($element)
   }
 }
-if {$std_total <= 0.0 || ![info exists std($array)]} {
-  puts "unit_report: error: no standard cells in $array"
+if {$std_total <= 0.0 || ($has_array && ![info exists std($array)])} {
+  puts "unit_report: error: no standard cells in [expr {$has_array ? $array : $::env(DESIGN_NAME)}]"
   exit 1
 }
 
@@ -245,37 +247,39 @@ foreach unit [lsort -command {apply {{a b} {
 puts $report [format "%-20s %9d %12.1f %12.1f %8.1f" total $cell_total $std_total $macro_total 100.0]
 puts $report [format "physical cells %.1f um^2 (tap and filler cells, not counted above)" $physical_total]
 
-# Elements
-set indices [lsort -integer [lsearch -all -inline -not [array names element_area] shared]]
-set pes [llength $indices]
-if {$pes == 0 || [lindex $indices end] != $pes - 1} {
-  puts "unit_report: error: array elements in $array are not numbered 0 to [expr {$pes - 1}]"
-  exit 1
-}
-set own 0.0
-set smallest ""
-set largest ""
-foreach index $indices {
-  set area $element_area($index)
-  set own [expr {$own + $area}]
-  if {$smallest eq "" || $area < $smallest} {
-    set smallest $area
+if {$has_array} {
+  # Elements
+  set indices [lsort -integer [lsearch -all -inline -not [array names element_area] shared]]
+  set pes [llength $indices]
+  if {$pes == 0 || [lindex $indices end] != $pes - 1} {
+    puts "unit_report: error: array elements in $array are not numbered 0 to [expr {$pes - 1}]"
+    exit 1
   }
-  if {$largest eq "" || $area > $largest} {
-    set largest $area
+  set own 0.0
+  set smallest ""
+  set largest ""
+  foreach index $indices {
+    set area $element_area($index)
+    set own [expr {$own + $area}]
+    if {$smallest eq "" || $area < $smallest} {
+      set smallest $area
+    }
+    if {$largest eq "" || $area > $largest} {
+      set largest $area
+    }
   }
-}
-set shared [expr {[info exists element_area(shared)] ? $element_area(shared) : 0.0}]
-puts $report "\n== Array elements"
-puts $report "elements $pes"
-puts $report [format "element area %.2f um^2 average, %.2f smallest, %.2f largest" \
-  [expr {$own / $pes}] $smallest $largest]
-puts $report [format "array shared logic %.1f um^2" $shared]
-puts $report [format "array area per element %.2f um^2" [expr {$std($array) / $pes}]]
+  set shared [expr {[info exists element_area(shared)] ? $element_area(shared) : 0.0}]
+  puts $report "\n== Array elements"
+  puts $report "elements $pes"
+  puts $report [format "element area %.2f um^2 average, %.2f smallest, %.2f largest" \
+    [expr {$own / $pes}] $smallest $largest]
+  puts $report [format "array shared logic %.1f um^2" $shared]
+  puts $report [format "array area per element %.2f um^2" [expr {$std($array) / $pes}]]
 
-puts $report "\n== Array share"
-puts $report "array unit $array"
-puts $report [format "array share %.2f %%" [expr {100.0 * $std($array) / $std_total}]]
+  puts $report "\n== Array share"
+  puts $report "array unit $array"
+  puts $report [format "array share %.2f %%" [expr {100.0 * $std($array) / $std_total}]]
+}
 
 # Slack per corner from the violating endpoints, or the worst one when none
 # fails, with the unit of each of the worst setup endpoints
@@ -327,44 +331,85 @@ foreach endpoint [lrange [lsort -real -index 0 $endpoints] 0 19] {
   puts $report [format "%10.1f %-20s %s" $slack [expr {$unit eq "" ? $glue : $unit}] $pin]
 }
 
-# Clock gates of the array and the clock tree below each one
-puts $report "\n== Array clock gates"
-set gates 0
-set gated_sinks 0
-set gated_buffers 0
-set unbuffered 0
-foreach inst [$block getInsts] {
-  if {![string match ICG* [[$inst getMaster] getName]] || [cell_unit $inst] ne $array} {
-    continue
-  }
-  incr gates
-  set pending [output_nets $inst]
-  set buffered 0
-  while {[llength $pending] > 0} {
-    set net [lindex $pending 0]
-    set pending [lrange $pending 1 end]
-    foreach iterm [$net getITerms] {
-      if {[$iterm isClocked]} {
-        incr gated_sinks
-      } elseif {[$iterm isInputSignal]} {
-        set sink [$iterm getInst]
-        set outputs [output_nets $sink]
-        if {[llength $outputs] > 0} {
-          incr gated_buffers
-          set buffered 1
-          lappend pending {*}$outputs
+# Clock gates and the clock tree below each one, of the array or of the
+# whole design
+proc clock_gates {unit} {
+  global block
+  set gates 0
+  set gated_sinks 0
+  set gated_buffers 0
+  set unbuffered 0
+  foreach inst [$block getInsts] {
+    if {![string match ICG* [[$inst getMaster] getName]] || ($unit ne "" && [cell_unit $inst] ne $unit)} {
+      continue
+    }
+    incr gates
+    set pending [output_nets $inst]
+    set buffered 0
+    while {[llength $pending] > 0} {
+      set net [lindex $pending 0]
+      set pending [lrange $pending 1 end]
+      foreach iterm [$net getITerms] {
+        if {[$iterm isClocked]} {
+          incr gated_sinks
+        } elseif {[$iterm isInputSignal]} {
+          set sink [$iterm getInst]
+          set outputs [output_nets $sink]
+          if {[llength $outputs] > 0} {
+            incr gated_buffers
+            set buffered 1
+            lappend pending {*}$outputs
+          }
         }
       }
     }
+    if {!$buffered} {
+      incr unbuffered
+    }
   }
-  if {!$buffered} {
-    incr unbuffered
+  return [list $gates $gated_sinks $gated_buffers $unbuffered]
+}
+
+if {$has_array} {
+  lassign [clock_gates $array] gates gated_sinks gated_buffers unbuffered
+  puts $report "\n== Array clock gates"
+  puts $report "array clock gates $gates"
+  puts $report "array gated clock sinks $gated_sinks"
+  puts $report "array gated clock tree cells $gated_buffers"
+  puts $report "array clock gates driving their sinks directly $unbuffered"
+}
+
+lassign [clock_gates ""] gates gated_sinks gated_buffers unbuffered
+puts $report "\n== Clock gates"
+puts $report "clock gates $gates"
+puts $report "gated clock sinks $gated_sinks"
+puts $report "gated clock tree cells $gated_buffers"
+puts $report "clock gates driving their sinks directly $unbuffered"
+
+# Signal nets with two or more pins, and those without a routed wire
+if {$stage eq "6_final"} {
+  set signal_nets 0
+  set unrouted {}
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    incr signal_nets
+    if {[$net getWire] eq "NULL"} {
+      lappend unrouted [$net getName]
+    }
+  }
+  puts $report "\n== Routing"
+  puts $report "signal nets $signal_nets"
+  puts $report "routed nets [expr {$signal_nets - [llength $unrouted]}]"
+  puts $report "unrouted nets [llength $unrouted]"
+  foreach name [lrange $unrouted 0 19] {
+    puts $report "unrouted $name"
   }
 }
-puts $report "array clock gates $gates"
-puts $report "array gated clock sinks $gated_sinks"
-puts $report "array gated clock tree cells $gated_buffers"
-puts $report "array clock gates driving their sinks directly $unbuffered"
 
 puts $report "\n== End"
 close $report

@@ -99,8 +99,13 @@ make engine_timing      # area and timing of the traceback engine alone per buil
 make synth              # OpenROAD flow synthesis of both builds (outside CI)
 make timing area        # slow-corner timing and unit areas of the synthesized netlists
 make place-<build>      # full-size floorplan, macro placement, placement and timing repair (outside CI)
-make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both corners (outside CI)
-make layout-report-<build> layout-report-<build>-small  # figures of a finished layout run
+make pnr                # every routed partition of both builds, one after another (outside CI)
+make pnr-<build>        # the routed partitions of one build, one after another
+make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both corners
+make pnr-<build>-units  # the units around the array and traceback engine, full size, routed at both corners
+make pnr-<build>-traceback  # the traceback engine alone at full size with its RAMs, routed at both corners
+make port-budgets       # port timing of the partitions in the synthesized netlists, against the constraints
+make layout-report-<build>[-small|-units|-traceback]  # figures of a finished layout run
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_nucleotide_throughput_both_full_<100|400|1000>  # the same with both strands scored
@@ -150,12 +155,11 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +364.7 ps, nucleotide +209.1 ps (+214.0 ps register to register), with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed reduced build, 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | no violation, no negative slack | `make pnr-nucleotide-small` |
-| Routed reduced build, 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | no violation, no negative slack | `make pnr-protein-small` |
+| Routed partitions | both reduced arrays pass; the protein units partition and both traceback engine partitions are not finished or not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
-| Worst setup slack, slow corner, before placement | protein +204.4 ps and nucleotide +209.4 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
+| Worst setup slack, slow corner, before placement | protein +204.0 ps and nucleotide +190.3 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
 | Traceback of the longest pair, 8,192 x 65,535 (first seed) | passed, both records checked against the model (4,481,785 checks), 69,956,616 cycles from the first sequence read to the last record's B response (294 reruns from checkpoints in 17,409,372 of them), 69 minutes of simulation | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` |
@@ -193,6 +197,74 @@ read latency random up to 200 cycles and count `CELLS / BUSY`. The longest
 quiet stretch of any run of `make test` (no AXI handshake, APB write or
 interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 100,000.
+
+## Place and route
+
+The whole design is too large to route on our machine (8 cores and 23 GB,
+where about 60,000 ASAP7 cells take 18 GB in detailed routing), so we route
+it in partitions. Every partition is a flow variant of its own under
+`build/orfs`, built from the same `syn/config.mk` and `syn/constraint.sdc`,
+and runs through floorplan, placement, clock tree synthesis, global and
+detailed routing and the final reports at the slow (WC) and fast (BC)
+corners.
+
+| Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout |
+|---|---|---|---|---|
+| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 32,249, about 25,000 | `make pnr-<build>-small` | routed |
+| Units | `uv_swa_top` without `u_array` and `u_traceback`: the command processor, registers, DMA, database streamer, profile loader, boundary manager, hit filter, result writer and reset synchronizer | 44,131, 45,903 | `make pnr-<build>-units` | routed |
+| Traceback engine | `uv_traceback` at full size with its RAM macros | 56,830, 58,568 | `make pnr-<build>-traceback` | routed |
+| Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
+
+The full array is only placed, as part of the full build, because its
+116,309 cells (protein) and 198,343 cells (nucleotide) are two to three times
+what routing can hold here. The
+array is routed at 32 or 64 elements instead, which exercises the element,
+its clock gates and the array's ports. The units partition is cut out of the
+top in the flow's synthesis hook (`syn/keep_units.tcl`): Yosys `expose
+-evert` removes the two instances and turns every connection to them into a
+port named `<instance>__<port>` (for example `u_traceback__rec_o`). Ports
+that only pass a signal from the array to the traceback engine or back
+(`tb_sel`, `tb_sel_code` and `tb_sub`) or pass on the clock are dropped. A
+partition cell count differs a little from the same units in the full
+netlist, because constants and unused outputs no longer cross the cut.
+
+Every port has a maximum and a minimum delay. The maximum is what the other
+side of the port takes in the full synthesized netlists of both builds,
+rounded up to 10 ps, plus 150 ps for the wire between the partitions. An
+input gets the latest arrival at the port, and an output the time the
+receiving side still needs after it. `make port-budgets` measures these on
+the netlists of `make synth` and fails when the table in
+`syn/constraint.sdc` does not cover them. The minimum is 5% of the period on
+inputs and 0 on outputs. The ports of the units and traceback partitions are
+timed against the clock where it reaches one of the partition's flops that
+no clock gate drives, because the budgets come from ideal clocks and hold
+relative to the clock at the flops on both sides. Timed against the clock
+at the port, a first run of the units partition lost its clock tree's
+insertion delay, about 470 ps, on every output and missed setup by 230 ps on
+the job configuration to the traceback engine after clock tree synthesis.
+
+`make layout-report-<build>-<partition>` prints the figures below from the
+run's reports and fails on a missing report or section, a DRC violation, an
+unrouted net or negative slack at either corner.
+
+| Run | Figures | Make target |
+|---|---|---|
+| 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
+| 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
+| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | not finished: setup -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold repaired to its 10 ps margin; detailed routing had 15,279 violations after its first pass and 15.7 GB in use 52 minutes into the run | `make pnr-protein-units` |
+| Protein traceback engine | not run, see below | `make pnr-protein-traceback` |
+| Nucleotide units, nucleotide traceback engine | not run | `make pnr-nucleotide-units`, `make pnr-nucleotide-traceback` |
+
+The array rows come from runs before the report counted routed nets itself,
+and their final report gave no setup slack at the fast corner or hold slack
+beyond the two given. The traceback engine was not routed whole because the
+units partition, at 44,131 cells, already holds 15.7 GB in detailed routing,
+and the traceback engine has 56,830 cells and about twice the core area
+(19,010 against 9,394 um^2 of cells and macros at the same 40% utilization).
+It should be split into the sweep (`u_sweep`, 42,298 cells with the 32
+elements) and the rest (about 14,500 cells with the direction RAM), with the
+sweep's port budgets measured on the traceback engine's own netlist, because
+the full netlist flattens the engine.
 
 ## Known issues
 
@@ -239,9 +311,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   comes from a register and the walk steps its element index and makes its
   step compares a cycle ahead, and placement has not been rerun since. Before
   placement every path passes
-  (`make timing-<build>`: protein +204.4 ps, nucleotide +209.4 ps). The full
-  builds are not routed. Only the reduced arrays are, and they meet timing at
-  both corners.
+  (`make timing-<build>`: protein +204.0 ps, nucleotide +190.3 ps). The full
+  builds are not routed, only their partitions (see Place and route).
 - The banded pass with its reruns takes 20,745 cycles for the long-gap
   1000 x 1000 pair and 22,114 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
@@ -274,14 +345,32 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   advance earlier, as the protein build does, was not done.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
-- The routed reduced builds are the array alone, because the whole design at
-  reduced size is about 220,000 cells, too large to route here. The array
-  laid out alone takes port budgets measured on the full netlists before
-  placement, plus 150 ps per side for the wire between units, which is an
-  estimate (`syn/constraint.sdc`). Its element takes 149.04 um^2 (protein)
-  and 60.17 um^2 (nucleotide) of its own cells after routing, with the clock
-  trees, hold buffers and sized-up drivers of a 32- or 64-element array whose
-  ports are budgeted as unit boundaries.
+- The whole design is routed only in partitions, and the full array only at
+  32 or 64 elements (see Place and route). The protein units partition has
+  not finished routing, and the traceback engine partitions and the
+  nucleotide units partition have not been run, so no routed figure covers
+  them yet. The traceback engine needs splitting first, because laid out
+  whole it would take more memory than the machine has beside other jobs.
+- Partition port budgets add 150 ps per side for the wire between
+  partitions, which is an estimate, and the ports of the partitions are
+  placed by the flow, not where the neighbouring partition sits. One
+  connection needs more than the period with both allowances: the traceback
+  engine's records to the result writer (`rec_o`, 950 ps out of the engine
+  and 500 ps into the writer, 1,750 ps against 1,739 ps). The select to the
+  array (`tb_sel`) adds up to 1,810 ps, but its need runs through the array
+  and back into the engine over `tb_sub`, so it counts the engine twice.
+  Every other connection has at least 160 ps to spare. Each partition still
+  gets its own side of a path plus one allowance.
+- The array partition keeps the port table it was routed with, measured on
+  an earlier netlist. On the current netlists the array's inputs arrive up to
+  24 ps later than that table says (`gap_open_i` 146.2 ps against 130,
+  `gap_ext_i` 133.5 against 130 and `tb_sel_i` 353.8 against 330), and its
+  ports are timed against the clock at the port, not at its flops, so its
+  inputs gain and its outputs lose its clock insertion delay. The array
+  partition has not been routed again since. Its element takes 149.04 um^2
+  (protein) and 60.17 um^2 (nucleotide) of its own cells after routing, with
+  the clock trees, hold buffers and sized-up drivers of a 32- or 64-element
+  array whose ports are budgeted as unit boundaries.
 - Four coverage bins are waived with their reasons in
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
