@@ -155,7 +155,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.10 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +364.7 ps, nucleotide +209.1 ps (+214.0 ps register to register), with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition and both traceback engine partitions are not finished or not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing, and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -8.0 ps on 8 endpoints (-313.6 ps before the repair), nucleotide -18.4 ps on 6 endpoints (-138.8 ps before it); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,955.43 um^2 of standard cells in the protein build, +146.5 ps of setup slack, of which the 32 elements take about 3,195 and the control about 2,760; split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -251,16 +251,20 @@ unrouted net or negative slack at either corner.
 |---|---|---|
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
-| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | not finished: setup -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold repaired to its 10 ps margin; detailed routing had 15,279 violations after its first pass and 15.7 GB in use 52 minutes into the run | `make pnr-protein-units` |
+| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass | `make pnr-protein-units` |
 | Protein traceback engine | not run, see below | `make pnr-protein-traceback` |
 | Nucleotide units, nucleotide traceback engine | not run | `make pnr-nucleotide-units`, `make pnr-nucleotide-traceback` |
 
 The array rows come from runs before the report counted routed nets itself,
 and their final report gave no setup slack at the fast corner or hold slack
-beyond the two given. The traceback engine was not routed whole because the
-units partition, at 44,131 cells, already holds 15.7 GB in detailed routing,
-and the traceback engine has 56,830 cells and about twice the core area
-(19,010 against 9,394 um^2 of cells and macros at the same 40% utilization).
+beyond the two given. The units partition needs about 16 GB or more in
+detailed routing, which fits the machine only when little else runs. If it
+cannot finish, it should be split into two unit groups, for example the DMA,
+boundary manager and database streamer (29,617 cells) and the rest (14,514
+cells), with their ports budgeted by `make port-budgets` like the others.
+The traceback engine was not routed whole for the same reason: it has 56,830
+cells and about twice the core area of the units partition (19,010 against
+9,394 um^2 of cells and macros at the same 40% utilization).
 It should be split into the sweep (`u_sweep`, 42,298 cells with the 32
 elements) and the rest (about 14,500 cells with the direction RAM), with the
 sweep's port budgets measured on the traceback engine's own netlist, because
@@ -346,11 +350,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
 - The whole design is routed only in partitions, and the full array only at
-  32 or 64 elements (see Place and route). The protein units partition has
-  not finished routing, and the traceback engine partitions and the
-  nucleotide units partition have not been run, so no routed figure covers
-  them yet. The traceback engine needs splitting first, because laid out
-  whole it would take more memory than the machine has beside other jobs.
+  32 or 64 elements (see Place and route). The protein units partition ran
+  out of memory in detailed routing beside other jobs, and the traceback
+  engine partitions and the nucleotide units partition have not been run, so
+  no routed figure covers them yet. The traceback engine needs splitting
+  first, because laid out whole it would take more memory than the machine
+  has beside other jobs.
 - Partition port budgets add 150 ps per side for the wire between
   partitions, which is an estimate, and the ports of the partitions are
   placed by the flow, not where the neighbouring partition sits. One
