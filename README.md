@@ -200,26 +200,25 @@ interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 
 ## Place and route
 
-The whole design is too large to route on our machine (8 cores and 23 GB,
-where about 60,000 ASAP7 cells take 18 GB in detailed routing), so we route
-it in partitions. Every partition is a flow variant of its own under
+The whole design is too large to route on our machine (8 cores and 23 GB
+shared with other jobs, where the 44,131-cell units partition takes 16 GB in
+detailed routing), so we route it in partitions. Every partition is a flow variant of its own under
 `build/orfs`, built from the same `syn/config.mk` and `syn/constraint.sdc`,
 and runs through floorplan, placement, clock tree synthesis, global and
 detailed routing and the final reports at the slow (WC) and fast (BC)
 corners.
 
-| Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout |
+| Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
 | Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 32,249, about 25,000 | `make pnr-<build>-small` | routed |
-| Units | `uv_swa_top` without `u_array` and `u_traceback`: the command processor, registers, DMA, database streamer, profile loader, boundary manager, hit filter, result writer and reset synchronizer | 44,131, 45,903 | `make pnr-<build>-units` | routed |
-| Traceback engine | `uv_traceback` at full size with its RAM macros | 56,830, 58,568 | `make pnr-<build>-traceback` | routed |
+| Units | `uv_swa_top` without `u_array` and `u_traceback`: the command processor, registers, DMA, database streamer, profile loader, boundary manager, hit filter, result writer and reset synchronizer | 44,131, 45,903 | `make pnr-<build>-units` | routed, no run finished yet |
+| Traceback engine | `uv_traceback` at full size with its RAM macros | 56,830, 58,568 | `make pnr-<build>-traceback` | routed, not run |
 | Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
 
 The full array is only placed, as part of the full build, because its
-116,309 cells (protein) and 198,343 cells (nucleotide) are two to three times
-what routing can hold here. The
-array is routed at 32 or 64 elements instead, which exercises the element,
-its clock gates and the array's ports. The units partition is cut out of the
+116,309 cells (protein) and 198,343 cells (nucleotide) are two to four times
+what routing can hold here. The array is routed at 32 or 64 elements
+instead, which exercises the element, its clock gates and the array's ports. The units partition is cut out of the
 top in the flow's synthesis hook (`syn/keep_units.tcl`): Yosys `expose
 -evert` removes the two instances and turns every connection to them into a
 port named `<instance>__<port>` (for example `u_traceback__rec_o`). Ports
@@ -265,7 +264,7 @@ cells), with their ports budgeted by `make port-budgets` like the others.
 The traceback engine was not routed whole for the same reason: it has 56,830
 cells and about twice the core area of the units partition (19,010 against
 9,394 um^2 of cells and macros at the same 40% utilization).
-It should be split into the sweep (`u_sweep`, 42,298 cells with the 32
+It should be split into the sweep (`u_sweep`, about 42,300 cells with the 32
 elements) and the rest (about 14,500 cells with the direction RAM), with the
 sweep's port budgets measured on the traceback engine's own netlist, because
 the full netlist flattens the engine.
