@@ -173,8 +173,8 @@ are for this design unless the line says otherwise.
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
 | Mutants | 48 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m49 on changed lines: 43 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
-| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: result writer 93.5% of lines and 96.0% of branch arms, traceback top module 95.6% and 97.2%), every bin that is not waived hit, 16 points not hit and 4 bins waived with their reasons; all 233 runs of the tests of `make test` passed, in one run of 59 minutes at `-j4` | 90% of lines and branches per unit | `make coverage` |
-| CI on 8 cores, clean clone, empty HOME | passed in 35 minutes 35 seconds (234 test runs passed, 28 proofs passed, 32 mutants killed and 2 proved equivalent) while a full-size placement shared the machine for its first half; `make test` with its builds took 33 minutes and the mutants 36, ending last. The CI run of the previous landing, on the same RTL, passed in 28 minutes 14 seconds | under 30 minutes | `.ci/run` |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 95.6% of lines and 97.2% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, 4 bins waived with their reasons; from the 245 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
+| CI on 8 cores, clean clone, empty HOME | passed in 56 minutes 38 seconds (245 test runs passed with coverage, coverage report passed, 28 proofs passed, 43 mutants killed, 4 proved equivalent and 1 waived) while a full-size placement shared the machine; `make test` with its builds took 52 minutes and the mutants 57, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -393,12 +393,17 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   and `uv_regs`, so a rework of those internals needs the harnesses refitted.
   The DMA proof covers outstanding limits and W and B completion, not read
   data.
-- Mutants m30 and m31 survive every test and are proved equivalent by sby
-  miters (test plan, Equivalence proofs).
-- `.ci/run` took 28 minutes 14 seconds in the CI run of the previous
-  landing, on the same RTL, but 35 minutes 35 seconds beside a full-size
-  placement, against the aim of 30 minutes. The mutants end last. Four rows (`m25`, `m29`, `m33` and `m34`) change a class header of
-  their model and so compile the whole model again.
+- Mutants m30, m31, m37 and m41 survive every test and are proved equivalent
+  by sby miters (test plan, Equivalence proofs). The miter of m41 compares the
+  seek's checkpoint output only after its first start, and that the engine
+  reads it only then is taken from the RTL, not proved. m49 is waived with its
+  reason (test plan, Mutants).
+- `.ci/run` took 56 minutes 38 seconds on a clean clone, with coverage builds,
+  48 mutant rows and a full-size placement sharing the machine for its whole
+  run, against the aim of 30 minutes. `make test` with its builds took 52
+  minutes and the mutants 57, ending last. Four rows (`m25`, `m29`, `m33` and
+  `m34`) change a class header of their model and so compile the whole model
+  again.
 - The review table marks three rows as checked in part, each with its reason,
   in the design review: DR-11 and DR-19, whose protein share after placement
   misses 65%, and DR-18, whose budget for the banded pass is reported and not
