@@ -151,8 +151,8 @@ are for this design unless the line says otherwise.
 | Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Protein element area after placement | 128.30 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
-| Nucleotide element area after placement | 55.40 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 60.22% (17,386 of 28,872 um^2); nucleotide 71.29% (29,309 of 41,110 um^2) on the RTL before the registered APB read, the walk and traceback element changes and the merged and reverse bursts | at least 65% | `make place-<build>` |
+| Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
+| Array share of standard-cell area after placement | protein 60.22% (17,386 of 28,872 um^2) and nucleotide 71.00% (29,303 of 41,271 um^2) | at least 65% | `make place-<build>` |
 | Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
@@ -161,7 +161,7 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing, and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
-| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -18.4 ps on 6 endpoints on the older RTL of the row above; hold +52.5 ps in both | at least 0 | `make place-<build>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -10.0 ps (total -59.7 ps, -287.1 ps before the repair), all in the DMA; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.0 ps and nucleotide +190.3 ps, no failing endpoint, measured before the latest walk, traceback element, DMA and result writer changes; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
@@ -328,11 +328,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   which a step loads from the direction RAM's read data through the element
   select and the step decode within one cycle. Registering the selected
   direction bits would cost a cycle per step, about 1,000 cycles of a
-  1000 x 1000 traceback, and was not done. The nucleotide build has not been
-  placed on the current RTL. `make place-nucleotide` stopped at the power grid
-  (PDN-0179, an M2 channel among the RAMs) with the 2 um macro halo, and the
-  4 um halo of the protein build is now set for it but not yet run. Its last
-  placement, on older RTL, missed setup by 18.4 ps. The full builds are not
+  1000 x 1000 traceback, and was not done. The nucleotide build misses setup
+  by 10.0 ps (`make place-nucleotide`, -18.4 ps on older RTL), on the DMA's
+  staging RAM write data and the read side's landing tags, which the reversed
+  landing of descending bursts now loads. Its traceback element registers no
+  longer fail. It needed the 4 um macro halo of the protein build, because at
+  2 um the power grid stopped at an M2 channel among the RAMs (PDN-0179). The
+  full builds are not
   routed, and Place and route says which partitions are.
 - The banded pass with its reruns takes 20,745 cycles for the long-gap
   1000 x 1000 pair and 22,114 for the widest band, and a strip switch costs
