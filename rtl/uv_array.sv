@@ -32,8 +32,23 @@ module uv_array
     // Traceback score look-ups in elements 0 to 31 (protein)
     input  logic                       tb_sel_i,
     input  logic [TbPes-1:0][ResW-1:0] tb_sel_code_i,
-    output logic [TbPes-1:0][SubW-1:0] tb_sub_o
+    output logic [TbPes-1:0][SubW-1:0] tb_sub_o,
+
+    // Packed passes: group bits and one exit tap per group
+    input  uv_group_cfg_t  [QueryGroups-1:0] group_cfg_i,
+    input  logic                             tap_on_i,
+    output logic           [QueryGroups-1:0] tap_valid_o,
+    input  logic           [QueryGroups-1:0] tap_ready_i,
+    output uv_tap_result_t [QueryGroups-1:0] tap_o,
+    output logic                             tap_room_o
 );
+
+  assign tap_valid_o = '0;
+  assign tap_o = '0;
+  assign tap_room_o = 1'b1;
+  logic unused_taps;
+  assign unused_taps = ^{group_cfg_i, tap_on_i, tap_ready_i};
+
 
   // Row clock
   logic row_clk;

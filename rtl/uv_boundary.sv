@@ -60,6 +60,14 @@ module uv_boundary
     input  logic       result_ready_i,
     output uv_result_t result_o,
 
+    // Exit taps of a packed pass
+    input  logic           [$clog2(PesNucleotide):0] packed_rows_i,
+    output logic                                     tap_on_o,
+    input  logic           [        QueryGroups-1:0] tap_valid_i,
+    output logic           [        QueryGroups-1:0] tap_ready_o,
+    input  uv_tap_result_t [        QueryGroups-1:0] tap_i,
+    input  logic                                     tap_room_i,
+
     // Performance events
     output logic                           perf_advance_o,
     output logic                           perf_stall_in_o,
@@ -71,6 +79,11 @@ module uv_boundary
     output uv_unit_err_t err_o,
     output logic         idle_o
 );
+
+  assign tap_on_o = 1'b0;
+  assign tap_ready_o = '0;
+  logic unused_taps;
+  assign unused_taps = ^{packed_rows_i, tap_valid_i, tap_i, tap_room_i};
 
   localparam int unsigned Pes = build_pes(Build);
   localparam int unsigned PesW = $clog2(Pes);

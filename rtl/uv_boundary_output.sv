@@ -177,6 +177,7 @@ module uv_boundary_output
 
   // Result of a finished sequence, last strip only
   assign push = is_last && result_on_i;
+  assign result.query = '0;
   assign result.db_index = info.db_index;
   assign result.strand = info.strand;
   assign result.score = final_score;

@@ -554,6 +554,8 @@ module uv_cmd
     job_cfg.strand_fwd   = scoring_q.strand_fwd;
     job_cfg.strand_rev   = scoring_q.strand_rev;
     job_cfg.alpha_size   = scoring_q.alpha_size;
+    job_cfg.query_packed = scoring_q.query_packed;
+    job_cfg.query_count  = '0;
     job_cfg.query_len    = scoring_q.query_len;
     job_cfg.num_strips   = num_strips_q;
     job_cfg.gap_open     = scoring_q.gap_open;

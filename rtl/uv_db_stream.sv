@@ -83,6 +83,7 @@ module uv_db_stream
   // bits above the 4 GB that the register holds
   logic                         unused_cfg;
   assign unused_cfg = ^{job_cfg_i.queue, job_cfg_i.desc_index, job_cfg_i.tag, job_cfg_i.tb_sel,
+                        job_cfg_i.query_packed, job_cfg_i.query_count,
                         job_cfg_i.query_len, job_cfg_i.gap_open, job_cfg_i.gap_ext,
                         job_cfg_i.threshold, job_cfg_i.match, job_cfg_i.mismatch,
                         job_cfg_i.n_score, job_cfg_i.query_addr, job_cfg_i.matrix_addr,

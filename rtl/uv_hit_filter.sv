@@ -10,22 +10,28 @@
 module uv_hit_filter
   import uv_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  uv_job_cfg_t job_cfg_i,
-    input  logic        job_start_i,
-    input  logic        job_stop_i,
-    input  logic        result_valid_i,
-    output logic        result_ready_o,
-    input  uv_result_t  result_i,
-    input  logic        list_start_i,
-    output logic        list_done_o,
-    output logic        rec_valid_o,
-    input  logic        rec_ready_i,
-    output uv_rec_t     rec_o,
-    output logic        perf_hit_o,
-    output logic        idle_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  uv_job_cfg_t                job_cfg_i,
+    input  logic                       job_start_i,
+    input  logic                       job_stop_i,
+    input  logic                       result_valid_i,
+    output logic                       result_ready_o,
+    input  uv_result_t                 result_i,
+    input  logic                       threshold_valid_i,
+    input  uv_query_idx_t              threshold_query_i,
+    input  logic          [ScoreW-1:0] threshold_value_i,
+    input  logic                       list_start_i,
+    output logic                       list_done_o,
+    output logic                       rec_valid_o,
+    input  logic                       rec_ready_i,
+    output uv_rec_t                    rec_o,
+    output logic                       perf_hit_o,
+    output logic                       idle_o
 );
+
+  logic unused_thresholds;
+  assign unused_thresholds = ^{threshold_valid_i, threshold_query_i, threshold_value_i};
 
   localparam int unsigned EntryW = $bits(uv_result_t);
   localparam int unsigned IdxW = $clog2(TopK);
@@ -407,6 +413,7 @@ module uv_hit_filter
   always_comb begin
     rec_fields           = '0;
     rec_fields.rec_type  = rec_list_q ? REC_LIST : REC_HIT;
+    rec_fields.query     = rec_src.query;
     rec_fields.strand    = rec_src.strand;
     rec_fields.saturated = (rec_src.score == ScoreMax);
     rec_fields.score     = rec_src.score;

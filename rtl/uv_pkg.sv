@@ -84,6 +84,32 @@ package uv_pkg;
 
   typedef logic [QueryIdxW-1:0] uv_query_idx_t;
 
+  // Group bits of a packed pass, loaded by the profile loader and all clear in
+  // an unpacked job. A group that starts a query gates the links into its
+  // first element (groups 1 to 7), and a group that ends one has its exit tap
+  // on and reports results for the query given here.
+  typedef struct packed {
+    logic          start;
+    logic          finish;
+    logic          last_active;
+    uv_query_idx_t query;
+  } uv_group_cfg_t;
+
+  // A tap result names its sequence by the position of its side store entry
+  // in the stream, which every tap and the store count alike from the pass
+  // start
+  localparam int unsigned SideStoreDepth = 32;
+  localparam int unsigned SeqPosW = $clog2(SideStoreDepth);
+
+  // Result of one query for one sequence from an exit tap
+  typedef struct packed {
+    uv_query_idx_t      query;
+    logic               stream;
+    logic [SeqPosW-1:0] seq_pos;
+    logic [ScoreW-1:0]  score;
+    logic [ColW-1:0]    end_col;
+  } uv_tap_result_t;
+
   function automatic int unsigned query_group_pes(uv_build_e build);
     return build_pes(build) / QueryGroups;
   endfunction
@@ -385,6 +411,7 @@ package uv_pkg;
   // Traced pair, from a hit or list record of the work list
   typedef struct packed {
     logic                selected;
+    uv_query_idx_t       query;
     uv_strand_e          strand;
     logic [SeqLenW-1:0]  seq_len;
     logic [DbIndexW-1:0] db_index;
@@ -485,31 +512,33 @@ package uv_pkg;
 
   // Job configuration, held stable by the command processor for the whole job
   typedef struct packed {
-    logic [QueueW-1:0]     queue;
-    logic [QueueIdxW-1:0]  desc_index;
-    logic [TagW-1:0]       tag;
-    uv_tb_sel_e            tb_sel;
-    logic                  strand_fwd;
-    logic                  strand_rev;
-    logic [AlphaSizeW-1:0] alpha_size;
-    logic [QueryLenW-1:0]  query_len;
-    logic [StripW-1:0]     num_strips;
-    logic [GapW-1:0]       gap_open;
-    logic [GapW-1:0]       gap_ext;
-    logic [ScoreW-1:0]     threshold;
-    logic [SubW-1:0]       match;
-    logic [SubW-1:0]       mismatch;
-    logic [SubW-1:0]       n_score;
-    logic [AddrW-1:0]      query_addr;
-    logic [AddrW-1:0]      seg_addr;
-    logic [SegCountW-1:0]  seg_count;
-    logic [AddrW-1:0]      matrix_addr;
-    logic [AddrW-1:0]      ring_base;
-    logic [RingSizeW-1:0]  ring_size;
-    logic [AddrW-1:0]      spill_base;
-    logic [AddrW-1:0]      spill_size;
-    logic [AddrW-1:0]      scratch_base;
-    logic [AddrW-1:0]      scratch_size;
+    logic [QueueW-1:0]       queue;
+    logic [QueueIdxW-1:0]    desc_index;
+    logic [TagW-1:0]         tag;
+    uv_tb_sel_e              tb_sel;
+    logic                    strand_fwd;
+    logic                    strand_rev;
+    logic [AlphaSizeW-1:0]   alpha_size;
+    logic                    query_packed;
+    logic [PackedCountW-1:0] query_count;
+    logic [QueryLenW-1:0]    query_len;
+    logic [StripW-1:0]       num_strips;
+    logic [GapW-1:0]         gap_open;
+    logic [GapW-1:0]         gap_ext;
+    logic [ScoreW-1:0]       threshold;
+    logic [SubW-1:0]         match;
+    logic [SubW-1:0]         mismatch;
+    logic [SubW-1:0]         n_score;
+    logic [AddrW-1:0]        query_addr;
+    logic [AddrW-1:0]        seg_addr;
+    logic [SegCountW-1:0]    seg_count;
+    logic [AddrW-1:0]        matrix_addr;
+    logic [AddrW-1:0]        ring_base;
+    logic [RingSizeW-1:0]    ring_size;
+    logic [AddrW-1:0]        spill_base;
+    logic [AddrW-1:0]        spill_size;
+    logic [AddrW-1:0]        scratch_base;
+    logic [AddrW-1:0]        scratch_size;
   } uv_job_cfg_t;
 
   // Per-queue ring configuration from the registers
@@ -607,8 +636,9 @@ package uv_pkg;
     logic [NucResW-1:0] code;
   } uv_nuc_row_t;
 
-  // Boundary to hit filter: final result of one sequence and strand
+  // Boundary to hit filter: final result of one query, sequence and strand
   typedef struct packed {
+    uv_query_idx_t       query;
     logic [DbIndexW-1:0] db_index;
     uv_strand_e          strand;
     logic [ScoreW-1:0]   score;

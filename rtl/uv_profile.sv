@@ -32,9 +32,23 @@ module uv_profile
     input  logic                        tb_row_active_i,
     output logic                        tb_row_ready_o,
     output logic                        tb_row_shifted_o,
-    output uv_unit_err_t                err_o,
-    output logic                        idle_o
+
+    // Packed passes
+    output uv_group_cfg_t [        QueryGroups-1:0] group_cfg_o,
+    output logic          [$clog2(PesNucleotide):0] packed_rows_o,
+    output logic                                    threshold_valid_o,
+    output uv_query_idx_t                           threshold_query_o,
+    output logic          [             ScoreW-1:0] threshold_value_o,
+
+    output uv_unit_err_t err_o,
+    output logic         idle_o
 );
+
+  assign group_cfg_o = '0;
+  assign packed_rows_o = '0;
+  assign threshold_valid_o = 1'b0;
+  assign threshold_query_o = '0;
+  assign threshold_value_o = '0;
 
   localparam bit IsNuc = (Build == BUILD_NUCLEOTIDE);
   localparam int unsigned Pes = build_pes(Build);

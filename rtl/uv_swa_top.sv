@@ -80,108 +80,120 @@ module uv_swa_top
   localparam int unsigned RowBits = row_bits(Build);
   localparam int unsigned ArrayGroups = array_groups(build_pes(Build));
 
-  logic                                         rst_n;
+  logic                                                rst_n;
 
   // Registers to command processor
-  uv_queue_cfg_t   [   NumQueues-1:0]           queue_cfg;
-  uv_queue_state_t [   NumQueues-1:0]           queue_state;
-  logic            [   NumQueues-1:0]           queue_busy;
-  logic            [   NumQueues-1:0]           queue_abort;
-  logic            [   NumQueues-1:0]           queue_resume;
-  logic            [   NumQueues-1:0]           queue_ring_reset;
-  logic                                         enable;
-  logic            [       AddrW-1:0]           spill_base;
-  logic            [       AddrW-1:0]           spill_size;
-  logic            [       AddrW-1:0]           scratch_base;
-  logic            [       AddrW-1:0]           scratch_size;
-  logic                                         job_end_valid;
-  uv_job_end_t                                  job_end;
-  logic                                         busy;
-  logic            [      QueueW-1:0]           active_queue;
-  uv_perf_t                                     perf;
+  uv_queue_cfg_t   [          NumQueues-1:0]           queue_cfg;
+  uv_queue_state_t [          NumQueues-1:0]           queue_state;
+  logic            [          NumQueues-1:0]           queue_busy;
+  logic            [          NumQueues-1:0]           queue_abort;
+  logic            [          NumQueues-1:0]           queue_resume;
+  logic            [          NumQueues-1:0]           queue_ring_reset;
+  logic                                                enable;
+  logic            [              AddrW-1:0]           spill_base;
+  logic            [              AddrW-1:0]           spill_size;
+  logic            [              AddrW-1:0]           scratch_base;
+  logic            [              AddrW-1:0]           scratch_size;
+  logic                                                job_end_valid;
+  uv_job_end_t                                         job_end;
+  logic                                                busy;
+  logic            [             QueueW-1:0]           active_queue;
+  uv_perf_t                                            perf;
 
   // Job control
-  uv_job_cfg_t                                  job_cfg;
-  logic                                         job_start;
-  logic                                         job_stop;
-  logic                                         prof_start;
-  logic            [      StripW-1:0]           prof_strip;
-  logic                                         prof_done;
-  logic                                         pass_start;
-  logic            [      StripW-1:0]           pass_strip;
-  logic                                         pass_done;
-  logic                                         list_start;
-  logic                                         list_done;
-  logic                                         tb_start;
-  logic                                         tb_done;
-  logic                                         cmpl_valid;
-  logic                                         cmpl_ready;
-  uv_cmpl_req_t                                 cmpl;
-  logic                                         cmpl_done;
-  logic                                         cmpl_err;
-  uv_unit_err_t    [    NumUnits-1:0]           unit_err;
-  logic            [    NumUnits-1:0]           unit_idle;
+  uv_job_cfg_t                                         job_cfg;
+  logic                                                job_start;
+  logic                                                job_stop;
+  logic                                                prof_start;
+  logic            [             StripW-1:0]           prof_strip;
+  logic                                                prof_done;
+  logic                                                pass_start;
+  logic            [             StripW-1:0]           pass_strip;
+  logic                                                pass_done;
+  logic                                                list_start;
+  logic                                                list_done;
+  logic                                                tb_start;
+  logic                                                tb_done;
+  logic                                                cmpl_valid;
+  logic                                                cmpl_ready;
+  uv_cmpl_req_t                                        cmpl;
+  logic                                                cmpl_done;
+  logic                                                cmpl_err;
+  uv_unit_err_t    [           NumUnits-1:0]           unit_err;
+  logic            [           NumUnits-1:0]           unit_idle;
 
   // DMA read clients
-  logic            [NumRdClients-1:0]           rd_req_valid;
-  logic            [NumRdClients-1:0]           rd_req_ready;
-  uv_dma_req_t     [NumRdClients-1:0]           rd_req;
-  logic            [NumRdClients-1:0]           rd_req_down;
-  logic            [NumRdClients-1:0]           rd_data_valid;
-  logic            [NumRdClients-1:0]           rd_data_ready;
-  uv_dma_rdata_t   [NumRdClients-1:0]           rd_data;
+  logic            [       NumRdClients-1:0]           rd_req_valid;
+  logic            [       NumRdClients-1:0]           rd_req_ready;
+  uv_dma_req_t     [       NumRdClients-1:0]           rd_req;
+  logic            [       NumRdClients-1:0]           rd_req_down;
+  logic            [       NumRdClients-1:0]           rd_data_valid;
+  logic            [       NumRdClients-1:0]           rd_data_ready;
+  uv_dma_rdata_t   [       NumRdClients-1:0]           rd_data;
 
   // DMA write clients
-  logic            [NumWrClients-1:0]           wr_req_valid;
-  logic            [NumWrClients-1:0]           wr_req_ready;
-  uv_dma_req_t     [NumWrClients-1:0]           wr_req;
-  logic            [NumWrClients-1:0]           wr_data_valid;
-  logic            [NumWrClients-1:0]           wr_data_ready;
-  uv_dma_wdata_t   [NumWrClients-1:0]           wr_data;
-  logic            [NumWrClients-1:0]           wr_resp_valid;
-  logic            [NumWrClients-1:0]           wr_resp_ready;
-  uv_dma_wresp_t   [NumWrClients-1:0]           wr_resp;
+  logic            [       NumWrClients-1:0]           wr_req_valid;
+  logic            [       NumWrClients-1:0]           wr_req_ready;
+  uv_dma_req_t     [       NumWrClients-1:0]           wr_req;
+  logic            [       NumWrClients-1:0]           wr_data_valid;
+  logic            [       NumWrClients-1:0]           wr_data_ready;
+  uv_dma_wdata_t   [       NumWrClients-1:0]           wr_data;
+  logic            [       NumWrClients-1:0]           wr_resp_valid;
+  logic            [       NumWrClients-1:0]           wr_resp_ready;
+  uv_dma_wresp_t   [       NumWrClients-1:0]           wr_resp;
 
   // Streamer to boundary, index 0 is stream A
-  logic            [             1:0]           seq_valid;
-  logic            [             1:0]           seq_ready;
-  uv_seq_info_t    [             1:0]           seq;
-  logic            [             1:0]           res_valid;
-  logic            [             1:0]           res_ready;
-  uv_res_t         [             1:0]           res;
-  logic            [             1:0]           stream_end;
+  logic            [                    1:0]           seq_valid;
+  logic            [                    1:0]           seq_ready;
+  uv_seq_info_t    [                    1:0]           seq;
+  logic            [                    1:0]           res_valid;
+  logic            [                    1:0]           res_ready;
+  uv_res_t         [                    1:0]           res;
+  logic            [                    1:0]           stream_end;
 
   // Array edge
-  logic            [ ArrayGroups-1:0]           advance;
-  uv_slot_in_t                                  slot_in;
-  uv_slot_out_t                                 slot_out;
-  logic                                         row_shift;
-  logic            [     RowBits-1:0]           row;
+  logic            [        ArrayGroups-1:0]           advance;
+  uv_slot_in_t                                         slot_in;
+  uv_slot_out_t                                        slot_out;
+  logic                                                row_shift;
+  logic            [            RowBits-1:0]           row;
+
+  // Packed passes: group bits, exit taps and per-query thresholds
+  uv_group_cfg_t   [        QueryGroups-1:0]           group_cfg;
+  logic            [$clog2(PesNucleotide):0]           packed_rows;
+  logic                                                tap_on;
+  logic            [        QueryGroups-1:0]           tap_valid;
+  logic            [        QueryGroups-1:0]           tap_ready;
+  uv_tap_result_t  [        QueryGroups-1:0]           tap;
+  logic                                                tap_room;
+  logic                                                threshold_valid;
+  uv_query_idx_t                                       threshold_query;
+  logic            [             ScoreW-1:0]           threshold_value;
 
   // Boundary to hit filter to result writer
-  logic                                         result_valid;
-  logic                                         result_ready;
-  uv_result_t                                   result;
-  logic                                         rec_valid;
-  logic                                         rec_ready;
-  uv_rec_t                                      rec;
+  logic                                                result_valid;
+  logic                                                result_ready;
+  uv_result_t                                          result;
+  logic                                                rec_valid;
+  logic                                                rec_ready;
+  uv_rec_t                                             rec;
 
   // Traceback engine
-  logic                                         tb_rec_valid;
-  logic                                         tb_rec_ready;
-  logic                                         tb_rec_reserve;
-  logic                                         tb_rec_fill;
-  uv_rec_t                                      tb_rec;
-  logic            [   RingSizeW-1:0]           rec_count;
-  logic                                         rec_idle;
-  logic                                         tb_row_valid;
-  logic            [        ResW-1:0]           tb_row_code;
-  logic                                         tb_row_active;
-  logic                                         tb_row_ready;
-  logic                                         tb_row_shifted;
-  logic                                         tb_sel;
-  logic            [       TbPes-1:0][ResW-1:0] tb_sel_code;
-  logic            [       TbPes-1:0][SubW-1:0] tb_sub;
+  logic                                                tb_rec_valid;
+  logic                                                tb_rec_ready;
+  logic                                                tb_rec_reserve;
+  logic                                                tb_rec_fill;
+  uv_rec_t                                             tb_rec;
+  logic            [          RingSizeW-1:0]           rec_count;
+  logic                                                rec_idle;
+  logic                                                tb_row_valid;
+  logic            [               ResW-1:0]           tb_row_code;
+  logic                                                tb_row_active;
+  logic                                                tb_row_ready;
+  logic                                                tb_row_shifted;
+  logic                                                tb_sel;
+  logic            [              TbPes-1:0][ResW-1:0] tb_sel_code;
+  logic            [              TbPes-1:0][SubW-1:0] tb_sub;
 
   uv_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -340,28 +352,33 @@ module uv_swa_top
   uv_profile #(
       .Build(Build)
   ) u_profile (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .job_cfg_i       (job_cfg),
-      .job_stop_i      (job_stop),
-      .start_i         (prof_start),
-      .strip_i         (prof_strip),
-      .done_o          (prof_done),
-      .rd_req_valid_o  (rd_req_valid[RdProfile]),
-      .rd_req_ready_i  (rd_req_ready[RdProfile]),
-      .rd_req_o        (rd_req[RdProfile]),
-      .rd_data_valid_i (rd_data_valid[RdProfile]),
-      .rd_data_ready_o (rd_data_ready[RdProfile]),
-      .rd_data_i       (rd_data[RdProfile]),
-      .row_shift_o     (row_shift),
-      .row_o           (row),
-      .tb_row_valid_i  (tb_row_valid),
-      .tb_row_code_i   (tb_row_code),
-      .tb_row_active_i (tb_row_active),
-      .tb_row_ready_o  (tb_row_ready),
-      .tb_row_shifted_o(tb_row_shifted),
-      .err_o           (unit_err[UnitProfile]),
-      .idle_o          (unit_idle[UnitProfile])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .job_cfg_i        (job_cfg),
+      .job_stop_i       (job_stop),
+      .start_i          (prof_start),
+      .strip_i          (prof_strip),
+      .done_o           (prof_done),
+      .rd_req_valid_o   (rd_req_valid[RdProfile]),
+      .rd_req_ready_i   (rd_req_ready[RdProfile]),
+      .rd_req_o         (rd_req[RdProfile]),
+      .rd_data_valid_i  (rd_data_valid[RdProfile]),
+      .rd_data_ready_o  (rd_data_ready[RdProfile]),
+      .rd_data_i        (rd_data[RdProfile]),
+      .row_shift_o      (row_shift),
+      .row_o            (row),
+      .tb_row_valid_i   (tb_row_valid),
+      .tb_row_code_i    (tb_row_code),
+      .tb_row_active_i  (tb_row_active),
+      .tb_row_ready_o   (tb_row_ready),
+      .tb_row_shifted_o (tb_row_shifted),
+      .group_cfg_o      (group_cfg),
+      .packed_rows_o    (packed_rows),
+      .threshold_valid_o(threshold_valid),
+      .threshold_query_o(threshold_query),
+      .threshold_value_o(threshold_value),
+      .err_o            (unit_err[UnitProfile]),
+      .idle_o           (unit_idle[UnitProfile])
   );
 
   uv_db_stream #(
@@ -414,7 +431,13 @@ module uv_swa_top
       .n_score_i    (job_cfg.n_score),
       .tb_sel_i     (tb_sel),
       .tb_sel_code_i(tb_sel_code),
-      .tb_sub_o     (tb_sub)
+      .tb_sub_o     (tb_sub),
+      .group_cfg_i  (group_cfg),
+      .tap_on_i     (tap_on),
+      .tap_valid_o  (tap_valid),
+      .tap_ready_i  (tap_ready),
+      .tap_o        (tap),
+      .tap_room_o   (tap_room)
   );
 
   uv_boundary #(
@@ -455,6 +478,12 @@ module uv_swa_top
       .result_valid_o     (result_valid),
       .result_ready_i     (result_ready),
       .result_o           (result),
+      .packed_rows_i      (packed_rows),
+      .tap_on_o           (tap_on),
+      .tap_valid_i        (tap_valid),
+      .tap_ready_o        (tap_ready),
+      .tap_i              (tap),
+      .tap_room_i         (tap_room),
       .perf_advance_o     (perf.advance),
       .perf_stall_in_o    (perf.stall_in),
       .perf_stall_out_o   (perf.stall_out),
@@ -466,21 +495,24 @@ module uv_swa_top
   );
 
   uv_hit_filter u_hit_filter (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .job_cfg_i     (job_cfg),
-      .job_start_i   (job_start),
-      .job_stop_i    (job_stop),
-      .result_valid_i(result_valid),
-      .result_ready_o(result_ready),
-      .result_i      (result),
-      .list_start_i  (list_start),
-      .list_done_o   (list_done),
-      .rec_valid_o   (rec_valid),
-      .rec_ready_i   (rec_ready),
-      .rec_o         (rec),
-      .perf_hit_o    (perf.hit),
-      .idle_o        (unit_idle[UnitHitFilter])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .job_cfg_i        (job_cfg),
+      .job_start_i      (job_start),
+      .job_stop_i       (job_stop),
+      .result_valid_i   (result_valid),
+      .result_ready_o   (result_ready),
+      .result_i         (result),
+      .threshold_valid_i(threshold_valid),
+      .threshold_query_i(threshold_query),
+      .threshold_value_i(threshold_value),
+      .list_start_i     (list_start),
+      .list_done_o      (list_done),
+      .rec_valid_o      (rec_valid),
+      .rec_ready_i      (rec_ready),
+      .rec_o            (rec),
+      .perf_hit_o       (perf.hit),
+      .idle_o           (unit_idle[UnitHitFilter])
   );
 
   // The hit filter and the DMA never stop a job themselves

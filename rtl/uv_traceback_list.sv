@@ -150,6 +150,7 @@ module uv_traceback_list
 
   assign pair_o = '{
           selected: selected_q,
+          query: '0,
           strand: strand_q,
           seq_len: seq_len_q,
           db_index: db_index_q,
