@@ -37,6 +37,7 @@ module uv_array
     // Packed passes: group bits and one exit tap per group
     input  uv_group_cfg_t  [QueryGroups-1:0] group_cfg_i,
     input  logic                             tap_on_i,
+    input  logic                             tap_stream_i,
     output logic           [QueryGroups-1:0] tap_valid_o,
     input  logic           [QueryGroups-1:0] tap_ready_i,
     output uv_tap_result_t [QueryGroups-1:0] tap_o,
@@ -47,7 +48,7 @@ module uv_array
   assign tap_o = '0;
   assign tap_room_o = 1'b1;
   logic unused_taps;
-  assign unused_taps = ^{group_cfg_i, tap_on_i, tap_ready_i};
+  assign unused_taps = ^{group_cfg_i, tap_on_i, tap_stream_i, tap_ready_i};
 
 
   // Row clock

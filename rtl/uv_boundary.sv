@@ -63,6 +63,7 @@ module uv_boundary
     // Exit taps of a packed pass
     input  logic           [$clog2(PesNucleotide):0] packed_rows_i,
     output logic                                     tap_on_o,
+    output logic                                     tap_stream_o,
     input  logic           [        QueryGroups-1:0] tap_valid_i,
     output logic           [        QueryGroups-1:0] tap_ready_o,
     input  uv_tap_result_t [        QueryGroups-1:0] tap_i,
@@ -81,6 +82,7 @@ module uv_boundary
 );
 
   assign tap_on_o = 1'b0;
+  assign tap_stream_o = 1'b0;
   assign tap_ready_o = '0;
   logic unused_taps;
   assign unused_taps = ^{packed_rows_i, tap_valid_i, tap_i, tap_room_i};

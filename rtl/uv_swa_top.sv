@@ -162,6 +162,7 @@ module uv_swa_top
   uv_group_cfg_t   [        QueryGroups-1:0]           group_cfg;
   logic            [$clog2(PesNucleotide):0]           packed_rows;
   logic                                                tap_on;
+  logic                                                tap_stream;
   logic            [        QueryGroups-1:0]           tap_valid;
   logic            [        QueryGroups-1:0]           tap_ready;
   uv_tap_result_t  [        QueryGroups-1:0]           tap;
@@ -434,6 +435,7 @@ module uv_swa_top
       .tb_sub_o     (tb_sub),
       .group_cfg_i  (group_cfg),
       .tap_on_i     (tap_on),
+      .tap_stream_i (tap_stream),
       .tap_valid_o  (tap_valid),
       .tap_ready_i  (tap_ready),
       .tap_o        (tap),
@@ -480,6 +482,7 @@ module uv_swa_top
       .result_o           (result),
       .packed_rows_i      (packed_rows),
       .tap_on_o           (tap_on),
+      .tap_stream_o       (tap_stream),
       .tap_valid_i        (tap_valid),
       .tap_ready_o        (tap_ready),
       .tap_i              (tap),
