@@ -39,9 +39,9 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 
 # Tests that fail on their merits and are left out of make test. Packed jobs
 # fail until the block runs them.
-TOP_PACKED_TESTS := packed_full packed_lengths packed_single packed_last_row packed_short_run packed_ties \
-  packed_traceback_hits packed_traceback_list packed_mixed packed_errors packed_abort packed_bus_error \
-  packed_reset packed_throughput
+TOP_PACKED_TESTS := packed_full packed_lengths packed_single packed_group_end packed_short_run packed_ties \
+  packed_traceback_hits packed_traceback_list packed_traceback_errors packed_mixed packed_errors \
+  packed_abort packed_bus_error packed_reset packed_throughput
 TOP_KNOWN_FAIL_protein := $(TOP_PACKED_TESTS)
 TOP_KNOWN_FAIL_nucleotide := $(TOP_PACKED_TESTS) packed_strands
 
@@ -152,6 +152,21 @@ top_nucleotide_throughput_both_full_$(1): $$(BUILD_DIR)/top_nucleotide/Vuv_tb_to
 endef
 
 $(foreach l,$(TOP_THROUGHPUT_LENGTHS),$(eval $(call top_throughput_both_rule,$(l))))
+
+# Packed jobs of eight queries of G residues on 2,000 sequences per length,
+# each run with a typical threshold and with threshold 1 in one simulation
+define top_packed_throughput_rule
+top_$(1)_packed_throughput$(3)_full_$(2): TEST_TIMEOUT := $$(TOP_LONG_TIMEOUT)
+top_$(1)_packed_throughput$(3)_full_$(2): $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
+	@$$(call run_sim,$(1)_packed_throughput$(3)_full_$(2)_first,$$<,$$(TOP_SEED),+test=$(1)_packed_throughput +seed_name=first +throughput_length=$(2) +throughput_count=2000 $(4))
+	@grep '^throughput ' $$(RESULTS)/$$@/$(1)_packed_throughput$(3)_full_$(2)_first.log
+.PHONY: top_$(1)_packed_throughput$(3)_full_$(2)
+endef
+
+$(foreach b,protein nucleotide,$(foreach l,$(TOP_THROUGHPUT_LENGTHS),\
+  $(eval $(call top_packed_throughput_rule,$(b),$(l),,))))
+$(foreach l,$(TOP_THROUGHPUT_LENGTHS),\
+  $(eval $(call top_packed_throughput_rule,nucleotide,$(l),_both,+throughput_both)))
 
 # The protein search use case of the requirements, outside CI: a 300-residue
 # query against 3,000 sequences, and the same job with its top-64 list traced

@@ -2,17 +2,20 @@
 
 localparam int PackedGroupSize = Pes / PackedGroups;
 
+typedef string packed_records_t[$];
+
 function automatic bit packed_test(string name);
   string tests[] = '{
       "packed_full",
       "packed_lengths",
       "packed_single",
-      "packed_last_row",
+      "packed_group_end",
       "packed_short_run",
       "packed_ties",
       "packed_strands",
       "packed_traceback_hits",
       "packed_traceback_list",
+      "packed_traceback_errors",
       "packed_mixed",
       "packed_errors",
       "packed_abort",
@@ -29,6 +32,7 @@ typedef struct {
   int hits[PackedQueriesMax];
   int last_row_hits[PackedQueriesMax];
   int saturated_last_row;
+  int saturated_last_row_of[PackedQueriesMax];
   int saturated;
   int tied;
   int reverse_hits[PackedQueriesMax];
@@ -44,6 +48,7 @@ function automatic packed_cover_t packed_cover(uv_job job);
   for (int q = 0; q < PackedQueriesMax; q++) begin
     c.hits[q] = 0;
     c.last_row_hits[q] = 0;
+    c.saturated_last_row_of[q] = 0;
     c.reverse_hits[q] = 0;
   end
   for (int k = 0; k < uv_model_num_results(job.model); k++) begin
@@ -54,7 +59,10 @@ function automatic packed_cover_t packed_cover(uv_job job);
     uv_model_exact_end(job.model, k, score, limit, end_row, end_col);
     if (end_row == job.queries[q].residues.size()) begin
       c.last_row_hits[q]++;
-      if (job.result_field(k, "sat")) c.saturated_last_row++;
+      if (job.result_field(k, "sat")) begin
+        c.saturated_last_row++;
+        c.saturated_last_row_of[q]++;
+      end
     end
     if (job.result_field(k, "sat")) c.saturated++;
     if (job.result_field(k, "ties") > 1) c.tied++;
@@ -179,9 +187,161 @@ task automatic run_packed_error(uv_job job, int q, int code, int client = -1);
   run_job(job, q, code, 1'b0, client);
 endtask
 
-// Eight queries of exactly G residues
+// Query q as an unpacked job: QUERY = ADDR, QLEN = LEN, the entry's threshold
+// and every other field unchanged, against the same sequences in the same order
+function automatic uv_job alone_job(uv_job job, int q);
+  uv_job alone = new_job($sformatf("%s, query %0d alone", job.name, q));
+  alone.matrix = job.matrix;
+  alone.alpha = job.alpha;
+  alone.match = job.match;
+  alone.mismatch = job.mismatch;
+  alone.nscore = job.nscore;
+  alone.gap_open = job.gap_open;
+  alone.gap_ext = job.gap_ext;
+  alone.fwd = job.fwd;
+  alone.rev = job.rev;
+  alone.tag = job.tag;
+  alone.query = job.queries[q].residues;
+  alone.qlen = job.queries[q].residues.size();
+  alone.threshold = job.queries[q].threshold;
+  foreach (job.seqs[k]) begin
+    uv_sequence seq = alone.add_sequence(job.seqs[k].residues);
+    seq.junk_padding = job.seqs[k].junk_padding;
+  end
+  return alone;
+endfunction
+
+// The packed model's results and list of query q against the model of the
+// query run alone
+function automatic void check_alone_model(uv_job job, uv_job alone, int q);
+  string fields[] = '{"score", "sat", "end", "hit", "ties"};
+  int packed_results = 0;
+  int differ = 0;
+  int list_len = uv_model_num_list(alone.model);
+  for (int k = 0; k < uv_model_num_results(job.model); k++) packed_results += job.query_of(k) == q;
+  check(packed_results == uv_model_num_results(alone.model), $sformatf(
+        "%s: model has %0d results of query %0d packed and %0d alone",
+        job.name,
+        packed_results,
+        q,
+        uv_model_num_results(
+            alone.model
+        )
+        ));
+  for (int k = 0; k < uv_model_num_results(alone.model); k++) begin
+    int p = job.find_result(
+        int'(alone.result_field(k, "index")), int'(alone.result_field(k, "strand")), q
+    );
+    if (p < 0) differ++;
+    else begin
+      foreach (fields[f])
+      if (job.result_field(p, fields[f]) != alone.result_field(k, fields[f])) differ++;
+    end
+  end
+  check(uv_model_query_num_list(job.model, q) == list_len, $sformatf(
+        "%s: model list of query %0d has %0d entries packed and %0d alone",
+        job.name,
+        q,
+        uv_model_query_num_list(
+            job.model, q
+        ),
+        list_len
+        ));
+  for (int rank = 0; rank < list_len && rank < uv_model_query_num_list(job.model, q); rank++) begin
+    int p = uv_model_query_list_result(job.model, q, rank);
+    int k = uv_model_list_result(alone.model, rank);
+    bit same_index = job.result_field(p, "index") == alone.result_field(k, "index");
+    bit same_strand = job.result_field(p, "strand") == alone.result_field(k, "strand");
+    if (!same_index || !same_strand) differ++;
+  end
+  check(differ == 0, $sformatf(
+        "%s: %0d model results or list entries of query %0d differ from the run alone",
+        job.name,
+        differ,
+        q
+        ));
+endfunction
+
+// Hit and list records of query q in a completed job's ring, each as its key
+// and its bits with QUERY and the sequence address cleared, sorted. Each job's
+// own ring check has already compared ADDR with its own layout.
+function automatic packed_records_t ring_records_of(uv_job job, int q);
+  packed_records_t records;
+  int count = int'(get_bits_mem(job.ring_addr + 8, 32));
+  if (get_bits_mem(job.ring_addr + 1, 8) != CodeOk) count = 0;
+  if (count > job.ring_size - 1) count = job.ring_size - 1;
+  for (int slot = 1; slot <= count; slot++) begin
+    longint unsigned base = job.ring_addr + SlotBytes * slot;
+    bit [255:0] value;
+    for (int b = 0; b < SlotBytes; b++) value[8*b+:8] = mem_read_byte(base + b);
+    if (value[7:0] != 8'h01 && value[7:0] != 8'h02) continue;
+    if (value[RecordQueryLo+:RecordQueryWidth] != RecordQueryWidth'(q)) continue;
+    value[RecordQueryLo+:RecordQueryWidth] = '0;
+    value[175:128] = '0;
+    records.push_back($sformatf("%h", value));
+  end
+  records.sort();
+  return records;
+endfunction
+
+function automatic longint unsigned get_bits_mem(longint unsigned addr, int width);
+  longint unsigned value = 0;
+  for (int b = 0; b < width / 8; b++) value |= longint'(mem_read_byte(addr + b)) << (8 * b);
+  return value;
+endfunction
+
+// Query q of a completed packed job run again alone on the block. Its records
+// must equal the packed job's records of query q, QUERY aside.
+task automatic run_alone(uv_job job, int q, int queue);
+  uv_job alone = alone_job(job, q);
+  packed_records_t packed_records;
+  packed_records_t alone_records;
+  int differ = 0;
+  prepare(alone, 1);
+  check_alone_model(job, alone, q);
+  run_job(alone, queue);
+  packed_records = ring_records_of(job, q);
+  alone_records  = ring_records_of(alone, 0);
+  foreach (alone_records[k])
+    if (k >= packed_records.size() || packed_records[k] != alone_records[k]) differ++;
+  check(packed_records.size() == alone_records.size() && differ == 0, $sformatf(
+        "%s: %0d records of query %0d packed, %0d alone, %0d differ",
+        job.name,
+        packed_records.size(),
+        q,
+        alone_records.size(),
+        differ
+        ));
+endtask
+
+// Moves a placed job's query table so that its first entries_before entries
+// end at a 4 KB page, and builds the image again
+function automatic void table_across_page(uv_job job, int entries_before);
+  longint unsigned page = alloc.take(2 * 4096, 4096) + 4096;
+  job.table_addr = page - TableEntryBytes * entries_before;
+  job.query_addr = job.table_addr + job.table_offset;
+  job.build_image();
+endfunction
+
+// Pages of the query table that profile reads touched since a cycle
+function automatic int table_pages_read(uv_job job, int unsigned since);
+  bit pages[longint unsigned];
+  longint unsigned table_end = job.table_addr + TableEntryBytes * job.queries.size();
+  foreach (ar_log[k]) begin
+    if (ar_log[k].cycle < since || ar_log[k].id != RdProfile) continue;
+    for (int beat = 0; beat < ar_log[k].beats; beat++) begin
+      longint unsigned addr = ar_log[k].addr + 16 * beat;
+      if (addr >= job.table_addr && addr < table_end) pages[addr>>12] = 1'b1;
+    end
+  end
+  return pages.num();
+endfunction
+
+// Eight queries of exactly G residues, the second job with its table across a
+// 4 KB page
 task automatic test_packed_full();
   int lengths[PackedGroups];
+  int unsigned since;
   test_start();
   set_spill(0);
   foreach (lengths[k]) lengths[k] = PackedGroupSize;
@@ -191,10 +351,22 @@ task automatic test_packed_full();
     job.junk_reserved = round == 0;
     add_packed_database(job, Nucleotide ? 40 : 150, Nucleotide ? 600 : 400);
     prepare_packed(job, rand_range(1, 4));
+    if (round == 1) table_across_page(job, rand_range(1, PackedGroups - 1));
     c = packed_cover(job);
     foreach (lengths[q]) check(c.hits[q] > 0, $sformatf("%s: query %0d has no hit", job.name, q));
+    since = cycle;
     run_packed_job(job, round);
+    if (round == 0) foreach (job.queries[q]) run_alone(job, q, 3);
+    else
+      check(table_pages_read(job, since) == 2, $sformatf(
+            "%s: profile reads cover %0d pages of a table across a page",
+            job.name,
+            table_pages_read(
+                job, since
+            )
+            ));
   end
+  check_done_exact("eight queries of G");
 endtask
 
 // Lengths 1, G - 1, G, G + 1 and 2G with one more query to fill the eighth
@@ -222,14 +394,15 @@ task automatic test_packed_lengths();
     foreach (job.queries[q])
     check(c.hits[q] > 0, $sformatf("%s: query %0d has no hit", job.name, q));
     run_packed_job(job, round);
+    if (round == 1) foreach (job.queries[q]) run_alone(job, q, 3);
   end
+  check_done_exact("mixed lengths");
 endtask
 
 // One query of P residues fills all eight groups. The same query then runs
 // unpacked against the same database.
 task automatic test_packed_single();
   uv_job job;
-  uv_job alone;
   test_start();
   set_spill(0);
   job = packed_job("one query of P", '{Pes});
@@ -238,30 +411,8 @@ task automatic test_packed_single();
   prepare_packed(job, 2);
   run_packed_job(job, 0);
 
-  alone = new_job("the same query unpacked");
-  alone.matrix = job.matrix;
-  alone.match = job.match;
-  alone.mismatch = job.mismatch;
-  alone.nscore = job.nscore;
-  alone.alpha = job.alpha;
-  alone.gap_open = job.gap_open;
-  alone.gap_ext = job.gap_ext;
-  alone.query = job.queries[0].residues;
-  alone.qlen = Pes;
-  alone.threshold = job.queries[0].threshold;
-  foreach (job.seqs[k]) void'(alone.add_sequence(job.seqs[k].residues));
-  prepare(alone, 1);
-  check(uv_model_num_hits(alone.model) == uv_model_num_hits(job.model), $sformatf(
-        "%s: model gives %0d hits packed and %0d alone",
-        job.name,
-        uv_model_num_hits(
-            job.model
-        ),
-        uv_model_num_hits(
-            alone.model
-        )
-        ));
-  run_job(alone, 1);
+  run_alone(job, 0, 1);
+  check_done_exact("one query of P");
 endtask
 
 // Same diagonal score d for every residue, so a copy of a query scores d per
@@ -300,24 +451,81 @@ function automatic void add_last_row_copies(uv_job job);
   end
 endfunction
 
-// Best cell in a query's last row, below 1023 and saturated there. With
-// diagonal d a query of L residues first reaches 1023 in its last row when
-// d x (L - 1) < 1023 <= d x L.
-task automatic test_packed_last_row();
+// Query of 3G protein residues whose rows score 22 or 21 on the diagonal
+// (codes 0 to 9 and 10 to 19), 1,022 over its first 3G - 1 rows and 22 in its
+// last one. Protein queries of G and 2G residues cannot reach 1023 with
+// diagonal scores of at most 31, so this is the shortest one that saturates
+// exactly in the last row of a group.
+function automatic void saturate_in_last_row(uv_job job, uv_query entry);
+  int last = entry.residues.size() - 1;
+  int wide = 0;
+  for (int r = 0; r < last; r++) begin
+    wide += r < 35;
+    entry.residues[r] = r < 35 ? 8'(rand_range(0, 9)) : 8'(rand_range(10, 19));
+  end
+  for (int r = last - 1; r > 0; r--) begin
+    int other = rand_range(0, r);
+    byte unsigned swap = entry.residues[r];
+    entry.residues[r] = entry.residues[other];
+    entry.residues[other] = swap;
+  end
+  entry.residues[last] = 8'(rand_range(0, 9));
+  check(wide == 35 && last == 3 * PackedGroupSize - 1, $sformatf(
+        "%s: query of %0d built with %0d rows of 22", job.name, last + 1, wide));
+endfunction
+
+// Best cell in a query's last row at a group's end, below 1023 and saturated
+// there, beside queries that end inside a group. With diagonal d a query of L
+// residues first reaches 1023 in its last row when d x (L - 1) < 1023 <= d x L,
+// which is d = 16 for G and d = 8 for 2G in the nucleotide build. Every query
+// whose length is a multiple of G then runs alone as an unpacked job, and its
+// records must equal those of the packed job.
+task automatic test_packed_group_end();
+  int rounds = Nucleotide ? 3 : 2;
   test_start();
   set_spill(0);
-  for (int saturate = 0; saturate < 2; saturate++) begin
-    int diagonal = saturate ? (Nucleotide ? 20 : 22) : (Nucleotide ? 3 : 8);
-    int lengths[$] = '{PackedGroupSize - 1, PackedGroupSize, PackedGroupSize + 1};
-    int used = 4;
-    uv_job job = new_job(saturate ? "saturated in the last row" : "best in the last row");
+  for (int round = 0; round < rounds; round++) begin
+    int diagonal;
+    int saturate_len = 0;
+    int lengths[$];
+    int used = 0;
+    uv_job job;
     packed_cover_t c;
+
+    case (round)
+      0: begin
+        diagonal = Nucleotide ? 3 : 8;
+        lengths = '{
+            PackedGroupSize,
+            2 * PackedGroupSize,
+            PackedGroupSize - 1,
+            PackedGroupSize + 1,
+            PackedGroupSize
+        };
+      end
+      1: begin
+        diagonal = Nucleotide ? 16 : 22;
+        saturate_len = Nucleotide ? PackedGroupSize : 3 * PackedGroupSize;
+        lengths = '{
+            saturate_len,
+            PackedGroupSize - 1,
+            PackedGroupSize,
+            Nucleotide ? PackedGroupSize + 1 : 2 * PackedGroupSize
+        };
+      end
+      default: begin
+        diagonal = 8;
+        saturate_len = 2 * PackedGroupSize;
+        lengths = '{saturate_len, saturate_len, PackedGroupSize, PackedGroupSize - 1};
+      end
+    endcase
+    job = new_job(
+        saturate_len ? $sformatf(
+            "saturated in the last row at %0d residues", saturate_len) : "best in the last row"
+    );
     flat_scores(job, diagonal);
-    if (saturate) begin
-      int len = (1023 + diagonal - 1) / diagonal;
-      lengths.push_back(len);
-      used += job.groups_of(len);
-    end
+    if (!Nucleotide && saturate_len) for (int r = 10; r < 20; r++) job.set_score(r, r, 21);
+    foreach (lengths[k]) used += job.groups_of(lengths[k]);
     while (used < PackedGroups) begin
       lengths.push_back(rand_range(2, PackedGroupSize));
       used++;
@@ -327,42 +535,82 @@ task automatic test_packed_last_row();
       uv_query entry = job.add_query(lengths[k], diagonal * lengths[k] / 2);
       // No N in the query, so each copy scores d per row
       if (Nucleotide) foreach (entry.residues[r]) entry.residues[r] = 8'($urandom_range(3, 0));
+      if (!Nucleotide && lengths[k] == saturate_len) begin
+        saturate_in_last_row(job, entry);
+        entry.threshold = 500;
+      end
     end
     add_last_row_copies(job);
     for (int k = 0; k < (Nucleotide ? 20 : 60); k++)
     void'(job.add_random_sequence(rand_range(1, 300)));
     prepare_packed(job, 1);
+
     c = packed_cover(job);
+    foreach (job.queries[q]) begin
+      int len = job.queries[q].residues.size();
+      check(c.last_row_hits[q] > 0, $sformatf(
+            "%s: query %0d has no hit ending in its last row", job.name, q));
+      if (len == saturate_len)
+        check(c.saturated_last_row_of[q] > 0, $sformatf(
+              "%s: query %0d of %0d residues has no hit that saturates in its last row",
+              job.name,
+              q,
+              len
+              ));
+    end
+    run_packed_job(job, round % NumQueues);
     foreach (job.queries[q])
-    check(c.last_row_hits[q] > 0, $sformatf(
-          "%s: query %0d has no hit ending in its last row", job.name, q));
-    if (saturate)
-      check(c.saturated_last_row > 0, $sformatf("%s: no hit saturates in its last row", job.name));
-    run_packed_job(job, saturate);
+    if (job.queries[q].residues.size() % PackedGroupSize == 0) run_alone(job, q, 3);
   end
+  check_done_exact("packed group ends");
 endtask
 
-// Length-1 sequences back to back, packed and unpacked, with the write
-// channels held back
+// Every pair scores at least 1, so at threshold 1 every result is a hit
+// record and the ring check sees each result exactly once
+function automatic void positive_scores(uv_job job);
+  if (Nucleotide) begin
+    job.match = 3;
+    job.mismatch = 1;
+    job.nscore = 2;
+  end else begin
+    job.alpha = 20;
+    for (int q = 0; q < 32; q++)
+    for (int d = 0; d < 32; d++) job.set_score(q, d, q == d ? rand_range(5, 12) : rand_range(1, 3));
+  end
+  job.gap_open = rand_range(6, 11);
+  job.gap_ext  = rand_range(1, 2);
+endfunction
+
+// Length-1 sequences back to back, packed and unpacked, with AW, W and B held
+// back so that the result writer pushes back on the hit filter. The progress
+// watchdog of the testbench fails a hung pass.
 task automatic test_packed_short_run();
   int count = Nucleotide ? 500 : 600;
-  int lengths[PackedGroups];
+  int lengths[$];
   uv_job job;
   test_start();
   set_spill(0);
   u_mem.set_stalls(0, 60, 60, 0, 50);
 
-  foreach (lengths[k]) lengths[k] = PackedGroupSize;
+  repeat (PackedGroups) lengths.push_back(PackedGroupSize);
   for (int round = 0; round < 3; round++) begin
+    int results;
     if (round == 1) begin
       job = new_job("length-1 sequences, unpacked");
-      packed_scores(job);
+      positive_scores(job);
       job.random_query(Pes);
       job.threshold = 1;
     end else begin
-      if (round == 2) foreach (lengths[k]) lengths[k] = k == 0 ? 1 : rand_range(1, PackedGroupSize);
+      // Five queries leave groups 5 to 7 idle, so each side store entry
+      // retires while its column still crosses them
+      if (round == 2) begin
+        lengths.delete();
+        lengths.push_back(1);
+        repeat (4) lengths.push_back(rand_range(1, PackedGroupSize));
+      end
       job = packed_job($sformatf("length-1 sequences, packed, round %0d", round), lengths);
-      foreach (job.queries[q]) job.queries[q].threshold = rand_range(1, 3);
+      positive_scores(job);
+      foreach (job.queries[q]) job.queries[q].threshold = 1;
     end
     if (Nucleotide) job.rev = 1;
     for (int k = 0; k < count; k++) begin
@@ -371,17 +619,33 @@ task automatic test_packed_short_run();
     end
     if (round == 1) prepare(job, 3);
     else prepare_packed(job, 3);
-    check(uv_model_num_hits(job.model) > 100, $sformatf(
-          "%s: %0d hits, expected many records", job.name, uv_model_num_hits(job.model)));
+    results = (Nucleotide ? 2 : 1) * count * job.num_queries();
+    check(uv_model_num_results(job.model) == results && uv_model_num_hits(job.model) == results,
+          $sformatf(
+          "%s: model gives %0d results and %0d hits, expected %0d of each",
+          job.name,
+          uv_model_num_results(
+              job.model
+          ),
+          uv_model_num_hits(
+              job.model
+          ),
+          results
+          ));
     if (round == 1) run_job(job, 1);
     else run_packed_job(job, round);
   end
+  note($sformatf(
+       "longest stretch without progress %0d cycles (limit %0d)", quiet_longest, progress_cycles));
+  check(progress_cycles != 0, "short run: the progress watchdog is off");
   mem_configure(200, 40, 1'b1);
+  check_done_exact("length-1 sequences");
 endtask
 
 // Ties: the best score at two columns of one sequence, identical sequences
 // tied in the list, and two identical queries whose results must agree
 task automatic test_packed_ties();
+  int tie_queries[3] = '{0, 2, 3};
   int lengths[$];
   uv_job job;
   packed_cover_t c;
@@ -413,6 +677,49 @@ task automatic test_packed_ties();
   check(c.tied > 0, $sformatf("%s: no hit with its best score at two columns", job.name));
   check(c.hits[1] > 0, $sformatf("%s: identical queries 1 and 4 have no hit", job.name));
   run_packed_job(job, 0);
+
+  // More tied results than the list holds, in two identical queries and one
+  // other, so the tie order decides which 64 of them each list keeps
+  lengths.delete();
+  for (int k = 0; k < 5; k++) lengths.push_back(rand_range(PackedGroupSize / 2, PackedGroupSize));
+  job = packed_job("ties past the end of the list", lengths);
+  job.queries[3].residues = job.queries[0].residues;
+  job.queries[3].threshold = job.queries[0].threshold;
+  begin
+    uv_sequence seq = job.add_packed_copy(0, 3, 0, job.queries[0].residues.size(), 7);
+    uv_sequence other = job.add_packed_copy(2, 4, 0, job.queries[2].residues.size(), 2);
+    for (int k = 0; k < TopK + 20; k++) begin
+      void'(job.add_sequence(seq.residues));
+      void'(job.add_sequence(other.residues));
+    end
+  end
+  for (int k = 0; k < (Nucleotide ? 30 : 60); k++)
+    void'(job.add_random_sequence(rand_range(1, 200)));
+  job.seqs.shuffle();
+  prepare_packed(job, 3);
+  foreach (tie_queries[k]) begin
+    int q = tie_queries[k];
+    int best = 0;
+    int tied = 0;
+    for (int r = 0; r < uv_model_num_results(job.model); r++)
+    if (job.query_of(r) == q && job.result_field(r, "score") > best)
+      best = int'(job.result_field(r, "score"));
+    for (int r = 0; r < uv_model_num_results(job.model); r++)
+    if (job.query_of(r) == q && job.result_field(r, "score") == best) tied++;
+    check(tied > TopK && uv_model_query_num_list(job.model, q) == TopK, $sformatf(
+          "%s: query %0d has %0d results tied at %0d and a list of %0d",
+          job.name,
+          q,
+          tied,
+          best,
+          uv_model_query_num_list(
+              job.model, q
+          )
+          ));
+  end
+  run_packed_job(job, 1);
+  run_alone(job, 0, 3);
+  check_done_exact("packed ties");
 endtask
 
 // Both strands and the reverse strand alone, with reverse complements of the queries
@@ -538,6 +845,74 @@ task automatic test_packed_traceback_list();
   run_traced_job(job, 0);
   note($sformatf("traceback cover: %s", trace_cover()));
   check_done_exact("packed, every list traced");
+endtask
+
+// SLVERR and DECERR on the query table once the pass has started, after the
+// profile loader has read it, so that only the traceback engine's read of an
+// entry fails (BUS_ERROR, client 6). The first variant faults the whole table
+// with every hit traced, the second only the entry of one query with every
+// list traced. Then a scratch area too small for one packed pair, and a good
+// traced packed job.
+task automatic test_packed_traceback_errors();
+  uv_job job;
+  test_start();
+  set_spill(0);
+  for (int variant = 0; variant < 2; variant++) begin
+    int unsigned since;
+    int faulted = variant == 0 ? -1 : rand_range(1, PackedGroups - 1);
+    int table_reads = 0;
+    bit seen;
+    job = packed_traced_job(
+        $sformatf(
+            "packed, traceback table read fails, variant %0d", variant
+        ),
+        Nucleotide ? 12 : 20,
+        200
+    );
+    prepare_traced(job, variant + 1, 1);
+    check(job.packed_code() == CodeOk, $sformatf("%s: the model rejects the table", job.name));
+    if (faulted >= 0)
+      check(uv_model_query_num_list(job.model, faulted) > 0, $sformatf(
+            "%s: query %0d has an empty list, nothing of it is traced", job.name, faulted));
+    set_scratch(scratch_need(job));
+    note(packed_summary(job));
+    since = cycle;
+    submit(job, 1);
+    done_expected[1]++;
+    wait_pass(job.name, since, seen);
+    foreach (ar_log[k])
+    if (ar_log[k].cycle >= since && ar_log[k].id == RdProfile && ar_log[k].addr < job.table_addr +
+        TableEntryBytes * job.queries.size() && ar_log[k].addr + 16 * ar_log[k].beats >
+        job.table_addr)
+      table_reads++;
+    check(table_reads > 0, $sformatf("%s: no profile read of the table before the pass", job.name));
+    if (faulted < 0)
+      mem_fault(1'b0, job.table_addr, job.table_addr + TableEntryBytes * job.queries.size(), 1'b0);
+    else
+      mem_fault(1'b0, job.table_addr + TableEntryBytes * faulted,
+                job.table_addr + TableEntryBytes * (faulted + 1), 1'b1);
+    wait_done(1, done_expected[1], 4_000_000);
+    check_ring_completion(job, CodeBusError);
+    check_err_info(job, CodeBusError, ClientTbRead);
+    mem_fault_clear();
+  end
+
+  // A query copied behind 700 random residues takes its pair's strip
+  // boundaries through the scratch area, which is one page short
+  job = packed_traced_job("packed, scratch area one page short", Nucleotide ? 12 : 20, 200);
+  void'(job.add_packed_copy(2, 700, 0, job.queries[2].residues.size(), 10));
+  prepare_traced(job, 2, 1);
+  check(scratch_need(job) > 4096, $sformatf(
+        "%s: scratch need %0d, no pair needs more than a page", job.name, scratch_need(job)));
+  set_scratch(scratch_need(job) - 4096);
+  note(packed_summary(job));
+  run_job(job, 2, CodeSpillOverflow, 1'b0, -1, 4_000_000);
+
+  job = packed_traced_job("packed, traced after the table read errors", Nucleotide ? 12 : 20, 200);
+  prepare_traced(job, 1, 1);
+  set_scratch(scratch_need(job));
+  run_traced_job(job, 1);
+  check_done_exact("packed traceback bus errors");
 endtask
 
 // Packed jobs around an unpacked job of two strips and a traced job, so the
@@ -667,6 +1042,34 @@ task automatic test_packed_errors();
     run_packed_error(job, 0, CodeInvalidResidue);
   end
 
+  // A ring that holds every query's records alone but not all of them together
+  job = packed_job("ring short of the job's records", '{PackedGroupSize, PackedGroupSize, 4});
+  foreach (job.queries[q]) job.queries[q].threshold = 1;
+  add_packed_database(job, 20, 100);
+  begin
+    int largest = 0;
+    job.run_model();
+    foreach (job.queries[q]) begin
+      int records = uv_model_query_num_list(job.model, q);
+      for (int k = 0; k < uv_model_num_results(job.model); k++)
+      records += job.query_of(k) == q && job.result_is_hit(k);
+      if (records > largest) largest = records;
+    end
+    prepare(job, 1, job.expected_records());
+    check(
+        job.packed_code() == CodeOk && largest <= job.ring_size - 1 &&
+              job.expected_records() > job.ring_size - 1,
+        $sformatf(
+        "%s: %0d records in a ring of %0d slots, at most %0d per query",
+        job.name,
+        job.expected_records(),
+        job.ring_size,
+        largest
+        ));
+  end
+  note(packed_summary(job));
+  run_job(job, 1, CodeRingOverflow);
+
   // The block goes on with a packed and an unpacked job
   job = packed_job("good table after the errors", lengths);
   add_packed_database(job, 20, 200);
@@ -768,93 +1171,155 @@ task automatic test_packed_bus_error();
   check_done_exact("packed bus errors");
 endtask
 
-// Reset of block and memory in the middle of a packed pass, with a read in
-// the first cycle after the reset, then a packed job from scratch
+// Reset of block and memory in the middle of a packed pass, with an access
+// whose setup phase is in the first cycle after rst_ni rises (a read of ID,
+// then a write of SCR_HI), then a packed job from scratch
 task automatic test_packed_reset();
   uv_job job;
-  int unsigned since;
-  bit seen;
-  bit err;
-  logic [31:0] data;
   test_start();
   set_spill(0);
-  job = packed_long_job("packed, reset in its pass");
-  note(packed_summary(job));
-  since = cycle;
-  submit(job, 1);
-  wait_pass(job.name, since, seen);
-  repeat (rand_range(200, 2000)) @(posedge clk);
-  note($sformatf(
-       "%s: reset with %0d reads and %0d writes outstanding",
-       job.name,
-       reads_outstanding,
-       writes_outstanding
-       ));
-  #0.2 rst_n = 1'b0;
-  repeat (3) @(posedge clk);
-  rst_n <= 1'b1;
-  host.transfer(1'b0, 12'(RegId), '0, 4'h0, data, err);
-  check(!err && data == {16'(Pes), 7'd0, 1'(Nucleotide), 8'h01}, $sformatf(
-        "first access after reset: ID %h PSLVERR %0d", data, err));
-  check(host.last_waits >= 1, $sformatf(
-        "first access after reset: %0d wait states, internal reset still on", host.last_waits));
-  check_reset_values();
-  for (int q = 0; q < NumQueues; q++) done_expected[q] = 0;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned since;
+    bit seen;
+    bit err;
+    logic [31:0] data;
+    job = packed_long_job($sformatf("packed, reset in its pass, round %0d", round));
+    note(packed_summary(job));
+    since = cycle;
+    submit(job, round + 1);
+    wait_pass(job.name, since, seen);
+    repeat (rand_range(200, 2000)) @(posedge clk);
+    note($sformatf(
+         "%s: reset with %0d reads and %0d writes outstanding",
+         job.name,
+         reads_outstanding,
+         writes_outstanding
+         ));
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    if (round == 0) begin
+      host.transfer(1'b0, 12'(RegId), '0, 4'h0, data, err);
+      check(!err && data == apb_id_value(), $sformatf(
+            "first read after reset: ID %h PSLVERR %0d", data, err));
+    end else begin
+      host.transfer(1'b1, 12'(RegScrHi), 32'h0000_BEEF, 4'hF, data, err);
+      check(!err, "first write after reset: PSLVERR");
+    end
+    check(!host.abandoned && host.last_waits == ApbWaitStates + ResetReleaseWaits, $sformatf(
+          "first access after reset: %0d wait states, expected %0d%s",
+          host.last_waits,
+          ApbWaitStates + ResetReleaseWaits,
+          host.abandoned ? ", abandoned" : ""
+          ));
+    if (round == 1) begin
+      reg_read(RegScrHi, data);
+      check(data == 32'h0000_BEEF, $sformatf("SCR_HI %h after the write in the first cycle", data));
+      reg_write(RegScrHi, 32'h0);
+    end
+    check_reset_values();
+    for (int q = 0; q < NumQueues; q++) done_expected[q] = 0;
 
-  test_start();
-  set_spill(0);
-  job = packed_job("packed, after the reset", '{PackedGroupSize, 2, PackedGroupSize - 1});
-  add_packed_database(job, 20, 200);
-  prepare_packed(job, 1);
-  run_packed_job(job, 0);
+    test_start();
+    set_spill(0);
+    job = packed_job($sformatf("packed, after reset %0d", round),
+                     '{PackedGroupSize, 2, PackedGroupSize - 1});
+    add_packed_database(job, 20, 200);
+    prepare_packed(job, 1);
+    run_packed_job(job, 0);
+  end
 endtask
 
-// Efficiency of eight queries of G residues on fewer sequences than the full
-// runs. Every row of the array is a query row, so the figure per active row is
-// CELLS / BUSY over the summed query lengths.
+// Efficiency of eight queries of exactly G residues against sequences of one
+// length, read and write latency random up to 200 cycles. The full runs set
+// +throughput_length and +throughput_count (2,000 sequences), and
+// +throughput_both for both strands. CI runs fewer sequences. Each length runs
+// with a typical threshold and with threshold 1, where nearly every result is
+// a hit. Every row of the pass is a query row, so the figure per active row is
+// CELLS / BUSY over the summed query lengths, over the whole job.
 task automatic test_packed_throughput();
-  int lengths[$] = '{100, 400, 1000};
+  int lengths[$];
+  int length;
+  int count;
   int group_lengths[PackedGroups];
-  max_cycles = 200_000_000;
+  bit full = $value$plusargs("throughput_count=%d", count);
+  bit both_strands = $test$plusargs("throughput_both");
+  int strands = both_strands ? 2 : 1;
+  string build_name = Nucleotide ? "nucleotide" : "protein";
+  string strand_name = both_strands ? ", both strands" : "";
+  check(Nucleotide || !both_strands,
+        "packed throughput: the protein build scores the forward strand only");
+  if ($value$plusargs("throughput_length=%d", length)) lengths.push_back(length);
+  else lengths = '{100, 400, 1000};
+  max_cycles = 400_000_000;
   test_start();
   set_spill(0);
-  mem_configure(200, 40, 1'b0);
+  mem_configure(200, 200, 1'b0);
   foreach (group_lengths[k]) group_lengths[k] = PackedGroupSize;
   foreach (lengths[k]) begin
-    int seqs = (Nucleotide ? 36_000 : 20_000) / lengths[k];
-    int rows = 0;
-    real rate;
-    longint unsigned busy;
-    longint unsigned cells;
-    uv_job job = packed_job($sformatf("packed throughput, length %0d", lengths[k]), group_lengths);
-    foreach (job.queries[q]) begin
-      job.queries[q].threshold = 1023;
-      rows += job.queries[q].residues.size();
+    for (int every_hit = 0; every_hit < 2; every_hit++) begin
+      int seqs = full ? count : (Nucleotide ? 36_000 : 20_000) / strands / lengths[k];
+      int rows = 0;
+      int copy_every = 16;
+      real rate;
+      longint unsigned busy;
+      longint unsigned cells;
+      longint unsigned advances;
+      logic [31:0] hits;
+      string threshold_name = every_hit ? "threshold 1" : "typical threshold";
+      uv_job job = packed_job(
+          $sformatf(
+              "packed throughput%s, %s, length %0d", strand_name, threshold_name, lengths[k]
+          ),
+          group_lengths
+      );
+      job.rev = both_strands;
+      foreach (job.queries[q]) begin
+        if (every_hit) job.queries[q].threshold = 1;
+        rows += job.queries[q].residues.size();
+      end
+      // Every 16th sequence holds a copy of one query, every other copy
+      // reversed on both strands, so the typical threshold gives hits too
+      for (int s = 0; s < seqs; s++) begin
+        if (s % copy_every == 0 && lengths[k] >= PackedGroupSize) begin
+          int q = (s / copy_every) % PackedGroups;
+          int lead = rand_range(0, lengths[k] - PackedGroupSize);
+          uv_sequence seq = job.add_packed_copy(
+              q, lead, 0, PackedGroupSize, lengths[k] - PackedGroupSize - lead
+          );
+          if (both_strands && (s / copy_every) % 2 == 1) reverse_complement(seq);
+        end else void'(job.add_random_sequence(lengths[k]));
+      end
+      prepare_packed(job, 1);
+      if (both_strands) check_strand_hits(job);
+      run_packed_job(job, 0, strands * 8 * seqs * lengths[k] + 400_000);
+      read_counter64(RegPerfBusy, busy);
+      read_counter64(RegPerfCells, cells);
+      read_counter64(RegPerfAdv, advances);
+      reg_read(RegPerfHits, hits);
+      check(hits == uv_model_num_hits(job.model), $sformatf(
+            "%s: HITS %0d, expected %0d", job.name, hits, uv_model_num_hits(job.model)));
+      rate = busy ? real'(cells) / real'(busy) : 0.0;
+      $display(
+          "throughput packed %s%s, %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, ADV %0d, CELLS %0d, HITS %0d, %0.3f per active row (target 0.92)",
+          build_name, strand_name, threshold_name, job.queries.size(), PackedGroupSize, seqs,
+          lengths[k], busy, advances, cells, hits, rate / rows);
+      check(rate >= 0.92 * rows, $sformatf(
+            "%s: %0.3f cell updates per cycle and active row, below 0.92", job.name, rate / rows));
     end
-    for (int s = 0; s < seqs; s++) void'(job.add_random_sequence(lengths[k]));
-    prepare_packed(job, 1);
-    run_packed_job(job, 0, 8 * seqs * lengths[k] + 200_000);
-    read_counter64(RegPerfBusy, busy);
-    read_counter64(RegPerfCells, cells);
-    rate = busy ? real'(cells) / real'(busy) : 0.0;
-    $display(
-        "throughput packed %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, CELLS %0d, %0.3f per active row (target 0.92)",
-        Nucleotide ? "nucleotide" : "protein", job.queries.size(), PackedGroupSize, seqs,
-        lengths[k], busy, cells, rate / rows);
-    check(rate >= 0.92 * rows, $sformatf(
-          "%s: %0.3f cell updates per cycle and active row, below 0.92", job.name, rate / rows));
   end
 endtask
 
 `UV_TB_TEST(packed_full)
 `UV_TB_TEST(packed_lengths)
 `UV_TB_TEST(packed_single)
-`UV_TB_TEST(packed_last_row)
+`UV_TB_TEST(packed_group_end)
 `UV_TB_TEST(packed_short_run)
 `UV_TB_TEST(packed_ties)
 `UV_TB_TEST(packed_strands)
 `UV_TB_TEST(packed_traceback_hits)
 `UV_TB_TEST(packed_traceback_list)
+`UV_TB_TEST(packed_traceback_errors)
 `UV_TB_TEST(packed_mixed)
 `UV_TB_TEST(packed_errors)
 `UV_TB_TEST(packed_abort)
