@@ -687,6 +687,37 @@ module tb_result_writer;
     check_job("ring_overflow", ERR_RING_OVERFLOW, start);
   endtask
 
+  // A ring of 9 slots that starts 3 slots before a page: slots 1 and 2 go out
+  // at the page end, and slots 3 to 8 in one burst from the page that stops at
+  // the ring's last slot. Then a ring of 6 slots whose last slot ends at a page,
+  // so the page end and the ring end cut the same run.
+  task automatic run_page_ring_end();
+    int unsigned start = errors;
+    addr_t base = 48'h0000_3700_1000 - 3 * RecBytes;
+    u_mem.set_write_latency(0, 60);
+    start_job(base, 9);
+    for (int k = 0; k < 8; k++) send_filter(k % 4 == 3 ? REC_LIST : REC_HIT, 0);
+    drain();
+    wait_cycles(10);
+    check(
+        seen.size() == 2 && seen[0].addr == base + RecBytes && seen[0].beats == 2 * RecBeats &&
+              seen[1].addr == 48'h0000_3700_1000 && seen[1].beats == 6 * RecBeats,
+        "page and ring end: runs not cut at the page and at the last slot");
+    complete_job(ERR_NONE);
+    check_job("page_ring_end", ERR_NONE, start);
+
+    start = errors;
+    base  = 48'h0000_3700_3000 - 6 * RecBytes;
+    start_job(base, 6);
+    for (int k = 0; k < 5; k++) send_filter(REC_HIT, 0);
+    drain();
+    wait_cycles(10);
+    check(seen.size() == 1 && seen[0].addr == base + RecBytes && seen[0].beats == 5 * RecBeats,
+          "ring end at a page end: the run was not issued as one burst");
+    complete_job(ERR_NONE);
+    check_job("ring_end_at_page", ERR_NONE, start);
+  endtask
+
   // Gaps of IdleFlush - 1 cycles keep a run open, gaps of IdleFlush close it
   task automatic run_idle_flush();
     int unsigned start = errors;
@@ -842,6 +873,7 @@ module tb_result_writer;
     run_full_bursts();
     run_page_cut();
     run_ring_end();
+    run_page_ring_end();
     run_idle_flush();
     run_pass_end();
     run_reserved();
