@@ -270,35 +270,36 @@ Review of packed queries
 ------------------------
 
 Packed queries were reviewed in the same way before any of their units was
-built. The tests and runs that will check each fix are named below, and none
-of them is built yet.
+built. The tests and runs that check each fix are named below. The tests are
+known failures until the block runs packed jobs, and the runs have not been
+made.
 
 ===== ======== ================================ ================================ ==================================
 Id    Severity Failing case                     Fix                              Checked by
 ===== ======== ================================ ================================ ==================================
 DR-24 serious  Protein build, eight 16-residue  The tap merges the H of the      ``top_<build>_packed_group_end``,
-               queries, a sequence equal to     group's last element (where that not built yet: queries of exactly
-               query 0 and +5 on the matrix     row is active) into the column   G and of 2G residues whose best
-               diagonal. The column maximum     maximum before it compares with  cell lies in their last row,
-               leaving element 15 covers rows 0 the sequence's best. Two         unsaturated and saturated, against
-               to 14, because element 16 would  compares per tap, in the budget  the model and beside the same
-               merge H of element 15 but the                                     queries run alone
-               entry gate zeroes it. The tap
-               finds 75 at column 15 where the
-               query alone gives 80 at column
+               queries, a sequence equal to     group's last element (where that a known failure until the block
+               query 0 and +5 on the matrix     row is active) into the column   runs packed jobs: queries of
+               diagonal. The column maximum     maximum before it compares with  exactly G and 2G residues (3G in
+               leaving element 15 covers rows 0 the sequence's best. Two         the protein build when saturated)
+               to 14, because element 16 would  compares per tap, in the budget  whose best cell lies in their last
+               merge H of element 15 but the                                     row, unsaturated and saturated,
+               entry gate zeroes it. The tap                                     against the model, and each run
+               finds 75 at column 15 where the                                   alone as an unpacked job with its
+               query alone gives 80 at column                                    records compared
                16, and a 1023 reached only in
                the last row loses its flag.
                Every query of a multiple of G
                residues that ends before group
                7 is wrong
 DR-25 serious  Length-1 sequences back to back. The side store never stalls the  ``top_<build>_packed_short_run``,
-               If a full side store stalled the advance. A stream whose side     not built yet: packed and unpacked
-               advance, no entry could retire,  store is full at a sequence      jobs of length-1 sequences with
-               because the results it owes need boundary gets idle slots, as in  the hit filter and result writer
-               slots to move down the array,    release 1.0, so the array moves  held by write backpressure,
-               and the array hangs              and the owed results drain. Only checking every result once and the
-                                                the tap FIFOs push back through  progress watchdog
-                                                the advance
+               If a full side store stalled the advance. A stream whose side     a known failure until the block
+               advance, no entry could retire,  store is full at a sequence      runs packed jobs: packed and
+               because the results it owes need boundary gets idle slots, as in  unpacked jobs of length-1
+               slots to move down the array,    release 1.0, so the array moves  sequences with AW, W and B held
+               and the array hangs              and the owed results drain. Only back, every result a hit record
+                                                the tap FIFOs push back through  checked once, under the progress
+                                                the advance                      watchdog
 DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
                figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
                each and about 540 flops of      outside the element. The list's  the feature, with the feature's
@@ -309,27 +310,28 @@ DR-26 serious  Protein share on the plan's      Taps and entry gates are array  
                63.2% on the budget, and lower   budgeted at 300 um^2 in all, and
                on the design as built           the protein share must not fall
                                                 below its release 1.0 figure
-DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput``,
-               queries, threshold 1, 2,000      for consecutive ring slots into  not built yet, with a typical
+DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput_full_<len>``,
+               queries, threshold 1, 2,000      for consecutive ring slots into  not run yet, with a typical
                sequences of length 100, write   bursts of up to 16 beats that    threshold and with threshold 1 and
-               responses after 200 cycles. That never cross 4 KB, issued when    write latency random up to 200
-               is 8 hit records per 100 cycles, full, after a short idle time or cycles, and
-               and one burst per record with 8  at the end of the pass           ``top_<build>_packed_bursts``, not
-               writes outstanding carries 4, so                                  built yet, with merged bursts at 4
-               the array runs at about half                                      KB boundaries and at the ring's
-               rate. Draining 512 list records                                   last slot
-               adds about 12,800 cycles
-DR-28 minor    The plan gave 16 results per 100 Figures corrected. The budget    ``top_<build>_packed_throughput``
-               cycles with both strands and at  holds, with about 104 RAM        at length 100 in both builds, not
-               most 512 list insertions. A pair cycles per 100 cycles during     built yet
-               of strands takes as long as a    the first fill and under 1%
+               responses after 200 cycles. That never cross 4 KB, issued when    read and write latency random up
+               is 8 hit records per 100 cycles, full, after a short idle time or to 200 cycles, and ``make
+               and one burst per record with 8  at the end of the pass           test_result_writer``, which
+               writes outstanding carries 4, so                                  passes, with merged bursts cut at
+               the array runs at about half                                      a 4 KB page and at the ring's last
+               rate. Draining 512 list records                                   slot (jobs ``page_cut``,
+               adds about 12,800 cycles                                          ``ring_end``, ``page_ring_end``
+                                                                                 and ``ring_end_at_page``)
+DR-28 minor    The plan gave 16 results per 100 Figures corrected. The budget    ``top_<build>_packed_throughput_full_100``
+               cycles with both strands and at  holds, with about 104 RAM        in both builds and
+               most 512 list insertions. A pair cycles per 100 cycles during     ``top_nucleotide_packed_throughput_both_full_100``,
+               of strands takes as long as a    the first fill and under 1%      not run yet
                pair of sequences, so it is 8    after it
                per 100 cycles, and a random
                order gives about 64 x (1 +
                ln(n/64)) insertions per list,
                about 2,250 in all at n = 2,000
-DR-29 minor    The drain at the end of the job  Stated in the budget. List       ``top_<build>_packed_throughput``,
-               grows from 64 to 512 heap pops   records leave through the merged not built yet, counting over the
+DR-29 minor    The drain at the end of the job  Stated in the budget. List       ``top_<build>_packed_throughput_full_<len>``,
+               grows from 64 to 512 heap pops   records leave through the merged not run yet, counting over the
                of 12 to 18 cycles, 6,000 to     bursts as they are popped, so    whole job, the drain included
                9,000 cycles, 3 to 4.5% of a     the writes overlap the drain
                length-100 pass when the

@@ -648,86 +648,183 @@ times ``QCOUNT``. The descriptor bit, the table
 fields and the record field of the query index are named constants at the top
 of ``uv_tb_pkg``.
 
+Several tests also run queries of a packed job again on their own. The bench
+builds the unpacked job from the table entry (``QUERY`` = ``ADDR``, ``QLEN`` =
+``LEN`` and the entry's threshold) with the same sequences in the same order,
+compares the two models result by result and list entry by list entry, runs
+the unpacked job on the block, and then compares the hit and list records of
+that query in the packed ring with those of the unpacked ring. Only ``QUERY``
+and the sequence address may differ, and each job's own ring check has
+already compared the address with its layout.
+
 G is the group size P/8 (16 protein, 64 nucleotide). None of these tests
 passes yet, because the block does not run packed jobs (see Known failures).
 
-========================== =========== ==========================================================
-Test                       Builds      Covers
-========================== =========== ==========================================================
-``packed_full``            both        Two jobs of eight queries of exactly G residues, each with
-                                       its own threshold, against copies of every query whole and
-                                       in part, each query followed by the next one in table
-                                       order, and random sequences. Junk in the reserved bits of
-                                       the descriptor and of the table entries in the first job
-``packed_lengths``         both        Queries of 1, G - 1, G, G + 1 and 2G residues and one more
-                                       to fill the eighth group, in that order and shuffled
-``packed_single``          both        One query of P residues, which takes all eight groups,
-                                       then the same query as an unpacked job
-``packed_last_row``        both        Every residue scores d against itself, so each query's best
-                                       cell is in its last row. Copies are followed by residue 0,
-                                       by the query again and by the next query. The second job
-                                       has a query of ceil(1023/d) residues, which first reaches
-                                       1023 in its last row
-``packed_short_run``       both        500 (nucleotide, both strands) or 600 length-1 sequences
-                                       with junk padding, packed, unpacked and packed again, with
-                                       AW and W ready low 60% of the time and B held back 50%
-``packed_ties``            both        Each query copied twice into one sequence, one sequence
-                                       repeated five times, and two identical queries
-``packed_strands``         nucleotide  Both strands and the reverse strand alone, with reverse
-                                       complements of every query
-``packed_traceback_hits``  both        ``TB_SEL`` 1 on gapped copies of every query, two jobs
-``packed_traceback_list``  both        ``TB_SEL`` 2 with a full list in at least one query
-``packed_mixed``           both        A packed job, a three-strip unpacked job with its spill
-                                       checks, a traced unpacked job, and a packed job again
-``packed_errors``          both        A good packed job first, then ``QLEN`` 0 and 8193 ignored,
-                                       ``QCOUNT`` 0, 9 and 15 and a table 8 bytes off
-                                       (``BAD_DESCRIPTOR``), an entry ``ADDR`` 8 bytes off
-                                       (``BAD_DESCRIPTOR``) and its order against a length of
-                                       0 in an earlier or a later entry, a length of 0, nine
-                                       groups and a query of P + 1 (``BAD_LENGTH``), an
-                                       invalid residue in
-                                       query 5 and in the last residue of query 7
-                                       (``INVALID_RESIDUE``), then a packed and an unpacked job
-``packed_abort``           both        Abort once the pass reads residues, a packed job on another
-                                       queue, and a packed job on the aborted queue
-``packed_bus_error``       both        SLVERR on the whole table read, DECERR on entry 5 alone,
-                                       SLVERR and DECERR on the residues of queries 0 and 6. Each
-                                       must give ``BUS_ERROR`` with the profile client in
-                                       ``ERR_INFO``, as a query read does
-``packed_reset``           both        Reset of block and memory once the pass reads residues, a
-                                       read of ``ID`` whose setup phase is the first cycle after
-                                       ``rst_ni`` rises, the reset values, then a packed job
-``packed_throughput``      both        Eight queries of G residues against 20,000 (nucleotide
-                                       36,000) residues in sequences of 100, 400 and 1,000, read
-                                       latency up to 200 cycles. ``CELLS`` must be the residues
-                                       times the summed query lengths, and ``CELLS / BUSY`` per
-                                       active row must be at least 0.92. Each length prints a line
-                                       that starts with ``throughput packed``
-========================== =========== ==========================================================
+============================ =========== ========================================================
+Test                         Builds      Covers
+============================ =========== ========================================================
+``packed_full``              both        Two jobs of eight queries of exactly G residues, each
+                                         with its own threshold, against copies of every query
+                                         whole and in part, each query followed by the next one
+                                         in table order, and random sequences. Junk in the
+                                         reserved bits of the descriptor and of the table entries
+                                         in the first job, and every query of it run alone. The
+                                         second job's table starts 1 to 7 entries before a 4 KB
+                                         page
+``packed_lengths``           both        Queries of 1, G - 1, G, G + 1 and 2G residues and one
+                                         more to fill the eighth group, in that order and
+                                         shuffled. Every query of the shuffled job run alone
+``packed_single``            both        One query of P residues, which takes all eight groups,
+                                         then the same query run alone
+``packed_group_end``         both        Every residue scores d against itself, so each query's
+                                         best cell is in its last row. Copies are followed by
+                                         residue 0, by the query again and by the next query.
+                                         The first job (d = 8 protein, 3 nucleotide) has queries
+                                         of G, 2G, G - 1 and G + 1 residues below 1023. In the
+                                         saturated jobs a query of G residues at d = 16 and one
+                                         of 2G at d = 8 (nucleotide), or of 3G whose rows score
+                                         22 or 21 and total 1,022 over all rows but the last
+                                         (protein), first reach 1023 in their last row. Every
+                                         query whose length is a multiple of G runs alone
+``packed_short_run``         both        500 (nucleotide, both strands) or 600 length-1
+                                         sequences with junk padding, packed with eight queries
+                                         of G, unpacked, and packed with five queries of 1 to G,
+                                         with AW and W ready low 60% of the time and B held back
+                                         50%. Every pair scores at least 1 and every threshold is
+                                         1, so each result is a hit record that the ring check
+                                         sees exactly once. The progress watchdog (100,000
+                                         cycles with no AXI handshake) guards every job
+``packed_ties``              both        Each query copied twice into one sequence, one sequence
+                                         repeated five times, and two identical queries. Then a
+                                         job with 85 identical copies of query 0 (and of its twin,
+                                         query 3) and of query 2, so that each of these lists
+                                         keeps 64 of more than 64 tied results, and query 0 run
+                                         alone
+``packed_strands``           nucleotide  Both strands and the reverse strand alone, with reverse
+                                         complements of every query
+``packed_traceback_hits``    both        ``TB_SEL`` 1 on gapped copies of every query, two jobs
+``packed_traceback_list``    both        ``TB_SEL`` 2 with a full list in at least one query
+``packed_traceback_errors``  both        SLVERR on the whole table (``TB_SEL`` 1) and DECERR on
+                                         one entry (``TB_SEL`` 2), set once the pass reads
+                                         residues, after the profile loader has read the table,
+                                         so that only the engine's read fails (``BUS_ERROR``,
+                                         client 6). Then a scratch area one page short of a pair
+                                         whose sequence has 700 residues before its copy
+                                         (``SPILL_OVERFLOW``), and a good traced packed job
+``packed_mixed``             both        A packed job, a three-strip unpacked job with its spill
+                                         checks, a traced unpacked job, and a packed job again
+``packed_errors``            both        A good packed job first, then ``QLEN`` 0 and 8193
+                                         ignored, ``QCOUNT`` 0, 9 and 15 and a table 8 bytes off
+                                         (``BAD_DESCRIPTOR``), an entry ``ADDR`` 8 bytes off
+                                         (``BAD_DESCRIPTOR``) and its order against a length of
+                                         0 in an earlier or a later entry, a length of 0, nine
+                                         groups and a query of P + 1 (``BAD_LENGTH``), an
+                                         invalid residue in query 5 and in the last residue of
+                                         query 7 (``INVALID_RESIDUE``), a ring that holds each
+                                         query's records but not all of them
+                                         (``RING_OVERFLOW``), then a packed and an unpacked job
+``packed_abort``             both        Abort once the pass reads residues, a packed job on
+                                         another queue, and a packed job on the aborted queue
+``packed_bus_error``         both        SLVERR on the whole table read, DECERR on entry 5
+                                         alone, SLVERR and DECERR on the residues of queries 0
+                                         and 6. Each must give ``BUS_ERROR`` with the profile
+                                         client in ``ERR_INFO``, as a query read does
+``packed_reset``             both        Two resets of block and memory once the pass reads
+                                         residues. After the first, a read of ``ID`` whose setup
+                                         phase is the first cycle after ``rst_ni`` rises, and
+                                         after the second a write of ``SCR_HI`` there. Each must
+                                         take exactly two wait states, then the reset values and
+                                         a packed job
+``packed_throughput``        both        The reduced throughput run (see Packed throughput)
+============================ =========== ========================================================
 
 Each test expects the completion code that the model gives for its table and
-queries, and fails if that is not the code the test means to provoke. Cover
-points:
+queries, and fails if that is not the code the test means to provoke. The
+model has no bus, ring or scratch, so for ``BUS_ERROR``, ``RING_OVERFLOW`` and
+``SPILL_OVERFLOW`` the test checks the model's figures that make the case
+(records per query against the ring, scratch need above one page).
 
-* ``packed_full`` and ``packed_lengths``: every query has a hit.
-* ``packed_last_row``: every query has a hit whose end cell (exact pass) is in
-  its last row, and the second job a saturated one.
-* ``packed_short_run``: more than 100 hits in each job.
-* ``packed_ties``: a hit whose best score is at more than one column, and hits
-  for the pair of identical queries.
+The tests fail when their stimulus misses its purpose:
+
+* ``packed_full`` and ``packed_lengths``: every query has a hit, and the
+  second ``packed_full`` job has profile reads on both pages of its table.
+* ``packed_group_end``: every query has a hit whose end cell (exact pass) is in
+  its last row, and each query of the saturating length a saturated one there.
+* ``packed_short_run``: every result of each job is a hit, and the progress
+  watchdog is on.
+* ``packed_ties``: a hit whose best score is at more than one column, hits for
+  the pair of identical queries, and more tied results than 64 in each of
+  queries 0, 2 and 3 of the second job.
 * ``packed_strands``: reverse-strand hits in every query.
 * ``packed_traceback_hits``: hits in every query and a gapped transcript.
 * ``packed_traceback_list``: a query with a full list.
-* ``packed_abort`` and ``packed_reset``: a residue read of the pass before the
-  abort or the reset.
+* ``packed_traceback_errors``: a profile read of the table before the fault is
+  set, a list in the faulted query, and a scratch need above one page.
+* ``packed_abort``, ``packed_reset`` and ``packed_traceback_errors``: a residue
+  read of the pass before the abort, the reset or the fault.
 
-The model check compares 120 random packed jobs of both builds, with queries at
-and around the group edges and tables of up to eight groups, result by result
-with the same queries run alone from calls of their own, including the
-traceback headers, the scratch need and the lists. It also checks the model's
-code for 20 tables: no query, nine queries, a table 8 bytes off, an entry
-address 8 bytes off before and after a length of 0, a length of 0, nine
-groups, P + 1 residues, invalid residues, and valid tables of eight groups.
+Packed cover points
+~~~~~~~~~~~~~~~~~~~
+
+The top testbench sees the block from its ports, so it cannot count the events
+inside the packed datapath. Each is reached by the construction of the test
+named in the table, and none of them is counted yet.
+
+=============================================== ==============================================
+Event                                           Reached by
+=============================================== ==============================================
+Exit tap of every group pushes results          ``packed_full`` (a query ends in every group)
+Tap of a query that ends inside its last group  ``packed_lengths``, ``packed_group_end``
+Entry gate of every group 1 to 7                ``packed_full``, ``packed_short_run``
+Tap at a query's last row with that row active  ``packed_group_end`` (G and 2G, and 3G in
+                                                the protein build)
+Side store entry retires before the sequence's  ``packed_short_run`` (five queries),
+last column leaves the array                    ``packed_ties``, ``packed_mixed``
+Full side store gives idle slots                ``packed_short_run``
+Tap FIFO full, advance held by tap room         ``packed_short_run``, ``packed_throughput``
+                                                at threshold 1
+Every per-query heap full                       ``packed_short_run``, ``packed_throughput`` at
+                                                threshold 1
+Full heap with ties at its last entry           ``packed_ties``
+Drain of eight lists                            ``packed_full``, ``packed_short_run``
+Table read burst cut at a 4 KB page             ``packed_full`` (second job)
+``BAD_DESCRIPTOR`` (``QCOUNT``, table, entry)   ``packed_errors``
+``BAD_LENGTH`` (``LEN`` 0, groups, P + 1)       ``packed_errors``
+``INVALID_RESIDUE`` in a query                  ``packed_errors``
+``RING_OVERFLOW`` over all queries              ``packed_errors``
+``BUS_ERROR`` client 1 (table, residues)        ``packed_bus_error``
+``BUS_ERROR`` client 6 (engine's table read)    ``packed_traceback_errors``
+``SPILL_OVERFLOW`` of a packed pair             ``packed_traceback_errors``
+``ABORTED`` in the pass                         ``packed_abort``
+Reset in the pass                               ``packed_reset``
+=============================================== ==============================================
+
+Packed throughput
+~~~~~~~~~~~~~~~~~
+
+``packed_throughput`` runs eight queries of exactly G residues against
+sequences of one length (100, 400 and 1,000), each length once with a typical
+threshold (about a third to a half of a full copy's score) and once with
+threshold 1, where nearly every result is a hit. Every 16th sequence holds a
+copy of one query, so the typical threshold gives hits too. Read and write
+latency are random up to 200 cycles with no stalls. The figure is ``CELLS /
+BUSY`` over the summed query lengths, over the whole job with the list drain,
+and must be at least 0.92. ``CELLS``, ``SEQS`` and ``HITS`` must also match the
+model. Each run prints a line that starts with ``throughput packed``. In ``make
+top_known_fail`` the test uses 20,000 (nucleotide 36,000) residues per length.
+
+The full runs, outside CI, use 2,000 sequences and run both thresholds in one
+simulation:
+
+===================================================== ======================================
+Target                                                Runs
+===================================================== ======================================
+``top_<build>_packed_throughput_full_<len>``          One strand, ``<len>`` 100, 400 or 1000
+``top_nucleotide_packed_throughput_both_full_<len>``  Both strands, with reverse complements
+                                                      in every other copy
+===================================================== ======================================
+
+None of these has been run on a block that runs packed jobs yet.
 
 Result writer unit testbench
 ----------------------------
@@ -753,6 +850,11 @@ page cut        A ring whose slot 5 starts a page, so 12 records split as 4 and 
 ring end        A ring of 7 slots, whose run of 6 records goes out at once, and a
                 ring of 4 slots, whose fourth record overflows
                 (``RING_OVERFLOW`` and a completion with no records)
+page ring end   A ring of 9 slots starting 3 slots before a page, whose 8 records
+                go out as 2 at the page end and 6 from the page to the ring's
+                last slot, and a ring of 6 slots whose last slot ends at a page,
+                whose 5 records go out as one burst (jobs ``page_ring_end`` and
+                ``ring_end_at_page``)
 idle flush      Gaps of 15 cycles keep a run open, gaps of 16 close it, and a
                 lone record goes out within 26 cycles
 pass end        A flush issues the open run within 8 cycles, and records after
