@@ -1,10 +1,11 @@
-// Hit filter and top-64 list. A result at or above the threshold (and above 0)
-// is taken whenever the heap is idle, sent on as a hit record and offered to a
-// binary min-heap of the 64 best hits, worst at the root, kept in a single-port
-// RAM. Results wait in the boundary manager's result FIFO meanwhile.
-// A hit walks up from the bottom while the heap is filling and replaces the
-// root and walks down once it is full. At the end of the job the heap is popped
-// worst first, so each list record's rank is the number of entries left.
+// Hit filter and top-64 lists. A result at or above its query's threshold (and
+// above 0) is taken whenever the heaps are idle, sent on as a hit record and
+// offered to its query's binary min-heap of the 64 best hits, worst at the root.
+// The eight heaps share one single-port RAM, heap q at entry 64q, and only the
+// thresholds and the heap sizes are flops. A hit walks up from the bottom while
+// its heap is filling and replaces the root and walks down once it is full. At
+// the end of the job the heaps are popped in query order, worst first, so each
+// list record's rank is the number of entries left in its heap.
 `include "uv_assert.svh"
 
 module uv_hit_filter
@@ -30,11 +31,9 @@ module uv_hit_filter
     output logic                       idle_o
 );
 
-  logic unused_thresholds;
-  assign unused_thresholds = ^{threshold_valid_i, threshold_query_i, threshold_value_i};
-
   localparam int unsigned EntryW = $bits(uv_result_t);
   localparam int unsigned IdxW = $clog2(TopK);
+  localparam int unsigned HeapAddrW = QueryIdxW + IdxW;
   localparam int unsigned SizeW = $clog2(TopK + 1);
   localparam int unsigned ChildW = IdxW + 1;
   localparam int unsigned KeyW = ScoreW + DbIndexW + ColW + 1;
@@ -56,52 +55,74 @@ module uv_hit_filter
     HeapPopHold
   } heap_e;
 
-  heap_e                   state_q;
-  heap_e                   state_d;
-  logic       [ SizeW-1:0] size_q;
-  logic       [  IdxW-1:0] hole_q;
-  logic                    child_right_q;
-  logic                    move_q;
-  logic                    list_pending_q;
-  logic                    drain_q;
-  logic                    rec_pending_q;
-  logic                    rec_list_q;
-  logic                    list_done_q;
-  logic                    perf_hit_q;
-  uv_result_t              x_q;
-  uv_result_t              child_q;
+  heap_e                                     state_q;
+  heap_e                                     state_d;
+  logic          [MaxQueries-1:0][SizeW-1:0] size_q;
+  logic          [    ScoreW-1:0]            threshold_q       [MaxQueries];
+  uv_query_idx_t                             query_q;
+  logic          [      IdxW-1:0]            hole_q;
+  logic                                      child_right_q;
+  logic                                      move_q;
+  logic                                      list_pending_q;
+  logic                                      drain_q;
+  logic                                      rec_pending_q;
+  logic                                      rec_list_q;
+  logic                                      list_done_q;
+  logic                                      perf_hit_q;
+  uv_result_t                                x_q;
+  uv_result_t                                child_q;
 
-  logic                    is_hit;
-  logic                    hit_waiting;
+  logic                                      is_hit;
+  logic                                      hit_waiting;
+  uv_query_idx_t                             hit_query;
+  uv_query_idx_t                             last_query;
+  logic          [    ScoreW-1:0]            threshold;
+  logic          [     SizeW-1:0]            hit_size;
+  logic          [     SizeW-1:0]            size;
+  uv_result_t                                hit_entry;
 
-  logic                    ram_req;
-  logic                    ram_we;
-  logic       [  IdxW-1:0] ram_addr;
-  uv_result_t              ram_wdata;
-  uv_result_t              ram_rdata;
-  logic       [EntryW-1:0] ram_rdata_raw;
+  logic                                      ram_req;
+  logic                                      ram_we;
+  logic          [      IdxW-1:0]            ram_addr;
+  logic          [ HeapAddrW-1:0]            heap_addr;
+  uv_result_t                                ram_wdata;
+  uv_result_t                                ram_rdata;
+  logic          [    EntryW-1:0]            ram_rdata_raw;
 
-  logic       [  IdxW-1:0] parent;
-  logic       [ChildW-1:0] left;
-  logic       [ChildW-1:0] right;
-  logic       [  IdxW-1:0] child_idx;
-  logic                    has_left;
-  logic                    has_right;
-  logic                    take_hit;
-  logic                    start_drain;
-  logic                    hole_done;
+  logic          [      IdxW-1:0]            parent;
+  logic          [    ChildW-1:0]            left;
+  logic          [    ChildW-1:0]            right;
+  logic          [      IdxW-1:0]            child_idx;
+  logic                                      has_left;
+  logic                                      has_right;
+  logic                                      take_hit;
+  logic                                      start_drain;
+  logic                                      hole_done;
 
   // Sort keys, a smaller key ranks lower. Database index and strand make
   // every key of a job distinct, so there are no ties.
-  logic       [  KeyW-1:0] x_key;
-  logic       [  KeyW-1:0] child_key;
-  logic       [  KeyW-1:0] rdata_key;
-  logic                    rdata_below_x;
-  logic                    rdata_below_child;
+  logic          [      KeyW-1:0]            x_key;
+  logic          [      KeyW-1:0]            child_key;
+  logic          [      KeyW-1:0]            rdata_key;
+  logic                                      rdata_below_x;
+  logic                                      rdata_below_child;
+
+  // Queries of the job. An unpacked job has query 0 alone, with the
+  // descriptor's threshold.
+  assign last_query = job_cfg_i.query_packed ? QueryIdxW'(job_cfg_i.query_count - 1'b1) : '0;
+  assign hit_query = job_cfg_i.query_packed ? result_i.query : '0;
+  assign threshold = job_cfg_i.query_packed ? threshold_q[hit_query] : job_cfg_i.threshold;
+  assign hit_size = size_q[hit_query];
+  assign size = size_q[query_q];
+
+  always_comb begin
+    hit_entry       = result_i;
+    hit_entry.query = hit_query;
+  end
 
   // Results below the threshold are dropped at once, and a hit waits until
   // the heap is idle and its previous record has been taken
-  assign is_hit = (result_i.score >= job_cfg_i.threshold) && (result_i.score != '0);
+  assign is_hit = (result_i.score >= threshold) && (result_i.score != '0);
   assign hit_waiting = result_valid_i && is_hit;
   assign result_ready_o = !is_hit || take_hit || job_stop_i;
 
@@ -123,8 +144,8 @@ module uv_hit_filter
   assign parent = (hole_q - 1'b1) >> 1;
   assign left = {hole_q, 1'b1};
   assign right = left + 1'b1;
-  assign has_left = (SizeW'(left) < size_q);
-  assign has_right = (SizeW'(right) < size_q);
+  assign has_left = (SizeW'(left) < size);
+  assign has_right = (SizeW'(right) < size);
   assign child_idx = child_right_q ? IdxW'(right) : IdxW'(left);
 
   assign take_hit = (state_q == HeapIdle) && hit_waiting && !rec_pending_q && !job_stop_i;
@@ -143,7 +164,7 @@ module uv_hit_filter
     unique case (state_q)
       HeapIdle: begin
         if (take_hit) begin
-          state_d = (size_q == SizeW'(TopK)) ? HeapRootRead : HeapUpRead;
+          state_d = (hit_size == SizeW'(TopK)) ? HeapRootRead : HeapUpRead;
         end else if (start_drain) begin
           state_d = HeapPopRoot;
         end
@@ -218,10 +239,13 @@ module uv_hit_filter
         end
       end
 
-      // List drain: emit the root, then move the last entry to the root
+      // List drain: emit the root, then move the last entry to the root. An
+      // empty heap passes on to the next query's.
       HeapPopRoot: begin
-        if (size_q == '0) begin
-          state_d = HeapIdle;
+        if (size == '0) begin
+          if (query_q == last_query) begin
+            state_d = HeapIdle;
+          end
         end else begin
           ram_req  = 1'b1;
           ram_addr = '0;
@@ -230,7 +254,7 @@ module uv_hit_filter
       end
       HeapPopLast: begin
         ram_req  = 1'b1;
-        ram_addr = IdxW'(size_q - 1'b1);
+        ram_addr = IdxW'(size - 1'b1);
         state_d  = HeapPopLoad;
       end
       HeapPopLoad: begin
@@ -238,7 +262,7 @@ module uv_hit_filter
       end
       HeapPopHold: begin
         if (!rec_pending_q) begin
-          state_d = (size_q == '0) ? HeapPopRoot : HeapDownLeft;
+          state_d = (size == '0) ? HeapPopRoot : HeapDownLeft;
         end
       end
 
@@ -250,14 +274,16 @@ module uv_hit_filter
     end
   end
 
+  assign heap_addr = {query_q, ram_addr};
+
   uv_ram_1p #(
       .Width(EntryW),
-      .Depth(TopK)
+      .Depth(MaxQueries * TopK)
   ) u_heap_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (heap_addr),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata_raw)
   );
@@ -269,6 +295,7 @@ module uv_hit_filter
     if (!rst_ni) begin
       state_q        <= HeapIdle;
       size_q         <= '0;
+      query_q        <= '0;
       hole_q         <= '0;
       child_right_q  <= 1'b0;
       move_q         <= 1'b0;
@@ -278,9 +305,17 @@ module uv_hit_filter
       rec_list_q     <= 1'b0;
       list_done_q    <= 1'b0;
       perf_hit_q     <= 1'b0;
+      for (int q = 0; q < MaxQueries; q++) begin
+        threshold_q[q] <= '0;
+      end
     end else begin
       list_done_q <= 1'b0;
-      perf_hit_q  <= take_hit;
+
+      if (threshold_valid_i) begin
+        threshold_q[threshold_query_i] <= threshold_value_i;
+      end
+
+      perf_hit_q <= take_hit;
 
       if (job_start_i || job_stop_i) begin
         // The record select stays put, so a burst the writer has begun
@@ -306,13 +341,15 @@ module uv_hit_filter
             if (take_hit) begin
               rec_pending_q <= 1'b1;
               rec_list_q    <= 1'b0;
-              if (size_q != SizeW'(TopK)) begin
-                hole_q <= IdxW'(size_q);
-                size_q <= size_q + 1'b1;
+              query_q       <= hit_query;
+              if (hit_size != SizeW'(TopK)) begin
+                hole_q            <= IdxW'(hit_size);
+                size_q[hit_query] <= hit_size + 1'b1;
               end
             end else if (start_drain) begin
               list_pending_q <= 1'b0;
               drain_q        <= 1'b1;
+              query_q        <= '0;
             end
           end
           HeapUpCompare: begin
@@ -342,15 +379,19 @@ module uv_hit_filter
             end
           end
           HeapPopRoot: begin
-            if (size_q == '0) begin
-              drain_q     <= 1'b0;
-              list_done_q <= 1'b1;
+            if (size == '0) begin
+              if (query_q == last_query) begin
+                drain_q     <= 1'b0;
+                list_done_q <= 1'b1;
+              end else begin
+                query_q <= query_q + 1'b1;
+              end
             end
           end
           HeapPopLast: begin
-            rec_pending_q <= 1'b1;
-            rec_list_q    <= 1'b1;
-            size_q        <= size_q - 1'b1;
+            rec_pending_q   <= 1'b1;
+            rec_list_q      <= 1'b1;
+            size_q[query_q] <= size - 1'b1;
           end
           HeapPopHold: begin
             hole_q <= '0;
@@ -397,7 +438,7 @@ module uv_hit_filter
   endfunction
 
   always_ff @(posedge x_clk) begin
-    x_q <= stored(take_hit ? result_i : ram_rdata);
+    x_q <= stored(take_hit ? hit_entry : ram_rdata);
   end
 
   always_ff @(posedge child_clk) begin
@@ -420,7 +461,7 @@ module uv_hit_filter
     rec_fields.db_index  = rec_src.db_index;
     rec_fields.end_col   = rec_src.end_col;
     rec_fields.seq_len   = rec_src.seq_len;
-    rec_fields.rank      = rec_list_q ? 8'(size_q) : '0;
+    rec_fields.rank      = rec_list_q ? 8'(size) : '0;
     rec_fields.seq_addr  = rec_src.seq_addr;
     rec_fields.tag       = job_cfg_i.tag;
   end
@@ -444,9 +485,34 @@ module uv_hit_filter
   `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i || job_stop_i, rec_o)
 
   // Heap bounds
-  `UV_ASSERT(SizeBound, size_q <= SizeW'(TopK))
-  `UV_ASSERT(AccessInHeap, ram_req |-> (SizeW'(ram_addr) < size_q))
-  `UV_ASSERT(HoleInHeap, walking |-> (SizeW'(hole_q) < size_q))
+  for (genvar q = 0; q < MaxQueries; q++) begin : g_heap_checks
+    `UV_ASSERT(SizeBound, size_q[q] <= SizeW'(TopK))
+    if (q > 0) begin : g_later
+      `UV_ASSERT(OtherHeapsEmpty,
+                 (state_q != HeapIdle) && (QueryIdxW'(q) > last_query) |-> (size_q[q] == '0))
+    end
+  end
+
+  `UV_ASSERT(AccessInHeap, ram_req |-> (SizeW'(ram_addr) < size))
+  `UV_ASSERT(HoleInHeap, walking |-> (SizeW'(hole_q) < size))
+  `UV_ASSERT(HeapOfJob, (state_q != HeapIdle) |-> (query_q <= last_query))
+  `UV_ASSERT(ResultOfJob, result_valid_i |-> (result_i.query <= last_query))
+
+`ifndef SYNTHESIS
+  // Every entry read back belongs to the heap it was read from, which shows
+  // that each query's heap stays within its own 64 entries
+  logic read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= ram_req && !ram_we;
+    end
+  end
+
+  `UV_ASSERT(HeapBase, read_q |-> (ram_rdata.query == query_q))
+`endif
   `UV_ASSERT(UpWalkMoves, (state_q == HeapUpMove) && move_q |-> (hole_q != '0))
   `UV_ASSERT(ChildBelowHole, (state_q == HeapDownMove) && move_q |-> (child_idx > hole_q))
   `UV_ASSERT(HitAddrAligned, result_valid_i |-> result_i.seq_addr[BeatOffW-1:0] == '0)
@@ -458,6 +524,7 @@ module uv_hit_filter
 
   `UV_COVER(HeapReplaced, (state_q == HeapRootCompare) && rdata_below_x)
   `UV_COVER(HeapDiscarded, (state_q == HeapRootCompare) && !rdata_below_x)
-  `UV_COVER(FullDrain, (state_q == HeapPopLast) && (size_q == SizeW'(TopK)))
+  `UV_COVER(LaterQueryHit, take_hit && (hit_query != '0))
+  `UV_COVER(FullDrain, (state_q == HeapPopLast) && (size == SizeW'(TopK)))
 
 endmodule

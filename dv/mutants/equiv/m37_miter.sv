@@ -2,15 +2,18 @@
 module m37_miter
   import uv_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input uv_job_cfg_t job_cfg_i,
-    input logic        job_start_i,
-    input logic        job_stop_i,
-    input logic        result_valid_i,
-    input uv_result_t  result_i,
-    input logic        list_start_i,
-    input logic        rec_ready_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input uv_job_cfg_t                job_cfg_i,
+    input logic                       job_start_i,
+    input logic                       job_stop_i,
+    input logic                       result_valid_i,
+    input uv_result_t                 result_i,
+    input logic                       threshold_valid_i,
+    input uv_query_idx_t              threshold_query_i,
+    input logic          [ScoreW-1:0] threshold_value_i,
+    input logic                       list_start_i,
+    input logic                       rec_ready_i
 );
 
   typedef struct packed {
@@ -26,39 +29,45 @@ module m37_miter
   ports_t mutant;
 
   uv_hit_filter u_original (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_cfg_i     (job_cfg_i),
-      .job_start_i   (job_start_i),
-      .job_stop_i    (job_stop_i),
-      .result_valid_i(result_valid_i),
-      .result_ready_o(original.result_ready),
-      .result_i      (result_i),
-      .list_start_i  (list_start_i),
-      .list_done_o   (original.list_done),
-      .rec_valid_o   (original.rec_valid),
-      .rec_ready_i   (rec_ready_i),
-      .rec_o         (original.rec),
-      .perf_hit_o    (original.perf_hit),
-      .idle_o        (original.idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_cfg_i        (job_cfg_i),
+      .job_start_i      (job_start_i),
+      .job_stop_i       (job_stop_i),
+      .result_valid_i   (result_valid_i),
+      .result_ready_o   (original.result_ready),
+      .result_i         (result_i),
+      .threshold_valid_i(threshold_valid_i),
+      .threshold_query_i(threshold_query_i),
+      .threshold_value_i(threshold_value_i),
+      .list_start_i     (list_start_i),
+      .list_done_o      (original.list_done),
+      .rec_valid_o      (original.rec_valid),
+      .rec_ready_i      (rec_ready_i),
+      .rec_o            (original.rec),
+      .perf_hit_o       (original.perf_hit),
+      .idle_o           (original.idle)
   );
 
   uv_hit_filter_m37 u_mutant (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_cfg_i     (job_cfg_i),
-      .job_start_i   (job_start_i),
-      .job_stop_i    (job_stop_i),
-      .result_valid_i(result_valid_i),
-      .result_ready_o(mutant.result_ready),
-      .result_i      (result_i),
-      .list_start_i  (list_start_i),
-      .list_done_o   (mutant.list_done),
-      .rec_valid_o   (mutant.rec_valid),
-      .rec_ready_i   (rec_ready_i),
-      .rec_o         (mutant.rec),
-      .perf_hit_o    (mutant.perf_hit),
-      .idle_o        (mutant.idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_cfg_i        (job_cfg_i),
+      .job_start_i      (job_start_i),
+      .job_stop_i       (job_stop_i),
+      .result_valid_i   (result_valid_i),
+      .result_ready_o   (mutant.result_ready),
+      .result_i         (result_i),
+      .threshold_valid_i(threshold_valid_i),
+      .threshold_query_i(threshold_query_i),
+      .threshold_value_i(threshold_value_i),
+      .list_start_i     (list_start_i),
+      .list_done_o      (mutant.list_done),
+      .rec_valid_o      (mutant.rec_valid),
+      .rec_ready_i      (rec_ready_i),
+      .rec_o            (mutant.rec),
+      .perf_hit_o       (mutant.perf_hit),
+      .idle_o           (mutant.idle)
   );
 
   // Two solver steps per clock cycle, so that the gated clocks are modelled
@@ -69,6 +78,7 @@ module m37_miter
   // Heap registers with reset
   `SAME(state, state_q)
   `SAME(size, size_q)
+  `SAME(query, query_q)
   `SAME(hole, hole_q)
   `SAME(child_right, child_right_q)
   `SAME(move, move_q)
@@ -78,6 +88,10 @@ module m37_miter
   `SAME(rec_list, rec_list_q)
   `SAME(list_done, list_done_q)
   `SAME(perf_hit, perf_hit_q)
+
+  for (genvar q = 0; q < MaxQueries; q++) begin : g_threshold
+    `SAME(threshold, threshold_q[q])
+  end
 
   // Clock gate latches
   `START(x_gate, u_x_gate.en_latched)
@@ -106,7 +120,7 @@ module m37_miter
   `FLAGLESS(x, x_q)
   `FLAGLESS(child, child_q)
 
-  for (genvar i = 0; i < TopK; i++) begin : g_entry
+  for (genvar i = 0; i < MaxQueries * TopK; i++) begin : g_entry
     `FLAGLESS(entry, u_heap_ram.g_model.mem_q[i])
   end
 
