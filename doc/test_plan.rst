@@ -770,6 +770,46 @@ random          40 jobs with ring bases just below a page end, rings of 8 to 90
 ``make test_result_writer`` runs two named seeds (heron, plover), and ``make
 test`` includes it.
 
+Hit filter unit testbench
+-------------------------
+
+``dv/hit_filter/tb_hit_filter.sv`` drives ``uv_hit_filter`` in the role of the
+boundary manager, the profile loader and the command processor, and takes its
+records with random ``rec_ready`` backpressure. Each job gets random per-query
+thresholds (0 and 1023 among them), handed over in random order and often back
+to back, and results of every query for one or both strands of each sequence.
+Scores lie in a narrow range, a reverse strand often repeats its forward score
+and end column, and the order is shuffled within windows of 13 results, so ties
+on score, on end column and on strand all reach the heaps. An unpacked job
+also gets stray threshold pulses, which it must ignore in favour of the
+descriptor's threshold.
+
+The bench's reference takes the results in the order the filter accepted them.
+It expects a hit record for every hit in that order, and then for each query in
+index order that query's hits sorted by the list order of the interface
+specification (Hits and the top-64 list), cut to 64 and written worst first
+with their ranks. Every record is compared whole with the one the filter wrote.
+``list_done`` must come once, after the last record, the hit event must pulse
+once per hit, and the filter must be idle after the list.
+
+=============== ================================================================
+Phase           Covers
+=============== ================================================================
+unpacked        One query, 300 sequences, threshold from the descriptor
+packed full     Eight queries of 150 sequences, about 135 hits each, so most
+                heaps fill and replace their roots, with 60% ``rec_ready``
+packed one      A packed job of one query
+packed sparse   Five queries with thresholds up to 200 and scores up to 30, so
+                most lists are empty or hold only saturated hits
+stopped         A job stopped partway, then a job that must find empty heaps
+random          40 jobs, three quarters packed with 1 to 8 queries, of up to
+                260 sequences, with random gaps, backpressure and occasional
+                stopped jobs ahead of them
+=============== ================================================================
+
+``make test_hit_filter`` runs two named seeds (dulse, wrack), and ``make test``
+includes it.
+
 Cover points
 ------------
 

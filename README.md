@@ -74,7 +74,7 @@ What works today, and is exercised by `make test`:
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, `uv_protein.f` and `uv_nucleotide.f` file lists, `common/` shared blocks and cell wrappers |
-| `dv/` | Testbenches: `array/`, `dma/`, `result_writer/`, `seek/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
+| `dv/` | Testbenches: `array/`, `dma/`, `hit_filter/`, `result_writer/`, `seek/` and `traceback/` unit benches, `env/` AXI memory and APB models, `model/` the reference model, `top/` the top-level tests, `coverage/` the coverage report and its exclusions, `tests/cases/` test inputs written for the project, `mutants/` the mutant table and its script |
 | `formal/` | SymbiYosys proofs and their harnesses |
 | `doc/` | `interface.rst` (the specification), `architecture.rst`, `design_review.rst`, `test_plan.rst` |
 | `syn/` | Elaboration checks, element area, synthesis, timing, area and layout reports for the OpenROAD flow, and the netlist simulation |
