@@ -1687,6 +1687,13 @@ the threshold and the count. Within a query, ties are broken as in an unpacked
 job. At the end of the pass the heaps are drained, and each list record carries
 its query index and its rank within its query.
 
+The profile loader hands each query's threshold to the hit filter before the
+pass starts. An unpacked job sends every result to heap 0 with the descriptor's
+threshold, so its records and their order are those of release 1.0. The drain
+takes the heaps in query order, and an empty heap costs one cycle. The heap RAM
+holds 512 entries of 127 bits (a ``uv_result_t``), and its wrapper tiles it
+over two ``fakeram_256x128`` macros.
+
 A random order of n results gives about 64 x (1 + ln(n/64)) insertions per
 list, about 280 per query at n = 2,000 and about 2,250 for eight queries. At
 length 100 that is about 104 RAM cycles per 100 cycles during the first fill, a
