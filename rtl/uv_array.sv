@@ -44,13 +44,6 @@ module uv_array
     output logic                             tap_room_o
 );
 
-  assign tap_valid_o = '0;
-  assign tap_o = '0;
-  assign tap_room_o = 1'b1;
-  logic unused_taps;
-  assign unused_taps = ^{group_cfg_i, tap_on_i, tap_stream_i, tap_ready_i};
-
-
   // Row clock
   logic row_clk;
 
@@ -183,6 +176,60 @@ module uv_array
     end
   end
 
+  // Query groups of a packed pass. A chain shorter than eight elements is
+  // only built for timing and has no groups.
+  localparam int unsigned QueryPes = Pes / QueryGroups;
+  localparam bit HasGroups = (QueryPes != 0) && (Pes % QueryGroups == 0);
+
+  // Entry gates. The first element of a group that starts a query sees from
+  // above what element 0 sees in strip 0: H, F and the column maximum at
+  // zero, h_open at minus the gap open, and an inactive row.
+  logic [ScoreW-1:0] pe_h           [Pes];
+  logic [  ScoreW:0] pe_h_open      [Pes];
+  logic [ScoreW-1:0] pe_h_open_inv  [Pes];
+  logic [ScoreW-1:0] pe_f           [Pes];
+  logic [ScoreW-1:0] pe_col_max     [Pes];
+  logic              pe_above_active[Pes];
+
+  for (genvar k = 0; k < Pes; k++) begin : g_link
+    if (HasGroups && k != 0 && k % QueryPes == 0) begin : g_gate
+      logic            gate_on_q;
+      logic [GapW-1:0] gap_open;
+      logic [ScoreW:0] zero_open;
+      logic [ScoreW:0] zero_open_q;
+
+      // Both registers load long before slots of the pass reach the group
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          gate_on_q <= 1'b0;
+        end else begin
+          gate_on_q <= group_cfg_i[k/QueryPes].start;
+        end
+      end
+
+      assign gap_open  = g_group[k/GroupPes].const_q.gap_open ^ OddBits[GapW-1:0];
+      assign zero_open = (ScoreW + 1)'(0) - (ScoreW + 1)'(gap_open);
+
+      always_ff @(posedge clk_i) begin
+        zero_open_q <= {zero_open[ScoreW], zero_open[ScoreW-1:0] ^ OddBits};
+      end
+
+      assign pe_h[k] = gate_on_q ? EvenBits : h[k];
+      assign pe_h_open[k] = gate_on_q ? zero_open_q : h_open[k];
+      assign pe_h_open_inv[k] = gate_on_q ? ~zero_open_q[ScoreW-1:0] : h_open_inv[k];
+      assign pe_f[k] = gate_on_q ? EvenBits : f[k];
+      assign pe_col_max[k] = gate_on_q ? OddBits : col_max[k];
+      assign pe_above_active[k] = active[k] && !gate_on_q;
+    end else begin : g_through
+      assign pe_h[k] = h[k];
+      assign pe_h_open[k] = h_open[k];
+      assign pe_h_open_inv[k] = h_open_inv[k];
+      assign pe_f[k] = f[k];
+      assign pe_col_max[k] = col_max[k];
+      assign pe_above_active[k] = active[k];
+    end
+  end
+
   // Elements
   for (genvar k = 0; k < Pes; k++) begin : g_pe
     uv_array_pe #(
@@ -206,12 +253,12 @@ module uv_array
         .valid_i       (valid[k]),
         .first_i       (first[k]),
         .code_i        (code[k]),
-        .h_i           (h[k]),
-        .h_open_i      (h_open[k]),
-        .h_open_inv_i  (h_open_inv[k]),
-        .f_i           (f[k]),
-        .col_max_i     (col_max[k]),
-        .above_active_i(active[k]),
+        .h_i           (pe_h[k]),
+        .h_open_i      (pe_h_open[k]),
+        .h_open_inv_i  (pe_h_open_inv[k]),
+        .f_i           (pe_f[k]),
+        .col_max_i     (pe_col_max[k]),
+        .above_active_i(pe_above_active[k]),
         .valid_o       (valid[k+1]),
         .first_o       (first[k+1]),
         .code_o        (code[k+1]),
@@ -276,6 +323,52 @@ module uv_array
     assign unused_valid = valid[Pes];
   end else begin : g_protein_out
     assign slot_o.valid = valid[Pes];
+  end
+
+  // Exit taps, on the link below the last element of each group. The slot
+  // there on an advance is of the stream that element 0 takes on it.
+  if (HasGroups) begin : g_taps
+    logic [QueryGroups-1:0] tap_room;
+
+    for (genvar g = 0; g < QueryGroups; g++) begin : g_tap
+      localparam int unsigned Link = (g + 1) * QueryPes;
+
+      logic slot_valid;
+
+      if (Build == BUILD_NUCLEOTIDE) begin : g_nucleotide_valid
+        assign slot_valid = !(code[Link][2] && code[Link][1]);
+      end else begin : g_protein_valid
+        assign slot_valid = valid[Link];
+      end
+
+      uv_array_tap #(
+          .MergeLast(g != QueryGroups - 1)
+      ) u_tap (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .advance_i     (group_advance[(Link-1)/GroupPes]),
+          .tap_on_i      (tap_on_i),
+          .group_cfg_i   (group_cfg_i[g]),
+          .stream_i      (tap_stream_i),
+          .slot_valid_i  (slot_valid),
+          .slot_first_i  (first[Link]),
+          .h_i           (h[Link] ^ EvenBits),
+          .col_max_i     (col_max[Link] ^ OddBits),
+          .result_valid_o(tap_valid_o[g]),
+          .result_ready_i(tap_ready_i[g]),
+          .result_o      (tap_o[g]),
+          .room_o        (tap_room[g])
+      );
+    end
+
+    assign tap_room_o = &tap_room;
+  end else begin : g_no_taps
+    logic unused_taps;
+
+    assign tap_valid_o = '0;
+    assign tap_o = '0;
+    assign tap_room_o = 1'b1;
+    assign unused_taps = ^{group_cfg_i, tap_on_i, tap_stream_i, tap_ready_i};
   end
 
   // Checks

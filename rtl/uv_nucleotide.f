@@ -27,6 +27,7 @@ uv_db_stream_reader.sv
 uv_db_stream_pair.sv
 uv_db_stream.sv
 uv_array_pe.sv
+uv_array_tap.sv
 uv_array.sv
 uv_boundary_input.sv
 uv_boundary_store.sv

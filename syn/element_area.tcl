@@ -13,7 +13,8 @@ proc map_top {top parameters} {
   foreach name {clock_gate full_adder half_adder majority ripple_compare ripple_subtract} {
     lappend sources $rtl/common/uv_$name.sv
   }
-  lappend sources $rtl/uv_array_pe.sv $rtl/uv_array.sv $rtl/uv_tb_pe.sv $rtl/uv_traceback_array.sv
+  lappend sources $rtl/common/uv_fifo.sv $rtl/uv_array_pe.sv $rtl/uv_array_tap.sv $rtl/uv_array.sv
+  lappend sources $rtl/uv_tb_pe.sv $rtl/uv_traceback_array.sv
   read_slang -D SYNTHESIS {*}$::env(ELEMENT_DEFINES) -I $rtl/common {*}$sources \
     --top $top {*}$parameters
   hierarchy -check -top $top

@@ -1,8 +1,9 @@
 # Alignment array unit test, one simulator per build
 ARRAY_DV_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ARRAY_SEED ?= 1
-ARRAY_SRCS := $(RTL)/uv_pkg.sv $(COMMON)/uv_clock_gate.sv $(RTL)/uv_array_pe.sv \
-              $(RTL)/uv_array.sv $(ARRAY_DV_DIR)/tb_array.sv
+ARRAY_SRCS := $(RTL)/uv_pkg.sv $(COMMON)/uv_clock_gate.sv $(COMMON)/uv_fifo.sv \
+              $(RTL)/uv_array_pe.sv $(RTL)/uv_array_tap.sv $(RTL)/uv_array.sv \
+              $(ARRAY_DV_DIR)/tb_array.sv
 ARRAY_DEPS := $(ARRAY_SRCS) $(ARRAY_DV_DIR)/array_model.svh $(COMMON)/uv_assert.svh
 
 .PHONY: test_array test_array.protein test_array.nucleotide
