@@ -1629,9 +1629,13 @@ untouched, and their cells count as array cells.
 
 * Entry gate. At the first element of a group that starts a query, the inputs
   from the element above (H, F and the running column maximum) are forced to
-  zero, which is what element 0 sees in strip 0. The residue code and the tags
-  pass on unchanged, so every group sees the same database stream with the same
-  skew. There are seven gates, in front of groups 1 to 7.
+  zero, which is what element 0 sees in strip 0. H minus the gap open is forced
+  to minus the gap open and the row above counts as inactive, in the same link
+  codings. The residue code and the tags pass on unchanged, so every group sees
+  the same database stream with the same skew. There are seven gates, in front
+  of groups 1 to 7. Each registers its start bit and its forced h_open from the
+  group's copy of the job constants, which is safe because both are set long
+  before the pass's first slot reaches the group.
 * Exit tap. The column maximum leaving element i covers the rows up to i - 1
   only, because element i + 1 is the one that merges H of element i. The tap of
   a group that ends a query therefore merges the group's last H into the column
@@ -1643,8 +1647,16 @@ untouched, and their cells count as array cells.
   and end column) into a two-entry FIFO of its own. The two streams alternate
   on the advance parity like the element registers, so one pair of compares
   and one column counter serve both. The tap reads the link ahead of the next
-  group's gate, and the tap of group 7 is the existing tracker at the array
-  output.
+  group's gate. All eight taps are ``uv_array_tap`` instances in ``uv_array``,
+  clocked by their group's advance copy. Tap 7 sits at the array output and
+  merges nothing, because element P-1 already merges its own H. The boundary
+  manager's output tracker serves unpacked jobs only.
+
+A sequence ends at a tap when the next slot of its stream is idle or
+first-tagged, so the last sequence of a stream is reported only when an idle
+slot follows it past the tap. At tap 7 that is two advances after the last
+valid slot leaves the array, so a packed pass must keep advancing idle slots
+until every result has arrived.
 
 For example, take a protein job of eight 16-residue queries, a database
 sequence equal to query 0 and a matrix with +5 on its diagonal. Query 0 alone
@@ -1667,7 +1679,12 @@ filter with their query index.
 
 Only the tap FIFOs push back through the advance. The array advances only when
 every tap FIFO has room for what the advance can still deliver, and the
-collector drains the FIFOs while the array stands. The side store never holds
+collector drains the FIFOs while the array stands. The array's ``tap_room_o``
+is high when, for every tap, the FIFO count plus the push of this cycle's
+advance is at most one. It comes from the taps' registers and this cycle's
+advance and never from the collector's ready, so the advance that the boundary
+manager registers for the next cycle adds at most one entry to a FIFO that
+holds at most one, whatever the collector does. The side store never holds
 the advance. As in release 1.0, a stream whose side store is full at a sequence
 boundary gets idle slots while the other stream continues. If a full side store
 stalled the advance instead, no entry could retire, because the results it waits

@@ -11,20 +11,23 @@ class array_model;
   int          match;
   int          mismatch;
   int          n_score;
-  bit          active     [];
-  int          query_code [];
-  int          matrix     [];
+  bit          active        [];
+  int          query_code    [];
+  int          matrix        [];
 
   // Per stream: H and E of the previous column, and H above row 0 there
-  int          h_left     [2 ] [];
-  int          e_left     [2 ] [];
-  int          top_left   [2 ];
+  int          h_left        [2 ] [];
+  int          e_left        [2 ] [];
+  int          top_left      [2 ];
 
   // Cells whose unclamped H was exactly the top or above it, and cells where
   // two of E, F and the diagonal term tie for a nonzero H
   int unsigned exact_top;
   int unsigned over_top;
   int unsigned ties;
+
+  // Set by each column when the last row is active and beats every row above
+  bit          last_row_best;
 
   function new(int unsigned rows, bit nucleotide);
     this.rows = rows;
@@ -75,6 +78,7 @@ class array_model;
     f_up = f_top;
     diag = top_left[stream];
     col_max = 0;
+    last_row_best = 1'b0;
     for (int r = 0; r < rows; r++) begin
       e = max2(0, max2(e_left[stream][r] - gap_ext, h_left[stream][r] - gap_open));
       f = max2(0, max2(f_up - gap_ext, h_up - gap_open));
@@ -84,7 +88,10 @@ class array_model;
       if (active[r] && h == ScoreTop) exact_top++;
       if (active[r] && h > ScoreTop) over_top++;
       if (h > ScoreTop) h = ScoreTop;
-      if (active[r]) col_max = max2(col_max, h);
+      if (active[r]) begin
+        if (r == rows - 1) last_row_best = h > col_max;
+        col_max = max2(col_max, h);
+      end
       diag = h_left[stream][r];
       h_left[stream][r] = h;
       e_left[stream][r] = e;

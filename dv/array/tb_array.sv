@@ -9,7 +9,8 @@ module tb_array;
   localparam int unsigned Latency = array_latency(Pes);
   localparam int unsigned RowBits = row_bits(Build);
   localparam string Name = Nucleotide ? "array_nucleotide" : "array_protein";
-  localparam int unsigned CycleLimit = 400_000;
+  localparam int unsigned CycleLimit = 1_000_000;
+  localparam int unsigned QueryPes = Pes / QueryGroups;
 
   `include "array_model.svh"
 
@@ -20,24 +21,33 @@ module tb_array;
   always #5 clk = !clk;
 
   // Boundary-side registers driving the array
-  logic                                 advance_q = 1'b0;
-  logic                                 row_shift_q = 1'b0;
-  uv_slot_in_t                          slot_q;
-  logic         [RowBits-1:0]           row_q;
-  logic         [   GapW-1:0]           gap_open_q;
-  logic         [   GapW-1:0]           gap_ext_q;
-  logic         [   SubW-1:0]           match_q;
-  logic         [   SubW-1:0]           mismatch_q;
-  logic         [   SubW-1:0]           n_score_q;
-  uv_slot_out_t                         slot_out;
+  logic                                       advance_q = 1'b0;
+  logic                                       row_shift_q = 1'b0;
+  uv_slot_in_t                                slot_q;
+  logic           [    RowBits-1:0]           row_q;
+  logic           [       GapW-1:0]           gap_open_q;
+  logic           [       GapW-1:0]           gap_ext_q;
+  logic           [       SubW-1:0]           match_q;
+  logic           [       SubW-1:0]           mismatch_q;
+  logic           [       SubW-1:0]           n_score_q;
+  uv_slot_out_t                               slot_out;
+
+  // Packed pass: group bits, taps and the collector side
+  uv_group_cfg_t  [QueryGroups-1:0]           group_cfg_q = '0;
+  logic                                       tap_on_q = 1'b0;
+  logic                                       tap_stream_q = 1'b0;
+  logic           [QueryGroups-1:0]           tap_ready_q = '1;
+  logic           [QueryGroups-1:0]           tap_valid;
+  uv_tap_result_t [QueryGroups-1:0]           tap_out;
+  logic                                       tap_room;
 
   // Traceback side of the selects
-  logic                                 tb_sel_q = 1'b0;
-  logic         [  TbPes-1:0][ResW-1:0] tb_sel_code_q;
-  logic         [  TbPes-1:0][SubW-1:0] tb_sub;
-  bit                                   tb_check = 1'b0;
-  int unsigned                          tb_looks = 0;
-  int unsigned                          tb_looks_active = 0;
+  logic                                       tb_sel_q = 1'b0;
+  logic           [      TbPes-1:0][ResW-1:0] tb_sel_code_q;
+  logic           [      TbPes-1:0][SubW-1:0] tb_sub;
+  bit                                         tb_check = 1'b0;
+  int unsigned                                tb_looks = 0;
+  int unsigned                                tb_looks_active = 0;
 
   uv_array #(
       .Build(Build)
@@ -56,7 +66,14 @@ module tb_array;
       .n_score_i    (n_score_q),
       .tb_sel_i     (tb_sel_q),
       .tb_sel_code_i(tb_sel_code_q),
-      .tb_sub_o     (tb_sub)
+      .tb_sub_o     (tb_sub),
+      .group_cfg_i  (group_cfg_q),
+      .tap_on_i     (tap_on_q),
+      .tap_stream_i (tap_stream_q),
+      .tap_valid_o  (tap_valid),
+      .tap_ready_i  (tap_ready_q),
+      .tap_o        (tap_out),
+      .tap_room_o   (tap_room)
   );
 
   // Expected output of every advance, oldest first
@@ -101,12 +118,48 @@ module tb_array;
   array_model  strip_model;
   array_model  upper_model;
 
+  // Packed pass: one model per query, run alone, and the results each tap
+  // owes per stream, oldest first
+  typedef struct {
+    int query;
+    int seq_pos;
+    int score;
+    int end_col;
+  } tap_expect_t;
+
+  bit          packed_pass = 1'b0;
+  int unsigned query_count;
+  int unsigned query_len                [ MaxQueries];
+  int unsigned query_group              [ MaxQueries];
+  int unsigned query_tap                [ MaxQueries];
+  array_model  query_model              [ MaxQueries];
+  bit          packed_last_active;
+  int          track_cols               [ MaxQueries] [2];
+  int          track_best               [ MaxQueries] [2];
+  int          track_end                [ MaxQueries] [2];
+  bit          track_last_row           [ MaxQueries] [2];
+  int unsigned seq_started              [          2];
+  int unsigned seq_index                [          2];
+  tap_expect_t tap_expected             [QueryGroups] [2] [$];
+  int unsigned copy_percent;
+  int unsigned ready_percent;
+  int unsigned collector_stall_rate;
+  int unsigned collector_stall_left = 0;
+
+  // Tap counts, per scenario
+  int unsigned tap_results;
+  int unsigned tap_results_of           [QueryGroups];
+  int unsigned room_low_cycles;
+  int unsigned room_waits;
+  int unsigned last_row_bests;
+  int unsigned top_results;
+
   // Stream state
-  int          seq_codes            [2] [$];
-  int unsigned seq_pos              [2];
-  int unsigned idle_left            [2];
+  int          seq_codes                [          2] [$];
+  int unsigned seq_pos                  [          2];
+  int unsigned idle_left                [          2];
   int unsigned stall_left;
-  int          motif                [$];
+  int          motif                    [          $];
 
   function automatic int signed_score(logic [SubW-1:0] bits);
     return bits[SubW-1] ? int'(bits) - (1 << SubW) : int'(bits);
@@ -184,6 +237,65 @@ module tb_array;
     end
   end
 
+  // Tap results against the models, checked on the cycle they are taken.
+  // The taps are quiet and never hold the array while they are off.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (!tap_on_q && (tap_valid != '0 || !tap_room)) begin
+        failed++;
+        $display("%s: %s taps off but valid %b room %b", Name, scenario, tap_valid, tap_room);
+      end
+      if (tap_on_q && !tap_room) room_low_cycles++;
+      for (int g = 0; g < QueryGroups; g++) begin
+        if (tap_valid[g] && tap_ready_q[g]) check_tap(g, tap_out[g]);
+      end
+    end
+  end
+
+  task automatic check_tap(int g, uv_tap_result_t result);
+    tap_expect_t exp;
+    int stream = int'(result.stream);
+    if (tap_expected[g][stream].size() == 0) begin
+      failed++;
+      $display("%s: %s tap %0d gave query %0d stream %0d seq_pos %0d score %0d end_col %0d, ",
+               Name, scenario, g, result.query, result.stream, result.seq_pos, result.score,
+               result.end_col, "none expected");
+      return;
+    end
+    exp = tap_expected[g][stream].pop_front();
+    tap_results++;
+    tap_results_of[g]++;
+    if (int'(result.query) == exp.query && int'(result.seq_pos) == exp.seq_pos
+        && int'(result.score) == exp.score && int'(result.end_col) == exp.end_col) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("%s: %s tap %0d stream %0d: got query %0d seq_pos %0d score %0d end_col %0d, ",
+                 Name, scenario, g, stream, result.query, result.seq_pos, result.score,
+                 result.end_col, "expected query %0d seq_pos %0d score %0d end_col %0d", exp.query,
+                 exp.seq_pos, exp.score, exp.end_col);
+      end
+    end
+  endtask
+
+  // Collector: random ready per tap, and now and then every tap held for a while
+  always @(posedge clk) begin
+    if (!packed_pass) begin
+      tap_ready_q <= '1;
+    end else if (collector_stall_left != 0) begin
+      collector_stall_left--;
+      tap_ready_q <= '0;
+    end else if ($urandom_range(0, 999) < collector_stall_rate) begin
+      collector_stall_left = $urandom_range(4, 80);
+      tap_ready_q <= '0;
+    end else begin
+      for (int g = 0; g < QueryGroups; g++) begin
+        tap_ready_q[g] <= ($urandom_range(0, 99) < ready_percent);
+      end
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     cycles++;
@@ -200,6 +312,17 @@ module tb_array;
     row_shift_q <= 1'b0;
     slot_q <= uv_slot_in_t'({$urandom(), $urandom()});
     row_q <= {(RowBits + 31) / 32{$urandom()}};
+  endtask
+
+  // Hold the next advance until the taps have room, decided in the cycle
+  // before it as the boundary manager does
+  task automatic wait_room();
+    @(negedge clk);
+    while (!tap_room) begin
+      room_waits++;
+      idle_cycle();
+      @(negedge clk);
+    end
   endtask
 
   // Random stalls, counted by parity of their length
@@ -235,9 +358,22 @@ module tb_array;
         int unsigned len = $urandom_range(len_min[stream], len_max[stream]);
         if (len > budget[stream]) len = budget[stream];
         seq_codes[stream].delete();
-        for (int i = 0; i < len; i++) seq_codes[stream].push_back(random_code());
+        if (copy_percent != 0 && $urandom_range(0, 99) < copy_percent) begin
+          // A query with a few random residues either side
+          int q = $urandom_range(0, query_count - 1);
+          repeat ($urandom_range(0, 3)) seq_codes[stream].push_back(random_code());
+          for (int i = 0; i < query_len[q]; i++) begin
+            seq_codes[stream].push_back(query_model[q].query_code[i]);
+          end
+          repeat ($urandom_range(0, 3)) seq_codes[stream].push_back(random_code());
+          len = seq_codes[stream].size();
+        end else begin
+          for (int i = 0; i < len; i++) seq_codes[stream].push_back(random_code());
+        end
         seq_pos[stream] = 0;
-        budget[stream] -= len;
+        budget[stream] -= (len > budget[stream]) ? budget[stream] : len;
+        seq_index[stream] = seq_started[stream];
+        seq_started[stream]++;
         sequences++;
         if (len == 1) single_sequences++;
       end
@@ -251,10 +387,14 @@ module tb_array;
       int f;
       int col_max;
       bit first = (seq_pos[stream] == 0);
-      if (strip_top) begin
-        upper_model.column(stream, first, code, 0, 0, h_top, f_top, col_max);
+      if (packed_pass) begin
+        packed_column(stream, first, code, h, f, col_max);
+      end else begin
+        if (strip_top) begin
+          upper_model.column(stream, first, code, 0, 0, h_top, f_top, col_max);
+        end
+        strip_model.column(stream, first, code, h_top, f_top, h, f, col_max);
       end
-      strip_model.column(stream, first, code, h_top, f_top, h, f, col_max);
       slot.valid = 1'b1;
       slot.first = first;
       slot.code = ResW'(code);
@@ -263,7 +403,7 @@ module tb_array;
       exp = '{
           valid: 1'b1,
           first: first,
-          check_hf: last_row_active,
+          check_hf: packed_pass ? packed_last_active : last_row_active,
           h: h,
           f: f,
           col_max: col_max
@@ -284,6 +424,7 @@ module tb_array;
     uv_slot_in_t slot;
     expect_t exp;
     maybe_stall();
+    wait_room();
     if (drain) begin
       slot = uv_slot_in_t'({$urandom(), $urandom()});
       slot.valid = 1'b0;
@@ -295,6 +436,7 @@ module tb_array;
     @(posedge clk);
     advance_q <= 1'b1;
     row_shift_q <= 1'b0;
+    tap_stream_q <= 1'(advances_issued % 2);
     slot_q <= slot;
     row_q <= {(RowBits + 31) / 32{$urandom()}};
     expected.push_back(exp);
@@ -330,7 +472,11 @@ module tb_array;
       end
     end
     last_row_active = strip_model.active[Pes-1];
+    shift_rows(rows);
+  endtask
 
+  // Rows into the array, last element first, with random gaps
+  task automatic shift_rows(logic [RowBits-1:0] rows[Pes]);
     for (int t = 0; t < Pes; t++) begin
       int unsigned gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
       repeat (gap) idle_cycle();
@@ -428,6 +574,15 @@ module tb_array;
     strip_model.exact_top = 0;
     strip_model.over_top = 0;
     strip_model.ties = 0;
+    copy_percent = 0;
+    seq_started = '{0, 0};
+    seq_index = '{0, 0};
+    tap_results = 0;
+    tap_results_of = '{default: 0};
+    room_low_cycles = 0;
+    room_waits = 0;
+    last_row_bests = 0;
+    top_results = 0;
   endtask
 
   // Feed both streams until their budgets are spent, then drain the array
@@ -448,6 +603,223 @@ module tb_array;
              odd_stalls, even_stalls, max_col_max,
              "%0d cells at exactly 1023 and %0d above before the clamp, %0d ties",
              strip_model.exact_top, strip_model.over_top, strip_model.ties);
+  endtask
+
+  // One column of every query of a packed pass, each query alone. The output
+  // of element P-1 is that of the last query, whose rows reach it.
+  task automatic packed_column(int stream, bit first, int code, output int h, output int f,
+                               output int col_max);
+    for (int q = 0; q < query_count; q++) begin
+      int qh;
+      int qf;
+      int qmax;
+      query_model[q].column(stream, first, code, 0, 0, qh, qf, qmax);
+      if (first) begin
+        track_cols[q][stream] = 0;
+        track_best[q][stream] = 0;
+        track_end[q][stream] = 0;
+        track_last_row[q][stream] = 1'b0;
+      end
+      track_cols[q][stream]++;
+      if (qmax > track_best[q][stream]) begin
+        track_best[q][stream] = qmax;
+        track_end[q][stream] = track_cols[q][stream];
+        track_last_row[q][stream] = query_model[q].last_row_best;
+      end
+      if (q == query_count - 1) begin
+        h = qh;
+        f = qf;
+        col_max = qmax;
+      end
+    end
+
+    // Last column of the sequence: every query's result is owed
+    if (seq_pos[stream] + 1 == seq_codes[stream].size()) begin
+      for (int q = 0; q < query_count; q++) begin
+        tap_expect_t exp;
+        exp.query   = q;
+        exp.seq_pos = int'(seq_index[stream] % SideStoreDepth);
+        exp.score   = track_best[q][stream];
+        exp.end_col = track_end[q][stream];
+        tap_expected[query_tap[q]][stream].push_back(exp);
+        if (exp.score > 0 && track_last_row[q][stream]) last_row_bests++;
+        if (exp.score == 1023) top_results++;
+      end
+    end
+  endtask
+
+  // Queries for a packed pass, in whole groups from group 0 in table order.
+  // Lengths: 0 random, 1 exact multiples of G, 2 a mix with single rows.
+  // Scores: 0 random, 1 a bonus for the query's own residue, 2 all at the top.
+  task automatic setup_packed(int unsigned queries, int unsigned length_mode,
+                              int unsigned score_mode, bit fill = 1'b0);
+    int unsigned group = 0;
+    uv_group_cfg_t [QueryGroups-1:0] cfgs = '0;
+    query_count = queries;
+    for (int q = 0; q < queries; q++) begin
+      int unsigned   spare = QueryGroups - group - (queries - q);
+      int unsigned   groups = 1;
+      int unsigned   mode = length_mode;
+      uv_group_cfg_t cfg;
+      if (fill && q == queries - 1) groups += spare;
+      else if (q == queries - 1 || $urandom_range(0, 1) == 0) groups += $urandom_range(0, spare);
+      if (mode == 2) mode = ($urandom_range(0, 5) == 0) ? 3 : $urandom_range(0, 1);
+      case (mode)
+        1: query_len[q] = groups * QueryPes;
+        3: query_len[q] = 1 + (groups - 1) * QueryPes;
+        default: query_len[q] = $urandom_range((groups - 1) * QueryPes + 1, groups * QueryPes);
+      endcase
+      query_group[q] = group;
+      query_tap[q] = group + groups - 1;
+      query_model[q] = new(query_len[q], Nucleotide);
+      query_model[q].gap_open = strip_model.gap_open;
+      query_model[q].gap_ext = strip_model.gap_ext;
+      query_model[q].match = strip_model.match;
+      query_model[q].mismatch = strip_model.mismatch;
+      query_model[q].n_score = strip_model.n_score;
+      for (int r = 0; r < query_len[q]; r++) begin
+        query_model[q].active[r] = 1'b1;
+        query_model[q].query_code[r] = random_code();
+        for (int d = 0; d < 32; d++) begin
+          int value = signed_score(SubW'($urandom()));
+          if (score_mode == 1) value = (d == query_model[q].query_code[r]) ? 5 : -3;
+          if (score_mode == 2) value = 31;
+          query_model[q].matrix[r*32+d] = value;
+        end
+      end
+      for (int k = 0; k < groups; k++) begin
+        cfg = '0;
+        cfg.start = (k == 0);
+        cfg.finish = (k == groups - 1);
+        cfg.last_active = cfg.finish && (query_len[q] == groups * QueryPes);
+        cfg.query = QueryIdxW'(q);
+        cfgs[group+k] = cfg;
+      end
+      group += groups;
+    end
+    group_cfg_q <= cfgs;
+    packed_last_active = (group == QueryGroups) && (query_len[queries-1] % QueryPes == 0);
+  endtask
+
+  // Rows of the packed queries, group by group, the rest inactive
+  task automatic load_packed_rows();
+    logic [RowBits-1:0] rows[Pes];
+    int row_query[Pes];
+    int row_local[Pes];
+    for (int r = 0; r < Pes; r++) row_query[r] = -1;
+    for (int q = 0; q < query_count; q++) begin
+      for (int i = 0; i < query_len[q]; i++) begin
+        row_query[query_group[q]*QueryPes+i] = q;
+        row_local[query_group[q]*QueryPes+i] = i;
+      end
+    end
+    for (int r = 0; r < Pes; r++) begin
+      bit active = (row_query[r] >= 0);
+      if (Nucleotide) begin
+        uv_nuc_row_t row;
+        row.active = active;
+        row.code = active ? NucResW'(query_model[row_query[r]].query_code[row_local[r]])
+            : NucResW'($urandom_range(0, 7));
+        rows[r] = RowBits'(row);
+      end else begin
+        uv_prot_row_t row;
+        row.active = active;
+        for (int d = 0; d < AlphaMax; d++) begin
+          row.scores[d] = active ? SubW'(query_model[row_query[r]].matrix[row_local[r]*32+d])
+              : SubW'($urandom());
+        end
+        rows[r] = RowBits'(row);
+      end
+    end
+    shift_rows(rows);
+  endtask
+
+  // One packed pass: taps on before the first slot, every result collected
+  // after the drain, taps off
+  task automatic run_packed();
+    int unsigned failed_before = failed;
+    int unsigned owed = 0;
+    int unsigned waited = 0;
+    string lengths = "";
+    string per_tap = "";
+    load_packed_rows();
+    idle_cycle();
+    packed_pass = 1'b1;
+    tap_on_q <= 1'b1;
+    idle_cycle();
+    run_streams();
+
+    // The last sequence of a stream ends at tap 7 when the idle slot behind it
+    // leaves the array, two advances after the drain
+    repeat (2) advance_once(1'b1);
+    while (advances_checked < advances_issued) idle_cycle();
+    for (int g = 0; g < QueryGroups; g++)
+      owed += tap_expected[g][0].size() + tap_expected[g][1].size();
+    while (owed != 0 && waited < 4000) begin
+      idle_cycle();
+      waited++;
+      owed = 0;
+      for (int g = 0; g < QueryGroups; g++) begin
+        owed += tap_expected[g][0].size() + tap_expected[g][1].size();
+      end
+    end
+    if (owed != 0) begin
+      failed += owed;
+      $display("%s: %s %0d tap results never came", Name, scenario, owed);
+    end
+    finish_packed(1'b1);
+    for (int q = 0; q < query_count; q++) lengths = {lengths, $sformatf(" %0d", query_len[q])};
+    for (int g = 0; g < QueryGroups; g++) per_tap = {per_tap, $sformatf(" %0d", tap_results_of[g])};
+    $display("%s: %-14s query lengths%s, %0d tap results checked (per tap%s), ", Name, scenario,
+             lengths, tap_results, per_tap, "%0d best scores in a last row, %0d at 1023, ",
+             last_row_bests, top_results, "%0d cycles without room, %0d advances held, %0d failed",
+             room_low_cycles, room_waits, failed - failed_before);
+  endtask
+
+  task automatic finish_packed(bit clear_groups);
+    idle_cycle();
+    tap_on_q <= 1'b0;
+    if (clear_groups) group_cfg_q <= '0;
+    packed_pass = 1'b0;
+    for (int g = 0; g < QueryGroups; g++) begin
+      tap_expected[g][0].delete();
+      tap_expected[g][1].delete();
+    end
+    repeat (2) idle_cycle();
+  endtask
+
+  // Taps turned off mid-pass. Nothing may come out while they are off, and
+  // the array is drained with idle slots as after a job stop.
+  task automatic packed_stop();
+    int unsigned waiting;
+    int unsigned advances_before = advances_issued;
+    int unsigned failed_before = failed;
+    load_packed_rows();
+    idle_cycle();
+    packed_pass = 1'b1;
+    tap_on_q <= 1'b1;
+    idle_cycle();
+    repeat ($urandom_range(2 * Latency, 4 * Latency)) advance_once(1'b0);
+    @(negedge clk);
+    waiting = $countones(tap_valid);
+    finish_packed(1'b0);
+    // The group bits stay until the next job, so the slots in flight still
+    // leave as the model has them
+    repeat (Latency) advance_once(1'b1);
+    while (advances_checked < advances_issued) idle_cycle();
+    idle_cycle();
+    group_cfg_q <= '0;
+    idle_cycle();
+    $display("%s: %-14s taps off after %0d advances with %0d tap FIFOs holding results, ", Name,
+             scenario, advances_issued - advances_before, waiting,
+             "%0d tap results checked, %0d failed", tap_results, failed - failed_before);
+  endtask
+
+  task automatic packed_knobs(string name);
+    default_knobs(name);
+    random_job();
+    ready_percent = $urandom_range(30, 90);
+    collector_stall_rate = 10;
   endtask
 
   initial begin
@@ -602,6 +974,92 @@ module tb_array;
     random_job();
     load_rows(Pes, 1'b0, 1'b0);
     run_streams();
+
+    // Packed passes: random queries in whole groups, random stalls and a
+    // collector that takes the tap results at random
+    for (int round = 0; round < 3; round++) begin
+      packed_knobs("packed_random");
+      budget = '{600, 600};
+      setup_packed($urandom_range(1, MaxQueries), 2, 0);
+      run_packed();
+    end
+
+    // Every query a multiple of G long, and sequences that hold the queries,
+    // so that many best scores lie in a query's last row
+    packed_knobs("packed_exact");
+    copy_percent = 70;
+    budget = '{800, 800};
+    set_job($urandom_range(1, 12), $urandom_range(0, 2), 5, -3, -3);
+    setup_packed(MaxQueries, 1, 1);
+    run_packed();
+    packed_knobs("packed_exact_few");
+    copy_percent = 70;
+    budget = '{800, 800};
+    set_job($urandom_range(1, 12), $urandom_range(0, 2), 5, -3, -3);
+    setup_packed($urandom_range(1, 4), 1, 1);
+    run_packed();
+
+    // Single-column sequences back to back, heavy stalls, a slow collector
+    packed_knobs("packed_short");
+    len_max = '{1, 1};
+    budget = '{500, 500};
+    idle_percent = 0;
+    stall_percent = 30;
+    ready_percent = 10;
+    collector_stall_rate = 40;
+    setup_packed($urandom_range(1, MaxQueries), 2, 0);
+    run_packed();
+    packed_knobs("packed_short_mix");
+    len_max = '{3, 3};
+    budget = '{500, 500};
+    idle_percent = 0;
+    setup_packed($urandom_range(4, MaxQueries), 2, 0);
+    run_packed();
+
+    // Scores at the top, with one query over the whole array and with three
+    packed_knobs("packed_saturation");
+    len_min = '{20, 20};
+    len_max = '{300, 300};
+    budget = '{600, 600};
+    n_percent = 0;
+    if (Nucleotide) begin
+      motif_len = 1;
+      motif = '{0};
+      set_job($urandom_range(0, 20), 0, 31, -1, 31);
+    end
+    setup_packed(1, 1, 2, 1'b1);
+    run_packed();
+    packed_knobs("packed_saturation_mix");
+    len_min = '{20, 20};
+    len_max = '{300, 300};
+    budget = '{600, 600};
+    n_percent = 0;
+    if (Nucleotide) begin
+      motif_len = 1;
+      motif = '{0};
+      set_job($urandom_range(0, 20), 0, 31, -1, 31);
+    end
+    setup_packed(3, 0, 2);
+    run_packed();
+
+    // Long idle runs between sequences
+    packed_knobs("packed_idle");
+    idle_percent = 60;
+    idle_max = 40;
+    budget = '{400, 200};
+    setup_packed($urandom_range(1, MaxQueries), 2, 0);
+    run_packed();
+
+    // A job stop in the middle of a pass, with results waiting in the taps,
+    // then a clean pass
+    packed_knobs("packed_stop");
+    ready_percent = 5;
+    setup_packed($urandom_range(2, MaxQueries), 2, 0);
+    packed_stop();
+    packed_knobs("packed_after_stop");
+    budget = '{300, 300};
+    setup_packed($urandom_range(1, MaxQueries), 2, 0);
+    run_packed();
 
     $display("%s: %0d passed, %0d failed", Name, passed, failed);
     if (failed != 0) $fatal(1, "%s: failures", Name);
