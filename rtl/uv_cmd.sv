@@ -135,6 +135,7 @@ module uv_cmd
 
   typedef struct packed {
     logic [AddrW-1:BeatOffW] query_addr;
+    logic [PackedCountW-1:0] query_count;
     logic [AddrW-1:BeatOffW] seg_addr;
     logic [SegCountW-1:0]    seg_count;
   } database_t;
@@ -206,6 +207,7 @@ module uv_cmd
   logic              strand_bad;
   logic              alpha_bad;
   logic              addr_misaligned;
+  logic              count_bad;
   logic              bad_desc;
   logic [StripW-1:0] num_strips;
   logic              bad_len;
@@ -217,16 +219,22 @@ module uv_cmd
                   && (job_cfg.alpha_size == '0 || job_cfg.alpha_size > AlphaSizeW'(AlphaMax));
   assign addr_misaligned = database_misaligned_q || matrix_misaligned_q;
 
-  // No unit runs packed queries yet, so a packed descriptor is refused here
-  // rather than run as an unpacked job.
+  // A packed job's table is checked by the profile loader, so only its entry
+  // count is checked here. Its QLEN is not used.
+  assign count_bad = job_cfg.query_packed
+                  && (database_q.query_count == '0
+                      || database_q.query_count > PackedCountW'(MaxQueries));
+
   assign bad_desc = (job_cfg.tb_sel == TB_INVALID) || strand_bad || alpha_bad
                  || (job_cfg.gap_ext > job_cfg.gap_open) || addr_misaligned
-                 || (job_cfg.seg_count == '0) || scoring_q.query_packed;
+                 || (job_cfg.seg_count == '0) || count_bad;
 
-  assign num_strips = StripW'((job_cfg.query_len >> StripShift)
-                             + QueryLenW'(job_cfg.query_len[StripShift-1:0] != '0));
+  assign num_strips = job_cfg.query_packed ? StripW'(1) :
+      StripW'((job_cfg.query_len >> StripShift)
+              + QueryLenW'(job_cfg.query_len[StripShift-1:0] != '0));
 
-  assign bad_len = (job_cfg.query_len == '0) || (job_cfg.query_len > QueryLenW'(QueryLenMax));
+  assign bad_len = !job_cfg.query_packed
+                && ((job_cfg.query_len == '0) || (job_cfg.query_len > QueryLenW'(QueryLenMax)));
 
   // Result ring checks: empty, misaligned, or ending past the address space.
   // The end in slots is the top address bits plus the 25-bit sum of the low
@@ -514,6 +522,7 @@ module uv_cmd
   // with a misaligned address never starts a unit.
   always_ff @(posedge load_clk[1]) begin
     database_q.query_addr <= beat_desc.query_addr[AddrW-1:BeatOffW];
+    database_q.query_count <= beat_desc.query_count;
     database_q.seg_addr <= beat_desc.seg_addr[AddrW-1:BeatOffW];
     database_q.seg_count <= beat_desc.seg_count;
     database_misaligned_q <= |{beat_desc.query_addr[BeatOffW-1:0],
@@ -555,7 +564,7 @@ module uv_cmd
     job_cfg.strand_rev   = scoring_q.strand_rev;
     job_cfg.alpha_size   = scoring_q.alpha_size;
     job_cfg.query_packed = scoring_q.query_packed;
-    job_cfg.query_count  = '0;
+    job_cfg.query_count  = scoring_q.query_packed ? database_q.query_count : PackedCountW'(1);
     job_cfg.query_len    = scoring_q.query_len;
     job_cfg.num_strips   = num_strips_q;
     job_cfg.gap_open     = scoring_q.gap_open;
@@ -797,6 +806,10 @@ module uv_cmd
   `UV_ASSERT(StartFlopMatchesState, job_start_o == (state_q == ST_START))
   `UV_ASSERT(StopFlopMatchesState, job_stop_o == (state_q == ST_STOP))
   `UV_ASSERT(StripInRange, prof_start_o || pass_start_o |-> strip_q < job_cfg.num_strips)
+  `UV_ASSERT(PackedOneStrip, job_cfg.query_packed && prof_start_o |-> job_cfg.num_strips == 1)
+  `UV_ASSERT(
+      QueryCountRuns,
+      prof_start_o |-> job_cfg.query_packed ? job_cfg.query_count inside {[1 : MaxQueries]} : job_cfg.query_count == 1)
   `UV_ASSERT(QueueBusyOneHot, $onehot0(queue_busy_o))
   `UV_ASSERT_KNOWN(StateKnown, state_q)
   `UV_ASSERT_KNOWN(OutputsKnown, {rd_req_valid_o, job_start_o, job_stop_o, prof_start_o,
