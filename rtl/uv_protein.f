@@ -50,6 +50,7 @@ uv_traceback_sweep.sv
 uv_traceback_walk.sv
 uv_traceback_seek.sv
 uv_traceback_list.sv
+uv_traceback_entry.sv
 uv_traceback_read_mux.sv
 uv_traceback.sv
 uv_swa_top.sv

@@ -5,9 +5,10 @@
 // each selected pair in three passes: an exact forward pass for the score and
 // end cell, a pass backward from the end cell for the start cell, and a banded
 // backward pass that keeps direction bits for the walk that produces the
-// transcript. All passes share one element chain, and all reads share the
-// traceback read client, with the bursts of the four read streams told apart
-// by the order they were issued in.
+// transcript. In a packed job the pair's query comes from its table entry,
+// read before the first pass. All passes share one element chain, and all
+// reads share the traceback read client, with the bursts of the five read
+// streams told apart by the order they were issued in.
 module uv_traceback
   import uv_pkg::*;
 #(
@@ -61,8 +62,9 @@ module uv_traceback
     output logic         busy_o
 );
 
-  localparam int unsigned Streams = 4;
+  localparam int unsigned Streams = 5;
   localparam int unsigned ListIdx = 3;
+  localparam int unsigned EntryIdx = 4;
   localparam logic [TbWordW-1:0] WordsAll = '1;
   localparam int unsigned PageW = $clog2(PageBytes);
   localparam int unsigned BoundPagesW = SeqLenW + 3 - PageW + 1;
@@ -74,6 +76,8 @@ module uv_traceback
     StIdle,
     StNext,
     StCheck,
+    StEntry,
+    StEntryWait,
     StForward,
     StForwardWait,
     StReverse,
@@ -108,7 +112,7 @@ module uv_traceback
     end
   end
 
-  // Read client: four streams, bursts told apart by issue order
+  // Read client: five streams, bursts told apart by issue order
 
   logic        [                      Streams-1:0] stream_req_valid;
   logic        [                      Streams-1:0] stream_req_ready;
@@ -218,6 +222,47 @@ module uv_traceback
   assign list_start = (state_q == StIdle) && start_i && !flush;
   assign pair_next = (state_q == StNext) && !header_q && !flush;
 
+  // Query of the pair
+
+  logic                        entry_done;
+  logic                        entry_failed;
+  logic                        entry_idle;
+  logic        [    AddrW-1:0] query_addr;
+  logic        [QueryLenW-1:0] query_len;
+  uv_job_cfg_t                 pair_cfg;
+
+  uv_traceback_entry #(
+      .Build(Build)
+  ) u_entry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .packed_i       (job_cfg_i.query_packed),
+      .table_addr_i   (job_cfg_i.query_addr),
+      .job_query_len_i(job_cfg_i.query_len),
+      .start_i        ((state_q == StEntry) && !flush),
+      .query_i        (pair.query),
+      .done_o         (entry_done),
+      .failed_o       (entry_failed),
+      .query_addr_o   (query_addr),
+      .query_len_o    (query_len),
+      .req_valid_o    (stream_req_valid[EntryIdx]),
+      .req_ready_i    (stream_req_ready[EntryIdx]),
+      .req_held_i     (stream_req_held[EntryIdx]),
+      .req_o          (stream_req[EntryIdx]),
+      .land_valid_i   (stream_land[EntryIdx]),
+      .land_data_i    (rd_data_i.data),
+      .land_err_i     (rd_data_i.err),
+      .idle_o         (entry_idle)
+  );
+
+  // The sweep reads the query through the job configuration
+  always_comb begin
+    pair_cfg = job_cfg_i;
+    pair_cfg.query_addr = query_addr;
+    pair_cfg.query_len = query_len;
+  end
+
   // Scratch need of the pair: 8 bytes per residue, whole 4 KB pages
   assign scratch_need = ((AddrW'(pair.seq_len) << 3) + AddrW'(PageBytes - 1)) &
       ~AddrW'(PageBytes - 1);
@@ -281,7 +326,7 @@ module uv_traceback
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       StForward: begin
-        pass_rows_q <= job_cfg_i.query_len;
+        pass_rows_q <= query_len;
         pass_cols_q <= pair.seq_len;
       end
       StForwardWait: begin
@@ -367,7 +412,7 @@ module uv_traceback
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
-      .job_cfg_i       (job_cfg_i),
+      .job_cfg_i       (pair_cfg),
       .start_i         (sweep_start),
       .pass_i          (sweep_pass),
       .done_o          (sweep_done),
@@ -488,6 +533,7 @@ module uv_traceback
     header = '0;
     header.rec_type = REC_TRANSCRIPT;
     header.strand = pair.strand;
+    header.query = pair.query;
     header.db_index = pair.db_index;
     header.tag = job_cfg_i.tag;
     header.score_limit = limit_q;
@@ -583,8 +629,19 @@ module uv_traceback
               state_q <= StNext;
             end else if (scratch_short) begin
               state_q <= StError;
+            end else if (job_cfg_i.query_packed) begin
+              state_q <= StEntry;
             end else begin
               state_q <= StForward;
+            end
+          end
+
+          // An error response on the entry is reported like any read error,
+          // and the pair waits for the job stop
+          StEntry: state_q <= StEntryWait;
+          StEntryWait: begin
+            if (entry_done) begin
+              state_q <= entry_failed ? StError : StForward;
             end
           end
 
@@ -655,7 +712,8 @@ module uv_traceback
           end
 
           StFinish: begin
-            if (!header_q && walk_idle && sweep_idle && list_idle && (tag_count == '0)) begin
+            if (!header_q && walk_idle && sweep_idle && list_idle && entry_idle &&
+                (tag_count == '0)) begin
               done_q  <= 1'b1;
               state_q <= StIdle;
             end
@@ -677,7 +735,8 @@ module uv_traceback
         end
       end
 
-      if (state_q == StStop && sweep_idle && walk_idle && list_idle && (tag_count == '0)) begin
+      if (state_q == StStop && sweep_idle && walk_idle && list_idle && entry_idle &&
+          (tag_count == '0)) begin
         state_q <= StIdle;
       end
       if (flush) begin
@@ -690,8 +749,8 @@ module uv_traceback
   assign done_o = done_q && !job_stop_i;
   assign err_o = err_q;
   assign busy_o = (state_q != StIdle);
-  assign idle_o = (state_q == StIdle) && sweep_idle && walk_idle && list_idle && !seek_busy &&
-      (tag_count == '0) && !header_q;
+  assign idle_o = (state_q == StIdle) && sweep_idle && walk_idle && list_idle && entry_idle &&
+      !seek_busy && (tag_count == '0) && !header_q;
 
   logic unused;
   assign unused = ^{job_cfg_i, pair};
@@ -706,6 +765,15 @@ module uv_traceback
       (state_q inside {StScratchWait, StBand, StBandWait, StReserve, StWalk, StWalkWait}) |=> $stable
       (pass))
   `UV_ASSERT(PairHeld, (state_q != StIdle) && (state_q != StNext) |=> $stable(pair))
+  // Unpacked jobs have a query count of 1, so their records must carry query 0
+  `UV_ASSERT(QueryInTable,
+             (state_q == StCheck) && pair.selected |-> 32'(pair.query) < 32'(job_cfg_i.query_count))
+  `UV_ASSERT(EntryOnlyPacked, (state_q inside {StEntry, StEntryWait}) |-> job_cfg_i.query_packed)
+  // The passes and the header read the pair's query from the entry registers
+  `UV_ASSERT(
+      QueryHeld,
+      (state_q inside {StForward, StForwardWait, StReverse, StReverseWait, StScratch, StScratchWait, StBand, StBandWait, StReserve, StWalk, StWalkWait}) |=> $stable
+      ({query_addr, query_len}))
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)

@@ -41,6 +41,7 @@ module uv_traceback_list
   logic            [    AddrW-1:0] addr_q;
   logic                            half_q;
   logic                            selected_q;
+  uv_query_idx_t                   query_q;
   uv_strand_e                      strand_q;
   logic            [  SeqLenW-1:0] seq_len_q;
   logic            [ DbIndexW-1:0] db_index_q;
@@ -99,6 +100,7 @@ module uv_traceback_list
       addr_q     <= '0;
       half_q     <= 1'b0;
       selected_q <= 1'b0;
+      query_q    <= '0;
       strand_q   <= STRAND_FWD;
     end else if (flush_i) begin
       wait_q    <= 1'b0;
@@ -128,6 +130,7 @@ module uv_traceback_list
         if (!half_q) begin
           selected_q <= (tb_sel_i == TB_HITS && rec.rec_type == REC_HIT) ||
               (tb_sel_i == TB_TOPLIST && rec.rec_type == REC_LIST);
+          query_q <= rec.query;
           strand_q <= rec.strand;
         end else begin
           pending_q <= pending_q - 1'b1;
@@ -150,7 +153,7 @@ module uv_traceback_list
 
   assign pair_o = '{
           selected: selected_q,
-          query: '0,
+          query: query_q,
           strand: strand_q,
           seq_len: seq_len_q,
           db_index: db_index_q,
