@@ -765,9 +765,9 @@ module uv_traceback
       (state_q inside {StScratchWait, StBand, StBandWait, StReserve, StWalk, StWalkWait}) |=> $stable
       (pass))
   `UV_ASSERT(PairHeld, (state_q != StIdle) && (state_q != StNext) |=> $stable(pair))
-  // Unpacked jobs have a query count of 1, so their records must carry query 0
-  `UV_ASSERT(QueryInTable,
-             (state_q == StCheck) && pair.selected |-> 32'(pair.query) < 32'(job_cfg_i.query_count))
+  `UV_ASSERT(
+      QueryInTable,
+      (state_q == StCheck) && pair.selected |-> (job_cfg_i.query_packed ? 32'(pair.query) < 32'(job_cfg_i.query_count) : pair.query == '0))
   `UV_ASSERT(EntryOnlyPacked, (state_q inside {StEntry, StEntryWait}) |-> job_cfg_i.query_packed)
   // The passes and the header read the pair's query from the entry registers
   `UV_ASSERT(
