@@ -180,10 +180,12 @@ Test                  Builds      Covers
                                   the completion write. After each the next job of the halted
                                   queue waits while another queue runs, and runs after
                                   ``RESUME``. Two register-only completions in a row keep their
-                                  own codes in ``Q_STATUS`` and ``ERR_INFO``. Packed
-                                  descriptors of 2, 0 and 9 queries and one with a misaligned
-                                  query table end with ``BAD_DESCRIPTOR`` at once, because
-                                  packed jobs are not built yet
+                                  own codes in ``Q_STATUS`` and ``ERR_INFO``. A packed
+                                  descriptor of 2 good queries with ``QLEN`` 0 runs, and
+                                  packed descriptors of 0 queries (also with ``QLEN`` 0) and 9
+                                  queries and one with a misaligned query table end with
+                                  ``BAD_DESCRIPTOR`` at once, each code taken from the model's
+                                  packed job
 ``abort``             both        Abort of a running job, then another queue's job completes.
                                   Abort of pending jobs with an invalid ring among them and a
                                   doorbell after the abort. Abort of an idle queue. Aborts near

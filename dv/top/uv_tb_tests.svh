@@ -415,9 +415,8 @@ task automatic error_job(string name, output uv_job job);
 endtask
 
 // Packed job of count queries, each the start of the job's query within one
-// group. No unit runs packed jobs yet, so the command processor refuses every
-// packed descriptor with BAD_DESCRIPTOR, and counts of 0 and 9 and a misaligned
-// table are bad descriptors in any case.
+// group. QCOUNT and the table's alignment are descriptor checks, made at once,
+// and QLEN is not checked, so a good table runs whatever its QLEN.
 function automatic void packed_table(uv_job job, int count);
   int group = Pes / PackedGroups;
   job.is_packed = 1'b1;
@@ -480,14 +479,27 @@ task automatic test_errors();
         job.tb_sel = 3;
         job.qlen   = 0;
       end
-      13: packed_table(job, 2);
-      14: packed_table(job, 0);
+      13: begin
+        packed_table(job, 2);
+        job.ignored_qlen = 0;
+        prepare(job, 1);
+      end
+      14: begin
+        packed_table(job, 0);
+        job.ignored_qlen = 0;
+      end
       15: packed_table(job, 9);
       16: begin
         packed_table(job, 2);
         job.query_addr += 8;
       end
     endcase
+    if (job.is_packed) begin
+      job.run_model();
+      code = job.packed_code();
+      check(code == (variant == 13 ? CodeOk : CodeBadDescriptor), $sformatf(
+            "%s: the model gives code %0d for the packed table", job.name, code));
+    end
     job.build_image();
     run_job(job, 0, code);
   end
