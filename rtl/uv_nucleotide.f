@@ -21,6 +21,7 @@ uv_dma_rd.sv
 uv_dma_wr.sv
 uv_dma_outbuf.sv
 uv_dma.sv
+uv_profile_table.sv
 uv_profile.sv
 uv_db_stream_walk.sv
 uv_db_stream_reader.sv

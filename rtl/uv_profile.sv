@@ -2,8 +2,11 @@
 // the top one down and build one row per element straight from the beat at
 // the head of the read data, element P-1 first, so no strip store is needed.
 // In strip 0 of a protein job the 32 x 32 matrix comes first into the matrix
-// RAM, one matrix row per word, and each protein row is one read of it. When
-// no strip loads, the same path shifts in the traceback's rows.
+// RAM, one matrix row per word, and each protein row is one read of it. A
+// packed job reads and checks its whole query table first, then builds its
+// queries from the last one down and reads each table entry again just ahead
+// of its residues, so only one entry is held. When no strip loads, the same
+// path shifts in the traceback's rows.
 `include "uv_assert.svh"
 
 module uv_profile
@@ -44,12 +47,6 @@ module uv_profile
     output logic         idle_o
 );
 
-  assign group_cfg_o = '0;
-  assign packed_rows_o = '0;
-  assign threshold_valid_o = 1'b0;
-  assign threshold_query_o = '0;
-  assign threshold_value_o = '0;
-
   localparam bit IsNuc = (Build == BUILD_NUCLEOTIDE);
   localparam int unsigned Pes = build_pes(Build);
 
@@ -66,6 +63,11 @@ module uv_profile
   localparam int unsigned StripFirstW = StripW + RowIdxW;
   localparam int unsigned QueryBeatW = $clog2(QueryLenMax / CodesPerBeat);
 
+  // Packed queries start at group boundaries, which are beat boundaries in
+  // the full builds
+  localparam int unsigned GroupPes = Pes / QueryGroups;
+  localparam bit GroupWholeBeats = (GroupPes % CodesPerBeat) == 0;
+
   // Matrix, one 192-bit row per word, loaded as two beats per row
   localparam int unsigned MatrixBeats = AlphaMax * AlphaMax / BeatBytes;
   localparam int unsigned MatrixRowW = AlphaMax * SubW;
@@ -78,44 +80,55 @@ module uv_profile
   localparam int unsigned PageBeatW = $clog2(PageBeats);
   localparam int unsigned BurstW = $clog2(BurstMax + 1);
   localparam int unsigned OffsetW = (QueryBeatW > MatrixCountW) ? QueryBeatW : MatrixCountW;
-  localparam int unsigned OutstandingW = $clog2(MatrixBeats + StripBeats + 1);
+  localparam int unsigned OutstandingMax = MaxQueries + MatrixBeats + StripBeats;
+  localparam int unsigned OutstandingW = $clog2(OutstandingMax + 1);
 
   typedef enum logic [2:0] {
     LoadIdle,
     LoadPlan,
+    LoadTable,
     LoadRun,
     LoadTail,
     LoadFault
   } load_e;
 
-  load_e                    state_q;
-  load_e                    state_d;
-  logic  [      StripW-1:0] strip_q;
-  logic  [   RowCountW-1:0] strip_rows_q;
-  logic                     load_matrix_q;
-  logic                     fault_q;
-  logic                     err_valid_q;
-  logic                     err_bus_q;
-  logic                     done_q;
+  typedef enum logic [1:0] {
+    ReqTable,
+    ReqMatrix,
+    ReqEntry,
+    ReqQuery
+  } req_e;
 
-  logic                     req_matrix_q;
-  logic  [MatrixCountW-1:0] req_left_q;
-  logic  [     OffsetW-1:0] req_beat_q;
-  logic  [      BurstW-1:0] burst_q;
-  logic                     burst_planned_q;
-  logic                     req_offered_q;
-  logic  [OutstandingW-1:0] outstanding_q;
-  logic  [MatrixCountW-1:0] matrix_rx_q;
+  load_e                            state_q;
+  load_e                            state_d;
+  logic          [      StripW-1:0] strip_q;
+  logic          [   RowCountW-1:0] row_limit_q;
+  logic          [   RowCountW-1:0] row_bound_q;
+  logic                             load_matrix_q;
+  logic                             fault_q;
+  logic                             err_valid_q;
+  uv_err_e                          err_code_q;
+  logic                             done_q;
 
-  logic  [     RowIdxW-1:0] row_q;
-  logic                     stage_valid_q;
-  logic                     stage_active_q;
-  logic                     stage_tb_q;
+  req_e                             req_phase_q;
+  uv_query_idx_t                    req_query_q;
+  logic          [MatrixCountW-1:0] req_left_q;
+  logic          [     OffsetW-1:0] req_beat_q;
+  logic          [      BurstW-1:0] burst_q;
+  logic                             burst_planned_q;
+  logic                             req_offered_q;
+  logic          [OutstandingW-1:0] outstanding_q;
+  logic          [MatrixCountW-1:0] matrix_rx_q;
+
+  logic          [     RowIdxW-1:0] row_q;
+  logic                             stage_valid_q;
+  logic                             stage_active_q;
+  logic                             stage_tb_q;
 
   // Strip extent, rows s*P up to the end of the query
-  logic  [ StripFirstW-1:0] strip_first;
-  logic  [   StripFirstW:0] strip_room;
-  logic  [   RowCountW-1:0] strip_rows;
+  logic          [ StripFirstW-1:0] strip_first;
+  logic          [   StripFirstW:0] strip_room;
+  logic          [   RowCountW-1:0] strip_rows;
 
   assign strip_first = {strip_i, {RowIdxW{1'b0}}};
   assign strip_room  = (StripFirstW + 1)'(job_cfg_i.query_len) - (StripFirstW + 1)'(strip_first);
@@ -134,28 +147,43 @@ module uv_profile
   logic [StripBeatW-1:0] query_beats;
   logic [   OffsetW-1:0] query_top;
 
-  assign query_beats = StripBeatW'((strip_rows_q + RowCountW'(CodesPerBeat - 1)) >> PosW);
+  assign query_beats = StripBeatW'((row_limit_q + RowCountW'(CodesPerBeat - 1)) >> PosW);
   assign query_top   = OffsetW'({strip_q, WordIdxW'(query_beats - 1'b1)});
 
   // Row build from the beat at the head of the read data. The beat of row r
   // is the head whenever r is active, because the beats come in the order the
-  // rows leave.
+  // rows leave. Rows from the bound up to the limit are active. A packed job
+  // moves both down per query, and a row below the bound waits for the next
+  // query's table entry at the head.
   logic                matrix_done;
+  logic                need_entry;
   logic                row_active;
   logic [    PosW-1:0] row_pos;
   logic [MemCodeW-1:0] head_code;
   logic                bad_code;
   logic                want_step;
+  logic                want_entry;
   logic                step;
   logic                pop;
+  logic                entry_take;
   logic                matrix_beat;
-  logic                fault_bus;
+  logic                table_beat;
+  logic                table_take;
   logic                fault_code;
+  logic                fault_other;
 
   assign matrix_done = IsNuc || matrix_rx_q[MatrixCountW-1];
-  assign row_active = (RowCountW'(row_q) < strip_rows_q);
-  assign row_pos = row_q[PosW-1:0];
-  assign head_code = rd_data_i.data[row_pos*MemCodeW+:MemCodeW];
+  assign need_entry  = (RowCountW'(row_q) < row_bound_q);
+  assign row_active  = !need_entry && (RowCountW'(row_q) < row_limit_q);
+  assign head_code   = rd_data_i.data[row_pos*MemCodeW+:MemCodeW];
+
+  if (GroupWholeBeats) begin : g_pos_row
+    assign row_pos = row_q[PosW-1:0];
+  end else begin : g_pos_query
+    logic [RowCountW-1:0] query_row;
+    assign query_row = RowCountW'(row_q) - row_bound_q;
+    assign row_pos   = query_row[PosW-1:0];
+  end
 
   if (IsNuc) begin : g_nuc_check
     assign bad_code = head_code > MemCodeW'(NucN);
@@ -163,13 +191,62 @@ module uv_profile
     assign bad_code = head_code >= MemCodeW'(job_cfg_i.alpha_size);
   end
 
-  assign want_step = (state_q == LoadRun) && !fault_q &&
+  assign want_step = (state_q == LoadRun) && !fault_q && !need_entry &&
       (!row_active || (rd_data_valid_i && matrix_done));
   assign fault_code = want_step && row_active && (rd_data_i.err || bad_code);
   assign step = want_step && !fault_code && !job_stop_i;
   assign pop = step && row_active && (row_pos == '0);
   assign matrix_beat = (state_q == LoadRun) && !fault_q && rd_data_valid_i && !matrix_done;
-  assign fault_bus = (matrix_beat && rd_data_i.err) || (fault_code && rd_data_i.err);
+  assign want_entry = (state_q == LoadRun) && !fault_q && need_entry && rd_data_valid_i &&
+      matrix_done;
+  assign entry_take = want_entry && !rd_data_i.err && !job_stop_i;
+
+  // Query table, one entry per beat
+  logic                    table_done;
+  logic                    table_ok;
+  uv_err_e                 table_code;
+  logic    [RowCountW-1:0] table_rows;
+
+  assign table_beat = (state_q == LoadTable) && !fault_q && !table_done && rd_data_valid_i;
+  assign table_take = table_beat && !rd_data_i.err && !job_stop_i;
+
+  uv_profile_table #(
+      .Build(Build)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          ((state_q == LoadIdle) && start_i),
+      .query_count_i    (job_cfg_i.query_count),
+      .entry_valid_i    (table_take),
+      .entry_i          (uv_query_entry_t'(rd_data_i.data)),
+      .entry_ok_o       (table_ok),
+      .entry_code_o     (table_code),
+      .done_o           (table_done),
+      .group_rows_o     (table_rows),
+      .group_cfg_o      (group_cfg_o),
+      .packed_rows_o    (packed_rows_o),
+      .threshold_valid_o(threshold_valid_o),
+      .threshold_query_o(threshold_query_o),
+      .threshold_value_o(threshold_value_o)
+  );
+
+  // Entry at the head when the rows reach the next query down. Its rows end
+  // at the bound and fill whole groups.
+  uv_query_entry_t                  head_entry;
+  logic            [ RowCountW-1:0] entry_len;
+  logic            [ RowCountW-1:0] entry_rows;
+  logic            [ RowCountW-1:0] entry_first;
+  logic            [StripBeatW-1:0] entry_beats;
+
+  assign head_entry = uv_query_entry_t'(rd_data_i.data);
+  assign entry_len = RowCountW'(head_entry.len);
+  assign entry_rows = (entry_len + RowCountW'(GroupPes - 1)) & ~RowCountW'(GroupPes - 1);
+  assign entry_first = row_bound_q - entry_rows;
+  assign entry_beats = StripBeatW'((entry_len + RowCountW'(CodesPerBeat - 1)) >> PosW);
+
+  // Every fault comes from the beat at the head
+  assign fault_other = ((matrix_beat || table_beat || want_entry) && rd_data_i.err) ||
+      (table_beat && !table_ok);
 
   // Load sequencing
   always_comb begin
@@ -180,7 +257,16 @@ module uv_profile
           state_d = LoadPlan;
         end
       end
-      LoadPlan:  state_d = LoadRun;
+      LoadPlan: begin
+        state_d = job_cfg_i.query_packed ? LoadTable : LoadRun;
+      end
+      LoadTable: begin
+        if (fault_q) begin
+          state_d = LoadFault;
+        end else if (table_done) begin
+          state_d = LoadRun;
+        end
+      end
       LoadRun: begin
         if (fault_q) begin
           state_d = LoadFault;
@@ -201,7 +287,8 @@ module uv_profile
     if (!rst_ni) begin
       state_q       <= LoadIdle;
       strip_q       <= '0;
-      strip_rows_q  <= '0;
+      row_limit_q   <= '0;
+      row_bound_q   <= '0;
       load_matrix_q <= 1'b0;
       done_q        <= 1'b0;
     end else begin
@@ -209,23 +296,52 @@ module uv_profile
       done_q  <= (state_q == LoadTail) && !job_stop_i;
       if (state_q == LoadIdle && start_i) begin
         strip_q       <= strip_i;
-        strip_rows_q  <= strip_rows;
+        row_limit_q   <= strip_rows;
+        row_bound_q   <= '0;
         load_matrix_q <= !IsNuc && (strip_i == '0);
+      end else if (state_q == LoadTable && table_done) begin
+        row_limit_q <= table_rows;
+        row_bound_q <= table_rows;
+      end else if (entry_take) begin
+        row_limit_q <= entry_first + entry_len;
+        row_bound_q <= entry_first;
       end
     end
   end
 
-  // Requests: the matrix in bursts when it is loaded, then the strip's query
-  // beats one per request from the top beat down. A matrix burst is planned
-  // a cycle ahead and stops at the end of its 4 KB page.
+  // Residue address of the query being built
+  logic [AddrW-BeatOffW-1:0] entry_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (entry_take) begin
+      entry_addr_q <= head_entry.addr[AddrW-1:BeatOffW];
+    end
+  end
+
+  // Requests: the query table of a packed job and the matrix in bursts, then
+  // the strip's query beats one per request from the top beat down. A packed
+  // job asks for each query's table entry again after the residues of the
+  // query above it, and for the query's residues once the rows have taken
+  // that entry. A burst is planned a cycle ahead and stops at the end of its
+  // 4 KB page.
   logic [    AddrW-1:0] req_base;
   logic [PageBeatW-1:0] req_page_beat;
   logic [  PageBeatW:0] page_left;
   logic [   BurstW-1:0] burst_plan;
+  logic                 req_burst;
   logic                 req_take;
   logic                 req_last;
 
-  assign req_base = req_matrix_q ? job_cfg_i.matrix_addr : job_cfg_i.query_addr;
+  always_comb begin
+    req_base = job_cfg_i.query_addr;
+    if (req_phase_q == ReqMatrix) begin
+      req_base = job_cfg_i.matrix_addr;
+    end else if (req_phase_q == ReqQuery && job_cfg_i.query_packed) begin
+      req_base = {entry_addr_q, {BeatOffW{1'b0}}};
+    end
+  end
+
+  assign req_burst = (req_phase_q == ReqTable) || (req_phase_q == ReqMatrix);
   assign rd_req_o.addr = req_base + AddrW'({req_beat_q, {BeatOffW{1'b0}}});
   assign rd_req_o.len = BurstLenW'(burst_q - 1'b1);
   assign req_page_beat = rd_req_o.addr[BeatOffW+:PageBeatW];
@@ -233,7 +349,7 @@ module uv_profile
 
   always_comb begin
     burst_plan = BurstW'(1);
-    if (req_matrix_q) begin
+    if (req_burst) begin
       burst_plan = BurstW'(BurstMax);
       if ((BurstW + 2)'(req_left_q) < (BurstW + 2)'(burst_plan)) begin
         burst_plan = BurstW'(req_left_q);
@@ -252,7 +368,8 @@ module uv_profile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_matrix_q    <= 1'b0;
+      req_phase_q     <= ReqQuery;
+      req_query_q     <= '0;
       req_left_q      <= '0;
       req_beat_q      <= '0;
       burst_q         <= '0;
@@ -265,25 +382,50 @@ module uv_profile
       end
       if (state_q == LoadPlan) begin
         burst_planned_q <= 1'b0;
-        req_matrix_q    <= load_matrix_q;
-        if (load_matrix_q) begin
-          req_left_q <= MatrixCountW'(MatrixBeats);
-          req_beat_q <= '0;
+        req_query_q     <= uv_query_idx_t'(job_cfg_i.query_count - 1'b1);
+        if (job_cfg_i.query_packed) begin
+          req_phase_q <= ReqTable;
+          req_left_q  <= MatrixCountW'(job_cfg_i.query_count);
+          req_beat_q  <= '0;
+        end else if (load_matrix_q) begin
+          req_phase_q <= ReqMatrix;
+          req_left_q  <= MatrixCountW'(MatrixBeats);
+          req_beat_q  <= '0;
         end else begin
-          req_left_q <= MatrixCountW'(query_beats);
-          req_beat_q <= query_top;
+          req_phase_q <= ReqQuery;
+          req_left_q  <= MatrixCountW'(query_beats);
+          req_beat_q  <= query_top;
         end
+      end else if (entry_take) begin
+        burst_planned_q <= 1'b0;
+        req_phase_q     <= ReqQuery;
+        req_left_q      <= MatrixCountW'(entry_beats);
+        req_beat_q      <= OffsetW'(entry_beats - 1'b1);
       end else if (req_take) begin
         burst_planned_q <= 1'b0;
         if (job_stop_i || fault_q) begin
           req_left_q <= '0;
-        end else if (req_matrix_q && req_last) begin
-          req_matrix_q <= 1'b0;
-          req_left_q   <= MatrixCountW'(query_beats);
-          req_beat_q   <= query_top;
-        end else if (req_matrix_q) begin
+        end else if (req_phase_q == ReqTable && req_last && load_matrix_q) begin
+          req_phase_q <= ReqMatrix;
+          req_left_q  <= MatrixCountW'(MatrixBeats);
+          req_beat_q  <= '0;
+        end else if (req_burst && req_last && job_cfg_i.query_packed) begin
+          req_phase_q <= ReqEntry;
+          req_left_q  <= MatrixCountW'(1);
+          req_beat_q  <= OffsetW'(req_query_q);
+        end else if (req_burst && req_last) begin
+          req_phase_q <= ReqQuery;
+          req_left_q  <= MatrixCountW'(query_beats);
+          req_beat_q  <= query_top;
+        end else if (req_burst) begin
           req_left_q <= req_left_q - MatrixCountW'(burst_q);
           req_beat_q <= req_beat_q + OffsetW'(burst_q);
+        end else if (req_phase_q == ReqQuery && req_last && job_cfg_i.query_packed &&
+                     req_query_q != '0) begin
+          req_phase_q <= ReqEntry;
+          req_query_q <= req_query_q - 1'b1;
+          req_left_q  <= MatrixCountW'(1);
+          req_beat_q  <= OffsetW'(req_query_q - 1'b1);
         end else begin
           req_left_q <= req_left_q - 1'b1;
           req_beat_q <= req_beat_q - 1'b1;
@@ -296,11 +438,13 @@ module uv_profile
     end
   end
 
-  // Beats in flight. Matrix beats are written as they come, a query beat is
-  // taken with its last row, and outside a load every beat is dropped.
+  // Beats in flight. Table and matrix beats are taken as they come, a query
+  // beat with its last row and an entry beat when the rows reach its query.
+  // Outside a load every beat is dropped.
   logic beat_take;
 
-  assign rd_data_ready_o = (state_q != LoadRun) || fault_q || matrix_beat || pop;
+  assign rd_data_ready_o = !(state_q inside {LoadTable, LoadRun}) || fault_q || matrix_beat ||
+      table_beat || pop || entry_take;
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +463,7 @@ module uv_profile
       matrix_rx_q <= '0;
       fault_q     <= 1'b0;
       err_valid_q <= 1'b0;
-      err_bus_q   <= 1'b0;
+      err_code_q  <= ERR_NONE;
     end else begin
       err_valid_q <= 1'b0;
       if (state_q == LoadPlan) begin
@@ -329,10 +473,16 @@ module uv_profile
       end
       if (job_stop_i || state_q == LoadIdle) begin
         fault_q <= 1'b0;
-      end else if (fault_bus || fault_code) begin
+      end else if (fault_code || fault_other) begin
         fault_q     <= 1'b1;
         err_valid_q <= 1'b1;
-        err_bus_q   <= fault_bus;
+        if (rd_data_i.err) begin
+          err_code_q <= ERR_BUS;
+        end else if (table_beat) begin
+          err_code_q <= table_code;
+        end else begin
+          err_code_q <= ERR_INVALID_RESIDUE;
+        end
       end
     end
   end
@@ -456,7 +606,7 @@ module uv_profile
 
   assign done_o = done_q;
   assign err_o.valid = err_valid_q;
-  assign err_o.code = err_bus_q ? ERR_BUS : ERR_INVALID_RESIDUE;
+  assign err_o.code = err_code_q;
   assign err_o.client = CLIENT_PROFILE;
   assign idle_o = (state_q == LoadIdle) && (req_left_q == '0) && (outstanding_q == '0) &&
       !stage_valid_q;
@@ -477,26 +627,72 @@ module uv_profile
 
   `UV_ASSERT(
       HeadBeatOfRow,
-      step && row_active |-> (StripBeatW'(row_q >> PosW) == query_beats - 1'b1 - query_taken_q))
-  `UV_ASSERT(EveryBeatTaken, state_q == LoadTail |-> (query_taken_q == query_beats))
+      step && row_active && !job_cfg_i.query_packed |-> (StripBeatW'(row_q >> PosW) == query_beats - 1'b1 - query_taken_q))
+  `UV_ASSERT(EveryBeatTaken,
+             state_q == LoadTail && !job_cfg_i.query_packed |-> (query_taken_q == query_beats))
+
+  // A packed load takes every entry once, last query first, and every beat
+  // of each query before the next entry
+  logic [PackedCountW-1:0] entries_q;
+  logic [  StripBeatW-1:0] entry_beats_q;
+  logic [  StripBeatW-1:0] entry_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q     <= '0;
+      entry_beats_q <= '0;
+      entry_taken_q <= '0;
+    end else if (state_q == LoadPlan) begin
+      entries_q     <= '0;
+      entry_beats_q <= '0;
+      entry_taken_q <= '0;
+    end else if (entry_take) begin
+      entries_q     <= entries_q + 1'b1;
+      entry_beats_q <= entry_beats;
+      entry_taken_q <= '0;
+    end else if (pop) begin
+      entry_taken_q <= entry_taken_q + 1'b1;
+    end
+  end
+
+  `UV_ASSERT(
+      EntryFits,
+      entry_take |-> (entry_len != '0) && (entry_rows <= row_bound_q) && (head_entry.addr[BeatOffW-1:0] == '0))
+  `UV_ASSERT(EntryAfterBeats, entry_take |-> (entry_taken_q == entry_beats_q))
+  `UV_ASSERT(EntryWhileRequestsWait, entry_take |-> (req_left_q == '0) && !rd_req_valid_o)
+  `UV_ASSERT(
+      EntriesAtTail,
+      state_q == LoadTail && job_cfg_i.query_packed |-> (entries_q == job_cfg_i.query_count) && (row_bound_q == '0) && (entry_taken_q == entry_beats_q))
+  `UV_ASSERT(ResiduesAfterTable,
+             rd_req_valid_o && req_phase_q == ReqQuery && job_cfg_i.query_packed |-> table_done)
+  `UV_ASSERT(RowsAfterTable, row_shift_o && !stage_tb_q && job_cfg_i.query_packed |-> table_done)
+  `UV_ASSERT(BoundBelowLimit, row_bound_q <= row_limit_q)
+  `UV_ASSERT(PackedStripZero, start_i && job_cfg_i.query_packed |-> (strip_i == '0))
+  `UV_ASSERT(
+      UnpackedNoGroups,
+      state_q == LoadRun && !job_cfg_i.query_packed |-> (group_cfg_o == '0) && (packed_rows_o == '0) && (row_bound_q == '0))
 `endif
 
   logic unused_fields;
-  assign unused_fields = ^{job_cfg_i, rd_data_i.last};
+  assign unused_fields = ^{job_cfg_i, rd_data_i.last, head_entry.rsvd_106, head_entry.threshold,
+                          head_entry.rsvd_80, head_entry.rsvd_48};
 
   // Handshakes and bounds
   `UV_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `UV_ASSERT(RdDataExpected, rd_data_valid_i |-> (outstanding_q != '0))
-  `UV_ASSERT(OutstandingBound, outstanding_q <= OutstandingW'(MatrixBeats + StripBeats))
+  `UV_ASSERT(OutstandingBound, outstanding_q <= OutstandingW'(OutstandingMax))
   `UV_ASSERT(
       BurstInPage,
       rd_req_valid_o |-> (({1'b0, rd_req_o.addr[BeatOffW+:PageBeatW]} + (PageBeatW + 1)'(rd_req_o.len)) < (PageBeatW + 1)'(PageBeats)))
   `UV_ASSERT(BurstAligned, rd_req_valid_o |-> (rd_req_o.addr[BeatOffW-1:0] == '0))
   `UV_ASSERT(BurstWithinPhase, rd_req_valid_o |-> (MatrixCountW'(burst_q) <= req_left_q))
-  `UV_ASSERT(QueryBeatsSingle, rd_req_valid_o && !req_matrix_q |-> (rd_req_o.len == '0))
+  `UV_ASSERT(QueryBeatsSingle, rd_req_valid_o && !req_burst |-> (rd_req_o.len == '0))
+  `UV_ASSERT(TableBurstsShort,
+             rd_req_valid_o && req_phase_q == ReqTable |-> (rd_req_o.len < BurstLenW'(MaxQueries)))
   `UV_ASSERT(StartWhenIdle, start_i |-> idle_o)
   `UV_ASSERT(ShiftOnlyWhenLoading,
              row_shift_o |-> (state_q inside {LoadRun, LoadTail}) || stage_tb_q)
+  `UV_ASSERT(TableOnlyPacked, table_take |-> job_cfg_i.query_packed)
   `UV_ASSERT(RowKnown, row_shift_o |-> !$isunknown(row_o))
   `UV_ASSERT_KNOWN(ControlKnown, {rd_req_valid_o, rd_data_ready_o, row_shift_o, done_o,
                                   err_o.valid, idle_o, tb_row_ready_o})
