@@ -57,8 +57,8 @@ DMA                 ``uv_dma``            The only AXI4 manager, with read and w
                                           ports
 Database streamer   ``uv_db_stream``      Segment list walk, header parsing, residue unpacking,
                                           pairing into streams A and B, reverse complement
-Profile loader      ``uv_profile``        Matrix store, query strip fetch, row build and shift,
-                                          score look-up for the traceback
+Profile loader      ``uv_profile``,       Matrix store, query strip fetch, query table checks,
+                    ``uv_profile_table``  row build and shift, score look-up for the traceback
 Alignment array     ``uv_array``,         P elements, two interleaved streams, 10-bit
                     ``uv_array_pe``       saturating scores
 Boundary manager    ``uv_boundary``       Array input and output, advance enable, per-sequence
@@ -1723,6 +1723,17 @@ each query's threshold to the hit filter. Every group bit is cleared for an
 unpacked job, so a packed job leaves nothing behind for the next one. A query
 count of 0 or above 8 or a misaligned table is caught by the command processor
 at once. Bus errors on the table read, aborts and reset act as in any job.
+
+The loader holds only the entry of the query it is building, not the table.
+After the check it builds the queries from the last one down, and it reads each
+query's entry again right after the residue reads of the query above it. The
+rows take that entry when they reach the query's top group, and only then are
+its residue beats requested, so each query costs one extra read latency, a few
+hundred cycles per job. In the protein build the matrix is read between the
+table and the first entry, so a bus error on the matrix is reported only for a
+table that passed its checks. The checks themselves sit in
+``uv_profile_table``, which also holds the group bits, the active row count and
+the thresholds on their way to the hit filter.
 
 With traceback selected, every hit or every list entry of every query is
 traced, one pair at a time as in an unpacked job. The engine reads the traced
