@@ -145,6 +145,9 @@ module uv_dma_rd
   logic          [       DataW-1:0]                land_rd_data;
   logic          [    LandTagW-1:0]                land_rd_tag;
   logic          [    LandTagW-1:0]                land_tag_q     [LandDepth];
+  logic                                            tag_wr_q;
+  logic          [   LandAddrW-1:0]                tag_addr_q;
+  logic          [    LandTagW-1:0]                tag_data_q;
 
   // Drain side
   logic          [NumRdClients-1:0]                drain_req;
@@ -306,9 +309,28 @@ module uv_dma_rd
   // from the same registered address and held in a register of their own, so
   // their 256-to-1 read mux starts from a register. The last tag marks the
   // beat that drains last, which in a descending burst is the first to land.
+  // A tag is written a cycle after its beat lands, because the landing
+  // address of a descending burst and the write decode of 256 entries missed
+  // setup in one cycle. The drain reads a tag two cycles after the landing at
+  // the earliest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q <= 1'b0;
+    end else begin
+      tag_wr_q <= land_wr_en;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (land_wr_en) begin
-      land_tag_q[land_wr_addr] <= {land_wr_last, r_err};
+      tag_addr_q <= land_wr_addr;
+      tag_data_q <= {land_wr_last, r_err};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_wr_q) begin
+      land_tag_q[tag_addr_q] <= tag_data_q;
     end
   end
 
@@ -591,6 +613,7 @@ module uv_dma_rd
   `UV_ASSERT(OneGrant, $onehot0(offer_q))
   `UV_ASSERT(ArFreeForTake, ar_take |-> !ar_valid_q)
   `UV_ASSERT(NoWriteOverRead, land_wr_en && read_valid_q |-> (land_wr_addr != read_addr_q))
+  `UV_ASSERT(TagWrittenBeforeRead, tag_wr_q && read_valid_q |-> (tag_addr_q != read_addr_q))
   `UV_ASSERT(IdleQuiet, idle_o |-> !ar_valid_q && (pend_q == '0))
   `UV_ASSERT_KNOWN(ArValidKnown, axi_arvalid_o)
   `UV_ASSERT_KNOWN(RValidKnown, axi_rvalid_i)

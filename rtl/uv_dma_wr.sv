@@ -169,14 +169,43 @@ module uv_dma_wr
 
   assign wr_data_ready_o = push_offer_q;
 
+  // A pushed beat is written into the RAM a cycle later from a register of
+  // its own, because the client data select missed setup into the macro's
+  // write data pins. The beat is counted as staged at the push, and W reads
+  // it four cycles later at the earliest.
+  logic                  stage_wr_q;
+  logic [StageAddrW-1:0] stage_addr_q;
+  logic [     DataW-1:0] stage_data_q;
+  logic                  stage_clk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_wr_q <= 1'b0;
+    end else begin
+      stage_wr_q <= push_any;
+    end
+  end
+
+  uv_clock_gate u_stage_gate (
+      .clk_i    (clk_i),
+      .en_i     (push_any),
+      .test_en_i(1'b0),
+      .clk_o    (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk) begin
+    stage_addr_q <= wr_addr[push_idx_q];
+    stage_data_q <= wr_data_i[push_idx_q].data;
+  end
+
   uv_ram_1r1w #(
       .Width(DataW),
       .Depth(StageDepth)
   ) u_stage (
       .clk_i    (clk_i),
-      .wr_en_i  (push_any),
-      .wr_addr_i(wr_addr[push_idx_q]),
-      .wr_data_i(wr_data_i[push_idx_q].data),
+      .wr_en_i  (stage_wr_q),
+      .wr_addr_i(stage_addr_q),
+      .wr_data_i(stage_data_q),
       .rd_en_i  (w_issue),
       .rd_addr_i(rd_addr[wq_head.id]),
       .rd_data_o(axi_wdata_o)
@@ -517,6 +546,7 @@ module uv_dma_wr
   `UV_ASSERT(OneGrant, $onehot0(aw_offer_q))
   `UV_ASSERT(OnePush, $onehot0(push_offer_q))
   `UV_ASSERT(AwFreeForTake, aw_take |-> !aw_valid_q)
+  `UV_ASSERT(StagedBeforeRead, stage_wr_q && w_issue |-> (stage_addr_q != rd_addr[wq_head.id]))
   `UV_ASSERT(IdleQuiet,
              idle_o |-> !aw_valid_q && (pend_q == '0) && !wq_valid && !w_valid_q && !b_valid_q)
   `UV_ASSERT_KNOWN(AwValidKnown, axi_awvalid_o)

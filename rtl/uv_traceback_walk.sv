@@ -53,6 +53,7 @@ module uv_traceback_walk
     StWord,
     StRerun,
     StRead,
+    StSelect,
     StStep,
     StFlush,
     StPad,
@@ -101,7 +102,7 @@ module uv_traceback_walk
 
   logic                         outside;
   logic         [  TbWordW-1:0] window_lo;
-  uv_tb_dir_t                   dir;
+  uv_tb_dir_t                   dir_q;
   uv_tb_op_e                    op;
   cell_state_e                  next_cell;
   logic         [QueryLenW-1:0] next_row;
@@ -123,7 +124,6 @@ module uv_traceback_walk
   assign word = word_base_q + TbWordW'(col_q - first_col_q) + (TbWordW'(pe_q) << 1) +
       TbWordW'(2 + TbFeedStages);
   assign outside = (word_q < win_lo_q);
-  assign dir = dir_data_i[pe_q];
 
   // Aligned window that holds the word
   assign window_lo = {word_q[TbWordW-1:DirAddrW], DirAddrW'(0)};
@@ -134,13 +134,13 @@ module uv_traceback_walk
     next_cell = InH;
     next_row = row_q - 1'b1;
     next_col = col_q - 1'b1;
-    if (!forced_q && ((cell_q == InE) || (cell_q == InH && dir.h_src == TB_SRC_E))) begin
+    if (!forced_q && ((cell_q == InE) || (cell_q == InH && dir_q.h_src == TB_SRC_E))) begin
       op = OP_DELETE;
-      next_cell = dir.e_extend ? InE : InH;
+      next_cell = dir_q.e_extend ? InE : InH;
       next_row = row_q;
-    end else if (!forced_q && ((cell_q == InF) || (cell_q == InH && dir.h_src == TB_SRC_F))) begin
+    end else if (!forced_q && ((cell_q == InF) || (cell_q == InH && dir_q.h_src == TB_SRC_F))) begin
       op = OP_INSERT;
-      next_cell = dir.f_extend ? InF : InH;
+      next_cell = dir_q.f_extend ? InF : InH;
       next_col = col_q;
     end
   end
@@ -221,9 +221,10 @@ module uv_traceback_walk
           if (outside) begin
             state_q <= StRerun;
           end else begin
-            state_q <= StStep;
+            state_q <= StSelect;
           end
         end
+        StSelect: state_q <= StStep;
         StRerun: begin
           if (rerun_done_i) begin
             state_q <= StRead;
@@ -340,6 +341,11 @@ module uv_traceback_walk
         top_q      <= (pe_q == '0);
         run_full_q <= (run_len_q == TbRunMax);
       end
+
+      // The cell's bits are taken from the RAM word a cycle ahead of the step.
+      // Read data, element select and step decode in one cycle missed setup
+      // into col_q and word_q after placement.
+      StSelect: dir_q <= dir_data_i[pe_q];
 
       // Moves into the strip above find their word again in StWord
       StStep: begin
