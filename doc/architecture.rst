@@ -793,8 +793,15 @@ a power of two, so a burst's slots wrap with the offset bits.
 On the write side the staging RAM's read register is the W output stage. A beat
 is read whenever W is empty or taken in this cycle, so WREADY reaches the RAM
 read enable directly and W streams one beat per cycle with no buffer behind the
-RAM. The read output registers and the AR and AW address registers load
-through a clock gate each rather than an enable on every flop.
+RAM. A pushed beat is written into the staging RAM a cycle after the push,
+from a register that holds its address and data, so the client data select
+does not drive the macro's write data pins in its own cycle. The beat counts
+as staged at the push, and W reads it four cycles later at the earliest (the
+AW offer, the AW register and the W order FIFO lie between), so the late write
+is always in before the read. An assertion checks that the two never meet on
+one address. The read output registers, the staging write register and the AR
+and AW address registers load through a clock gate each rather than an enable
+on every flop.
 
 ==================== ======== ===================================================
 Buffer               Depth    Need it covers
@@ -816,6 +823,10 @@ Each read client's two pointers into its landing region carry a lap bit that
 flips whenever the pointer wraps, so equal pointers on the same lap mean that
 no landed beat waits, and no count of landed beats is kept. The tags are read
 beside the data RAM from the same registered address into a two-bit register.
+A tag is written a cycle after its beat lands, from a register with the
+landing address, because a descending burst's landing address and the
+256-entry write decode missed setup in one cycle. The drain reads a tag two
+cycles after its beat lands at the earliest, and an assertion checks this.
 The refill client's second output entry loads through a clock gate.
 
 The figures below come from synthesizing ``uv_dma`` alone with Yosys and the
@@ -1282,8 +1293,12 @@ is added only where a read or write address is formed. The sweep takes the
 pass from the engine's register, which holds it until the pass is done, and
 keeps no copy of it.
 
-The walk spends two cycles on a step, one to read the word and one to decide.
-It keeps the word address in a register. Inside a strip a step back in the
+The walk spends three cycles on a step: one to read the word, one to pick
+the cell's four direction bits out of it into a register, and one to decide.
+The middle cycle costs about 1,000 cycles of a 1000 x 1000 pair, and we pay
+it because the read data, the 32-to-1 element select and the step decode
+together missed setup after placement. The walk keeps the word address in a
+register. Inside a strip a step back in the
 column is one word and a step up a row is two, so the next address is the
 current one minus 1, 2 or 3, and only a move into the strip above recomputes
 it from the geometry, in three cycles. Runs shift into the operation record
@@ -1400,15 +1415,15 @@ ring writes are in to the first sequence read.
 Phase                Near diagonal Long gaps Widest band 799 runs
 ==================== ============= ========= =========== ========
 Set-up               42            35        26          39
-Forward pass         36,190        36,203    36,147      36,078
-Reverse pass         36,286        28,121    36,219      36,070
-Banded pass          5,735         9,626     10,939      5,772
-Window reruns        6,083         11,119    11,175      6,299
-Walk                 2,121         2,100     2,075       2,516
-Transcript and ring  41            44        31          47
+Forward pass         36,190        36,033    36,017      36,260
+Reverse pass         36,286        28,425    36,007      36,252
+Banded pass          5,735         9,915     11,059      5,791
+Window reruns        5,921         10,945    11,116      6,053
+Walk                 3,121         3,100     3,075       3,715
+Transcript and ring  34            48        22          17
 writes
-Total                86,498        87,248    96,612      86,821
-Work list read       59            177       176         198
+Total                87,329        88,501    97,322      88,127
+Work list read       59            58        89          162
 ==================== ============= ========= =========== ========
 
 A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),
@@ -1868,8 +1883,9 @@ array by about 920 um^2 of buffers and sized-up cells, so the share drops from
 ps (protein) and from -138.8 to -18.4 ps (nucleotide). What still fails is the
 APB read data, the traceback walk's column and run-length registers and, in
 the nucleotide build, two stage registers of traceback elements (see the
-README's known issues). The APB read data has since been moved into a
-register and placement has not been rerun. The arrays laid out alone are
+README's known issues). The APB read data, the walk's direction bits and the
+DMA's staging and tag writes have since been moved into registers, and
+placement has not been rerun. The arrays laid out alone are
 routed with ``make pnr-<build>-small`` and meet setup and hold at both corners.
 The rest of the design is laid out in two more partitions, the units around
 the array and the traceback engine, as the README describes under Place and

@@ -603,10 +603,10 @@ above it.
 ===================== ====================
 Pair                  Cycles
 ===================== ====================
-Near-diagonal         86,498
-Two long deletions    87,248
-Widest band           96,612
-799 runs              86,821
+Near-diagonal         87,329
+Two long deletions    88,501
+Widest band           97,322
+799 runs              88,127
 ===================== ====================
 
 The figures are from ``make traceback_cycles``, which prints the breakdown by

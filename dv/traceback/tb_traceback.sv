@@ -1248,7 +1248,7 @@ module tb_traceback
   // banded pass covers the band's columns in each strip, and a band of more
   // than 2,048 direction words is run again for each window below the top one,
   // every rerun from the first strip, so on average (windows - 1) / 2 passes
-  // more. The walk takes two cycles a step. A transcript of more than 512 runs
+  // more. The walk takes three cycles a step. A transcript of more than 512 runs
   // needs another walk, with the banded pass and its reruns again. The runs are
   // only known from the records, so with many_walks set every pair gets the
   // most walks its rows and columns allow.
@@ -1291,7 +1291,7 @@ module tb_traceback
       windows = (strips * (columns + 2 * TracePes + 4) + DirectionWords - 1) / DirectionWords;
       walks   = 1;
       if (many_walks) walks = (rows + x.end_col - x.start_col + RunsPerWalk) / RunsPerWalk;
-      total += walks * (banded + banded * (windows - 1) / 2 + 2 * (rows + x.end_col - x.start_col + 1));
+      total += walks * (banded + banded * (windows - 1) / 2 + 3 * (rows + x.end_col - x.start_col + 1));
     end
     return total;
   endfunction

@@ -105,6 +105,7 @@ module m30_miter
   `START(corner, corner_q)
   `START(top, top_q)
   `START(run_full, run_full_q)
+  `START(dir, dir_q)
   `START(ops, ops_q)
 
   `undef SAME

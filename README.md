@@ -159,7 +159,7 @@ are for this design unless the line says otherwise.
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 86,498 cycles near-diagonal, 87,248 with long gaps, 96,612 for the widest band, 86,821 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing, and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -10.0 ps (total -59.7 ps, -287.1 ps before the repair), all in the DMA; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
@@ -182,13 +182,13 @@ first sequence read to the B response of the last record.
 | Phase | Near-diagonal | Long gaps | Widest band | 799 runs |
 |---|---|---|---|---|
 | Work list and set-up | 42 | 35 | 26 | 39 |
-| Forward pass | 36,190 | 36,203 | 36,147 | 36,078 |
-| Reverse pass | 36,286 | 28,121 | 36,219 | 36,070 |
-| Banded pass, first run | 5,735 | 9,626 | 10,939 | 5,772 |
-| Banded reruns from checkpoints | 6,083 | 11,119 | 11,175 | 6,299 |
-| Walk | 2,121 | 2,100 | 2,075 | 2,516 |
-| Transcript and ring writes | 41 | 44 | 31 | 47 |
-| Total | 86,498 | 87,248 | 96,612 | 86,821 |
+| Forward pass | 36,190 | 36,033 | 36,017 | 36,260 |
+| Reverse pass | 36,286 | 28,425 | 36,007 | 36,252 |
+| Banded pass, first run | 5,735 | 9,915 | 11,059 | 5,791 |
+| Banded reruns from checkpoints | 5,921 | 10,945 | 11,116 | 6,053 |
+| Walk | 3,121 | 3,100 | 3,075 | 3,715 |
+| Transcript and ring writes | 34 | 48 | 22 | 17 |
+| Total | 87,329 | 88,501 | 97,322 | 88,127 |
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
@@ -296,7 +296,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the fetch and boundary fetch and the walk. The direction RAM stays at 2,048
   words. At 1,024 words the macros would meet their budget (about 7,200 um^2),
   but the widest 1000 x 1000 band then takes 100,610 cycles (`make
-  traceback_cycles` with `TbDirDepth` at 1,024), above the target. The trade
+  traceback_cycles` with `TbDirDepth` at 1,024, measured while the walk took
+  two cycles a step), above the target. The trade
   is tabled in the architecture document, Traceback engine, Cycles.
 - The protein array share after placement is 59.85% against 65%
   (`make place-protein`), and 62.0% before placement (`make area-protein`,
@@ -324,22 +325,24 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   with wires estimated from the placement and after the flow's timing repair
   (`make place-protein`, -8.0 ps before the registered APB read and -7.6 ps
   before the walk's run count was moved off the direction RAM's read path).
-  Every failing endpoint is a column or word register of the traceback walk,
-  which a step loads from the direction RAM's read data through the element
-  select and the step decode within one cycle. Registering the selected
-  direction bits would cost a cycle per step, about 1,000 cycles of a
-  1000 x 1000 traceback, and was not done. The nucleotide build misses setup
-  by 10.0 ps (`make place-nucleotide`, -18.4 ps on older RTL), on the DMA's
-  staging RAM write data and the read side's landing tags, which the reversed
-  landing of descending bursts now loads. Its traceback element registers no
-  longer fail. It needed the 4 um macro halo of the protein build, because at
-  2 um the power grid stopped at an M2 channel among the RAMs (PDN-0179). The
-  full builds are not
-  routed, and Place and route says which partitions are.
-- The banded pass with its reruns takes 20,745 cycles for the long-gap
-  1000 x 1000 pair and 22,114 for the widest band, and a strip switch costs
+  Every failing endpoint was a column or word register of the traceback walk,
+  which a step loaded from the direction RAM's read data through the element
+  select and the step decode within one cycle. The walk now registers the
+  selected direction bits, which costs a cycle per step (about 1,000 cycles
+  of a 1000 x 1000 traceback, in the table above). The nucleotide build
+  misses setup by 10.0 ps (`make place-nucleotide`, -18.4 ps on older RTL),
+  on the DMA's staging RAM write data and the read side's landing tags, which
+  the reversed landing of descending bursts loads. Its traceback element
+  registers no longer fail. It needed the 4 um macro halo of the protein
+  build, because at 2 um the power grid stopped at an M2 channel among the
+  RAMs (PDN-0179). Both DMA writes now go through a register and take effect
+  a cycle later, with AXI traffic and throughput unchanged (`make test_dma`).
+  Neither build has been placed again since the walk and DMA changes. The
+  full builds are not routed, and Place and route says which partitions are.
+- The banded pass with its reruns takes 20,860 cycles for the long-gap
+  1000 x 1000 pair and 22,175 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
-  widest band leaves 3,388 cycles of the 100,000.
+  widest band leaves 2,678 cycles of the 100,000.
 - The first strip of a rerun waits for a read of its checkpoint slot, up to
   the memory latency, because its top row is nowhere on chip.
 - The longest pair (`make traceback_longest`, 8,192 x 65,535) runs on one
