@@ -874,6 +874,10 @@ from 1,148.6 um^2 to 1,134.9 um^2, and its worst port path from 208.9 ps to
 351.9 ps of slack, because the readers no longer give the reverse strand a
 burst size of its own and take the strand at the pass start.
 
+The late staging and tag writes came after these figures and have not been
+mapped yet. They add 135 flops and a clock gate on the write side (the beat,
+its address and the write flag) and 11 flops on the read side.
+
 Command processor and registers
 -------------------------------
 
@@ -1298,9 +1302,8 @@ the cell's four direction bits out of it into a register, and one to decide.
 The middle cycle costs about 1,000 cycles of a 1000 x 1000 pair, and we pay
 it because the read data, the 32-to-1 element select and the step decode
 together missed setup after placement. The walk keeps the word address in a
-register. Inside a strip a step back in the
-column is one word and a step up a row is two, so the next address is the
-current one minus 1, 2 or 3, and only a move into the strip above recomputes
+register. Inside a strip a step back in the column is one word and a step up a
+row is two, so the next address is the current one minus 1, 2 or 3, and only a move into the strip above recomputes
 it from the geometry, in three cycles. Runs shift into the operation record
 from the top, so the record needs no slot decode, and the last record of a
 pair is topped up with empty runs before it goes out, which takes up to 14
