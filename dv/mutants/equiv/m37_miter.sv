@@ -120,25 +120,38 @@ module m37_miter
   `FLAGLESS(x, x_q)
   `FLAGLESS(child, child_q)
 
-  for (genvar i = 0; i < MaxQueries * TopK; i++) begin : g_entry
-    `FLAGLESS(entry, u_heap_ram.g_model.mem_q[i])
-  end
+  // Heap RAM entry at a free address, with reads of every other address
+  // assumed equal, because a lemma on all 512 entries builds too large a
+  // model. In the first cycle in which the copies differ anywhere, all earlier
+  // reads were equal, so the probe on that entry would fail the proof.
+  localparam int unsigned HeapAddrW = $clog2(MaxQueries * TopK);
+
+  logic [HeapAddrW-1:0] probe;
+
+  equiv_any_const #(.Width(HeapAddrW)) u_probe (.value_o(probe));
+
+  `FLAGLESS(entry, u_heap_ram.g_model.mem_q[probe])
 
   // The read data is undefined after a write, and defined again by the next read
-  logic read_last_q;
-  logic rdata_same;
+  logic                 read_last_q;
+  logic [HeapAddrW-1:0] read_addr_q;
+  logic                 rdata_same;
 
   assign rdata_same = (flagless(u_original.ram_rdata) == flagless(u_mutant.ram_rdata));
 
   always_ff @(posedge clk_i) begin
     if (u_original.ram_req) begin
       read_last_q <= !u_original.ram_we;
+      read_addr_q <= u_original.heap_addr;
     end
   end
 
   always_comb begin
     if (first_step) begin
       assume (u_original.u_heap_ram.g_model.rdata_q == u_mutant.u_heap_ram.g_model.rdata_q);
+    end
+    if (read_last_q && (read_addr_q != probe)) begin
+      assume (rdata_same);
     end
     rdata : assert (!read_last_q || rdata_same);
   end
