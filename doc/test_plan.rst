@@ -1189,22 +1189,20 @@ Row     Lemma on the mutated register     Induction                     Time
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
-``m37`` ``x_q``, ``child_q``, the 64 heap 4 steps (2 cycles, multiclock 88 to 170 s
-        RAM entries and the RAM's read    for the clock gates),
-        data equal but for the            Bitwuzla
-        saturation flag (the read data
-        only after a read)
+``m37`` ``x_q``, ``child_q``, the heap    4 steps (2 cycles, multiclock 8 to 9 s
+        RAM entry at a free address and   for the clock gates)
+        the RAM's read data equal but for
+        the saturation flag (the read
+        data only after a read)
 ``m41`` ``ckpts_q`` equal once the strip  4 steps (2 cycles)            under 1 s
         walk has taken a start since
         reset
 ======= ================================= ============================= ==========
 
-The times are what sby reported for three runs of the ``m30`` and ``m31``
-targets and two of the ``m37`` and ``m41`` targets, one core per task on the
-loaded machine. The ``m37`` miter runs smtbmc with Bitwuzla, because with
-Yices its base case was still running after 12 minutes. The ``m30`` miter leaves the latch of the
-operation record's clock gate free in the first step, which only widens the
-states it covers.
+The times are what sby reported for three runs of the ``m30``, ``m31`` and
+``m37`` targets and two of the ``m41`` target, one core per task on the loaded
+machine. The ``m30`` miter leaves the latch of the operation record's clock
+gate free in the first step, which only widens the states it covers.
 We use lemmas because a miter of the whole db_stream walk without them was
 still undecided after 30 minutes of PDR.
 
@@ -1218,13 +1216,27 @@ it only at its start (``slot_offset_q`` in ``uv_traceback_sweep.sv``). That
 start follows the walk's done, so the walk has been started by then. This last
 step is read from the RTL and is not part of the proof.
 
+The hit filter's heap RAM has 512 entries, and a lemma on each of them makes
+the ``m37`` model too large. With the RAM mapped to flops, yosys alone took 14
+minutes and 12 GB to build it, and with the RAM kept as an array the induction
+was still undecided when the 900 s time-out stopped it. The miter therefore
+keeps both RAMs as arrays and asserts the lemma on one entry, whose address
+the solver picks freely in the first step (``equiv_any_const``). A read of any
+other address is assumed to return data that is equal but for the flag. This
+still proves the lemma for every entry. If the copies ever differ, take the
+first cycle in which they do. Every entry was equal but for the flag before
+that cycle, so every read so far returned equal data, and the run with the
+probe on the entry that differs (on any entry, if the difference is not in
+the RAM) meets every assumption and fails an assertion. The proof rules out
+such a run.
+
 We checked that each miter can fail on planted differences. These are
 deliberate test bugs, applied to the mutant's copy in the build folder and
 never to ``rtl/``. ``make mutant_equiv_<id> MUTANT_EQUIV_PLANT=<patch>``
 applies the patch to that copy, works in ``build/mutant_equiv/planted/`` and
-must fail. CI never sets the variable. The first four patches are kept in
+must fail. CI never sets the variable. The first six patches are kept in
 ``dv/mutants/equiv/planted/``, and the other three were scratch copies. All
-seven were run on the current miters:
+nine were run on the current miters:
 
 ============================ ======= ===================================== =============================================
 Patch                        Row     Planted fault                         Result
@@ -1234,9 +1246,14 @@ Patch                        Row     Planted fault                         Resul
                                      and stop takes
 ``m41_start_ckpts``          ``m41`` The same fault on the clear of        Checkpoint count assertion failed at step 3
                                      ``ckpts_q`` at a walk start           from reset, after under 1 s
-``m37_saturated_flag``       ``m37`` The record's saturation flag taken    Port assertion failed from reset, after 2 s
-                                     from the stored entry instead of
+``m37_saturated_flag``       ``m37`` The record's saturation flag taken    Port assertion failed from reset, after
+                                     from the stored entry instead of      under 1 s
                                      from the score
+``m37_read_flag``            ``m37`` The up walk's compare also tests the  Lemma on ``move_q`` failed in the induction
+                                     flag of the entry read back           after 10 s. A 24-step bounded check failed
+                                                                           it at step 11 from reset
+``m37_heap_entry``           ``m37`` Heap RAM entry 300 written inverted   Entry lemma failed in the induction, with
+                                                                           the probe on entry 300, after 7 s
 ``m30_start_row``            ``m30`` The same fault on the load of         Lemma failed at step 3 from reset, after
                                      ``row_q`` at a walk start             2 s. A 20-step bounded check failed the port
                                                                            assertion at step 9
