@@ -1189,7 +1189,7 @@ Row     Lemma on the mutated register     Induction                     Time
 ``m31`` ``parse_left_q`` equal, or        4 steps (2 cycles, multiclock 5 to 6 s
         ``live_q`` low                    for the clock gates), protein per build
                                           and nucleotide builds
-``m37`` ``x_q``, ``child_q``, the heap    4 steps (2 cycles, multiclock 8 to 9 s
+``m37`` ``x_q``, ``child_q``, the heap    4 steps (2 cycles, multiclock 8 to 13 s
         RAM entry at a free address and   for the clock gates)
         the RAM's read data equal but for
         the saturation flag (the read
@@ -1199,10 +1199,11 @@ Row     Lemma on the mutated register     Induction                     Time
         reset
 ======= ================================= ============================= ==========
 
-The times are what sby reported for three runs of the ``m30``, ``m31`` and
-``m37`` targets and two of the ``m41`` target, one core per task on the loaded
-machine. The ``m30`` miter leaves the latch of the operation record's clock
-gate free in the first step, which only widens the states it covers.
+The times are what sby reported for three runs of the ``m30`` and ``m31``
+targets, four of the ``m37`` target and two of the ``m41`` target, one core per
+task on the loaded machine. The ``m30`` miter leaves the latch of the operation
+record's clock gate free in the first step, which only widens the states it
+covers.
 We use lemmas because a miter of the whole db_stream walk without them was
 still undecided after 30 minutes of PDR.
 
