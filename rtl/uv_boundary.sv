@@ -4,6 +4,8 @@
 // its tags, spills the last row and the merged best record in every strip but
 // the last, and gives results in the last strip only. After reset and on a job
 // stop the array is flushed with idle slots, so every slot in it is one we sent.
+// In a packed pass the exit taps report the results, the collector completes
+// them from the side store, and the array waits on the taps' room instead.
 `include "uv_assert.svh"
 
 module uv_boundary
@@ -81,18 +83,12 @@ module uv_boundary
     output logic         idle_o
 );
 
-  assign tap_on_o = 1'b0;
-  assign tap_stream_o = 1'b0;
-  assign tap_ready_o = '0;
-  logic unused_taps;
-  assign unused_taps = ^{packed_rows_i, tap_valid_i, tap_i, tap_room_i};
-
   localparam int unsigned Pes = build_pes(Build);
   localparam int unsigned PesW = $clog2(Pes);
   localparam int unsigned Latency = array_latency(Pes);
   localparam int unsigned DrainW = $clog2(Latency + 1);
   localparam int unsigned CellsW = $clog2(PesNucleotide) + 1;
-  localparam int unsigned StoreDepth = 32;
+  localparam int unsigned StoreDepth = SideStoreDepth;
   // Four entries cover the three results in flight and one more. The FIFO
   // sits on a 32-row macro, and we use every row to absorb hit filter stalls.
   localparam int unsigned ResultDepth = 32;
@@ -100,95 +96,111 @@ module uv_boundary
   localparam int unsigned StripRowW = StripW + PesW;
   localparam int unsigned CarryW = ColW + ScoreW;
   localparam int unsigned Copies = AdvanceCopies + 2;
+  localparam int unsigned FifoCountW = $clog2(ResultDepth + 1);
 
-  logic                                     primed_q;
-  logic                                     pending_q;
-  logic                                     in_pass_q;
-  logic          [   Copies-1:0]            advance_copies;
-  logic                                     advance_q;
-  logic                                     advance_decide_q;
-  logic                                     parity_q;
-  logic          [   DrainW-1:0]            drain_q;
-  logic                                     pass_done_q;
-  logic                                     stall_in_q;
-  logic                                     stall_out_q;
-  logic          [   CellsW-1:0]            rows_q;
-  logic                                     refill_on_q;
-  logic                                     spill_on_q;
-  logic                                     result_on_q;
-  logic                                     refill_open_q;
-  logic                                     reported_q;
-  uv_unit_err_t                             err_q;
+  logic                                      primed_q;
+  logic                                      pending_q;
+  logic                                      in_pass_q;
+  logic          [    Copies-1:0]            advance_copies;
+  logic                                      advance_q;
+  logic                                      advance_decide_q;
+  logic                                      parity_q;
+  logic          [    DrainW-1:0]            drain_q;
+  logic                                      pass_done_q;
+  logic                                      stall_in_q;
+  logic                                      stall_out_q;
+  logic          [    CellsW-1:0]            rows_q;
+  logic                                      refill_on_q;
+  logic                                      spill_on_q;
+  logic                                      result_on_q;
+  logic                                      packed_q;
+  logic                                      refill_open_q;
+  logic                                      reported_q;
+  uv_unit_err_t                              err_q;
 
-  logic                                     stream_next;
-  logic          [          1:0]            stream_ready;
-  logic                                     slot_ready;
-  logic                                     room_hold;
-  logic                                     room_step;
-  logic                                     out_room;
-  logic                                     out_busy;
-  logic                                     both_ended;
-  logic                                     drain_restart;
-  logic          [   DrainW-1:0]            drain_hold;
-  logic          [   DrainW-1:0]            drain_step;
-  logic          [   DrainW-1:0]            drain_d;
-  logic                                     parity_d;
-  logic                                     drained_hold;
-  logic                                     drained_step;
-  logic                                     drained;
-  logic                                     advance_hold;
-  logic                                     advance_step;
-  logic                                     advance_d;
-  logic                                     begin_now;
-  logic                                     begin_late;
-  logic                                     pass_done_d;
+  logic                                      stream_next;
+  logic          [           1:0]            stream_ready;
+  logic                                      slot_ready;
+  logic                                      room_hold;
+  logic                                      room_step;
+  logic                                      out_room_hold;
+  logic                                      out_room_step;
+  logic                                      settled;
+  logic                                      out_room;
+  logic                                      out_busy;
+  logic                                      both_ended;
+  logic                                      drain_restart;
+  logic          [    DrainW-1:0]            drain_hold;
+  logic          [    DrainW-1:0]            drain_step;
+  logic          [    DrainW-1:0]            drain_d;
+  logic                                      parity_d;
+  logic                                      drained_hold;
+  logic                                      drained_step;
+  logic                                      drained;
+  logic                                      advance_hold;
+  logic                                      advance_step;
+  logic                                      advance_d;
+  logic                                      begin_now;
+  logic                                      begin_late;
+  logic                                      pass_done_d;
 
-  logic                                     push;
-  logic                                     push_stream;
-  uv_bnd_entry_t                            push_data;
-  logic          [          1:0]            pop;
-  uv_bnd_entry_t                            head;
-  logic          [          1:0]            store_full;
-  logic          [          1:0]            store_empty;
+  logic                                      push;
+  logic                                      push_stream;
+  uv_bnd_entry_t                             push_data;
+  logic          [           1:0]            pop;
+  logic          [           1:0]            retire;
+  uv_bnd_entry_t                             head;
+  logic          [           1:0]            store_full;
+  logic          [           1:0]            store_empty;
 
-  logic          [  StripRowW:0]            rows_left;
-  logic                                     last_strip;
+  logic          [   StripRowW:0]            rows_left;
+  logic                                      last_strip;
 
   // Carried records, stored per sequence beside the side store
-  logic                                     carry_push;
-  logic                                     carry_stream;
-  logic          [   CarryW-1:0]            carry_data;
-  logic          [   CarryW-1:0]            carry_head;
-  logic          [          1:0]            carry_full;
-  logic          [          1:0]            carry_empty;
+  logic                                      carry_push;
+  logic                                      carry_stream;
+  logic          [    CarryW-1:0]            carry_data;
+  logic          [    CarryW-1:0]            carry_head;
+  logic          [           1:0]            carry_full;
+  logic          [           1:0]            carry_empty;
+  logic          [           1:0]            carry_pop;
 
   // Refill reader
-  logic          [          1:0]            lookup_full;
-  logic          [          1:0]            lookup_push;
-  logic          [          1:0]            column_valid;
-  logic          [          1:0][DataW-1:0] column;
-  logic          [          1:0]            column_pop;
-  logic          [          1:0]            refill_carry_valid;
-  logic          [          1:0]            refill_carry_pop;
-  logic                                     refill_err;
-  logic                                     refill_idle;
+  logic          [           1:0]            lookup_full;
+  logic          [           1:0]            lookup_push;
+  logic          [           1:0]            column_valid;
+  logic          [           1:0][DataW-1:0] column;
+  logic          [           1:0]            column_pop;
+  logic          [           1:0]            refill_carry_valid;
+  logic          [           1:0]            refill_carry_pop;
+  logic                                      refill_err;
+  logic                                      refill_idle;
 
   // Spill writer
-  logic                                     spill_valid;
-  logic                                     spill_stream;
-  logic                                     spill_first;
-  logic                                     spill_last;
-  logic          [          1:0]            spill_word;
-  logic          [   ScoreW-1:0]            spill_h;
-  logic          [   ScoreW-1:0]            spill_f;
-  logic          [SpillOffW-1:0]            spill_region;
-  logic          [   ScoreW-1:0]            spill_score;
-  logic          [     ColW-1:0]            spill_col;
-  logic                                     spill_room;
-  logic                                     spill_busy;
-  logic                                     spill_err;
-  logic                                     spill_idle;
-  logic                                     out_busy_slots;
+  logic                                      spill_valid;
+  logic                                      spill_stream;
+  logic                                      spill_first;
+  logic                                      spill_last;
+  logic          [           1:0]            spill_word;
+  logic          [    ScoreW-1:0]            spill_h;
+  logic          [    ScoreW-1:0]            spill_f;
+  logic          [ SpillOffW-1:0]            spill_region;
+  logic          [    ScoreW-1:0]            spill_score;
+  logic          [      ColW-1:0]            spill_col;
+  logic                                      spill_room;
+  logic                                      spill_busy;
+  logic                                      spill_err;
+  logic                                      spill_idle;
+  logic                                      out_busy_slots;
+
+  // Collector
+  logic                                      collect;
+  logic                                      collect_stream;
+  logic          [   SeqPosW-1:0]            collect_pos;
+  logic                                      collect_push;
+  uv_result_t                                collect_result;
+  logic                                      collect_busy;
+  logic          [FifoCountW-1:0]            result_count;
 
   // Advance decision for the next cycle. We work out the decision for both
   // outcomes of the advance now in flight, hold and step, and let a copy of
@@ -219,10 +231,20 @@ module uv_boundary
   assign drained_hold = (drain_hold == DrainW'(Latency)) && !parity_q;
   assign drained_step = (drain_step == DrainW'(Latency)) && parity_q;
 
+  // A packed pass goes on advancing idle slots after the drain until every
+  // side store entry has retired. A sequence ends at a tap only when the next
+  // slot of its stream gets there, and the drain count stops two advances
+  // short of that slot reaching the tap at the array output.
+  assign settled = !packed_q || (&store_empty);
+  assign room_hold = packed_q ? tap_room_i : out_room_hold;
+  assign room_step = packed_q ? tap_room_i : out_room_step;
+
   assign advance_hold = (job_stop_i || pending_q) ? !drained_hold :
-      (in_pass_q && stream_ready[parity_q] && room_hold && !(both_ended && drained_hold));
+      (in_pass_q && stream_ready[parity_q] && room_hold &&
+       !(both_ended && drained_hold && settled));
   assign advance_step = (job_stop_i || pending_q) ? !drained_step :
-      (in_pass_q && stream_ready[!parity_q] && room_step && !(both_ended && drained_step));
+      (in_pass_q && stream_ready[!parity_q] && room_step &&
+       !(both_ended && drained_step && settled));
   assign advance_d = advance_decide_q ? advance_step : advance_hold;
 
   // Outcome of the advance now in flight for the boundary's own state
@@ -234,7 +256,8 @@ module uv_boundary
   // Pass start, at once or after the reset flush, and pass end
   assign begin_now = pass_start_i && primed_q;
   assign begin_late = pending_q && !job_stop_i && drained;
-  assign pass_done_d = in_pass_q && !job_stop_i && both_ended && !advance_q && drained && !out_busy;
+  assign pass_done_d = in_pass_q && !job_stop_i && both_ended && !advance_q && drained &&
+      !out_busy && settled && !(packed_q && ((|tap_valid_i) || collect_busy));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +320,11 @@ module uv_boundary
 
   always_ff @(posedge clk_i) begin
     if (pass_start_i) begin
-      rows_q <= (rows_left > (StripRowW + 1)'(Pes)) ? CellsW'(Pes) : CellsW'(rows_left);
+      if (job_cfg_i.query_packed) begin
+        rows_q <= CellsW'(packed_rows_i);
+      end else begin
+        rows_q <= (rows_left > (StripRowW + 1)'(Pes)) ? CellsW'(Pes) : CellsW'(rows_left);
+      end
     end
   end
 
@@ -306,12 +333,18 @@ module uv_boundary
       refill_on_q <= 1'b0;
       spill_on_q  <= 1'b0;
       result_on_q <= 1'b0;
+      packed_q    <= 1'b0;
     end else if (pass_start_i) begin
       refill_on_q <= (pass_strip_i != '0);
       spill_on_q  <= !last_strip;
       result_on_q <= last_strip;
+      packed_q    <= job_cfg_i.query_packed;
     end
   end
+
+  // Exit taps run while a packed pass does, and a job stop clears them
+  assign tap_on_o = in_pass_q && packed_q && !job_stop_i;
+  assign tap_stream_o = parity_q;
 
   // Refill reads of a strip wait until every spill write of the strip before
   // has its B response, because AXI does not order reads after writes
@@ -388,77 +421,115 @@ module uv_boundary
       .idle_o        (refill_idle)
   );
 
+  // Positions restart at every pass start, where the taps count from
   uv_boundary_store #(
-      .Width(EntryW),
-      .Depth(StoreDepth)
+      .Width  (EntryW),
+      .Depth  (StoreDepth),
+      .Counted(1'b1),
+      .OwedW  (PackedCountW)
   ) u_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (job_stop_i),
-      .push_i       (push),
-      .push_stream_i(push_stream),
-      .push_data_i  (push_data),
-      .read_i       (advance_q),
-      .read_stream_i(parity_q),
-      .pop_i        (pop),
-      .head_o       (head),
-      .full_o       (store_full),
-      .empty_o      (store_empty)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (job_stop_i || pass_start_i),
+      .push_i          (push),
+      .push_stream_i   (push_stream),
+      .push_data_i     (push_data),
+      .read_i          (advance_q),
+      .read_stream_i   (parity_q),
+      .pop_i           (pop),
+      .head_o          (head),
+      .full_o          (store_full),
+      .empty_o         (store_empty),
+      .pop_o           (retire),
+      .count_on_i      (packed_q),
+      .owed_i          (job_cfg_i.query_count),
+      .collect_i       (collect),
+      .collect_stream_i(collect_stream),
+      .collect_pos_i   (collect_pos)
   );
 
   uv_boundary_store #(
       .Width(CarryW),
       .Depth(StoreDepth)
   ) u_carry_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (job_stop_i),
-      .push_i       (carry_push),
-      .push_stream_i(carry_stream),
-      .push_data_i  (carry_data),
-      .read_i       (advance_q),
-      .read_stream_i(parity_q),
-      .pop_i        (pop & {2{refill_on_q}}),
-      .head_o       (carry_head),
-      .full_o       (carry_full),
-      .empty_o      (carry_empty)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (job_stop_i),
+      .push_i          (carry_push),
+      .push_stream_i   (carry_stream),
+      .push_data_i     (carry_data),
+      .read_i          (advance_q),
+      .read_stream_i   (parity_q),
+      .pop_i           (pop & {2{refill_on_q}}),
+      .head_o          (carry_head),
+      .full_o          (carry_full),
+      .empty_o         (carry_empty),
+      .pop_o           (carry_pop),
+      .count_on_i      (1'b0),
+      .owed_i          ('0),
+      .collect_i       (1'b0),
+      .collect_stream_i(1'b0),
+      .collect_pos_i   ('0)
+  );
+
+  uv_boundary_collect #(
+      .ResultDepth(ResultDepth)
+  ) u_collect (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_stop_i      (job_stop_i),
+      .tap_valid_i     (tap_valid_i),
+      .tap_ready_o     (tap_ready_o),
+      .tap_i           (tap_i),
+      .collect_o       (collect),
+      .collect_stream_o(collect_stream),
+      .collect_pos_o   (collect_pos),
+      .entry_i         (head),
+      .fifo_count_i    (result_count),
+      .push_o          (collect_push),
+      .result_o        (collect_result),
+      .busy_o          (collect_busy)
   );
 
   uv_boundary_output #(
       .ResultDepth(ResultDepth)
   ) u_output (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_stop_i    (job_stop_i),
-      .in_pass_i     (in_pass_q),
-      .refill_on_i   (refill_on_q),
-      .spill_on_i    (spill_on_q),
-      .result_on_i   (result_on_q),
-      .capture_i     (advance_q),
-      .stream_i      (parity_q),
-      .slot_i        (slot_i),
-      .stored_i      (~store_empty),
-      .head_i        (head),
-      .pop_o         (pop),
-      .carry_i       (carry_head),
-      .spill_valid_o (spill_valid),
-      .spill_stream_o(spill_stream),
-      .spill_first_o (spill_first),
-      .spill_last_o  (spill_last),
-      .spill_word_o  (spill_word),
-      .spill_h_o     (spill_h),
-      .spill_f_o     (spill_f),
-      .spill_region_o(spill_region),
-      .spill_score_o (spill_score),
-      .spill_col_o   (spill_col),
-      .spill_room_i  (spill_room),
-      .result_valid_o(result_valid_o),
-      .result_ready_i(result_ready_i),
-      .result_o      (result_o),
-      .room_hold_o   (room_hold),
-      .room_step_o   (room_step),
-      .busy_o        (out_busy_slots),
-      .seq_done_o    (perf_seq_done_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_stop_i      (job_stop_i),
+      .in_pass_i       (in_pass_q),
+      .refill_on_i     (refill_on_q),
+      .spill_on_i      (spill_on_q),
+      .result_on_i     (result_on_q),
+      .packed_i        (packed_q),
+      .capture_i       (advance_q),
+      .stream_i        (parity_q),
+      .slot_i          (slot_i),
+      .stored_i        (~store_empty),
+      .head_i          (head),
+      .pop_o           (pop),
+      .carry_i         (carry_head),
+      .spill_valid_o   (spill_valid),
+      .spill_stream_o  (spill_stream),
+      .spill_first_o   (spill_first),
+      .spill_last_o    (spill_last),
+      .spill_word_o    (spill_word),
+      .spill_h_o       (spill_h),
+      .spill_f_o       (spill_f),
+      .spill_region_o  (spill_region),
+      .spill_score_o   (spill_score),
+      .spill_col_o     (spill_col),
+      .spill_room_i    (spill_room),
+      .collect_push_i  (collect_push),
+      .collect_result_i(collect_result),
+      .result_count_o  (result_count),
+      .result_valid_o  (result_valid_o),
+      .result_ready_i  (result_ready_i),
+      .result_o        (result_o),
+      .room_hold_o     (out_room_hold),
+      .room_step_o     (out_room_step),
+      .busy_o          (out_busy_slots),
+      .seq_done_o      (perf_seq_done_o)
   );
 
   uv_boundary_spill u_spill (
@@ -514,7 +585,7 @@ module uv_boundary
   assign advance_o = advance_copies[Copies-1:2];
   assign pass_done_o = pass_done_q;
   assign idle_o = !in_pass_q && !pending_q && !advance_q && (drain_q == DrainW'(Latency)) &&
-      !parity_q && !out_busy && refill_idle && spill_idle;
+      !parity_q && !out_busy && !collect_busy && refill_idle && spill_idle;
 
   // Performance events
   assign perf_advance_o = advance_q;
@@ -523,9 +594,9 @@ module uv_boundary
   assign perf_cells_o = (advance_q && slot_o.valid) ? rows_q : '0;
   assign perf_in_pass_o = in_pass_q || pending_q;
 
-  // Lint: the boundary reads only the query length and strip count of the job
+  // Lint: the boundary reads only a few fields of the job
   logic unused;
-  assign unused = ^{job_cfg_i, carry_full};
+  assign unused = ^{job_cfg_i, carry_full, carry_pop};
 
   // Pass control and array edge
   `UV_ASSERT(PassStartWhenIdle, pass_start_i |-> !in_pass_q && !pending_q && !job_stop_i)
@@ -535,7 +606,8 @@ module uv_boundary
   `UV_ASSERT(FlushIdleSlots, advance_q && !$past(in_pass_q) |-> !slot_o.valid)
   `UV_ASSERT(PassStartEmptyStore, pass_start_i |-> &store_empty && !out_busy)
   `UV_ASSERT(StripInJob, pass_start_i |-> pass_strip_i < job_cfg_i.num_strips)
-  `UV_ASSERT(RowsInStrip, pass_start_i |-> rows_left != '0 && !rows_left[StripRowW])
+  `UV_ASSERT(RowsInStrip,
+             pass_start_i && !job_cfg_i.query_packed |-> rows_left != '0 && !rows_left[StripRowW])
   `UV_ASSERT(AdvanceOnlyInPassOrStop, advance_q |-> $past(in_pass_q || pending_q || job_stop_i))
   `UV_ASSERT(AdvanceRegistered, advance_q == $past(advance_d))
   `UV_ASSERT(AdvanceCopiesAgree, advance_copies == '0 || advance_copies == '1)
@@ -574,6 +646,22 @@ module uv_boundary
   `UV_ASSERT(NoCarryOutsideRefill, !refill_on_q |-> &carry_empty)
   `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
+  // Packed pass
+  `UV_ASSERT(
+      PackedOneStrip,
+      pass_start_i && job_cfg_i.query_packed |-> pass_strip_i == '0 && job_cfg_i.num_strips == StripW'(1))
+  `UV_ASSERT(
+      PackedRows,
+      pass_start_i && job_cfg_i.query_packed |-> packed_rows_i != '0 && packed_rows_i <= CellsW'(Pes))
+  `UV_ASSERT(
+      PackedCount,
+      pass_start_i && job_cfg_i.query_packed |-> job_cfg_i.query_count != '0 && job_cfg_i.query_count <= PackedCountW'(MaxQueries))
+  `UV_ASSERT(AdvanceWithTapRoom, advance_q && packed_q && $past(in_pass_q && !job_stop_i) |-> $past
+                                 (tap_room_i))
+  `UV_ASSERT(NoTapsUnpacked, in_pass_q && !packed_q |-> tap_valid_i == '0)
+  `UV_ASSERT(NoCollectUnpacked, collect |-> packed_q && in_pass_q)
+  `UV_ASSERT(PassEndsCollected, pass_done_o && packed_q |-> !collect_busy && result_count == '0)
+
   // Every sequence taken in a pass finishes exactly once, every column that
   // enters leaves, and in a spill or refill strip every column is spilled or
   // refilled exactly once
@@ -602,7 +690,7 @@ module uv_boundary
       carry_taken <= 0;
     end else begin
       seq_taken <= seq_taken + 32'(push);
-      seq_finished <= seq_finished + 32'($countones(pop));
+      seq_finished <= seq_finished + 32'($countones(retire));
       col_in <= col_in + 32'(advance_q && slot_o.valid);
       col_spilled <= col_spilled + 32'(spill_valid);
       col_refilled <= col_refilled + 32'(|res_ready_o && refill_on_q);
@@ -617,6 +705,44 @@ module uv_boundary
   `UV_ASSERT(EveryColumnRefilled, pass_done_d && refill_on_q |-> col_refilled == col_in)
   `UV_ASSERT(EveryCarryTaken, pass_done_d && refill_on_q |-> carry_taken == seq_taken)
   `UV_ASSERT(NoSpillOutsideStrip, spill_valid |-> !job_stop_i)
+
+  // In a packed pass every query owes one result per sequence, and each tap
+  // reports the sequences of a stream in order, one position after another
+  int unsigned results_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      results_out <= 0;
+    end else if (pass_start_i || job_stop_i) begin
+      results_out <= 0;
+    end else begin
+      results_out <= results_out + 32'(collect_push);
+    end
+  end
+
+  `UV_ASSERT(ResultsNotAhead, packed_q |-> results_out <= seq_taken * 32'(job_cfg_i.query_count))
+  `UV_ASSERT(EveryQueryOnce,
+             pass_done_d && packed_q |-> results_out == seq_taken * 32'(job_cfg_i.query_count))
+
+  for (genvar g = 0; g < QueryGroups; g++) begin : gen_tap_order
+    logic [1:0][SeqPosW-1:0] next_pos_q;
+    logic                    taken;
+
+    assign taken = tap_valid_i[g] && tap_ready_o[g];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_pos_q <= '0;
+      end else if (pass_start_i || job_stop_i) begin
+        next_pos_q <= '0;
+      end else if (taken) begin
+        next_pos_q[tap_i[g].stream] <= tap_i[g].seq_pos + 1'b1;
+      end
+    end
+
+    `UV_ASSERT(TapInOrder, taken |-> tap_i[g].seq_pos == next_pos_q[tap_i[g].stream])
+    `UV_ASSERT(TapQueryInJob, taken |-> PackedCountW'(tap_i[g].query) < job_cfg_i.query_count)
+  end
 `endif
 
 endmodule

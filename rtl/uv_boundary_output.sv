@@ -1,17 +1,19 @@
-// Output side of the boundary manager. Each advance of a pass the slot leaving
-// element P-1 is captured, and a cycle later its tags are read: an idle slot is
-// skipped, and a valid one is the next column of its stream's oldest stored
-// sequence, the first tag opening it. Per sequence we keep the strip's best
-// column maximum from zero and the first column that reached it. After the
-// column numbered seq_len we merge it with the record carried from the earlier
-// strips, and the result goes to the hit filter in the last strip and to the
-// spill writer in the others.
+// Output side of the boundary manager. Each advance of an unpacked pass the
+// slot leaving element P-1 is captured, and a cycle later its tags are read: an
+// idle slot is skipped, and a valid one is the next column of its stream's
+// oldest stored sequence, the first tag opening it. Per sequence we keep the
+// strip's best column maximum from zero and the first column that reached it.
+// After the column numbered seq_len we merge it with the record carried from
+// the earlier strips, and the result goes to the hit filter in the last strip
+// and to the spill writer in the others. In a packed pass the tracker is off
+// and the result FIFO takes the collector's results instead.
 `include "uv_assert.svh"
 
 module uv_boundary_output
   import uv_pkg::*;
 #(
-    parameter int unsigned ResultDepth = 4
+    parameter  int unsigned ResultDepth = 4,
+    localparam int unsigned FifoCountW  = $clog2(ResultDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +22,7 @@ module uv_boundary_output
     input logic refill_on_i,
     input logic spill_on_i,
     input logic result_on_i,
+    input logic packed_i,
 
     // Element P-1, sampled on every advance
     input logic         capture_i,
@@ -45,6 +48,11 @@ module uv_boundary_output
     output logic [     ColW-1:0] spill_col_o,
     input  logic                 spill_room_i,
 
+    // Collector of a packed pass
+    input  logic                        collect_push_i,
+    input  uv_result_t                  collect_result_i,
+    output logic       [FifoCountW-1:0] result_count_o,
+
     // Hit filter
     output logic       result_valid_o,
     input  logic       result_ready_i,
@@ -57,8 +65,6 @@ module uv_boundary_output
     output logic busy_o,
     output logic seq_done_o
 );
-
-  localparam int unsigned FifoCountW = $clog2(ResultDepth + 1);
 
   logic                                       cap_valid_q;
   logic                                       cap_stream_q;
@@ -90,6 +96,7 @@ module uv_boundary_output
   logic          [      ColW-1:0]             final_col;
 
   uv_result_t                                 result;
+  logic                                       tracker_push;
   logic                                       push;
   logic                                       push_ready;
   logic                                       fifo_valid;
@@ -102,7 +109,7 @@ module uv_boundary_output
       cap_valid_q  <= 1'b0;
       cap_stream_q <= 1'b0;
     end else begin
-      cap_valid_q  <= capture_i && in_pass_i && !job_stop_i;
+      cap_valid_q  <= capture_i && in_pass_i && !job_stop_i && !packed_i;
       cap_stream_q <= stream_i;
     end
   end
@@ -176,7 +183,7 @@ module uv_boundary_output
   assign spill_col_o = final_col;
 
   // Result of a finished sequence, last strip only
-  assign push = is_last && result_on_i;
+  assign tracker_push = is_last && result_on_i;
   assign result.query = '0;
   assign result.db_index = info.db_index;
   assign result.strand = info.strand;
@@ -195,14 +202,16 @@ module uv_boundary_output
       .flush_i    (job_stop_i),
       .in_valid_i (push),
       .in_ready_o (push_ready),
-      .in_data_i  (result),
+      .in_data_i  (packed_i ? collect_result_i : result),
       .out_valid_o(fifo_valid),
       .out_ready_i(result_ready_i),
       .out_data_o (result_o),
       .count_o    (fifo_count)
   );
 
+  assign push = packed_i ? collect_push_i : tracker_push;
   assign result_valid_o = fifo_valid && !job_stop_i;
+  assign result_count_o = fifo_count;
 
   // Results still to land: the slot processed now, the one captured now, and
   // the advance being decided.
@@ -230,6 +239,8 @@ module uv_boundary_output
   `UV_ASSERT(IdleBetweenSequences, active && !cap_tag_valid_q |-> !open)
   `UV_ASSERT(NoColumnPastEnd, is_col |-> col <= info.seq_len)
   `UV_ASSERT(ResultRoom, push |-> push_ready)
+  `UV_ASSERT(TrackerOffWhenPacked, packed_i |-> !cap_valid_q && pop_o == '0 && !spill_valid_o)
+  `UV_ASSERT(CollectOnlyWhenPacked, collect_push_i |-> packed_i)
   `UV_ASSERT_MUTEX(SpillOrResult, spill_on_i && in_pass_i, result_on_i && in_pass_i)
   `UV_ASSERT(CarryBelowStrip, is_last && keep_carry |-> carry_col != '0 || carry_score == '0)
   `UV_ASSERT(SpillKnown, spill_valid_o |-> !$isunknown({cap_h_q, cap_f_q}))

@@ -1,16 +1,19 @@
 // Side store of the boundary manager: one FIFO of sequence entries per stream.
-// Both FIFOs share one RAM, stream in the top address bit. Each advance reads
-// the oldest entry of the stream whose slot is captured, so the RAM's read
-// register holds that stream's head in the cycle the output side looks at the
-// slot. Slots of one stream reach the output side two cycles apart at least,
-// so a pop has moved the pointer before the stream's next read.
+// Both FIFOs share one RAM, stream in the top address bit. In an unpacked pass
+// each advance reads the oldest entry of the stream whose slot is captured, so
+// the RAM's read register holds that stream's head in the cycle the output side
+// looks at the slot. In a packed pass the collector reads entries by position
+// instead, and every entry counts the results it still owes and retires when
+// the last one is collected.
 `include "uv_assert.svh"
 
 module uv_boundary_store #(
-    parameter  int unsigned Width  = 8,
-    parameter  int unsigned Depth  = 32,
-    localparam int unsigned PtrW   = $clog2(Depth),
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width   = 8,
+    parameter  int unsigned Depth   = 32,
+    parameter  bit          Counted = 1'b0,
+    parameter  int unsigned OwedW   = 4,
+    localparam int unsigned PtrW    = $clog2(Depth),
+    localparam int unsigned CountW  = $clog2(Depth + 1)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -23,12 +26,33 @@ module uv_boundary_store #(
     input  logic [      1:0] pop_i,
     output logic [Width-1:0] head_o,
     output logic [      1:0] full_o,
-    output logic [      1:0] empty_o
+    output logic [      1:0] empty_o,
+    output logic [      1:0] pop_o,
+
+    // Packed pass: read by position and retire on the last owed result
+    input logic             count_on_i,
+    input logic [OwedW-1:0] owed_i,
+    input logic             collect_i,
+    input logic             collect_stream_i,
+    input logic [ PtrW-1:0] collect_pos_i
 );
 
-  logic [1:0][  PtrW-1:0] wr_ptr_q;
-  logic [1:0][  PtrW-1:0] rd_ptr_q;
-  logic [1:0][CountW-1:0] count_q;
+  logic [   1:0][  PtrW-1:0] wr_ptr_q;
+  logic [   1:0][  PtrW-1:0] rd_ptr_q;
+  logic [   1:0][CountW-1:0] count_q;
+
+  logic                      rd_en;
+  logic [PtrW:0]             rd_addr;
+  logic [   1:0]             retire;
+  logic [   1:0]             pop;
+
+  if (Depth != (1 << PtrW)) begin : g_depth_check
+    $error("uv_boundary_store: Depth must be a power of two");
+  end
+
+  assign rd_en = count_on_i ? collect_i : read_i;
+  assign rd_addr = count_on_i ? {collect_stream_i, collect_pos_i} :
+      {read_stream_i, rd_ptr_q[read_stream_i]};
 
   uv_ram_1r1w #(
       .Width(Width),
@@ -38,10 +62,61 @@ module uv_boundary_store #(
       .wr_en_i  (push_i && !flush_i),
       .wr_addr_i({push_stream_i, wr_ptr_q[push_stream_i]}),
       .wr_data_i(push_data_i),
-      .rd_en_i  (read_i),
-      .rd_addr_i({read_stream_i, rd_ptr_q[read_stream_i]}),
+      .rd_en_i  (rd_en),
+      .rd_addr_i(rd_addr),
       .rd_data_o(head_o)
   );
+
+  // Results owed, kept as the count after the next one, so that an entry
+  // owing one result holds zero. The write port of the RAM is taken by the
+  // pushes, so the counts sit in flops beside it. Like the RAM words they are
+  // written at the push and need no reset.
+  if (Counted) begin : g_owed
+    logic [      1:0][Depth-1:0][OwedW-2:0] left_q;
+    logic [OwedW-2:0]                       left;
+
+    assign left = left_q[collect_stream_i][collect_pos_i];
+
+    for (genvar s = 0; s < 2; s++) begin : gen_owed_stream
+      assign retire[s] = count_on_i && collect_i && !flush_i && (collect_stream_i == 1'(s)) &&
+          (left == '0);
+
+      for (genvar e = 0; e < Depth; e++) begin : gen_entry
+        logic load;
+        logic take;
+
+        assign load = push_i && (push_stream_i == 1'(s)) && (wr_ptr_q[s] == PtrW'(e));
+        assign take = collect_i && (collect_stream_i == 1'(s)) && (collect_pos_i == PtrW'(e));
+
+        always_ff @(posedge clk_i) begin
+          if (load) begin
+            left_q[s][e] <= (OwedW - 1)'(owed_i - 1'b1);
+          end else if (take) begin
+            left_q[s][e] <= left_q[s][e] - 1'b1;
+          end
+        end
+
+        `UV_ASSERT(NoLoadAtCollect, !(load && take && count_on_i))
+      end
+
+      // Entries of a stream retire in order, because every tap reports the
+      // sequences of a stream in order and each entry waits for all of them
+      `UV_ASSERT(RetireHead, retire[s] |-> collect_pos_i == rd_ptr_q[s])
+    end
+
+    `UV_ASSERT(OwedInRange, push_i && count_on_i |-> owed_i != '0)
+    `UV_ASSERT(CollectStored,
+               collect_i && count_on_i |->
+               CountW'(PtrW'(collect_pos_i - rd_ptr_q[collect_stream_i])) <
+               count_q[collect_stream_i])
+  end else begin : g_no_owed
+    logic unused;
+    assign unused = ^{owed_i, collect_stream_i, collect_pos_i};
+    assign retire = '0;
+  end
+
+  assign pop   = count_on_i ? retire : pop_i;
+  assign pop_o = pop;
 
   // Pointers and fill levels
   for (genvar s = 0; s < 2; s++) begin : gen_stream
@@ -62,12 +137,12 @@ module uv_boundary_store #(
         if (push) begin
           wr_ptr_q[s] <= wr_ptr_q[s] + 1'b1;
         end
-        if (pop_i[s]) begin
+        if (pop[s]) begin
           rd_ptr_q[s] <= rd_ptr_q[s] + 1'b1;
         end
-        if (push && !pop_i[s]) begin
+        if (push && !pop[s]) begin
           count_q[s] <= count_q[s] + 1'b1;
-        end else if (pop_i[s] && !push) begin
+        end else if (pop[s] && !push) begin
           count_q[s] <= count_q[s] - 1'b1;
         end
       end
@@ -76,20 +151,23 @@ module uv_boundary_store #(
     assign full_o[s]  = (count_q[s] == CountW'(Depth));
     assign empty_o[s] = (count_q[s] == '0);
 
-    `UV_ASSERT(NoOverflow, push |-> count_q[s] != CountW'(Depth) || pop_i[s])
-    `UV_ASSERT(PopNeedsEntry, pop_i[s] |-> count_q[s] != '0 && !flush_i)
+    `UV_ASSERT(NoOverflow, push |-> count_q[s] != CountW'(Depth) || pop[s])
+    `UV_ASSERT(PopNeedsEntry, pop[s] |-> count_q[s] != '0 && !flush_i)
     `UV_ASSERT(CountInRange, count_q[s] <= CountW'(Depth))
   end
 
-  // A pop takes the entry read in the cycle before
+  // A pop of an unpacked pass takes the entry read in the cycle before
   for (genvar s = 0; s < 2; s++) begin : gen_check
     `UV_ASSERT(PopAfterRead, pop_i[s] |-> $past(read_i && read_stream_i == 1'(s)))
   end
 
-  `UV_ASSERT(NoReadAtPop, read_i |-> !pop_i[read_stream_i])
+  `UV_ASSERT(NoReadAtPop, read_i && !count_on_i |-> !pop_i[read_stream_i])
   `UV_ASSERT(OnePopPerCycle, $onehot0(pop_i))
+  `UV_ASSERT(NoTrackerPopWhenCounted, count_on_i |-> pop_i == '0)
+  `UV_ASSERT(NoCollectUnlessCounted, collect_i |-> count_on_i)
   `UV_ASSERT_KNOWN(PushKnown, push_i)
   `UV_ASSERT_KNOWN(PopKnown, pop_i)
   `UV_ASSERT_KNOWN(ReadKnown, read_i)
+  `UV_ASSERT_KNOWN(CollectKnown, collect_i)
 
 endmodule

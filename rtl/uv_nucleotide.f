@@ -33,6 +33,7 @@ uv_boundary_store.sv
 uv_boundary_output.sv
 uv_boundary_refill.sv
 uv_boundary_spill.sv
+uv_boundary_collect.sv
 uv_boundary.sv
 uv_hit_filter.sv
 uv_result_writer.sv
