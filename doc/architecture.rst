@@ -1676,6 +1676,35 @@ hang the block. With idle slots the array keeps moving and the owed results keep
 arriving, so a run of very short sequences slows down and nothing more. The
 flush on a job stop empties the tap FIFOs with the rest of the array.
 
+A tap names its sequence by the position of the side store entry, counted per
+stream from the pass start, and the store's pointers restart at every pass
+start to match. The collector (``uv_boundary_collect``) takes one result per
+cycle, reads the entry by stream and position in the next cycle and sends the
+completed result into the result FIFO a cycle after that. It takes a result
+only when the FIFO has room for it and for the two still in its pipeline, so
+nothing stalls after the take. The owed counts sit in flops beside the store
+RAM, because the RAM's write port belongs to the streamer. The output tracker
+is off in a packed pass, which leaves the RAM's read port to the collector, and
+the advance then waits on the taps' room alone.
+
+The drain count of an unpacked pass stops once the last valid slot has left
+element P-1, which can be before the next slot of its stream reaches the tap
+at the array output. A packed pass therefore goes on advancing idle slots
+after the drain until every side store entry has retired. It ends when both
+streams have ended, every entry has retired, the tap FIFOs and the collector
+are empty and the result FIFO has drained. ``CELLS`` adds the pass's active
+rows (the profile loader's ``packed_rows``) per residue that enters, and
+``SEQS`` counts results, so it comes to sequences x strands x QCOUNT.
+
+``make formal_collect`` proves the collector and the store counts by
+k-induction for two and three taps with two and four entries per stream. An
+abstract tap model ends the stored sequences of each stream in order, on
+advances decided with the taps' room. The proof shows that every tap FIFO
+stays within two entries, that each result reaches the result FIFO exactly
+once with its own entry and payload, and that an entry retires exactly when
+the last of its results is taken. A bounded run of 30 cycles checks that a
+waiting tap is served within one round of the others.
+
 Lists and records
 ~~~~~~~~~~~~~~~~~
 

@@ -5,7 +5,7 @@
 FORMAL_DIR := $(ROOT)/formal
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
-FORMAL_PROOFS := clock_gate fifo arbiter dma cmd regs
+FORMAL_PROOFS := clock_gate fifo arbiter dma cmd regs collect
 FORMAL_TARGETS := $(FORMAL_PROOFS:%=formal_%)
 FORMAL_JOBS ?= 4
 

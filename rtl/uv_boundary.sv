@@ -233,8 +233,8 @@ module uv_boundary
 
   // A packed pass goes on advancing idle slots after the drain until every
   // side store entry has retired. A sequence ends at a tap only when the next
-  // slot of its stream gets there, and the drain count stops two advances
-  // short of that slot reaching the tap at the array output.
+  // slot of its stream gets there, and the drain count can stop before that
+  // slot reaches the tap at the array output.
   assign settled = !packed_q || (&store_empty);
   assign room_hold = packed_q ? tap_room_i : out_room_hold;
   assign room_step = packed_q ? tap_room_i : out_room_step;

@@ -1,0 +1,455 @@
+// Formal harness of the packed pass collector and the side store counts
+module uv_boundary_collect_formal
+  import uv_pkg::*;
+#(
+    parameter  int unsigned Taps        = 3,
+    parameter  int unsigned Depth       = 4,
+    parameter  int unsigned ResultDepth = 4,
+    parameter  bit          CheckWait   = 1'b1,
+    localparam int unsigned SeqW        = $clog2(Depth) + 2,
+    localparam int unsigned PtrW        = $clog2(Depth),
+    localparam int unsigned FifoCountW  = $clog2(ResultDepth + 1),
+    localparam int unsigned TapIdxW     = $clog2(Taps)
+) (
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            job_stop_i,
+    input logic            push_i,
+    input logic            push_stream_i,
+    input logic            advance_i,
+    input logic [Taps-1:0] finish_i,
+    input logic [Taps-1:0] finish_stream_i,
+    input logic            result_ready_i
+);
+
+  // Start in reset
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Expected payload of the result of tap g for sequence k
+  function automatic logic [ScoreW-1:0] score_of(int unsigned g, logic [SeqW-1:0] k);
+    return ScoreW'({TapIdxW'(g), k});
+  endfunction
+
+  function automatic logic [ColW-1:0] col_of(int unsigned g, logic [SeqW-1:0] k);
+    return ColW'({k, TapIdxW'(g)}) + ColW'(1);
+  endfunction
+
+  // Streamer: sequence k of stream s gets db_index k
+  logic          [1:0]           store_full;
+  logic          [1:0]           store_empty;
+  logic          [1:0]           retire;
+  logic                          push;
+  uv_bnd_entry_t                 push_data;
+  logic          [1:0][SeqW-1:0] pushed_q;
+  logic          [1:0][SeqW-1:0] retired_q;
+
+  assign push = push_i && !store_full[push_stream_i] && !job_stop_i;
+  assign push_data = '{
+          db_index: DbIndexW'(pushed_q[push_stream_i]),
+          strand: uv_strand_e'(push_stream_i),
+          seq_len: '0,
+          seq_addr: '0,
+          spill_off: '0
+      };
+
+  // Array advance, decided a cycle ahead with the taps' room
+  logic                                     advance_q;
+  logic           [Taps-1:0]                tap_push;
+  logic           [Taps-1:0]                tap_valid;
+  logic           [Taps-1:0]                tap_ready;
+  uv_tap_result_t [Taps-1:0]                tap;
+  logic           [Taps-1:0][1:0]           tap_count_q;
+  logic           [Taps-1:0][1:0][  SeqW:0] tap_entry_q;
+  logic           [Taps-1:0][1:0][SeqW-1:0] produced_q;
+  logic           [Taps-1:0][1:0][SeqW-1:0] taken_q;
+  logic           [Taps-1:0][1:0][SeqW-1:0] delivered_q;
+  logic                                     room;
+
+  always_comb begin
+    room = 1'b1;
+    for (int g = 0; g < Taps; g++) begin
+      if (32'(tap_count_q[g]) + 32'(tap_push[g]) > 1) begin
+        room = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advance_q <= 1'b0;
+    end else begin
+      advance_q <= advance_i && room && !job_stop_i;
+    end
+  end
+
+  // Exit taps. A tap ends a sequence of a stream on an advance, in order, and
+  // only one that the store holds and the tap has not ended yet.
+  for (genvar g = 0; g < Taps; g++) begin : gen_tap
+    logic            stream;
+    logic [SeqW-1:0] head_seq;
+    logic            head_stream;
+
+    assign stream = finish_stream_i[g];
+    assign tap_push[g] = advance_q && finish_i[g] && !job_stop_i &&
+        (produced_q[g][stream] != pushed_q[stream]);
+    assign tap_valid[g] = (tap_count_q[g] != '0);
+    assign {head_stream, head_seq} = tap_entry_q[g][0];
+    assign tap[g] = '{
+            query: uv_query_idx_t'(g),
+            stream: head_stream,
+            seq_pos: SeqPosW'(head_seq[PtrW-1:0]),
+            score: score_of(g, head_seq),
+            end_col: col_of(g, head_seq)
+        };
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tap_count_q[g] <= '0;
+        produced_q[g]  <= '0;
+        taken_q[g]     <= '0;
+      end else if (job_stop_i) begin
+        tap_count_q[g] <= '0;
+        produced_q[g]  <= '0;
+        taken_q[g]     <= '0;
+      end else begin
+        tap_count_q[g] <= tap_count_q[g] + 2'(tap_push[g]) - 2'(tap_valid[g] && tap_ready[g]);
+        if (tap_push[g]) begin
+          produced_q[g][stream] <= produced_q[g][stream] + 1'b1;
+        end
+        if (tap_valid[g] && tap_ready[g]) begin
+          taken_q[g][head_stream] <= taken_q[g][head_stream] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tap_valid[g] && tap_ready[g]) begin
+        tap_entry_q[g][0] <= tap_entry_q[g][1];
+        if (tap_push[g] && tap_count_q[g] == 2'd1) begin
+          tap_entry_q[g][0] <= {stream, produced_q[g][stream]};
+        end else if (tap_push[g]) begin
+          tap_entry_q[g][1] <= {stream, produced_q[g][stream]};
+        end
+      end else if (tap_push[g]) begin
+        tap_entry_q[g][tap_count_q[g][0]] <= {stream, produced_q[g][stream]};
+      end
+    end
+  end
+
+  // Design under proof
+  logic                           collect;
+  logic                           collect_stream;
+  logic          [   SeqPosW-1:0] collect_pos;
+  uv_bnd_entry_t                  entry;
+  logic                           result_push;
+  uv_result_t                     result;
+  logic                           busy;
+  logic          [FifoCountW-1:0] result_count_q;
+
+  uv_boundary_store #(
+      .Width  ($bits(uv_bnd_entry_t)),
+      .Depth  (Depth),
+      .Counted(1'b1),
+      .OwedW  (PackedCountW)
+  ) u_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (job_stop_i),
+      .push_i          (push),
+      .push_stream_i   (push_stream_i),
+      .push_data_i     (push_data),
+      .read_i          (1'b0),
+      .read_stream_i   (1'b0),
+      .pop_i           (2'b00),
+      .head_o          (entry),
+      .full_o          (store_full),
+      .empty_o         (store_empty),
+      .pop_o           (retire),
+      .count_on_i      (1'b1),
+      .owed_i          (PackedCountW'(Taps)),
+      .collect_i       (collect),
+      .collect_stream_i(collect_stream),
+      .collect_pos_i   (collect_pos[PtrW-1:0])
+  );
+
+  uv_boundary_collect #(
+      .Taps       (Taps),
+      .ResultDepth(ResultDepth)
+  ) u_collect (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_stop_i      (job_stop_i),
+      .tap_valid_i     (tap_valid),
+      .tap_ready_o     (tap_ready),
+      .tap_i           (tap),
+      .collect_o       (collect),
+      .collect_stream_o(collect_stream),
+      .collect_pos_o   (collect_pos),
+      .entry_i         (entry),
+      .fifo_count_i    (result_count_q),
+      .push_o          (result_push),
+      .result_o        (result),
+      .busy_o          (busy)
+  );
+
+  // Result FIFO fill and the streamer's counts
+  logic result_pop;
+
+  assign result_pop = result_ready_i && (result_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_count_q <= '0;
+      pushed_q <= '0;
+      retired_q <= '0;
+    end else if (job_stop_i) begin
+      result_count_q <= '0;
+      pushed_q <= '0;
+      retired_q <= '0;
+    end else begin
+      result_count_q <= result_count_q + FifoCountW'(result_push) - FifoCountW'(result_pop);
+      if (push) begin
+        pushed_q[push_stream_i] <= pushed_q[push_stream_i] + 1'b1;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (retire[s]) begin
+          retired_q[s] <= retired_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Results delivered per tap and stream, and how long a tap waits while the
+  // FIFO has room for the whole pipeline
+  logic [Taps-1:0][1:0] wait_q;
+  logic                 roomy;
+
+  assign roomy = 32'(result_count_q) + 2 < ResultDepth;
+
+  for (genvar g = 0; g < Taps; g++) begin : gen_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        delivered_q[g] <= '0;
+        wait_q[g] <= '0;
+      end else if (job_stop_i) begin
+        delivered_q[g] <= '0;
+        wait_q[g] <= '0;
+      end else begin
+        if (result_push && result.query == uv_query_idx_t'(g)) begin
+          delivered_q[g][result.strand] <= delivered_q[g][result.strand] + 1'b1;
+        end
+        if (!tap_valid[g] || tap_ready[g]) begin
+          wait_q[g] <= '0;
+        end else if (roomy) begin
+          wait_q[g] <= wait_q[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Some tap still owes the oldest entry of each stream
+  logic [1:0] owing;
+
+  always_comb begin
+    owing = '0;
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < Taps; g++) begin
+        if (taken_q[g][s] == retired_q[s]) begin
+          owing[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Properties
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q && !job_stop_i) begin
+      // No FIFO overflows
+      assert (!result_push || result_count_q < FifoCountW'(ResultDepth));
+      for (int g = 0; g < Taps; g++) begin
+        assert (!tap_push[g] || tap_count_q[g] < 2'd2);
+        if (CheckWait) begin
+          assert (wait_q[g] < 2'(Taps));
+        end
+      end
+
+      // Each result is the next one of its tap and stream, with its own entry
+      if (result_push) begin
+        assert (32'(result.query) < Taps);
+        for (int g = 0; g < Taps; g++) begin
+          if (result.query == uv_query_idx_t'(g)) begin
+            assert (result.db_index[SeqW-1:0] == delivered_q[g][result.strand]);
+            assert (result.score == score_of(g, delivered_q[g][result.strand]));
+            assert (result.end_col == col_of(g, delivered_q[g][result.strand]));
+            assert (delivered_q[g][result.strand] != produced_q[g][result.strand]);
+          end
+        end
+        assert (result.saturated == (result.score == ScoreMax));
+      end
+
+      for (int s = 0; s < 2; s++) begin
+        // Store fill matches the sequences pushed and retired
+        assert (store_empty[s] == (pushed_q[s] == retired_q[s]));
+        assert (store_full[s] == (SeqW'(pushed_q[s] - retired_q[s]) == SeqW'(Depth)));
+
+        // An entry retires once every tap's result for it has been taken
+        if (retire[s]) begin
+          for (int g = 0; g < Taps; g++) begin
+            assert (taken_q[g][s] != retired_q[s]);
+          end
+        end
+
+        // and no later than that, once the pipeline is empty
+        if (!busy && pushed_q[s] != retired_q[s]) begin
+          assert (owing[s]);
+        end
+      end
+
+      cover (retire[0] && store_full[1] && tap_count_q[0] == 2'd2 &&
+             result_count_q == FifoCountW'(ResultDepth - 1));
+      cover (retire[1] && retired_q[1] == SeqW'(Depth + 1));
+    end
+  end
+
+  // Invariants that make the proof inductive. They tie the store, the RAM,
+  // the tap FIFOs and the collector's pipeline to the counts above.
+  localparam int unsigned CountW = $clog2(Depth + 1);
+
+  uv_tap_result_t                           stage_result;
+  logic                                     stage_valid;
+  logic                                     last_valid;
+  logic                                     last_stream;
+  uv_query_idx_t                            last_query;
+  logic           [SeqW-1:0]                stage_seq;
+  logic           [SeqW-1:0]                last_seq;
+  logic           [Taps-1:0][1:0][SeqW-1:0] collected;
+
+  assign stage_valid  = u_collect.collect_q;
+  assign stage_result = u_collect.collect_result_q;
+  assign last_valid   = u_collect.push_q;
+  assign last_query   = u_collect.push_query_q;
+  assign last_stream  = entry.strand;
+
+  always_comb begin
+    last_seq  = '0;
+    stage_seq = '0;
+    for (int g = 0; g < Taps; g++) begin
+      if (last_query == uv_query_idx_t'(g)) begin
+        last_seq = delivered_q[g][last_stream];
+      end
+    end
+    for (int g = 0; g < Taps; g++) begin
+      if (stage_result.query == uv_query_idx_t'(g)) begin
+        stage_seq = delivered_q[g][stage_result.stream] + SeqW'(last_valid &&
+            last_query == stage_result.query && last_stream == stage_result.stream);
+      end
+    end
+    for (int g = 0; g < Taps; g++) begin
+      for (int t = 0; t < 2; t++) begin
+        collected[g][t] = taken_q[g][t] - SeqW'(stage_valid &&
+            stage_result.query == uv_query_idx_t'(g) && stage_result.stream == 1'(t));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q && !job_stop_i) begin
+      assert (32'(result_count_q) + 32'(stage_valid) + 32'(last_valid) <= ResultDepth);
+
+      // Pipeline stages hold the next results of their tap and stream
+      if (last_valid) begin
+        assert (32'(last_query) < Taps);
+        assert (entry.db_index[SeqW-1:0] == last_seq);
+        assert (u_collect.push_score_q == score_of(32'(last_query), last_seq));
+        assert (u_collect.push_col_q == col_of(32'(last_query), last_seq));
+      end
+      if (stage_valid) begin
+        assert (32'(stage_result.query) < Taps);
+        assert (stage_result.seq_pos == SeqPosW'(stage_seq[PtrW-1:0]));
+        assert (stage_result.score == score_of(32'(stage_result.query), stage_seq));
+        assert (stage_result.end_col == col_of(32'(stage_result.query), stage_seq));
+        assert (SeqW'(stage_seq - retired_q[stage_result.stream]) <
+                SeqW'(pushed_q[stage_result.stream] - retired_q[stage_result.stream]));
+      end
+
+      for (int s = 0; s < 2; s++) begin
+        // Store pointers follow the counts
+        assert (SeqW'(pushed_q[s] - retired_q[s]) <= SeqW'(Depth));
+        assert (u_store.count_q[s] == CountW'(SeqW'(pushed_q[s] - retired_q[s])));
+        assert (u_store.wr_ptr_q[s] == pushed_q[s][PtrW-1:0]);
+        assert (u_store.rd_ptr_q[s] == retired_q[s][PtrW-1:0]);
+
+        // Occupied entries: the RAM word and the results still owed
+        for (int e = 0; e < Depth; e++) begin
+          logic [PtrW-1:0] offset;
+          logic [SeqW-1:0] seq;
+          uv_bnd_entry_t word;
+          int unsigned done;
+
+          offset = PtrW'(e) - u_store.rd_ptr_q[s];
+          seq = retired_q[s] + SeqW'(offset);
+          word = u_store.u_ram.g_model.mem_q[{1'(s), PtrW'(e)}];
+          done = 0;
+          for (int g = 0; g < Taps; g++) begin
+            if (SeqW'(collected[g][s] - retired_q[s]) > SeqW'(offset)) begin
+              done++;
+            end
+          end
+          if (CountW'(offset) < u_store.count_q[s]) begin
+            assert (word.db_index[SeqW-1:0] == seq);
+            assert (word.strand == uv_strand_e'(s));
+            assert (done + 32'(u_store.g_owed.left_q[s][e]) == Taps - 1);
+          end
+        end
+
+        for (int g = 0; g < Taps; g++) begin
+          // Counts stay in order: retired, taken, produced, pushed
+          assert (SeqW'(taken_q[g][s] - retired_q[s]) <= SeqW'(produced_q[g][s] - retired_q[s]));
+          assert (SeqW'(produced_q[g][s] - retired_q[s]) <= SeqW'(pushed_q[s] - retired_q[s]));
+          assert (SeqW'(collected[g][s] - retired_q[s]) <= SeqW'(taken_q[g][s] - retired_q[s]));
+          assert (taken_q[g][s] - delivered_q[g][s] ==
+                  SeqW'(stage_valid && stage_result.query == uv_query_idx_t'(g) &&
+                        stage_result.stream == 1'(s)) +
+                  SeqW'(last_valid && last_query == uv_query_idx_t'(g) && last_stream == 1'(s)));
+        end
+      end
+
+      // Tap FIFOs hold each tap's next results in order
+      for (int g = 0; g < Taps; g++) begin
+        logic            head_stream;
+        logic            next_stream;
+        logic [SeqW-1:0] head_seq;
+        logic [SeqW-1:0] next_seq;
+
+        {head_stream, head_seq} = tap_entry_q[g][0];
+        {next_stream, next_seq} = tap_entry_q[g][1];
+        assert (tap_count_q[g] <= 2'd2);
+        if (advance_q) begin
+          assert (tap_count_q[g] <= 2'd1);
+        end
+        for (int s = 0; s < 2; s++) begin
+          assert (32'(SeqW'(produced_q[g][s] - taken_q[g][s])) ==
+                  32'(tap_count_q[g] != '0 && head_stream == 1'(s)) +
+                  32'(tap_count_q[g] == 2'd2 && next_stream == 1'(s)));
+        end
+        if (tap_count_q[g] != '0) begin
+          assert (head_seq == taken_q[g][head_stream]);
+        end
+        if (tap_count_q[g] == 2'd2) begin
+          assert (next_seq == taken_q[g][next_stream] + SeqW'(head_stream == next_stream));
+        end
+      end
+    end
+  end
+
+endmodule
