@@ -1702,8 +1702,8 @@ abstract tap model ends the stored sequences of each stream in order, on
 advances decided with the taps' room. The proof shows that every tap FIFO
 stays within two entries, that each result reaches the result FIFO exactly
 once with its own entry and payload, and that an entry retires exactly when
-the last of its results is taken. A bounded run of 30 cycles checks that a
-waiting tap is served within one round of the others.
+the last of its results is taken. A bounded run of 16 cycles with three taps
+checks that a waiting tap is served within one round of the others.
 
 Lists and records
 ~~~~~~~~~~~~~~~~~

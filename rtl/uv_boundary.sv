@@ -647,17 +647,27 @@ module uv_boundary
   `UV_ASSERT(ErrOnce, err_o.valid |=> !err_o.valid)
 
   // Packed pass
-  `UV_ASSERT(
-      PackedOneStrip,
-      pass_start_i && job_cfg_i.query_packed |-> pass_strip_i == '0 && job_cfg_i.num_strips == StripW'(1))
-  `UV_ASSERT(
-      PackedRows,
-      pass_start_i && job_cfg_i.query_packed |-> packed_rows_i != '0 && packed_rows_i <= CellsW'(Pes))
-  `UV_ASSERT(
-      PackedCount,
-      pass_start_i && job_cfg_i.query_packed |-> job_cfg_i.query_count != '0 && job_cfg_i.query_count <= PackedCountW'(MaxQueries))
-  `UV_ASSERT(AdvanceWithTapRoom, advance_q && packed_q && $past(in_pass_q && !job_stop_i) |-> $past
-                                 (tap_room_i))
+  logic packed_start;
+
+  assign packed_start = pass_start_i && job_cfg_i.query_packed;
+
+  `UV_ASSERT(PackedOneStrip,
+             packed_start |-> pass_strip_i == '0 && job_cfg_i.num_strips == StripW'(1))
+  `UV_ASSERT(PackedRows, packed_start |-> packed_rows_i != '0 && packed_rows_i <= CellsW'(Pes))
+  `UV_ASSERT(PackedCount, packed_start |-> job_cfg_i.query_count inside {[1 : MaxQueries]})
+`ifndef SYNTHESIS
+  logic tap_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_room_q <= 1'b0;
+    end else begin
+      tap_room_q <= tap_room_i || !in_pass_q || job_stop_i;
+    end
+  end
+
+  `UV_ASSERT(AdvanceWithTapRoom, advance_q && packed_q |-> tap_room_q)
+`endif
   `UV_ASSERT(NoTapsUnpacked, in_pass_q && !packed_q |-> tap_valid_i == '0)
   `UV_ASSERT(NoCollectUnpacked, collect |-> packed_q && in_pass_q)
   `UV_ASSERT(PassEndsCollected, pass_done_o && packed_q |-> !collect_busy && result_count == '0)
