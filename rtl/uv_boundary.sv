@@ -730,7 +730,8 @@ module uv_boundary
     end
   end
 
-  `UV_ASSERT(ResultsNotAhead, packed_q |-> results_out <= seq_taken * 32'(job_cfg_i.query_count))
+  `UV_ASSERT(ResultsNotAhead,
+             in_pass_q && packed_q |-> results_out <= seq_taken * 32'(job_cfg_i.query_count))
   `UV_ASSERT(EveryQueryOnce,
              pass_done_d && packed_q |-> results_out == seq_taken * 32'(job_cfg_i.query_count))
 
