@@ -37,13 +37,16 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
   throughput long_query throughput_strips throughput_both strips strips_errors bus_error_clients \
   completion_codes
 
-# Tests that fail on their merits and are left out of make test. Packed jobs
-# fail until the block runs them.
+# Packed jobs
 TOP_PACKED_TESTS := packed_full packed_lengths packed_single packed_group_end packed_short_run packed_ties \
   packed_traceback_hits packed_traceback_list packed_traceback_errors packed_mixed packed_errors \
   packed_abort packed_bus_error packed_reset packed_throughput
-TOP_KNOWN_FAIL_protein := $(TOP_PACKED_TESTS)
-TOP_KNOWN_FAIL_nucleotide := $(TOP_PACKED_TESTS) packed_strands
+TOP_TESTS_protein += $(TOP_PACKED_TESTS)
+TOP_TESTS_nucleotide += $(TOP_PACKED_TESTS) packed_strands
+
+# Tests that fail on their merits and are left out of make test
+TOP_KNOWN_FAIL_protein :=
+TOP_KNOWN_FAIL_nucleotide :=
 
 # Traceback tests
 TOP_TRACEBACK_TESTS := traceback_hits traceback_list traceback_errors traceback_abort \
