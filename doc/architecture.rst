@@ -10,10 +10,9 @@ paper becomes a linear array that runs a long query in strips of P rows, and
 two independent database streams share the array so that the paper's two-step
 element finishes one cell every cycle.
 
-The block described here is release 1.0. Packed queries, the first feature
-after it, are specified and being built unit by unit (see Packed queries). What
-software sees is in the interface specification, and this document explains
-how the block is built and why.
+The block described here is release 1.0 with packed queries, the first
+feature after it (see Packed queries). What software sees is in the interface
+specification, and this document explains how the block is built and why.
 
 Units
 -----
@@ -1614,12 +1613,8 @@ Packed queries
 --------------
 
 A packed job runs up to eight short queries side by side in one pass over the
-database, so that short queries keep the array busy. The feature is specified
-(interface specification, Packed jobs) and is being built unit by unit. Until
-every unit below has its part, the command processor ends a job whose
-descriptor has ``PACKED`` set with ``BAD_DESCRIPTOR``, so a packed descriptor
-never runs as an unpacked one. This section describes the design the units are
-built to.
+database, so that short queries keep the array busy. What software sees is
+in the interface specification, Packed jobs.
 
 The array is cut into eight groups of G = P/8 elements, 16 in the protein build
 and 64 in the nucleotide build (``QueryGroups`` and ``query_group_pes`` in

@@ -672,11 +672,6 @@ job with ``BUS_ERROR``, client 1 when the profile loader reads the table and
 client 6 when the traceback engine reads it for a traced pair. Aborts and reset
 act on a packed job as on any other.
 
-Packed jobs are specified ahead of the units that run them. Until those are
-built, the block ends every job whose descriptor has ``PACKED`` set with
-``BAD_DESCRIPTOR`` at once, as a failed descriptor check (README, Known
-issues).
-
 Errors
 ------
 

@@ -659,8 +659,7 @@ that query in the packed ring with those of the unpacked ring. Only ``QUERY``
 and the sequence address may differ, and each job's own ring check has
 already compared the address with its layout.
 
-G is the group size P/8 (16 protein, 64 nucleotide). None of these tests
-passes yet, because the block does not run packed jobs (see Known failures).
+G is the group size P/8 (16 protein, 64 nucleotide).
 
 ============================ =========== ========================================================
 Test                         Builds      Covers

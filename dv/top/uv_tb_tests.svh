@@ -482,6 +482,9 @@ task automatic test_errors();
       13: begin
         packed_table(job, 2);
         job.ignored_qlen = 0;
+        // The ring is sized from the model's record count, so the model runs
+        // the packed job before the job is placed again
+        job.run_model();
         prepare(job, 1);
       end
       14: begin
