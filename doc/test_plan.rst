@@ -1517,9 +1517,12 @@ Known failures
 Tests that fail on their merits are kept out of ``make test`` and listed in
 ``TOP_TESTS_KNOWN_FAIL``, which ``make top_known_fail`` runs.
 
-The list holds the packed tests (Packed tests above), which fail because the
-block does not run packed jobs yet. Each fails at the completion code of its
-first packed job. Every other test, ``traceback_cycles``,
+The list holds ``packed_throughput`` of both builds, the reduced packed
+throughput run. It checks 0.92 cell updates per cycle per active row on jobs
+of about 20,000 (protein) and 36,000 (nucleotide) residues per query, where
+the costs of a pass that do not grow with the database keep it between 0.85
+and 0.92 with a typical threshold and between 0.56 and 0.80 with threshold 1
+(README, Known issues). Every other test, ``traceback_cycles``,
 ``top_<build>_initial_state`` and ``top_<build>_write_order`` included, is in
 ``make test``.
 

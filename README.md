@@ -10,7 +10,8 @@ top-64 list, alignment transcripts and a completion entry into each job's result
 ring. It has one AXI4 manager port (128-bit data, 48-bit address), one APB4
 register port and a level interrupt, and targets 575 MHz on ASAP7.
 
-This repository holds release 1.0 of the block.
+This repository holds release 1.0 of the block and packed queries, the first
+feature after it.
 
 ```
       APB4 ──► regs ──► cmd ◄──────────────────────────┐
@@ -59,6 +60,12 @@ What works today, and is exercised by `make test`:
   strand is read in bursts of up to 16 beats, which the DMA hands to the
   stream reader highest address first.
 - Performance counters.
+- Packed jobs: up to eight queries from a query table share one pass over the
+  database. Each query takes whole groups of P/8 elements, with an entry gate
+  in front of its first group and an exit tap after its last, and has its own
+  threshold, top-64 list and traced pairs. Every query gives the results it
+  gives run alone as an unpacked job, which the `top_<build>_packed_*` tests
+  check against the model and against the same query run alone on the block.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
   in both builds, with its unit bench and top-level tests in `make test`. In
@@ -278,14 +285,20 @@ the full netlist flattens the engine.
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- Packed jobs are specified but not built yet (interface specification, Packed
-  jobs). Until their units are built, the command processor ends every job
-  whose descriptor has `PACKED` set with `BAD_DESCRIPTOR` at once, so a packed
-  descriptor never runs as an unpacked one and its query table is never read.
-  `top_<build>_errors` checks this. The `packed_*` top-level tests, written
-  against the model's packed jobs, therefore fail at their first packed job and
-  are listed in `TOP_KNOWN_FAIL_<build>` (`make top_known_fail`). The tests and
-  runs that the design review names for DR-24 to DR-29 are not built yet.
+- The reduced packed throughput run, `top_<build>_packed_throughput` (eight
+  queries of G residues against about 20,000 residues per query in the protein
+  build and 36,000 in the nucleotide build, at lengths 100, 400 and 1,000),
+  misses 0.92 cell updates per cycle per active row, so it is kept out of `make
+  test` in `TOP_KNOWN_FAIL_<build>`. Its first seed gives 0.855, 0.877 and
+  0.852 (protein) and 0.857, 0.917 and 0.904 (nucleotide) with a typical
+  threshold, and 0.562, 0.641 and 0.788 (protein) and 0.699, 0.707 and 0.792
+  (nucleotide) with threshold 1. The pass costs that do not
+  grow with the database are a large share of so short a job: the query table
+  read and one memory round trip per query while the rows load, about 2P idle
+  advances to fill and empty the array, and at threshold 1 the drain of eight
+  full lists (512 records of 12 to 18 cycles each) after the pass. The target
+  is defined on 2,000 sequences, where `make
+  top_<build>_packed_throughput_full_<len>` measures it (see Results).
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
