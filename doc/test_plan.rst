@@ -1424,9 +1424,11 @@ against 14.4 s, and 25.5 s against 20.3 s). The protein top-level simulator
 took 168 s to build with them against 135 s without, at three jobs and with an
 empty cache.
 
+The report also lists the hits of every cover property of the RTL.
+
 The run fails when a test run fails or leaves no data, when an RTL file of
 either build has no data, when a file is below 90% of its lines or of its
-branch arms, and when a covergroup bin is not hit. A line is excluded, or a bin
+branch arms, and when a covergroup bin or a cover property is not hit. A line is excluded, or a bin
 waived, only in ``dv/coverage/exclusions.tsv`` with its reason. An exclusion
 that no longer matches a line of its file fails the run too.
 

@@ -179,6 +179,22 @@ def main():
     for name in sorted(set(waived_bins) - set(bins)):
         errors.append(f"waived bin {name} is not in the data")
 
+    # Cover properties of the RTL. Instances that Verilator builds from one
+    # module share a point, so a name can hold a [*] scope.
+    covers = {}
+    for key, count in points.items():
+        if key[0] == "user" and (unit_of(key[1]) or "").startswith("rtl/"):
+            name = key[7]
+            covers[name] = covers.get(name, 0) + count
+    print()
+    print("Cover properties")
+    print(f"{'property':90} {'hits':>10}")
+    for name in sorted(covers):
+        status = "" if covers[name] else "  not hit"
+        if not covers[name]:
+            errors.append(f"cover property {name} not hit")
+        print(f"{name:90} {covers[name]:10}{status}")
+
     if args.missed:
         Path(args.missed).write_text("".join(item + "\n" for item in missed))
 
