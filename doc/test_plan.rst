@@ -769,7 +769,8 @@ Packed cover points
 
 The top testbench sees the block from its ports, so it cannot count the events
 inside the packed datapath. Each is reached by the construction of the test
-named in the table, and none of them is counted yet.
+named in the table, and a few are also counted by the coverage report (see
+below).
 
 =============================================== ==============================================
 Event                                           Reached by
@@ -799,6 +800,33 @@ Table read burst cut at a 4 KB page             ``packed_full`` (second job)
 ``ABORTED`` in the pass                         ``packed_abort``
 Reset in the pass                               ``packed_reset``
 =============================================== ==============================================
+
+The coverage report counts four of these, three of them only in part, from the
+cover properties of the RTL and its branch arms. Verilator gives the exit taps
+of groups 0 to 6 one shared point per property (``g_tap[*]``) and the tap of
+group 7 a point of its own, because only the last tap is built without the
+merge of its last row. So no event of a single group below 7 can be read from
+the data.
+
+=============================================== ==============================================
+Event                                           Counted by
+=============================================== ==============================================
+Exit tap of every group pushes results          ``PushOnFirst`` and ``PushOnIdle`` of
+                                                ``uv_array_tap``, group 7 alone and groups 0
+                                                to 6 together
+Tap FIFO full, advance held by tap room         ``FifoFull`` of ``uv_array_tap`` (the tap's
+                                                room is low while its FIFO is full)
+Every per-query heap full                       ``FullDrain`` of ``uv_hit_filter`` counts the
+                                                drain of a full list and ``LaterQueryHit`` a
+                                                hit of a query other than 0, over all queries
+``BUS_ERROR`` client 6 (engine's table read)    The ``entry_failed`` arm of ``uv_traceback``
+                                                that goes to ``StError``, taken only when the
+                                                read of the pair's table entry fails
+=============================================== ==============================================
+
+The others stay uncounted. The page cut of a profile read, the completion codes
+and the stops are shared with unpacked jobs, so their branch arms and the
+``cg_completion`` bins do not tell a packed job apart.
 
 Packed throughput
 ~~~~~~~~~~~~~~~~~
