@@ -270,36 +270,35 @@ Review of packed queries
 ------------------------
 
 Packed queries were reviewed in the same way before any of their units was
-built. The tests and runs that check each fix are named below. The tests are
-known failures until the block runs packed jobs, and the runs have not been
-made.
+built. The tests and runs that check each fix are named below. The tests run
+in ``make test``, and the README's results give the runs.
 
 ===== ======== ================================ ================================ ==================================
 Id    Severity Failing case                     Fix                              Checked by
 ===== ======== ================================ ================================ ==================================
 DR-24 serious  Protein build, eight 16-residue  The tap merges the H of the      ``top_<build>_packed_group_end``,
-               queries, a sequence equal to     group's last element (where that a known failure until the block
-               query 0 and +5 on the matrix     row is active) into the column   runs packed jobs: queries of
-               diagonal. The column maximum     maximum before it compares with  exactly G and 2G residues (3G in
-               leaving element 15 covers rows 0 the sequence's best. Two         the protein build when saturated)
-               to 14, because element 16 would  compares per tap, in the budget  whose best cell lies in their last
-               merge H of element 15 but the                                     row, unsaturated and saturated,
-               entry gate zeroes it. The tap                                     against the model, and each run
-               finds 75 at column 15 where the                                   alone as an unpacked job with its
-               query alone gives 80 at column                                    records compared
+               queries, a sequence equal to     group's last element (where that 3 seeds in each build in make
+               query 0 and +5 on the matrix     row is active) into the column   test: queries of exactly G and 2G
+               diagonal. The column maximum     maximum before it compares with  residues (3G in the protein build
+               leaving element 15 covers rows 0 the sequence's best. Two         when saturated) whose best cell
+               to 14, because element 16 would  compares per tap, in the budget  lies in their last row,
+               merge H of element 15 but the                                     unsaturated and saturated, against
+               entry gate zeroes it. The tap                                     the model, and each run alone as
+               finds 75 at column 15 where the                                   an unpacked job with its records
+               query alone gives 80 at column                                    compared
                16, and a 1023 reached only in
                the last row loses its flag.
                Every query of a multiple of G
                residues that ends before group
                7 is wrong
 DR-25 serious  Length-1 sequences back to back. The side store never stalls the  ``top_<build>_packed_short_run``,
-               If a full side store stalled the advance. A stream whose side     a known failure until the block
-               advance, no entry could retire,  store is full at a sequence      runs packed jobs: packed and
-               because the results it owes need boundary gets idle slots, as in  unpacked jobs of length-1
-               slots to move down the array,    release 1.0, so the array moves  sequences with AW, W and B held
-               and the array hangs              and the owed results drain. Only back, every result a hit record
-                                                the tap FIFOs push back through  checked once, under the progress
-                                                the advance                      watchdog
+               If a full side store stalled the advance. A stream whose side     3 seeds in each build in make
+               advance, no entry could retire,  store is full at a sequence      test: packed and unpacked jobs of
+               because the results it owes need boundary gets idle slots, as in  length-1 sequences with AW, W and
+               slots to move down the array,    release 1.0, so the array moves  B held back, every result a hit
+               and the array hangs              and the owed results drain. Only record checked once, under the
+                                                the tap FIFOs push back through  progress watchdog
+                                                the advance
 DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
                figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
                each and about 540 flops of      outside the element. The list's  the feature, with the feature's

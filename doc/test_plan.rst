@@ -1118,8 +1118,8 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 48 rows (see Moved, added and removed rows below). On
-this design ``make mutants`` kills 43 of them, ``m30``, ``m31``, ``m37`` and
+logic, and now holds 60 rows (see Moved, added and removed rows below). On
+this design ``make mutants`` kills 55 of them, ``m30``, ``m31``, ``m37`` and
 ``m41`` are proved equivalent (Equivalence proofs below), and ``m49`` is
 waived. It sets the walk's late run-count flag on a flush instead of clearing
 it, which changes the count only if a walk starts in the cycle right after the
@@ -1179,7 +1179,12 @@ lines changed since revision ``5e6359d`` in the command processor, the
 traceback element and array, the walk, the result writer, the DMA read side
 and the stream reader. The command processor's changed lines gave no row.
 ``m43`` (the reverse strand's residue index) acts only on a reverse strand, so
-its test is ``top_nucleotide_search`` instead of the unit's default. A file of
+its test is ``top_nucleotide_search`` instead of the unit's default. The rows
+``m50`` to ``m61`` were drawn with the seed ``packed-query-units`` on the
+lines changed since revision ``e51c650`` in the units that run packed jobs,
+two per unit and one of each two in control logic. Their tests were chosen
+before the first run from the tests that run packed jobs through those lines,
+because the units' default tests run unpacked jobs only. A file of
 its own is drawn on later in the same way, for example
 ``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
 MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with

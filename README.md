@@ -179,7 +179,7 @@ are for this design unless the line says otherwise.
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
-| Mutants | 48 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m49 on changed lines: 43 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 60 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m61 on changed lines: 55 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 95.6% of lines and 97.2% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, 4 bins waived with their reasons; from the 245 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
 | CI on 8 cores, clean clone, empty HOME | passed in 56 minutes 38 seconds (245 test runs passed with coverage, coverage report passed, 28 proofs passed, 43 mutants killed, 4 proved equivalent and 1 waived) while a full-size placement shared the machine; `make test` with its builds took 52 minutes and the mutants 57, ending last | under 30 minutes | `.ci/run` |
 
