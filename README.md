@@ -403,6 +403,26 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   (protein) and 60.17 um^2 (nucleotide) of its own cells after routing, with
   the clock trees, hold buffers and sized-up drivers of a 32- or 64-element
   array whose ports are budgeted as unit boundaries.
+- Packed queries miss their area budget in the protein build (`make
+  synth-protein area-protein` before and after the feature): the array share
+  falls from 61.9% to 61.7%, and about 530 um^2 are added outside the array
+  against 300 (boundary manager +224, hit filter +126, profile loader +101 and
+  the traceback engine's table read about +80 um^2; the DMA's +43 and the
+  walk's register belong to the placement fixes). The exit taps and entry
+  gates add 769 um^2 inside the array, against about 595 in the plan (eight
+  taps of about 70 and seven gates of about 5). The
+  hit filter's 512-entry heap RAM maps to two 256 x 128 macros, about 2,750
+  um^2 of macro area against 336 before. Nothing has been cut yet. This is the
+  first measurement.
+- A tap's room for the next advance counts its push of the current advance,
+  so the boundary manager's advance register reaches its next decision through
+  the taps of all eight groups and an AND across the array. The array's ports
+  for the taps (`tap_room_o`, `tap_valid_o`, `tap_ready_i`, `tap_o`,
+  `tap_stream_i`, `tap_on_i`, `group_cfg_i`) have no entry in the array
+  partition's port table yet.
+- A packed job's profile load reads each query's table entry again just
+  before its residues, so that the loader keeps one entry instead of eight.
+  That costs one memory round trip per query on every packed job.
 - Four coverage bins are waived with their reasons in
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
@@ -414,8 +434,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - Mutants m30, m31, m37 and m41 survive every test and are proved equivalent
   by sby miters (test plan, Equivalence proofs). The miter of m41 compares the
   seek's checkpoint output only after its first start, and that the engine
-  reads it only then is taken from the RTL, not proved. m49 is waived with its
-  reason (test plan, Mutants).
+  reads it only then is taken from the RTL, not proved. The miter of m37 keeps
+  the heap RAMs as solver arrays and states their equality at one free
+  address, assuming every other read agrees. That this covers every address
+  is a written argument in the test plan (Equivalence proofs), not a tool
+  result. m49 is waived with its reason (test plan, Mutants).
 - `.ci/run` took 56 minutes 38 seconds on a clean clone, with coverage builds,
   48 mutant rows and a full-size placement sharing the machine for its whole
   run, against the aim of 30 minutes. `make test` with its builds took 52
