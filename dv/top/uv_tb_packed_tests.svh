@@ -1265,6 +1265,10 @@ task automatic test_packed_throughput();
       longint unsigned busy;
       longint unsigned cells;
       longint unsigned advances;
+      logic [31:0] stall_in;
+      logic [31:0] stall_out;
+      logic [31:0] setup;
+      logic [31:0] results;
       logic [31:0] hits;
       string threshold_name = every_hit ? "threshold 1" : "typical threshold";
       uv_job job = packed_job(
@@ -1296,14 +1300,19 @@ task automatic test_packed_throughput();
       read_counter64(RegPerfBusy, busy);
       read_counter64(RegPerfCells, cells);
       read_counter64(RegPerfAdv, advances);
+      reg_read(RegPerfStallIn, stall_in);
+      reg_read(RegPerfStallOut, stall_out);
+      reg_read(RegPerfSetup, setup);
+      reg_read(RegPerfSeqs, results);
       reg_read(RegPerfHits, hits);
       check(hits == uv_model_num_hits(job.model), $sformatf(
             "%s: HITS %0d, expected %0d", job.name, hits, uv_model_num_hits(job.model)));
       rate = busy ? real'(cells) / real'(busy) : 0.0;
       $display(
-          "throughput packed %s%s, %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, ADV %0d, CELLS %0d, HITS %0d, %0.3f per active row (target 0.92)",
+          "throughput packed %s%s, %s: %0d queries of %0d, %0d sequences of length %0d, BUSY %0d, ADV %0d, STALL_IN %0d, STALL_OUT %0d, SETUP %0d, CELLS %0d, SEQS %0d, HITS %0d, %0.3f per active row (target 0.92)",
           build_name, strand_name, threshold_name, job.queries.size(), PackedGroupSize, seqs,
-          lengths[k], busy, advances, cells, hits, rate / rows);
+          lengths[k], busy, advances, stall_in, stall_out, setup, cells, results, hits,
+          rate / rows);
       check(rate >= 0.92 * rows, $sformatf(
             "%s: %0.3f cell updates per cycle and active row, below 0.92", job.name, rate / rows));
     end
