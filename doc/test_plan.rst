@@ -813,7 +813,7 @@ latency are random up to 200 cycles with no stalls. The figure is ``CELLS /
 BUSY`` over the summed query lengths, over the whole job with the list drain,
 and must be at least 0.92. ``CELLS``, ``SEQS`` and ``HITS`` must also match the
 model. Each run prints a line that starts with ``throughput packed``. In ``make
-top_known_fail`` the test uses 20,000 (nucleotide 36,000) residues per length.
+test`` the test uses 20,000 (nucleotide 36,000) residues per length.
 
 The full runs, outside CI, use 2,000 sequences and run both thresholds in one
 simulation:
@@ -826,7 +826,7 @@ Target                                                Runs
                                                       in every other copy
 ===================================================== ======================================
 
-None of these has been run on a block that runs packed jobs yet.
+The README gives their figures under Measured results.
 
 Result writer unit testbench
 ----------------------------

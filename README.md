@@ -113,6 +113,8 @@ make layout-report-<build>[-small|-units|-traceback]  # figures of a finished la
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_nucleotide_throughput_both_full_<100|400|1000>  # the same with both strands scored
+make top_<build>_packed_throughput_full_<100|400|1000>  # full-size runs of a packed job of eight G-residue queries
+make top_nucleotide_packed_throughput_both_full_<100|400|1000>  # the same packed job on both strands
 make top_<build>_limits # 8,192-residue query against a 65,535-residue sequence
 make top_protein_usecase[_traceback]  # 300-residue query against 3,000 sequences (outside CI)
 make traceback_cycles   # 1000 x 1000 protein traceback cycle counts, in make test
@@ -150,6 +152,9 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run), reverse strand in bursts of up to 16 beats | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
 | Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
+| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.928 and 0.929, 0.989 and 0.982, 0.995 and 0.993; nucleotide 0.935 and 0.928, 0.983 and 0.982 (length 1,000 not run) | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
+| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (lengths 400 and 1,000 not run) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.853 to 0.872 and 0.551 to 0.795, nucleotide 0.856 to 0.912 and 0.695 to 0.789, every run below the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.30 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 60.22% (17,386 of 28,872 um^2) and nucleotide 71.00% (29,303 of 41,271 um^2) | at least 65% | `make place-<build>` |
@@ -286,6 +291,22 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   against the model's packed jobs, therefore fail at their first packed job and
   are listed in `TOP_KNOWN_FAIL_<build>` (`make top_known_fail`). The tests and
   runs that the design review names for DR-24 to DR-29 are not built yet.
+- The reduced packed throughput runs (`make top_<build>_packed_throughput`, in
+  make test) miss 0.92 per active row on every seed, length and threshold,
+  with 0.551 to 0.872 in the protein build and 0.695 to 0.912 in the
+  nucleotide build. Every full run of 2,000 sequences made so far meets the
+  target, so the miss comes from costs per job that 20,000 residues
+  (nucleotide 36,000) cannot spread. The array advances about 500 to 1,100
+  times more than there are residues in the protein build (1,300 to 2,100 in
+  the nucleotide build), and `SETUP` counts about 1,900 to 2,700 cycles with
+  few hits. With threshold 1 the drain of the per-query lists adds about 13 to
+  21 cycles per list entry, so `SETUP` reaches 13,300 to 13,800 cycles once
+  all eight lists hold 64 entries, against a protein pass of about 20,700
+  advances. The test stays in make test at this size and fails there.
+  `STALL_IN` is 0 in every run. With the typical threshold `STALL_OUT` counts
+  7,999 cycles, about 4 per sequence, in the full runs at length 100 in both
+  builds and at nucleotide length 400 (15,999 on both strands), but 0 at
+  protein lengths 400 and 1,000 and in the protein reduced runs.
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
