@@ -853,7 +853,7 @@ Target                                                Runs
                                                       in every other copy
 ===================================================== ======================================
 
-None of these has been run on a block that runs packed jobs yet.
+The README gives their figures under Measured results.
 
 Result writer unit testbench
 ----------------------------
