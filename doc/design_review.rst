@@ -302,36 +302,37 @@ DR-25 serious  Length-1 sequences back to back. The side store never stalls the 
 DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
                figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
                each and about 540 flops of      outside the element. The list's  the feature, with the feature's
-               per-query list state in the hit  last entry is its heap root in   cells by unit. Not run yet,
-               filter. Counted outside the      the RAM, so only thresholds and  because the units are not built
-               array, the feature takes the     counts are flops. Everything
-               protein share from about 65% to  added outside the array is
-               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and
+               per-query list state in the hit  last entry is its heap root in   cells by unit. ``make
+               filter. Counted outside the      the RAM, so only thresholds and  area-protein``: share 61.9% before
+               array, the feature takes the     counts are flops. Everything     and 61.7% after, about 530 um^2
+               protein share from about 65% to  added outside the array is       added outside the array, a miss
+               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and (README, Known issues)
                on the design as built           the protein share must not fall
                                                 below its release 1.0 figure
 DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput_full_<len>``,
-               queries, threshold 1, 2,000      for consecutive ring slots into  not run yet, with a typical
-               sequences of length 100, write   bursts of up to 16 beats that    threshold and with threshold 1 and
-               responses after 200 cycles. That never cross 4 KB, issued when    read and write latency random up
-               is 8 hit records per 100 cycles, full, after a short idle time or to 200 cycles, and ``make
-               and one burst per record with 8  at the end of the pass           test_result_writer``, which
-               writes outstanding carries 4, so                                  passes, with merged bursts cut at
-               the array runs at about half                                      a 4 KB page and at the ring's last
-               rate. Draining 512 list records                                   slot (jobs ``page_cut``,
-               adds about 12,800 cycles                                          ``ring_end``, ``page_ring_end``
+               queries, threshold 1, 2,000      for consecutive ring slots into  with a typical threshold and with
+               sequences of length 100, write   bursts of up to 16 beats that    threshold 1 and read and write
+               responses after 200 cycles. That never cross 4 KB, issued when    latency random up to 200 cycles,
+               is 8 hit records per 100 cycles, full, after a short idle time or at least 0.928 in every run made
+               and one burst per record with 8  at the end of the pass           (README), and ``make
+               writes outstanding carries 4, so                                  test_result_writer``, which
+               the array runs at about half                                      passes, with merged bursts cut at
+               rate. Draining 512 list records                                   a 4 KB page and at the ring's last
+               adds about 12,800 cycles                                          slot (jobs ``page_cut``,
+                                                                                 ``ring_end``, ``page_ring_end``
                                                                                  and ``ring_end_at_page``)
 DR-28 minor    The plan gave 16 results per 100 Figures corrected. The budget    ``top_<build>_packed_throughput_full_100``
-               cycles with both strands and at  holds, with about 104 RAM        in both builds and
-               most 512 list insertions. A pair cycles per 100 cycles during     ``top_nucleotide_packed_throughput_both_full_100``,
-               of strands takes as long as a    the first fill and under 1%      not run yet
-               pair of sequences, so it is 8    after it
+               cycles with both strands and at  holds, with about 104 RAM        in both builds (0.928 to 0.935)
+               most 512 list insertions. A pair cycles per 100 cycles during     and
+               of strands takes as long as a    the first fill and under 1%      ``top_nucleotide_packed_throughput_both_full_100``
+               pair of sequences, so it is 8    after it                         (0.948 and 0.963)
                per 100 cycles, and a random
                order gives about 64 x (1 +
                ln(n/64)) insertions per list,
                about 2,250 in all at n = 2,000
 DR-29 minor    The drain at the end of the job  Stated in the budget. List       ``top_<build>_packed_throughput_full_<len>``,
-               grows from 64 to 512 heap pops   records leave through the merged not run yet, counting over the
-               of 12 to 18 cycles, 6,000 to     bursts as they are popped, so    whole job, the drain included
+               grows from 64 to 512 heap pops   records leave through the merged counting over the whole job, the
+               of 12 to 18 cycles, 6,000 to     bursts as they are popped, so    drain included
                9,000 cycles, 3 to 4.5% of a     the writes overlap the drain
                length-100 pass when the
                counters span the job
