@@ -172,7 +172,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing, and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left), and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -10.0 ps (total -59.7 ps, -287.1 ps before the repair), all in the DMA; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -267,7 +267,7 @@ unrouted net or negative slack at either corner.
 |---|---|---|
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
-| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass | `make pnr-protein-units` |
+| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units` |
 | Protein traceback engine | not run, see below | `make pnr-protein-traceback` |
 | Nucleotide units, nucleotide traceback engine | not run | `make pnr-nucleotide-units`, `make pnr-nucleotide-traceback` |
 
@@ -390,7 +390,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   only with ideal clocks.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
-  out of memory in detailed routing beside other jobs, and the traceback
+  out of memory in detailed routing beside other jobs in both of its runs
+  (best: 2,640 violations left after two passes, no negative slack after
+  global routing), and the traceback
   engine partitions and the nucleotide units partition have not been run, so
   no routed figure covers them yet. The traceback engine needs splitting
   first, because laid out whole it would take more memory than the machine
