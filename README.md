@@ -162,10 +162,10 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.928 and 0.929, 0.989 and 0.982, 0.995 and 0.993; nucleotide 0.935 and 0.928, 0.983 and 0.982 (length 1,000 not run) | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
 | Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (lengths 400 and 1,000 not run) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
 | Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.853 to 0.872 and 0.551 to 0.795, nucleotide 0.856 to 0.912 and 0.695 to 0.789, every run below the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
-| Protein element area after placement | 128.30 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
+| Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 60.22% (17,386 of 28,872 um^2) and nucleotide 71.00% (29,303 of 41,271 um^2) | at least 65% | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 62.0%, nucleotide 72.8% | | `make area-<build>` |
+| Array share of standard-cell area after placement | protein 59.70% (18,225 of 30,528 um^2) and nucleotide 70.46% (30,191 of 42,847 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
+| Array share of standard-cell area before placement | protein 61.7% with packed queries, 61.9% before them (nucleotide 72.3% before them, not synthesized after) | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -173,7 +173,7 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left), and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
-| Setup slack after placement and the flow's timing repair after placement, slow corner | protein -1.8 ps on 7 endpoints (-182.0 ps before the repair), all in the traceback walk; nucleotide -10.0 ps (total -59.7 ps, -287.1 ps before the repair), all in the DMA; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein +1.4 ps, no failing endpoint (-37.1 ps before the repair); nucleotide -4.4 ps on 5 endpoints (total -18.0 ps, -453.0 ps before the repair), all in the boundary manager's refill reservation and input look-ahead counters; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +204.0 ps and nucleotide +190.3 ps, no failing endpoint, measured before the latest walk, traceback element, DMA and result writer changes; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
@@ -183,10 +183,10 @@ are for this design unless the line says otherwise.
 | Synthesized netlist from unknown state, one directed job in Icarus | protein passed (job done after 1,155 cycles, 8 records checked against the model, every control output known after reset, 2 minutes 11 seconds, 1.1 GB); nucleotide passed (job done after 3,079 cycles, 14 records checked, 5 minutes 36 seconds, 1.6 GB) | one top-level test passes, and every control output is known after reset | `make netlist-sim-<build>` |
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
-| Formal proofs | 28 tasks passed, every proof unbounded | all pass | `make formal` |
+| Formal proofs | 32 tasks passed, every proof unbounded but the packed collector's round-robin check (bounded, 16 steps) | all pass | `make formal` |
 | Mutants | 60 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m61 on changed lines: 55 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
-| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 95.6% of lines and 97.2% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, 4 bins waived with their reasons; from the 245 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
-| CI on 8 cores, clean clone, empty HOME | passed in 56 minutes 38 seconds (245 test runs passed with coverage, coverage report passed, 28 proofs passed, 43 mutants killed, 4 proved equivalent and 1 waived) while a full-size placement shared the machine; `make test` with its builds took 52 minutes and the mutants 57, ending last | under 30 minutes | `.ci/run` |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 334 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
+| CI on 8 cores, clean clone, empty HOME | passed in 67 minutes 36 seconds (334 test runs passed with coverage, coverage report passed, 32 proofs passed, 55 mutants killed, 4 proved equivalent and 1 waived) while a full-size placement shared the machine; `make test` with its builds took 63 minutes and the mutants 68, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -324,10 +324,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   traceback_cycles` with `TbDirDepth` at 1,024, measured while the walk took
   two cycles a step), above the target. The trade
   is tabled in the architecture document, Traceback engine, Cycles.
-- The protein array share after placement is 59.85% against 65%
-  (`make place-protein`), and 62.0% before placement (`make area-protein`,
-  which fails on it). The nucleotide build has 71.29% after placement and
-  72.8% before. In the protein build everything outside the array is 10,763
+- The protein array share after placement is 59.70% against 65% with packed
+  queries (`make place-protein`, 60.22% before them), and 61.7% before
+  placement (`make area-protein`, which fails on it). The nucleotide build has
+  70.46% after placement (71.00% before packed queries). The unit figures
+  below are older, from the release synthesis. In the protein build everything outside the array was 10,763
   um^2 against 9,458 before placement, and placement grows it by about 920
   um^2 of buffers and sized-up cells. Besides the
   traceback engine, these units miss their standard-cell budgets (protein and
@@ -346,24 +347,19 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
   burst FIFOs and beat counters, in the architecture document, DMA). `make
   synth` has not been rerun since.
-- The protein build misses setup after placement by 1.8 ps on 7 endpoints,
-  with wires estimated from the placement and after the flow's timing repair
-  (`make place-protein`, -8.0 ps before the registered APB read and -7.6 ps
-  before the walk's run count was moved off the direction RAM's read path).
-  Every failing endpoint was a column or word register of the traceback walk,
-  which a step loaded from the direction RAM's read data through the element
-  select and the step decode within one cycle. The walk now registers the
-  selected direction bits, which costs a cycle per step (about 1,000 cycles
-  of a 1000 x 1000 traceback, in the table above). The nucleotide build
-  misses setup by 10.0 ps (`make place-nucleotide`, -18.4 ps on older RTL),
-  on the DMA's staging RAM write data and the read side's landing tags, which
-  the reversed landing of descending bursts loads. Its traceback element
-  registers no longer fail. It needed the 4 um macro halo of the protein
-  build, because at 2 um the power grid stopped at an M2 channel among the
-  RAMs (PDN-0179). Both DMA writes now go through a register and take effect
-  a cycle later, with AXI traffic and throughput unchanged (`make test_dma`).
-  Neither build has been placed again since the walk and DMA changes. The
-  full builds are not routed, and Place and route says which partitions are.
+- The nucleotide build misses setup after placement by 4.4 ps on 5 endpoints
+  (total -18.0 ps), with wires estimated from the placement and after the
+  flow's timing repair (`make place-nucleotide`, with packed queries). Its
+  earlier runs gave -18.4 ps (traceback element stage registers) and -10.0 ps
+  (the DMA's staging RAM write data and landing tags), and both of those are
+  now registered. What fails now is the boundary manager's refill reservation
+  counters (`carry_resv_q`, `land_resv_q`) and the input side's look-ahead
+  count (`ahead_q`). This is listed after three placements; the counters were
+  not changed. The protein build now meets setup after placement (+1.4 ps,
+  `make place-protein`), after the walk started registering its selected
+  direction bits (a cycle per step, 97,322 cycles for the widest 1000 x 1000
+  band in `make traceback_cycles`). The full builds are not routed, and Place
+  and route says which partitions are.
 - The banded pass with its reruns takes 20,860 cycles for the long-gap
   1000 x 1000 pair and 22,175 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
@@ -453,10 +449,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   address, assuming every other read agrees. That this covers every address
   is a written argument in the test plan (Equivalence proofs), not a tool
   result. m49 is waived with its reason (test plan, Mutants).
-- `.ci/run` took 56 minutes 38 seconds on a clean clone, with coverage builds,
-  48 mutant rows and a full-size placement sharing the machine for its whole
-  run, against the aim of 30 minutes. `make test` with its builds took 52
-  minutes and the mutants 57, ending last. Four rows (`m25`, `m29`, `m33` and
+- `.ci/run` took 67 minutes 36 seconds on a clean clone, with coverage builds,
+  60 mutant rows, the packed top tests and a full-size placement sharing the
+  machine for its whole run, against the aim of 30 minutes. `make test` with
+  its builds took 63 minutes and the mutants 68, ending last. Four rows (`m25`, `m29`, `m33` and
   `m34`) change a class header of their model and so compile the whole model
   again.
 - The review table marks three rows as checked in part, each with its reason,
