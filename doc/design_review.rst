@@ -302,13 +302,13 @@ DR-25 serious  Length-1 sequences back to back. The side store never stalls the 
 DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
                figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
                each and about 540 flops of      outside the element. The list's  the feature, with the feature's
-               per-query list state in the hit  last entry is its heap root in   cells by unit. ``make
-               filter. Counted outside the      the RAM, so only thresholds and  area-protein``: share 61.9% before
-               array, the feature takes the     counts are flops. Everything     and 61.7% after, about 530 um^2
-               protein share from about 65% to  added outside the array is       added outside the array, a miss
-               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and (README, Known issues)
-               on the design as built           the protein share must not fall
-                                                below its release 1.0 figure
+               per-query list state in the hit  last entry is its heap root in   cells by unit: share 61.9% to
+               filter. Counted outside the      the RAM, so only thresholds and  61.7% (protein) and 72.3% to 71.9%
+               array, the feature takes the     counts are flops. Everything     (nucleotide) before placement,
+               protein share from about 65% to  added outside the array is       60.22% to 59.70% and 71.00% to
+               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and 70.46% after it, and about 530 and
+               on the design as built           the protein share must not fall  555 um^2 added outside the array,
+                                                below its release 1.0 figure     a miss (README, Known issues)
 DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput_full_<len>``,
                queries, threshold 1, 2,000      for consecutive ring slots into  with a typical threshold and with
                sequences of length 100, write   bursts of up to 16 beats that    threshold 1 and read and write

@@ -165,7 +165,7 @@ are for this design unless the line says otherwise.
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.70% (18,225 of 30,528 um^2) and nucleotide 70.46% (30,191 of 42,847 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 61.7% with packed queries, 61.9% before them (nucleotide 72.3% before them, not synthesized after) | | `make area-<build>` |
+| Array share of standard-cell area before placement | protein 61.7% and nucleotide 71.9% with packed queries, 61.9% and 72.3% before them | | `make area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -413,10 +413,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   (protein) and 60.17 um^2 (nucleotide) of its own cells after routing, with
   the clock trees, hold buffers and sized-up drivers of a 32- or 64-element
   array whose ports are budgeted as unit boundaries.
-- Packed queries miss their area budget in the protein build (`make
-  synth-protein area-protein` before and after the feature): the array share
-  falls from 61.9% to 61.7%, and about 530 um^2 are added outside the array
-  against 300 (boundary manager +224, hit filter +126, profile loader +101 and
+- Packed queries miss their area budget in both builds (`make synth-<build>
+  area-<build>` before and after the feature): the array share falls from
+  61.9% to 61.7% (protein) and from 72.3% to 71.9% (nucleotide), and after
+  placement from 60.22% to 59.70% and from 71.00% to 70.46% (`make
+  place-<build>`). About 530 um^2 (protein) and 555 um^2 (nucleotide) are
+  added outside the array against 300 (boundary manager +224, hit filter +126, profile loader +101 and
   the traceback engine's table read about +80 um^2; the DMA's +43 and the
   walk's register belong to the placement fixes). The exit taps and entry
   gates add 769 um^2 inside the array, against about 595 in the plan (eight
