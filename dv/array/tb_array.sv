@@ -822,6 +822,21 @@ module tb_array;
     collector_stall_rate = 10;
   endtask
 
+  // Long sequences of one matching code in the nucleotide build, so scores
+  // reach the top
+  task automatic saturation_knobs(string name);
+    packed_knobs(name);
+    len_min = '{20, 20};
+    len_max = '{300, 300};
+    budget = '{600, 600};
+    n_percent = 0;
+    if (Nucleotide) begin
+      motif_len = 1;
+      motif = '{0};
+      set_job($urandom_range(0, 20), 0, 31, -1, 31);
+    end
+  endtask
+
   initial begin
     strip_model = new(Pes, Nucleotide);
     upper_model = new(Pes, Nucleotide);
@@ -1017,28 +1032,10 @@ module tb_array;
     run_packed();
 
     // Scores at the top, with one query over the whole array and with three
-    packed_knobs("packed_saturation");
-    len_min = '{20, 20};
-    len_max = '{300, 300};
-    budget = '{600, 600};
-    n_percent = 0;
-    if (Nucleotide) begin
-      motif_len = 1;
-      motif = '{0};
-      set_job($urandom_range(0, 20), 0, 31, -1, 31);
-    end
+    saturation_knobs("packed_saturation");
     setup_packed(1, 1, 2, 1'b1);
     run_packed();
-    packed_knobs("packed_saturation_mix");
-    len_min = '{20, 20};
-    len_max = '{300, 300};
-    budget = '{600, 600};
-    n_percent = 0;
-    if (Nucleotide) begin
-      motif_len = 1;
-      motif = '{0};
-      set_job($urandom_range(0, 20), 0, 31, -1, 31);
-    end
+    saturation_knobs("packed_saturation_mix");
     setup_packed(3, 0, 2);
     run_packed();
 
