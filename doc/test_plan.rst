@@ -19,7 +19,8 @@ Part                          Role
 ``uv_axi_mem``                AXI4 memory with sparse storage, backdoor access, random
                               latency (reads up to 200 cycles, writes up to 40),
                               reordering between IDs, backpressure on every channel
-                              and SLVERR or DECERR on address ranges
+                              and SLVERR or DECERR on address ranges, or on the k-th
+                              read burst that touches a set of ranges
 ``uv_axi_checker``            AXI4 protocol assertions, inside the memory
 ``uv_apb_driver``             APB4 requester and interrupt wait with a timeout, a
                               class on the ``uv_apb_if`` interface
@@ -27,9 +28,11 @@ Part                          Role
 AXI monitor (``uv_tb_top``)   Burst rules of the Ports section, outstanding limits, no
                               response without a burst outstanding (so none survives a
                               reset), quiet outputs in reset, completion entry issued
-                              only with no write outstanding, a log of every burst, and a
-                              handshake trace between the cycles given by
-                              ``+axi_trace_from`` and ``+axi_trace_to``
+                              only with no write outstanding, a log of every burst with
+                              the cycle of a read's last beat, the reads outstanding when
+                              each completion entry is offered, and a handshake trace
+                              between the cycles given by ``+axi_trace_from`` and
+                              ``+axi_trace_to``
 ``uv_tb_pkg``                 Jobs, memory images, descriptor encoding, record checks
 ``uv_swa_model.cc``           Reference model, called through DPI-C
 ============================= =========================================================
@@ -730,17 +733,41 @@ Test                         Builds      Covers
                                          alone, SLVERR and DECERR on the residues of queries 0
                                          and 6. Each must give ``BUS_ERROR`` with the profile
                                          client in ``ERR_INFO``, as a query read does
-``packed_reset``             both        Two resets of block and memory once the pass reads
-                                         residues. After the first, a read of ``ID`` whose setup
-                                         phase is the first cycle after ``rst_ni`` rises, and
-                                         after the second a write of ``SCR_HI`` there. Each must
-                                         take exactly two wait states, then the reset values and
-                                         a packed job
+``packed_reset``             both        Four resets of block and memory, two once the pass
+                                         reads residues, one with a table read outstanding and
+                                         one with a residue read outstanding. After each, a read
+                                         of ``ID`` or a write of ``SCR_HI`` in turn whose setup
+                                         phase is the first cycle after ``rst_ni`` rises. Each
+                                         must take exactly two wait states, then the reset
+                                         values and a packed job
+``packed_load_bus_error``    both        SLVERR or DECERR on the k-th read burst that touches
+                                         the query table, for every k, then on the k-th that
+                                         touches any query's residues. The reads are counted by
+                                         address in a clean run of the same job (four to eight
+                                         queries of one or two groups, the table across a 4 KB
+                                         page on some seeds). Each faulted run must give
+                                         ``BUS_ERROR`` with the profile client, or complete
+                                         normally if the job made fewer reads there. After each,
+                                         the packed job runs clean and an unpacked job follows
+``packed_load_abort``        both        Six aborts of packed jobs of 40 sequences while their
+                                         table or residue reads are outstanding, after a number
+                                         of load cycles drawn below those of a clean job of the
+                                         same query lengths. The read latency maximum is drawn
+                                         from 20 to 200 cycles per round, and the next clean
+                                         packed job runs on the aborted queue
 ``packed_throughput``        both        The reduced throughput run (see Packed throughput)
 ============================ =========== ========================================================
 
 Each test expects the completion code that the model gives for its table and
-queries, and fails if that is not the code the test means to provoke. The
+queries, and fails if that is not the code the test means to provoke.
+The load tests count reads by address rather than by ID or order, because the
+loader may read the table and the residues more than once and in an order the
+specification leaves open. In every clean job of these tests each table entry
+must have come back from a read before the first residue read is issued
+(Interface specification, Packed jobs). After each bus error and abort, the
+completion entry must be offered with no read outstanding, the job must write
+nothing outside its ring, and ``STATUS`` must show the block idle (Interface
+specification, Errors). The
 model has no bus, ring or scratch, so for ``BUS_ERROR``, ``RING_OVERFLOW`` and
 ``SPILL_OVERFLOW`` the test checks the model's figures that make the case
 (records per query against the ring, scratch need above one page).
@@ -763,6 +790,12 @@ The tests fail when their stimulus misses its purpose:
   set, a list in the faulted query, and a scratch need above one page.
 * ``packed_abort``, ``packed_reset`` and ``packed_traceback_errors``: a residue
   read of the pass before the abort, the reset or the fault.
+* ``packed_reset``: a table read, then a residue read, outstanding at the
+  resets in the load.
+* ``packed_load_bus_error``: at least one table read and one residue read in
+  the clean run, and at least one faulted run of each part that took its error.
+* ``packed_load_abort``: at least one abort with a load read outstanding, and
+  every abort at least 16 cycles before the completion entry.
 
 Packed cover points
 ~~~~~~~~~~~~~~~~~~~
@@ -795,10 +828,12 @@ Table read burst cut at a 4 KB page             ``packed_full`` (second job)
 ``INVALID_RESIDUE`` in a query                  ``packed_errors``
 ``RING_OVERFLOW`` over all queries              ``packed_errors``
 ``BUS_ERROR`` client 1 (table, residues)        ``packed_bus_error``
+``BUS_ERROR`` on every table and residue read   ``packed_load_bus_error``
 ``BUS_ERROR`` client 6 (engine's table read)    ``packed_traceback_errors``
 ``SPILL_OVERFLOW`` of a packed pair             ``packed_traceback_errors``
 ``ABORTED`` in the pass                         ``packed_abort``
-Reset in the pass                               ``packed_reset``
+``ABORTED`` with a load read outstanding        ``packed_load_abort``
+Reset in the pass and in the load               ``packed_reset``
 =============================================== ==============================================
 
 The coverage report counts four of these, three of them only in part, from the

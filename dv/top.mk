@@ -40,7 +40,7 @@ TOP_TESTS_nucleotide := search corners short_run long_then_short invariants erro
 # Packed jobs
 TOP_PACKED_TESTS := packed_full packed_lengths packed_single packed_group_end packed_short_run packed_ties \
   packed_traceback_hits packed_traceback_list packed_traceback_errors packed_mixed packed_errors \
-  packed_abort packed_bus_error packed_reset
+  packed_abort packed_bus_error packed_reset packed_load_bus_error packed_load_abort
 TOP_TESTS_protein += $(TOP_PACKED_TESTS)
 TOP_TESTS_nucleotide += $(TOP_PACKED_TESTS) packed_strands
 

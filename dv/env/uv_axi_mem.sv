@@ -111,6 +111,11 @@ module uv_axi_mem #(
   logic            [1:0] wr_err_burst      [int unsigned];
   err_id_t               rd_err_id         [int unsigned];
   err_id_t               wr_err_id         [int unsigned];
+  addr_t                 nth_lo            [     $];
+  addr_t                 nth_hi            [     $];
+  int unsigned           nth_skip;
+  logic            [1:0] nth_resp;
+  bit                    nth_armed;
 
   // Counters, kept across reset. Burst numbers for error injection count from 0
   // with rd_bursts and wr_bursts.
@@ -242,7 +247,23 @@ module uv_axi_mem #(
     end
   endfunction
 
+  // Error response for one later read burst that touches any of the ranges
+  // given with add_read_nth_range, after skipping the given number of such bursts
+  function automatic void add_read_nth_range(addr_t lo, addr_t hi);
+    nth_lo.push_back(lo);
+    nth_hi.push_back(hi);
+  endfunction
+
+  function automatic void arm_read_nth(int unsigned skip, logic [1:0] resp);
+    nth_skip  = skip;
+    nth_resp  = resp;
+    nth_armed = 1'b1;
+  endfunction
+
   function automatic void clear_errors();
+    nth_lo.delete();
+    nth_hi.delete();
+    nth_armed = 1'b0;
     err_ranges.delete();
     rd_err_burst.delete();
     wr_err_burst.delete();
@@ -268,6 +289,30 @@ module uv_axi_mem #(
       end
     end
     return resp;
+  endfunction
+
+  function automatic logic [1:0] nth_read_resp(burst_t b);
+    bit touches = 1'b0;
+    if (!nth_armed) begin
+      return RespOkay;
+    end
+    for (int unsigned i = 0; i <= b.len; i++) begin
+      addr_t a = beat_addr(b, i);
+      foreach (nth_lo[r]) begin
+        if (a < nth_hi[r] && nth_lo[r] < beat_end(b, a)) begin
+          touches = 1'b1;
+        end
+      end
+    end
+    if (!touches) begin
+      return RespOkay;
+    end
+    if (nth_skip != 0) begin
+      nth_skip--;
+      return RespOkay;
+    end
+    nth_armed = 1'b0;
+    return nth_resp;
   endfunction
 
   function automatic int unsigned reads_in_flight();
@@ -405,6 +450,7 @@ module uv_axi_mem #(
                                        logic [2:0] size, logic [1:0] burst, bit write);
     burst_t b;
     logic [1:0] by_id;
+    logic [1:0] by_nth;
     b.id = id;
     b.addr = addr;
     b.len = int'(len);
@@ -414,12 +460,15 @@ module uv_axi_mem #(
     b.resp = RespOkay;
     b.number = write ? wr_bursts : rd_bursts;
     by_id = id_resp(write, int'(id));
+    by_nth = write ? RespOkay : nth_read_resp(b);
     if (write && wr_err_burst.exists(b.number)) begin
       b.resp = wr_err_burst[b.number];
     end else if (!write && rd_err_burst.exists(b.number)) begin
       b.resp = rd_err_burst[b.number];
     end else if (by_id != RespOkay) begin
       b.resp = by_id;
+    end else if (by_nth != RespOkay) begin
+      b.resp = by_nth;
     end else if (write) begin
       for (int unsigned i = 0; i <= b.len && b.resp == RespOkay; i++) begin
         addr_t a = beat_addr(b, i);
@@ -580,6 +629,7 @@ module uv_axi_mem #(
     rd_overtakes = 0;
     rd_interleaves = 0;
     b_overtakes = 0;
+    nth_armed = 1'b0;
     cycle = 0;
     r_number = 0;
     b_number = 0;

@@ -199,12 +199,18 @@ endtask
 task automatic run_job(uv_job job, int q, int code = CodeOk, bit reg_only = 1'b0, int client = -1,
                        int unsigned timeout = 1_000_000);
   int unsigned since = cycle;
-  logic [31:0] head;
-  logic [31:0] status;
   note($sformatf("%s: queue %0d, expecting code %0d", job.name, q, code));
   submit(job, q);
   done_expected[q]++;
   wait_done(q, done_expected[q], timeout);
+  check_completion(job, q, code, reg_only, client, since);
+endtask
+
+// Interrupt, ring or queue status, ERR_INFO and SQ_HEAD once the job has completed
+task automatic check_completion(uv_job job, int q, int code, bit reg_only, int client,
+                                int unsigned since);
+  logic [31:0] head;
+  logic [31:0] status;
   reg_read(RegIrqStatus, status);
   irq_seen |= status[7:0];
   check(irq_seen[q], $sformatf("%s: IRQ_STATUS.DONE[%0d] not seen", job.name, q));

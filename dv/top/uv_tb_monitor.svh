@@ -1,10 +1,12 @@
 // AXI port monitor: burst rules of the block, outstanding counts and write log
 
+// A read's done is the cycle of its last beat, 0 while it is outstanding
 typedef struct {
   longint unsigned addr;
   int beats;
   int id;
   int unsigned cycle;
+  int unsigned done;
 } axi_burst_t;
 
 axi_burst_t aw_log[$];
@@ -17,12 +19,17 @@ int w_beats_pending;
 int w_beats_in_burst;
 int bus_error_responses;
 
+// Outstanding reads per ID, as indices into ar_log. R data of one ID comes in order.
+int reads_of_id[int][$];
+
 // Result ring bases of submitted jobs, and the end of each ring
 bit ring_watch[longint unsigned];
 longint unsigned ring_end[longint unsigned];
 
-// First cycle with AWVALID and the cycle of the handshake, per address
+// First cycle with AWVALID and the cycle of the handshake, per address, and
+// the reads outstanding when a completion entry write is offered
 int unsigned aw_valid_cycle[longint unsigned];
+int reads_at_completion[longint unsigned];
 int unsigned aw_done_cycle[longint unsigned];
 
 function automatic void axi_violation(string what);
@@ -82,6 +89,7 @@ always @(posedge clk) begin
     writes_outstanding <= 0;
     w_beats_pending <= 0;
     w_beats_in_burst <= 0;
+    reads_of_id.delete();
   end else begin
     // Assigned on every edge. These locals are static, so an initializer would run
     // only once and carry the counts through a reset.
@@ -93,12 +101,17 @@ always @(posedge clk) begin
     pending = w_beats_pending;
 
     if (arvalid && arready) begin
-      ar_log.push_back('{addr: araddr, beats: arlen + 1, id: arid, cycle: cycle});
+      ar_log.push_back('{addr: araddr, beats: arlen + 1, id: arid, cycle: cycle, done: 0});
+      reads_of_id[int'(arid)].push_back(ar_log.size() - 1);
       check_burst("AR", araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
       if (arid > 6) axi_violation($sformatf("ARID %0d", arid));
       reads++;
     end
-    if (rvalid && rready && rlast) reads--;
+    if (rvalid && rready && rlast) begin
+      reads--;
+      if (reads_of_id.exists(int'(rid)) && reads_of_id[int'(rid)].size() != 0)
+        ar_log[reads_of_id[int'(rid)].pop_front()].done = cycle;
+    end
     if (rvalid && rready && rresp[1]) bus_error_responses++;
 
     // A completion entry is issued only after every other write has its B response
@@ -115,9 +128,11 @@ always @(posedge clk) begin
                     aw_log.size() ? aw_log[$].cycle : 0,
                     cycle
                     ));
+    if (awvalid && ring_watch.exists(awaddr) && !aw_valid_cycle.exists(awaddr))
+      reads_at_completion[awaddr] = reads;
     if (awvalid && !aw_valid_cycle.exists(awaddr)) aw_valid_cycle[awaddr] = cycle;
     if (awvalid && awready) begin
-      aw_log.push_back('{addr: awaddr, beats: awlen + 1, id: awid, cycle: cycle});
+      aw_log.push_back('{addr: awaddr, beats: awlen + 1, id: awid, cycle: cycle, done: 0});
       if (!aw_done_cycle.exists(awaddr)) aw_done_cycle[awaddr] = cycle;
       check_burst("AW", awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
       if (awid > 2) axi_violation($sformatf("AWID %0d", awid));

@@ -21,6 +21,8 @@ function automatic bit packed_test(string name);
       "packed_abort",
       "packed_bus_error",
       "packed_reset",
+      "packed_load_bus_error",
+      "packed_load_abort",
       "packed_throughput"
   };
   foreach (tests[k]) if (tests[k] == name) return 1'b1;
@@ -1171,24 +1173,328 @@ task automatic test_packed_bus_error();
   check_done_exact("packed bus errors");
 endtask
 
-// Reset of block and memory in the middle of a packed pass, with an access
+// Parts of a packed job's load, told apart by address: the query table from
+// QUERY, and the residues of every query from its entry's ADDR
+localparam int LoadTable = 0;
+localparam int LoadResidues = 1;
+localparam int LoadEither = 2;
+
+function automatic void load_ranges(uv_job job, int part, ref longint unsigned lo[$],
+                                    ref longint unsigned hi[$]);
+  lo.delete();
+  hi.delete();
+  if (part != LoadResidues) begin
+    lo.push_back(job.query_addr);
+    hi.push_back(job.query_addr + TableEntryBytes * job.queries.size());
+  end
+  if (part != LoadTable)
+    foreach (job.queries[q]) begin
+      lo.push_back(job.queries[q].addr + job.queries[q].addr_offset);
+      hi.push_back(lo[$] + job.residue_bytes(job.queries[q].residues.size()));
+    end
+endfunction
+
+function automatic bit load_read(uv_job job, int part, axi_burst_t burst);
+  longint unsigned lo[$];
+  longint unsigned hi[$];
+  load_ranges(job, part, lo, hi);
+  foreach (lo[r]) if (burst.addr < hi[r] && burst.addr + 16 * burst.beats > lo[r]) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Reads of the part issued from ar_log entry first on
+function automatic int load_reads(uv_job job, int part, int first);
+  int count = 0;
+  for (int k = first; k < ar_log.size(); k++) count += load_read(job, part, ar_log[k]);
+  return count;
+endfunction
+
+function automatic bit load_outstanding(uv_job job, int part, int first, int unsigned at = 0);
+  for (int k = first; k < ar_log.size(); k++) begin
+    bit issued = ar_log[k].cycle <= (at ? at : cycle);
+    bit pending = ar_log[k].done == 0 || (at != 0 && ar_log[k].done >= at);
+    if (issued && pending && load_read(job, part, ar_log[k])) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Cycles in which a read of the load was outstanding
+function automatic int load_cycles(uv_job job, int first);
+  bit busy[int unsigned];
+  for (int k = first; k < ar_log.size(); k++) begin
+    if (!load_read(job, LoadEither, ar_log[k])) continue;
+    for (int unsigned c = ar_log[k].cycle; c < ar_log[k].done; c++) busy[c] = 1'b1;
+  end
+  return busy.num();
+endfunction
+
+// Every table entry must have come back from a read before the first residue
+// read is issued, whatever order the loader reads them in otherwise
+function automatic void check_table_first(uv_job job, int first);
+  int unsigned first_residue = 0;
+  int missing = 0;
+  for (int k = first; k < ar_log.size() && first_residue == 0; k++) begin
+    if (load_read(job, LoadResidues, ar_log[k])) first_residue = ar_log[k].cycle;
+  end
+  check(first_residue != 0, $sformatf("%s: no residue read", job.name));
+  foreach (job.queries[e]) begin
+    longint unsigned entry = job.query_addr + TableEntryBytes * e;
+    bit in_time = 1'b0;
+    for (int k = first; k < ar_log.size(); k++) begin
+      bit covers = ar_log[k].addr <= entry && entry < ar_log[k].addr + 16 * ar_log[k].beats;
+      if (covers && ar_log[k].done != 0 && ar_log[k].done < first_residue) in_time = 1'b1;
+    end
+    missing += !in_time;
+  end
+  check(missing == 0, $sformatf(
+        "%s: %0d table entries not read before the first residue read in cycle %0d",
+        job.name,
+        missing,
+        first_residue
+        ));
+endfunction
+
+// A job stop lets every issued read complete before the completion entry is
+// offered, and the job writes nothing outside its ring. No other job may be
+// pending, since its reads would count.
+task automatic check_job_stop(uv_job job, int unsigned since);
+  longint unsigned ring_top = job.ring_addr + SlotBytes * job.ring_size;
+  int outside = 0;
+  foreach (aw_log[k])
+    if (aw_log[k].cycle >= since &&
+        (aw_log[k].addr < job.ring_addr || aw_log[k].addr + 16 * aw_log[k].beats > ring_top))
+      outside++;
+  check(outside == 0, $sformatf("%s: %0d write bursts outside its ring", job.name, outside));
+  check(reads_at_completion.exists(job.ring_addr) && reads_at_completion[job.ring_addr] == 0,
+        $sformatf(
+        "%s: completion entry offered with %0d reads outstanding",
+        job.name,
+        reads_at_completion.exists(
+            job.ring_addr
+        ) ? reads_at_completion[job.ring_addr] : -1
+        ));
+  reg_expect(RegStatus, 0, 32'h0000_0FF1, $sformatf("%s: STATUS after the job stop", job.name));
+endtask
+
+// The same job again, with a ring of its own so that its writes are told apart
+function automatic void fresh_ring(uv_job job);
+  job.ring_addr = alloc.take(SlotBytes * job.ring_size, 32, 32 * $urandom_range(4, 0));
+  job.build_image();
+endfunction
+
+// Queries of one or two groups that fill all eight
+function automatic void load_lengths(output int lengths[$]);
+  int used = 0;
+  lengths.delete();
+  while (used < PackedGroups) begin
+    int groups = rand_range(1, used < PackedGroups - 1 ? 2 : 1);
+    lengths.push_back(rand_range((groups - 1) * PackedGroupSize + 1, groups * PackedGroupSize));
+    used += groups;
+  end
+endfunction
+
+// One run with SLVERR or DECERR on the read of the part that follows skip
+// earlier reads of it. If the job makes fewer reads there, the error never
+// comes and the job must complete normally.
+task automatic run_load_fault(uv_job job, int q, int part, int skip, output bit fired);
+  longint unsigned lo[$];
+  longint unsigned hi[$];
+  int unsigned since;
+  logic [1:0] resp = 2'(rand_range(2, 3));
+  fresh_ring(job);
+  load_ranges(job, part, lo, hi);
+  foreach (lo[r]) u_mem.add_read_nth_range(AddrW'(lo[r]), AddrW'(hi[r]));
+  u_mem.arm_read_nth(skip, resp);
+  note($sformatf(
+       "%s: queue %0d, %s after %0d reads", job.name, q, resp == 3 ? "DECERR" : "SLVERR", skip));
+  since = cycle;
+  submit(job, q);
+  done_expected[q]++;
+  wait_done(q, done_expected[q]);
+  fired = !u_mem.nth_armed;
+  mem_fault_clear();
+  if (!fired) note($sformatf("%s: fewer than %0d reads, no error given", job.name, skip + 1));
+  check_completion(job, q, fired ? CodeBusError : CodeOk, 1'b0, fired ? ClientProfile : -1, since);
+  if (fired) check_job_stop(job, since);
+endtask
+
+// Error on each read of the table in turn, then on each read of the residues.
+// The reads are counted in a clean run of the same job, and every faulted run
+// is followed by the job run clean, which counts them again, and by an
+// unpacked job.
+task automatic test_packed_load_bus_error();
+  string part_names[2] = '{"table", "residue"};
+  int lengths[$];
+  uv_job job;
+  uv_job other;
+  int first;
+  test_start();
+  set_spill(0);
+  load_lengths(lengths);
+  job = packed_job("packed, clean before the load faults", lengths);
+  add_packed_database(job, 10, 150);
+  prepare_packed(job, 1);
+  if (job.queries.size() > 1 && $urandom_range(1))
+    table_across_page(job, rand_range(1, job.queries.size() - 1));
+  first = ar_log.size();
+  run_packed_job(job, 0);
+  check_table_first(job, first);
+
+  for (int part = LoadTable; part <= LoadResidues; part++) begin
+    int reads = load_reads(job, part, first);
+    int fired_runs = 0;
+    note($sformatf("%s: %0d %s reads", job.name, reads, part_names[part]));
+    check(reads > 0, $sformatf("%s: no %s read", job.name, part_names[part]));
+    for (int skip = 0; skip < reads; skip++) begin
+      int q = skip % NumQueues;
+      bit fired;
+      job.name = $sformatf("packed, error on %s read %0d", part_names[part], skip);
+      run_load_fault(job, q, part, skip, fired);
+      fired_runs += fired;
+
+      // The block goes on with the packed job and an unpacked one
+      job.name = $sformatf("packed, clean after %s read %0d", part_names[part], skip);
+      fresh_ring(job);
+      first = ar_log.size();
+      run_packed_job(job, q);
+      check_table_first(job, first);
+      reads = load_reads(job, part, first);
+      error_job($sformatf("unpacked after %s read %0d", part_names[part], skip), other);
+      prepare(other, 1);
+      run_job(other, q);
+    end
+    note($sformatf("%s reads: errors given in %0d runs", part_names[part], fired_runs));
+    check(fired_runs > 0, $sformatf("no %s read took its error", part_names[part]));
+  end
+  check_done_exact("packed load faults");
+endtask
+
+// Waits from submission until a read of the part has been outstanding in
+// target earlier cycles and is outstanding in this one. A load that ends
+// first (1,000 cycles with none outstanding) returns at once, with outstanding
+// clear.
+task automatic wait_load(uv_job job, int part, int first, int unsigned target,
+                         output bit outstanding);
+  int unsigned start = cycle;
+  int unsigned counted = 0;
+  int unsigned quiet = 0;
+  bit seen = 1'b0;
+  forever begin
+    @(posedge clk);
+    #0.1;
+    outstanding = load_outstanding(job, part, first);
+    if (outstanding && counted == target) break;
+    if (outstanding) counted++;
+    seen |= outstanding;
+    quiet = outstanding ? 0 : quiet + seen;
+    if (quiet >= 1000 || cycle - start > 200_000) break;
+  end
+endtask
+
+// Abort once the job's table or residue reads have been outstanding for a
+// number of cycles drawn below the load cycles of the clean run before it
+task automatic abort_in_load(uv_job job, int q, int unsigned target, inout int in_load);
+  int unsigned since = cycle;
+  int unsigned abort_cycle;
+  int first = ar_log.size();
+  int distance = 0;
+  bit outstanding;
+  note($sformatf("%s: queue %0d, abort after %0d load cycles", job.name, q, target));
+  submit(job, q);
+  done_expected[q]++;
+  wait_load(job, LoadEither, first, target, outstanding);
+  abort(q);
+  abort_cycle = host.last_access_cycle;
+  outstanding = load_outstanding(job, LoadEither, first, abort_cycle);
+  note($sformatf(
+       "%s: abort in cycle %0d with %0sload read outstanding",
+       job.name,
+       abort_cycle,
+       outstanding ? "a " : "no "
+       ));
+  in_load += outstanding;
+  wait_done(q, done_expected[q]);
+  if (aw_valid_cycle.exists(job.ring_addr))
+    distance = int'(aw_valid_cycle[job.ring_addr]) - int'(abort_cycle);
+  check(distance >= AbortWindow, $sformatf(
+        "%s: completion entry within %0d cycles of the abort", job.name, AbortWindow));
+  check_completion(job, q, CodeAborted, 1'b0, -1, since);
+  check_job_stop(job, since);
+endtask
+
+// Each round draws a read latency maximum of 20 to 200 cycles and runs a clean
+// packed job, which is also the packed job after the previous round's abort
+// on the same queue, then a job of the same query lengths aborted in its load
+task automatic test_packed_load_abort();
+  int rounds = 6;
+  int in_load = 0;
+  int queue = 0;
+  test_start();
+  set_spill(0);
+  for (int round = 0; round <= rounds; round++) begin
+    int lengths[$];
+    int first;
+    int busy;
+    uv_job job;
+    mem_configure(rand_range(20, 200), 40, 1'b1);
+    load_lengths(lengths);
+    job = packed_job($sformatf("packed, clean, round %0d", round), lengths);
+    add_packed_database(job, 10, 150);
+    prepare_packed(job, 1);
+    first = ar_log.size();
+    run_packed_job(job, queue);
+    check_table_first(job, first);
+    if (round == rounds) break;
+
+    busy = load_cycles(job, first);
+    check(busy > 0, $sformatf("%s: no load read", job.name));
+    queue = round % NumQueues;
+    job   = packed_job($sformatf("packed, aborted in its load, round %0d", round), lengths);
+    for (int k = 0; k < 40; k++) void'(job.add_random_sequence(rand_range(100, 300)));
+    add_packed_database(job, 0, 1);
+    prepare_packed(job, 1);
+    abort_in_load(job, queue, rand_range(0, busy > 1 ? busy - 1 : 0), in_load);
+  end
+  note($sformatf("%0d of %0d aborts with a load read outstanding", in_load, rounds));
+  check(in_load > 0, "packed load abort: no abort with a load read outstanding");
+  mem_configure(200, 40, 1'b1);
+  check_done_exact("packed load aborts");
+endtask
+
+// Reset of block and memory in the middle of a packed job, twice in its pass
+// and twice in its load, the first time with a table read outstanding and the
+// second with a residue read outstanding. Each reset is followed by an access
 // whose setup phase is in the first cycle after rst_ni rises (a read of ID,
-// then a write of SCR_HI), then a packed job from scratch
+// then a write of SCR_HI, in turn), then by a packed job from scratch.
 task automatic test_packed_reset();
   uv_job job;
   test_start();
   set_spill(0);
-  for (int round = 0; round < 2; round++) begin
+  for (int round = 0; round < 4; round++) begin
     int unsigned since;
+    int first;
     bit seen;
     bit err;
     logic [31:0] data;
-    job = packed_long_job($sformatf("packed, reset in its pass, round %0d", round));
+    bit in_load = round >= 2;
+    job = packed_long_job(
+        $sformatf("packed, reset in its %s, round %0d", in_load ? "load" : "pass", round));
     note(packed_summary(job));
     since = cycle;
-    submit(job, round + 1);
-    wait_pass(job.name, since, seen);
-    repeat (rand_range(200, 2000)) @(posedge clk);
+    first = ar_log.size();
+    submit(job, (round + 1) % NumQueues);
+    if (in_load) begin
+      int part = round == 2 ? LoadTable : LoadResidues;
+      wait_load(job, part, first, rand_range(0, part == LoadTable ? 60 : 300), seen);
+      check(seen, $sformatf(
+            "%s: no %s read outstanding at the reset",
+            job.name,
+            part == LoadTable ? "table" : "residue"
+            ));
+    end else begin
+      wait_pass(job.name, since, seen);
+      repeat (rand_range(200, 2000)) @(posedge clk);
+    end
     note($sformatf(
          "%s: reset with %0d reads and %0d writes outstanding",
          job.name,
@@ -1198,7 +1504,7 @@ task automatic test_packed_reset();
     #0.2 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    if (round == 0) begin
+    if (round % 2 == 0) begin
       host.transfer(1'b0, 12'(RegId), '0, 4'h0, data, err);
       check(!err && data == apb_id_value(), $sformatf(
             "first read after reset: ID %h PSLVERR %0d", data, err));
@@ -1212,7 +1518,7 @@ task automatic test_packed_reset();
           ApbWaitStates + ResetReleaseWaits,
           host.abandoned ? ", abandoned" : ""
           ));
-    if (round == 1) begin
+    if (round % 2 == 1) begin
       reg_read(RegScrHi, data);
       check(data == 32'h0000_BEEF, $sformatf("SCR_HI %h after the write in the first cycle", data));
       reg_write(RegScrHi, 32'h0);
@@ -1334,4 +1640,6 @@ endtask
 `UV_TB_TEST(packed_abort)
 `UV_TB_TEST(packed_bus_error)
 `UV_TB_TEST(packed_reset)
+`UV_TB_TEST(packed_load_bus_error)
+`UV_TB_TEST(packed_load_abort)
 `UV_TB_TEST(packed_throughput)
