@@ -1657,7 +1657,7 @@ untouched, and their cells count as array cells.
   sequence and the first column that reached it, as the boundary manager's
   tracker does at the array output. When a sequence ends, the tap pushes a
   result (query index, stream, the sequence's position in its stream, score
-  and end column) into a two-entry FIFO of its own. The two streams alternate
+  and end column) into a three-entry FIFO of its own. The two streams alternate
   on the advance parity like the element registers, so one pair of compares
   and one column counter serve both. The tap reads the link ahead of the next
   group's gate. All eight taps are ``uv_array_tap`` instances in ``uv_array``,
@@ -1692,19 +1692,28 @@ filter with their query index.
 
 Only the tap FIFOs push back through the advance. The array advances only when
 every tap FIFO has room for what the advance can still deliver, and the
-collector drains the FIFOs while the array stands. The array's ``tap_room_o``
-is high when, for every tap, the FIFO count plus the push of this cycle's
-advance is at most one. It comes from the taps' registers and this cycle's
-advance and never from the collector's ready, so the advance that the boundary
-manager registers for the next cycle adds at most one entry to a FIFO that
-holds at most one, whatever the collector does. The side store never holds
-the advance. As in release 1.0, a stream whose side store is full at a sequence
-boundary gets idle slots while the other stream continues. If a full side store
-stalled the advance instead, no entry could retire, because the results it waits
-for need slots to move down the array, and a run of length-1 sequences would
-hang the block. With idle slots the array keeps moving and the owed results keep
+collector drains the FIFOs while the array stands. A tap has room while its FIFO
+holds at most one entry, and the array's ``tap_room_o`` is the AND of the eight.
+Each room is decoded from the tap's own count register, so neither the advance
+in flight nor the collector's ready reaches the boundary manager's next decision
+through the array. The count already includes last cycle's pushes and pops. Say
+a tap holds one entry in cycle t, when the boundary manager decides on the
+advance of cycle t + 1. The advance of cycle t may still push, which brings the
+FIFO to two, and the new advance pushes at most once more, into the third entry.
+A tap whose results are taken in every cycle therefore never holds the array,
+even when it ends a sequence on every advance, which ``test_array`` checks with
+length-1 sequences back to back (``packed_short_rate``). The third entry, beyond
+the two of the tap's budget under Targets, costs 35 data flops, a clock gate and
+a pointer bit at each end in every tap. The side store never holds the advance.
+As in release 1.0, a stream whose side store is full at a sequence boundary gets
+idle slots while the other stream continues. If a full side store stalled the
+advance instead, no entry could retire, because the results it waits for need
+slots to move down the array, and a run of length-1 sequences would hang the
+block. With idle slots the array keeps moving and the owed results keep
 arriving, so a run of very short sequences slows down and nothing more. The
-flush on a job stop empties the tap FIFOs with the rest of the array.
+flush on a job stop empties the tap FIFOs with the rest of the array. Their room
+comes back a cycle after the flush, and the drain after a job stop does not
+wait for it.
 
 A tap names its sequence by the position of the side store entry, counted per
 stream from the pass start, and the store's pointers restart at every pass
@@ -1730,7 +1739,7 @@ rows (the profile loader's ``packed_rows``) per residue that enters, and
 k-induction for two and three taps with two and four entries per stream. An
 abstract tap model ends the stored sequences of each stream in order, on
 advances decided with the taps' room. The proof shows that every tap FIFO
-stays within two entries, that each result reaches the result FIFO exactly
+stays within three entries, that each result reaches the result FIFO exactly
 once with its own entry and payload, and that an entry retires exactly when
 the last of its results is taken. A bounded run of 16 cycles with three taps
 checks that a waiting tap is served within one round of the others.

@@ -297,8 +297,14 @@ DR-25 serious  Length-1 sequences back to back. The side store never stalls the 
                because the results it owes need boundary gets idle slots, as in  length-1 sequences with AW, W and
                slots to move down the array,    release 1.0, so the array moves  B held back, every result a hit
                and the array hangs              and the owed results drain. Only record checked once, under the
-                                                the tap FIFOs push back through  progress watchdog
-                                                the advance
+                                                the tap FIFOs push back through  progress watchdog, and
+                                                the advance, with a room decoded ``test_array``
+                                                from each tap's own count        (``packed_short_rate``, length-1
+                                                register. A third FIFO entry     sequences back to back with every
+                                                takes the push already in        tap result taken at once and no
+                                                flight, so a tap whose results   advance held by the taps)
+                                                are taken in every cycle never
+                                                holds the array
 DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
                figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
                each and about 540 flops of      outside the element. The list's  the feature, with the feature's

@@ -9,7 +9,9 @@ module uv_boundary_collect_formal
     localparam int unsigned SeqW        = $clog2(Depth) + 2,
     localparam int unsigned PtrW        = $clog2(Depth),
     localparam int unsigned FifoCountW  = $clog2(ResultDepth + 1),
-    localparam int unsigned TapIdxW     = $clog2(Taps)
+    localparam int unsigned TapIdxW     = $clog2(Taps),
+    localparam int unsigned TapDepth    = 3,
+    localparam int unsigned TapCountW   = $clog2(TapDepth + 1)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -62,23 +64,25 @@ module uv_boundary_collect_formal
           spill_off: '0
       };
 
-  // Array advance, decided a cycle ahead with the taps' room
-  logic                                     advance_q;
-  logic           [Taps-1:0]                tap_push;
-  logic           [Taps-1:0]                tap_valid;
-  logic           [Taps-1:0]                tap_ready;
-  uv_tap_result_t [Taps-1:0]                tap;
-  logic           [Taps-1:0][1:0]           tap_count_q;
-  logic           [Taps-1:0][1:0][  SeqW:0] tap_entry_q;
-  logic           [Taps-1:0][1:0][SeqW-1:0] produced_q;
-  logic           [Taps-1:0][1:0][SeqW-1:0] taken_q;
-  logic           [Taps-1:0][1:0][SeqW-1:0] delivered_q;
-  logic                                     room;
+  // Array advance, decided a cycle ahead with the taps' room. A tap has room
+  // while its FIFO holds at most TapDepth - 2 entries, from its count alone.
+  logic                                               advance_q;
+  logic           [Taps-1:0]                          tap_push;
+  logic           [Taps-1:0]                          tap_pop;
+  logic           [Taps-1:0]                          tap_valid;
+  logic           [Taps-1:0]                          tap_ready;
+  uv_tap_result_t [Taps-1:0]                          tap;
+  logic           [Taps-1:0][TapCountW-1:0]           tap_count_q;
+  logic           [Taps-1:0][ TapDepth-1:0][  SeqW:0] tap_entry_q;
+  logic           [Taps-1:0][          1:0][SeqW-1:0] produced_q;
+  logic           [Taps-1:0][          1:0][SeqW-1:0] taken_q;
+  logic           [Taps-1:0][          1:0][SeqW-1:0] delivered_q;
+  logic                                               room;
 
   always_comb begin
     room = 1'b1;
     for (int g = 0; g < Taps; g++) begin
-      if (32'(tap_count_q[g]) + 32'(tap_push[g]) > 1) begin
+      if (tap_count_q[g] > TapCountW'(TapDepth - 2)) begin
         room = 1'b0;
       end
     end
@@ -103,6 +107,7 @@ module uv_boundary_collect_formal
     assign tap_push[g] = advance_q && finish_i[g] && !job_stop_i &&
         (produced_q[g][stream] != pushed_q[stream]);
     assign tap_valid[g] = (tap_count_q[g] != '0);
+    assign tap_pop[g] = tap_valid[g] && tap_ready[g];
     assign {head_stream, head_seq} = tap_entry_q[g][0];
     assign tap[g] = '{
             query: uv_query_idx_t'(g),
@@ -122,26 +127,26 @@ module uv_boundary_collect_formal
         produced_q[g]  <= '0;
         taken_q[g]     <= '0;
       end else begin
-        tap_count_q[g] <= tap_count_q[g] + 2'(tap_push[g]) - 2'(tap_valid[g] && tap_ready[g]);
+        tap_count_q[g] <= tap_count_q[g] + TapCountW'(tap_push[g]) - TapCountW'(tap_pop[g]);
         if (tap_push[g]) begin
           produced_q[g][stream] <= produced_q[g][stream] + 1'b1;
         end
-        if (tap_valid[g] && tap_ready[g]) begin
+        if (tap_pop[g]) begin
           taken_q[g][head_stream] <= taken_q[g][head_stream] + 1'b1;
         end
       end
     end
 
+    // Entries shift towards the head on a pop, and a push lands behind the
+    // last entry that stays
     always_ff @(posedge clk_i) begin
-      if (tap_valid[g] && tap_ready[g]) begin
-        tap_entry_q[g][0] <= tap_entry_q[g][1];
-        if (tap_push[g] && tap_count_q[g] == 2'd1) begin
-          tap_entry_q[g][0] <= {stream, produced_q[g][stream]};
-        end else if (tap_push[g]) begin
-          tap_entry_q[g][1] <= {stream, produced_q[g][stream]};
+      if (tap_pop[g]) begin
+        for (int e = 0; e < TapDepth - 1; e++) begin
+          tap_entry_q[g][e] <= tap_entry_q[g][e+1];
         end
-      end else if (tap_push[g]) begin
-        tap_entry_q[g][tap_count_q[g][0]] <= {stream, produced_q[g][stream]};
+      end
+      if (tap_push[g]) begin
+        tap_entry_q[g][tap_count_q[g]-TapCountW'(tap_pop[g])] <= {stream, produced_q[g][stream]};
       end
     end
   end
@@ -277,7 +282,7 @@ module uv_boundary_collect_formal
       // No FIFO overflows
       assert (!result_push || result_count_q < FifoCountW'(ResultDepth));
       for (int g = 0; g < Taps; g++) begin
-        assert (!tap_push[g] || tap_count_q[g] < 2'd2);
+        assert (!tap_push[g] || tap_count_q[g] < TapCountW'(TapDepth));
         if (CheckWait) begin
           assert (wait_q[g] < 2'(Taps));
         end
@@ -315,7 +320,7 @@ module uv_boundary_collect_formal
         end
       end
 
-      cover (retire[0] && store_full[1] && tap_count_q[0] == 2'd2 &&
+      cover (retire[0] && store_full[1] && tap_count_q[0] == TapCountW'(TapDepth) &&
              result_count_q == FifoCountW'(ResultDepth - 1));
       cover (retire[1] && retired_q[1] == SeqW'(Depth + 1));
     end
@@ -424,29 +429,28 @@ module uv_boundary_collect_formal
         end
       end
 
-      // Tap FIFOs hold each tap's next results in order
+      // Tap FIFOs hold each tap's next results in order. An advance in flight
+      // was decided with at most TapDepth - 2 entries, and a push since.
       for (int g = 0; g < Taps; g++) begin
-        logic            head_stream;
-        logic            next_stream;
-        logic [SeqW-1:0] head_seq;
-        logic [SeqW-1:0] next_seq;
-
-        {head_stream, head_seq} = tap_entry_q[g][0];
-        {next_stream, next_seq} = tap_entry_q[g][1];
-        assert (tap_count_q[g] <= 2'd2);
+        assert (tap_count_q[g] <= TapCountW'(TapDepth));
         if (advance_q) begin
-          assert (tap_count_q[g] <= 2'd1);
+          assert (tap_count_q[g] <= TapCountW'(TapDepth - 1));
         end
         for (int s = 0; s < 2; s++) begin
-          assert (32'(SeqW'(produced_q[g][s] - taken_q[g][s])) ==
-                  32'(tap_count_q[g] != '0 && head_stream == 1'(s)) +
-                  32'(tap_count_q[g] == 2'd2 && next_stream == 1'(s)));
-        end
-        if (tap_count_q[g] != '0) begin
-          assert (head_seq == taken_q[g][head_stream]);
-        end
-        if (tap_count_q[g] == 2'd2) begin
-          assert (next_seq == taken_q[g][next_stream] + SeqW'(head_stream == next_stream));
+          int unsigned held;
+
+          held = 0;
+          for (int e = 0; e < TapDepth; e++) begin
+            logic            entry_stream;
+            logic [SeqW-1:0] entry_seq;
+
+            {entry_stream, entry_seq} = tap_entry_q[g][e];
+            if (TapCountW'(e) < tap_count_q[g] && entry_stream == 1'(s)) begin
+              assert (entry_seq == taken_q[g][s] + SeqW'(held));
+              held++;
+            end
+          end
+          assert (32'(SeqW'(produced_q[g][s] - taken_q[g][s])) == held);
         end
       end
     end

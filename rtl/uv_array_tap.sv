@@ -6,14 +6,14 @@
 // that reached it. The streams take turns on the link, one per advance, so the
 // two track registers swap places on every advance and one set of compares
 // serves both. A sequence ends when its stream's next slot is idle or opens a
-// new sequence, and its result goes into a two-entry FIFO.
+// new sequence, and its result goes into a three-entry FIFO.
 module uv_array_tap
   import uv_pkg::*;
 #(
     // Merge the H of the group's last element into the column maximum. The
     // last element of the array merges its own H, so its tap does not.
     parameter bit MergeLast = 1'b1,
-    localparam int unsigned Depth = 2,
+    localparam int unsigned Depth = 3,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic          clk_i,
@@ -176,12 +176,16 @@ module uv_array_tap
 
   assign result_valid_o = fifo_valid && on;
 
-  // Room for one more advance whatever the collector does: at most one entry
-  // once this cycle's push has landed
-  assign room_o = (count == '0) || ((count == CountW'(1)) && !push);
+  // Room is decoded from the count register alone, to keep this cycle's
+  // advance and push off the boundary's decision across the array. Room at t
+  // means at most one entry at t. A push already launched at t brings that to
+  // two, and the advance decided at t pushes at most once more, at t+1, into
+  // the third entry.
+  assign room_o = count <= CountW'(Depth - 2);
 
   // Checks
   `UV_ASSERT(NoOverflow, push |-> push_ready)
+  `UV_ASSERT(RoomLeavesSpace, room_o |=> push_ready)
   `UV_ASSERT(OffQuiet, !on |-> !result_valid_o && !push)
   `UV_ASSERT(OffCleared, !on && !live_q |-> current_q == '0 && waiting_q == '0)
   `UV_ASSERT(ResultHold, result_valid_o && !result_ready_i |=> result_valid_o || !on)

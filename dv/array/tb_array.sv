@@ -238,13 +238,17 @@ module tb_array;
   end
 
   // Tap results against the models, checked on the cycle they are taken.
-  // The taps are quiet and never hold the array while they are off.
+  // The taps are quiet while they are off. Their room follows the FIFO count,
+  // so it may stay low in the first cycle off and never holds the array after.
+  bit tap_off_before = 1'b1;
+
   always @(negedge clk) begin
     if (rst_n) begin
-      if (!tap_on_q && (tap_valid != '0 || !tap_room)) begin
+      if (!tap_on_q && (tap_valid != '0 || (tap_off_before && !tap_room))) begin
         failed++;
         $display("%s: %s taps off but valid %b room %b", Name, scenario, tap_valid, tap_room);
       end
+      tap_off_before = !tap_on_q;
       if (tap_on_q && !tap_room) room_low_cycles++;
       for (int g = 0; g < QueryGroups; g++) begin
         if (tap_valid[g] && tap_ready_q[g]) check_tap(g, tap_out[g]);
@@ -1057,6 +1061,22 @@ module tb_array;
     budget = '{300, 300};
     setup_packed($urandom_range(1, MaxQueries), 2, 0);
     run_packed();
+
+    // Single-column sequences back to back with every result taken at once.
+    // Each tap then ends a sequence on every advance and must never hold one.
+    packed_knobs("packed_short_rate");
+    len_max = '{1, 1};
+    budget = '{500, 500};
+    idle_percent = 0;
+    ready_percent = 100;
+    collector_stall_rate = 0;
+    setup_packed($urandom_range(1, MaxQueries), 2, 0);
+    run_packed();
+    if (room_waits != 0) begin
+      failed++;
+      $display("%s: %s taps held %0d advances with every result taken at once", Name, scenario,
+               room_waits);
+    end
 
     $display("%s: %0d passed, %0d failed", Name, passed, failed);
     if (failed != 0) $fatal(1, "%s: failures", Name);
