@@ -4,21 +4,29 @@ UV_RTL_DIR := $(abspath $(UV_SYN_DIR)/../rtl)
 UV_BUILD ?= protein
 
 # The whole design is too large to route here, so it is routed in partitions,
-# each its own flow variant. UV_UNIT names the unit laid out alone (uv_array
-# or uv_traceback), or is units for the top without the array and traceback
-# engine, whose connections to them become partition ports (UV_CUT). A
-# reduced build sets UV_PES, the element count of both kinds.
+# each its own flow variant. UV_UNIT names the module laid out alone
+# (uv_array, uv_traceback or uv_traceback_sweep), or a partition cut from a
+# larger module: stream and control are the top with the array, the
+# traceback engine and the other group of units cut out, and engine is the
+# traceback engine without its sweep. The connections of a cut instance
+# become partition ports (UV_CUT). A reduced build sets UV_PES, the element
+# count of both kinds.
 UV_PES ?=
 UV_UNIT ?=
 UV_VARIANT = $(UV_BUILD)$(if $(UV_UNIT),_$(UV_UNIT:uv_%=%))$(if $(UV_PES),_pes$(UV_PES))
-UV_CUT_units := u_array u_traceback
+UV_STREAM_UNITS := u_dma u_boundary u_db_stream
+UV_CONTROL_UNITS := u_reset_sync u_regs u_cmd u_profile u_hit_filter u_result_writer
+UV_CUT_stream := u_array u_traceback $(UV_CONTROL_UNITS)
+UV_CUT_control := u_array u_traceback $(UV_STREAM_UNITS)
+UV_CUT_engine := u_sweep
 export UV_CUT = $(UV_CUT_$(UV_UNIT))
+UV_DESIGN_engine := uv_traceback
 
 UV_BUILD_ENUM_protein := uv_pkg::BUILD_PROTEIN
 UV_BUILD_ENUM_nucleotide := uv_pkg::BUILD_NUCLEOTIDE
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(if $(filter uv_%,$(UV_UNIT)),$(UV_UNIT),uv_swa_top)
+export DESIGN_NAME = $(or $(UV_DESIGN_$(UV_UNIT)),$(filter uv_%,$(UV_UNIT)),uv_swa_top)
 export DESIGN_NICKNAME = uv_swa
 export FLOW_VARIANT = $(UV_VARIANT)
 
@@ -66,12 +74,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # The full builds take a wider macro halo. At 2 um the macro placer left an
 # M2 channel under 1 um wide among the RAMs, which the power grid could not
 # repair (PDN-0179), in the protein build and on the current RTL also in the
-# nucleotide build. At 4 um the protein grid is built. The units partitions
-# hold the same RAMs and take the same halo.
+# nucleotide build. At 4 um the protein grid is built. The partitions of
+# units hold the same RAMs and take the same halo.
 UV_MACRO_HALO_protein := 4 4
 UV_MACRO_HALO_nucleotide := 4 4
-UV_MACRO_HALO_protein_units := 4 4
-UV_MACRO_HALO_nucleotide_units := 4 4
+UV_MACRO_HALO_protein_stream := 4 4
+UV_MACRO_HALO_nucleotide_stream := 4 4
+UV_MACRO_HALO_protein_control := 4 4
+UV_MACRO_HALO_nucleotide_control := 4 4
 export MACRO_PLACE_HALO = $(or $(UV_MACRO_HALO_$(UV_VARIANT)),2 2)
 
 # The platform keeps ICG cells out, but the clock-gate wrapper maps to its

@@ -39,6 +39,10 @@ proc passed_inputs {top wire} {
 # becomes a port named <instance>__<port>. A port that only passes a signal
 # from one cut unit to another, or passes on the clock, is no partition port
 # and is removed with the input behind it when nothing else reads that input.
+# So is an output of the module that a cut unit drives through connections
+# alone (the traceback engine's write channel comes straight from its sweep).
+# The module's own inputs stay even when nothing reads them any more, because
+# the constraints tell the partitions apart by them.
 if {[info exists ::env(UV_CUT)] && [llength $::env(UV_CUT)] > 0} {
   set top $::env(DESIGN_NAME)
   set cut_cells {}
@@ -56,18 +60,25 @@ if {[info exists ::env(UV_CUT)] && [llength $::env(UV_CUT)] > 0} {
   opt_clean
 
   set passed {}
-  foreach port [selected {*}$cut_ports %% $top/o:* %i] {
+  set cut_names [selected {*}$cut_ports %%]
+  foreach port [selected $top/o:*] {
     set drivers [passed_inputs $top $port]
-    if {[llength $drivers] > 0} {
-      log "keep_units: $port passes on [join $drivers {, }], removed"
-      delete -output $port
-      lappend passed {*}$drivers
+    if {[llength $drivers] == 0} {
+      continue
     }
+    if {$port ni $cut_names} {
+      set own [lmap driver $drivers {expr {$driver ni $cut_names ? $driver : [continue]}}]
+      if {[llength $own] > 0} {
+        continue
+      }
+    }
+    log "keep_units: $port passes on [join $drivers {, }], removed"
+    delete -output $port
+    lappend passed {*}$drivers
   }
   opt_clean -purge
   foreach port [lsort -unique $passed] {
-    set cut [llength [selected {*}$cut_ports %% $port %i]]
-    if {$cut && [llength [selected $port %co1 $port %d]] == 0} {
+    if {$port in $cut_names && [llength [selected $port %co1 $port %d]] == 0} {
       log "keep_units: input $port has no load left, removed"
       delete -input $port
     }

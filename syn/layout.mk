@@ -8,10 +8,18 @@ LAYOUT_SMALL_PES_nucleotide ?= 64
 LAYOUT_THREADS ?= 4
 LAYOUT_ARRAY := u_array
 
-# Partitions routed at full size, each with the unit it lays out
-LAYOUT_PARTITIONS := units traceback
-LAYOUT_UNIT_units := units
-LAYOUT_UNIT_traceback := uv_traceback
+# Partitions routed at full size, smallest first, each with the unit it lays
+# out. The traceback sweep has no element count of its own (the engine's 32
+# elements are a package constant), so it is routed at full size.
+LAYOUT_PARTITIONS := control engine stream sweep
+LAYOUT_UNIT_control := control
+LAYOUT_UNIT_engine := engine
+LAYOUT_UNIT_stream := stream
+LAYOUT_UNIT_sweep := uv_traceback_sweep
+
+# The traceback engine synthesized whole, with its units kept, for the
+# budgets of the ports between the sweep and the rest of the engine
+LAYOUT_ENGINE := uv_traceback
 
 #   $(call layout_make,<build>[,<unit>[,<elements>]])
 layout_make = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN)/config.mk WORK_HOME=$(ORFS_WORK) \
@@ -23,7 +31,7 @@ layout_reports = $(ORFS_WORK)/reports/asap7/uv_swa/$(call layout_variant,$(1),$(
 LAYOUT_ROUTED = $(foreach build,$(BUILDS),pnr-$(build)-small $(LAYOUT_PARTITIONS:%=pnr-$(build)-%))
 
 .PHONY: pnr $(BUILDS:%=pnr-%) $(LAYOUT_ROUTED) $(BUILDS:%=place-%) $(BUILDS:%=layout-report-%) \
-  $(LAYOUT_ROUTED:pnr-%=layout-report-%)
+  $(LAYOUT_ROUTED:pnr-%=layout-report-%) $(LAYOUT_ROUTED:pnr-%=synth-%) $(BUILDS:%=synth-%-traceback)
 
 # Full build: floorplan, macro placement, placement and repair at the slow
 # corner only, then the flow's timing repair after placement
@@ -79,25 +87,44 @@ endef
 $(BUILDS:%=pnr-%-small): pnr-%-small: sources-%
 	$(call layout_route,$*,uv_array,$(LAYOUT_SMALL_PES_$*),,layout-report-$*-small)
 
-# The partitions hold no array
-$(BUILDS:%=pnr-%-units): pnr-%-units: sources-%
-	$(call layout_route,$*,$(LAYOUT_UNIT_units),,-,layout-report-$*-units)
+# Synthesis alone of a layout run, with the cell count of its top
+#   $(call layout_synth,<build>,<unit>[,<elements>])
+define layout_synth
+@test -d $(FLOW_HOME) || { echo "error: no OpenROAD flow at $(FLOW_HOME)"; exit 1; }
+$(call layout_make,$(1),$(2),$(3)) synth
+@report=$(call layout_reports,$(1),$(2),$(3))/synth_stat.txt; \
+test -f $$report || { echo "error: no synthesis report $$report"; exit 1; }; \
+cells=$$(grep -E '^ +[0-9]+ +\S+ cells$$' $$report | tail -n 1 | awk '{ print $$1 }'); \
+test -n "$$cells" || { echo "error: no cell count in $$report"; exit 1; }; \
+echo "synth $(call layout_variant,$(1),$(2),$(3)): $$cells cells"
+endef
 
-$(BUILDS:%=pnr-%-traceback): pnr-%-traceback: sources-%
-	$(call layout_route,$*,$(LAYOUT_UNIT_traceback),,-,layout-report-$*-traceback)
+$(BUILDS:%=synth-%-small): synth-%-small: sources-%
+	$(call layout_synth,$*,uv_array,$(LAYOUT_SMALL_PES_$*))
 
-# Figures from the reports of a finished run
-$(BUILDS:%=layout-report-%): layout-report-%:
-	@python3 $(SYN)/layout_report.py place $(call layout_reports,$*) $(call layout_logs,$*)
+$(BUILDS:%=synth-%-traceback): synth-%-traceback: sources-%
+	$(call layout_synth,$*,$(LAYOUT_ENGINE))
 
 $(BUILDS:%=layout-report-%-small): layout-report-%-small:
 	@python3 $(SYN)/layout_report.py route $(call layout_reports,$*,uv_array,$(LAYOUT_SMALL_PES_$*)) \
 	  $(call layout_logs,$*,uv_array,$(LAYOUT_SMALL_PES_$*))
 
-$(BUILDS:%=layout-report-%-units): layout-report-%-units:
-	@python3 $(SYN)/layout_report.py partition $(call layout_reports,$*,$(LAYOUT_UNIT_units)) \
-	  $(call layout_logs,$*,$(LAYOUT_UNIT_units))
+# Routing, synthesis alone and the figures of every full-size partition. The
+# partitions hold no array.
+define layout_partition
+$(BUILDS:%=pnr-%-$(1)): pnr-%-$(1): sources-%
+	$$(call layout_route,$$*,$(LAYOUT_UNIT_$(1)),,-,layout-report-$$*-$(1))
 
-$(BUILDS:%=layout-report-%-traceback): layout-report-%-traceback:
-	@python3 $(SYN)/layout_report.py partition $(call layout_reports,$*,$(LAYOUT_UNIT_traceback)) \
-	  $(call layout_logs,$*,$(LAYOUT_UNIT_traceback))
+$(BUILDS:%=synth-%-$(1)): synth-%-$(1): sources-%
+	$$(call layout_synth,$$*,$(LAYOUT_UNIT_$(1)))
+
+$(BUILDS:%=layout-report-%-$(1)): layout-report-%-$(1):
+	@python3 $(SYN)/layout_report.py partition $$(call layout_reports,$$*,$(LAYOUT_UNIT_$(1))) \
+	  $$(call layout_logs,$$*,$(LAYOUT_UNIT_$(1)))
+endef
+
+$(foreach partition,$(LAYOUT_PARTITIONS),$(eval $(call layout_partition,$(partition))))
+
+# Figures from the reports of a finished placement
+$(BUILDS:%=layout-report-%): layout-report-%:
+	@python3 $(SYN)/layout_report.py place $(call layout_reports,$*) $(call layout_logs,$*)
