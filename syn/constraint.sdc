@@ -17,48 +17,26 @@ set output_hold 0
 # gets a third of the period on each side of every port.
 set unit_max_fraction 0.33
 
-# The array laid out on its own (the routed reduced builds) gets the budget
-# its ports have in the full design. Each figure below is the latest arrival
-# at the array's input, or the time still needed after its output, in the full
-# protein and nucleotide netlists before placement, rounded up to 10 ps. For
-# example the traceback select is decoded from the sweep's state register and
-# drives every select of elements 0 to 31 unbuffered (330 ps), and the
-# traceback scores pass one gate into the traceback elements' registers
-# (50 ps). The row shift is a decode in the profile loader that only reaches the
-# row clock gate. The reset pins are not timed before placement, so the reset
-# gets the clock to output of its synchronizer flop.
+# Partitions laid out on their own (see the README, Place and route) take the
+# figures of the full netlists (make port-budgets), the latest of both builds
+# rounded up to 10 ps. Each row gives a port's arrival (the latest at its
+# driver) and need (what its receiving side still takes after it). A
+# partition takes the arrival at its inputs and the need at its outputs, each
+# with the wire allowance below. A port that no timed path crosses in either
+# build (-) gets the wire allowance alone. The reset pins are not timed before
+# placement, so the synchronized reset gets the clock to output of its
+# synchronizer flop (80 ps). The sweep's ports come from the traceback
+# engine's own netlist, because the full netlist flattens the engine, and a
+# sweep port wired straight to a port of the engine takes that port's row.
+# For example the traceback select is decoded from the sweep's state register
+# and drives every select of elements 0 to 31 unbuffered, and the traceback
+# scores pass one gate into the traceback elements' registers. The rows come
+# from make port-budgets-update, so they are not edited by hand.
 
-# The wire between the units adds the same allowance on each side, because
-# the netlist before placement has none. It is an estimate, not measured.
+# The wire between two partitions adds the same allowance on each side,
+# because the netlist before placement has none. It is an estimate, not
+# measured.
 set unit_wire_delay 150
-set unit_input_delays {
-  rst_ni        80
-  advance_i     150
-  slot_i        150
-  row_shift_i   640
-  row_i         220
-  gap_open_i    130
-  gap_ext_i     130
-  match_i       130
-  mismatch_i    130
-  n_score_i     130
-  tb_sel_i      330
-  tb_sel_code_i 120
-}
-set unit_output_delays {
-  slot_o   90
-  tb_sub_o 50
-}
-
-# The traceback engine and the units around it laid out as partitions take
-# the figures of the full netlists (make port-budgets), the latest of both
-# builds rounded up to 10 ps. Each row gives a port's arrival (the latest at
-# its driver) and need (what its receiving side still takes after it). A
-# partition takes the arrival at its inputs and the need at its outputs,
-# each with the wire allowance above. A port that no timed path crosses in
-# either build (-) gets the wire allowance alone. The synchronized reset
-# arrives at the clock to output of its synchronizer flop, as above. The
-# array partition keeps its own table, measured on an earlier netlist.
 set partition_ports {
   u_array     advance_i         150  240
   u_array     gap_ext_i         140   60
@@ -198,8 +176,16 @@ proc cut_port_name {instance name} {
   return ${instance}__$name
 }
 
-proc traceback_port_name {instance name} {
-  return [expr {$instance eq "u_traceback" ? $name : ""}]
+proc engine_port_name {instance name} {
+  return [expr {$instance eq "u_traceback" ? $name : $instance eq "u_sweep" ? "u_sweep__$name" : ""}]
+}
+
+proc sweep_port_name {instance name} {
+  return [expr {$instance eq "u_sweep" ? $name : ""}]
+}
+
+proc array_port_name {instance name} {
+  return [expr {$instance eq "u_array" ? $name : ""}]
 }
 
 # Every port needs a budget
@@ -212,8 +198,8 @@ proc check_budgeted {budgeted} {
 }
 
 if {[llength [get_ports -quiet apb_psel_i]] > 0} {
-  # Ports to the array and traceback engine when they are cut out
-  set cut [concat [get_ports -quiet u_array__*] [get_ports -quiet u_traceback__*]]
+  # Ports to the units cut out of the top
+  set cut [get_ports -quiet *__*]
   set inputs {}
   foreach port [ports_matching [all_inputs -no_clocks] rst_ni 0] {
     if {[lsearch -exact $cut $port] < 0} {
@@ -237,23 +223,12 @@ if {[llength [get_ports -quiet apb_psel_i]] > 0} {
     set budgeted [concat $inputs $outputs [get_ports rst_ni] [partition_delays cut_port_name]]
     check_budgeted $budgeted
   }
-} elseif {[llength [get_ports -quiet tb_sub_i]] > 0} {
-  check_budgeted [partition_delays traceback_port_name]
+} elseif {[llength [get_ports -quiet rec_o]] > 0} {
+  check_budgeted [partition_delays engine_port_name]
+} elseif {[llength [get_ports -quiet ckpt_base_i]] > 0} {
+  check_budgeted [partition_delays sweep_port_name]
 } elseif {[llength [get_ports -quiet tb_sub_o]] > 0} {
-  set budgeted {}
-  foreach {name delay} $unit_input_delays {
-    set ports [get_ports $name]
-    set_input_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk $ports
-    set_input_delay -min [expr {$clk_period * $input_min_fraction}] -clock core_clk $ports
-    lappend budgeted {*}$ports
-  }
-  foreach {name delay} $unit_output_delays {
-    set ports [get_ports $name]
-    set_output_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk $ports
-    set_output_delay -min [expr {-$output_hold}] -clock core_clk $ports
-    lappend budgeted {*}$ports
-  }
-  check_budgeted $budgeted
+  check_budgeted [partition_delays array_port_name]
 } else {
   port_delays [all_inputs -no_clocks] [all_outputs] $unit_max_fraction
 }

@@ -1,6 +1,15 @@
-# Arrival and need at every port of the units laid out as partitions, from
-# the synthesized netlist before placement
-set instances $::env(BUDGET_INSTANCES)
+# Arrival and need at every partition port of the units laid out as
+# partitions, from the synthesized netlist before placement. BUDGET_GROUPS
+# lists the units by partition, one Tcl list each. A unit port is a partition
+# port when its net reaches a cell outside the unit's own group.
+set groups $::env(BUDGET_GROUPS)
+set instances [concat {*}$groups]
+
+# The traceback engine's netlist times the sweep, and the engine's own ports
+# stand for the instance that BUDGET_TOP names in the table. A sweep port
+# wired straight to one of them takes that row's figure, because nothing of
+# the engine lies between.
+set top_instance [expr {[info exists ::env(BUDGET_TOP)] ? $::env(BUDGET_TOP) : ""}]
 
 source [file join [file dirname [info script]] timing_load.tcl]
 
@@ -32,17 +41,29 @@ proc timed {value} {
 # The arrival of a port is the latest arrival at its driver. Its need is what
 # the receiving side still takes after it, the period less the earliest
 # required time at a receiving load. Either is empty when no timed path
-# crosses the port.
-proc port_timing {instance pin} {
+# crosses the port. Besides both figures come whether the net reaches a cell
+# outside the group and the top-level port on the net, if any.
+proc port_timing {instance group pin} {
   global period
   set inside [expr {[get_property $pin direction] eq "input"}]
   set net [get_nets -of_objects $pin]
   set arrival ""
   set required ""
   set prefix $instance/
+  set outside 0
   foreach leaf [leaf_pins $net] {
     set direction [get_property $leaf direction]
-    set here [expr {[string first $prefix [get_full_name $leaf]] == 0}]
+    set name [get_full_name $leaf]
+    set here [expr {[string first $prefix $name] == 0}]
+    set member 0
+    foreach other $group {
+      if {[string first $other/ $name] == 0} {
+        set member 1
+      }
+    }
+    if {!$member} {
+      set outside 1
+    }
     if {$direction eq "output"} {
       foreach edge {rise fall} {
         set value [get_property $leaf arrival_max_$edge]
@@ -61,56 +82,118 @@ proc port_timing {instance pin} {
     }
   }
   set need [expr {$required eq "" ? "" : $period - $required}]
-  return [list $arrival $need]
+  set top_port ""
+  foreach port [get_ports -quiet -of_objects $net] {
+    set top_port [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  }
+  return [list $arrival $need $outside $top_port]
+}
+
+proc later {a b} {
+  return [expr {$b ne "" && ($a eq "" || $b > $a) ? $b : $a}]
 }
 
 proc show {value} {
   return [expr {$value eq "" ? "untimed" : [format %.1f $value]}]
 }
 
+proc figure {value} {
+  return [expr {$value eq "" ? "-" : [format %.1f $value]}]
+}
+
+set missing 0
+
+# Figures of the table, by instance and port
+foreach {instance port table_arrival table_need} $partition_ports {
+  set table($instance,$port) [list $table_arrival $table_need]
+}
+
 # Bits of a bus take its worst figure
-foreach instance $instances {
-  if {[llength [get_cells -quiet $instance]] != 1} {
-    fail "no instance $instance"
-  }
-  array unset arrival
-  array unset need
-  array unset bits
-  array unset direction
-  foreach pin [get_pins $instance/*] {
-    set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
-    lassign [port_timing $instance $pin] pin_arrival pin_need
-    if {![info exists bits($port)]} {
-      set bits($port) 0
-      set arrival($port) ""
-      set need($port) ""
-      set direction($port) [get_property $pin direction]
+foreach group $groups {
+  foreach instance $group {
+    if {[llength [get_cells -quiet $instance]] != 1} {
+      fail "no instance $instance"
     }
-    incr bits($port)
-    if {$pin_arrival ne "" && ($arrival($port) eq "" || $pin_arrival > $arrival($port))} {
-      set arrival($port) $pin_arrival
+    array unset arrival
+    array unset need
+    array unset bits
+    array unset crossing
+    array unset direction
+    array unset via
+    foreach pin [get_pins $instance/*] {
+      set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
+      if {$port eq "clk_i"} {
+        continue
+      }
+      lassign [port_timing $instance $group $pin] pin_arrival pin_need outside top_port
+      if {![info exists bits($port)]} {
+        set bits($port) 0
+        set arrival($port) ""
+        set need($port) ""
+        set crossing($port) 0
+        set via($port) ""
+        set direction($port) [get_property $pin direction]
+      }
+      incr bits($port)
+      set arrival($port) [later $arrival($port) $pin_arrival]
+      set need($port) [later $need($port) $pin_need]
+      if {$outside} {
+        set crossing($port) 1
+      }
+      if {$top_instance ne "" && $top_port ne ""} {
+        set crossing($port) 1
+        if {$top_port ni $via($port)} {
+          lappend via($port) $top_port
+        }
+      }
     }
-    if {$pin_need ne "" && ($need($port) eq "" || $pin_need > $need($port))} {
-      set need($port) $pin_need
+    puts "\n== Ports of $instance"
+    puts [format "%-20s %-9s %5s %10s %10s  %s" port direction bits "arrival" "need" "wired to"]
+    foreach port [lsort [array names bits]] {
+      set known($instance,$port) 1
+      if {!$crossing($port)} {
+        continue
+      }
+      set wired [expr {$via($port) eq "" ? "" : "$top_instance [join $via($port) {, }]"}]
+      puts [format "%-20s %-9s %5d %10s %10s  %s" $port $direction($port) $bits($port) \
+        [show $arrival($port)] [show $need($port)] $wired]
+      puts [string trim "budget-row $instance $port $direction($port) [figure $arrival($port)]\
+        [figure $need($port)] [join [lmap top_port $via($port) {string cat $top_instance:$top_port}]]"]
+
+      # Straight to a port of the engine, the figure of that port's row counts
+      foreach top_port $via($port) {
+        if {![info exists table($top_instance,$top_port)]} {
+          puts "budget: no table row for $top_instance $top_port, wired to $instance $port"
+          incr missing
+          continue
+        }
+        lassign $table($top_instance,$top_port) top_arrival top_need
+        if {$direction($port) eq "input" && $top_arrival ne "-"} {
+          set arrival($port) [later $arrival($port) $top_arrival]
+        }
+        if {$direction($port) ne "input" && $top_need ne "-"} {
+          set need($port) [later $need($port) $top_need]
+        }
+      }
+      set measured($instance,$port) [list $arrival($port) $need($port)]
     }
-  }
-  puts "\n== Ports of $instance"
-  puts [format "%-20s %-9s %5s %10s %10s" port direction bits "arrival" "need"]
-  foreach port [lsort [array names bits]] {
-    puts [format "%-20s %-9s %5d %10s %10s" $port $direction($port) $bits($port) \
-      [show $arrival($port)] [show $need($port)]]
-    set measured($instance,$port) [list $arrival($port) $need($port)]
   }
 }
 
 # Every figure of the partition table in the constraints must cover this
-# netlist's, and every port but the clock must have a row
+# netlist's, and every partition port but the clock must have a row. A row
+# for a port that no partition has is left alone.
 puts "\n== Partition table"
-set short 0
+set short $missing
 foreach {instance port table_arrival table_need} $partition_ports {
+  if {$instance ni $instances} {
+    continue
+  }
   if {![info exists measured($instance,$port)]} {
-    puts "budget: table row $instance $port matches no port"
-    incr short
+    if {![info exists known($instance,$port)]} {
+      puts "budget: table row $instance $port matches no port"
+      incr short
+    }
     continue
   }
   foreach figure [lindex $measured($instance,$port)] table [list $table_arrival $table_need] \
@@ -123,10 +206,8 @@ foreach {instance port table_arrival table_need} $partition_ports {
   unset measured($instance,$port)
 }
 foreach key [array names measured] {
-  if {![string match *,clk_i $key]} {
-    puts "budget: no table row for [string map {, { }} $key]"
-    incr short
-  }
+  puts "budget: no table row for [string map {, { }} $key]"
+  incr short
 }
 puts "budget: $short figures not covered by the table"
 

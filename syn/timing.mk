@@ -58,22 +58,48 @@ $(BUILDS:%=area-%): area-%:
 	  done; \
 	  exit $$status
 
-# Arrival and need at the ports of the partitions cut from the full netlist,
-# checked against the partition table of the constraints
-port-budgets: $(BUILDS:%=port-budgets-%)
+# Arrival and need at the ports of the partitions, checked against the
+# partition table of the constraints: the units of the top on the full
+# netlist, whose units are kept as modules, and the sweep on the traceback
+# engine's own netlist, because the full netlist flattens the engine
+BUDGET_GROUPS := {$(UV_STREAM_UNITS)} {$(UV_CONTROL_UNITS)} u_array u_traceback
+budget_report = $(TIMING_DIR)/$(1).budget.rpt
+engine_netlist = $(call synth_netlist,$(1)_traceback)
+
+#   $(call port_budget,<report name>,<netlist>,<top>,<groups>,<environment>)
+define port_budget
+mkdir -p $(TIMING_DIR); \
+status=0; \
+BUDGET_GROUPS="$(4)" TIMING_NETLIST=$(2) TIMING_SDC=$(SYN)/constraint.sdc \
+  TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(3) $(5) \
+  $(STA) -no_splash -no_init -exit $(SYN)/port_budget.tcl > $(TIMING_DIR)/$(1).budget.log 2>&1 \
+  || status=$$?; \
+grep -v '^Warning' $(TIMING_DIR)/$(1).budget.log > $(call budget_report,$(1)); \
+grep -E '^(timing: error|budget: )' $(call budget_report,$(1)) | sed 's/^/port-budgets $(1): /'; \
+for section in $(patsubst %,'== Ports of %',$(subst {,,$(subst },,$(4)))) '== Partition table' '== End'; do \
+  grep -q "$$section" $(call budget_report,$(1)) \
+    || { echo "port-budgets $(1): report $(call budget_report,$(1)) lacks '$$section'"; exit 1; }; \
+done; \
+exit $$status
+endef
+
+.PHONY: port-budgets-update $(BUILDS:%=port-budgets-%-engine)
+
+port-budgets: $(BUILDS:%=port-budgets-%) $(BUILDS:%=port-budgets-%-engine)
 
 $(BUILDS:%=port-budgets-%): port-budgets-%:
 	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
-	@mkdir -p $(TIMING_DIR)
-	@status=0; \
-	  BUDGET_INSTANCES="u_array u_traceback" TIMING_NETLIST=$(call synth_netlist,$*) \
-	  TIMING_SDC=$(SYN)/constraint.sdc TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(TOP) \
-	  $(STA) -no_splash -no_init -exit $(SYN)/port_budget.tcl > $(TIMING_DIR)/$*.budget.log 2>&1 \
-	  || status=$$?; \
-	  grep -v '^Warning' $(TIMING_DIR)/$*.budget.log > $(TIMING_DIR)/$*.budget.rpt; \
-	  grep -E '^(timing: error|budget: )' $(TIMING_DIR)/$*.budget.rpt | sed 's/^/port-budgets $*: /'; \
-	  for section in '== Ports of u_array' '== Ports of u_traceback' '== Partition table' '== End'; do \
-	    grep -q "$$section" $(TIMING_DIR)/$*.budget.rpt \
-	      || { echo "port-budgets $*: report $(TIMING_DIR)/$*.budget.rpt lacks '$$section'"; exit 1; }; \
-	  done; \
-	  exit $$status
+	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_GROUPS))
+
+$(BUILDS:%=port-budgets-%-engine): port-budgets-%-engine:
+	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
+	@$(call port_budget,$*-engine,$(call engine_netlist,$*),uv_traceback,u_sweep,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
+
+# The partition table written afresh from the reports of make port-budgets.
+# The sweep's rows take the engine rows they are wired to, so a second pass
+# checks them against the table just written.
+port-budgets-update:
+	@$(MAKE) -k port-budgets || true
+	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc \
+	  $(foreach build,$(BUILDS),$(call budget_report,$(build)) $(call budget_report,$(build)-engine))
+	@$(MAKE) port-budgets

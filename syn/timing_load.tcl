@@ -54,14 +54,17 @@ if {[llength [all_clocks]] == 0} {
 # data pins only: recovery and removal checks are off, so are the arcs from
 # the reset pins through the flops, and the arcs of the synchronizer flops
 # (found from the reset input) are disabled, so its slew stays out of the
-# logic that also reads the reset.
+# logic that also reads the reset. A unit without the synchronizer
+# (TIMING_RESET_SYNC 0) takes the reset straight from its ideal input.
 sta::set_recovery_removal_checks_enabled 0
 set sta_preset_clear_arcs_enabled 0
-set sync_cells [reset_loads rst_ni]
-if {[llength $sync_cells] == 0} {
-  fail "no reset synchronizer found behind rst_ni"
+if {![info exists ::env(TIMING_RESET_SYNC)] || $::env(TIMING_RESET_SYNC)} {
+  set sync_cells [reset_loads rst_ni]
+  if {[llength $sync_cells] == 0} {
+    fail "no reset synchronizer found behind rst_ni"
+  }
+  foreach cell $sync_cells {
+    puts "timing: timing arcs of [get_full_name $cell] disabled"
+  }
+  set_disable_timing $sync_cells
 }
-foreach cell $sync_cells {
-  puts "timing: timing arcs of [get_full_name $cell] disabled"
-}
-set_disable_timing $sync_cells
