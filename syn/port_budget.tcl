@@ -1,9 +1,8 @@
-# Arrival and need at every partition port of the units laid out as
-# partitions, from the synthesized netlist before placement. BUDGET_GROUPS
-# lists the units by partition, one Tcl list each. A unit port is a partition
-# port when its net reaches a cell outside the unit's own group.
-set groups $::env(BUDGET_GROUPS)
-set instances [concat {*}$groups]
+# Arrival and need at every port of the units laid out as partitions, from
+# the synthesized netlist before placement. A port between two units of the
+# same partition gets a row too, because a bus port that carries it between
+# cut units along with other bits stays in the partition.
+set instances $::env(BUDGET_INSTANCES)
 
 # The traceback engine's netlist times the sweep, and the engine's own ports
 # stand for the instance that BUDGET_TOP names in the table. A sweep port
@@ -41,29 +40,18 @@ proc timed {value} {
 # The arrival of a port is the latest arrival at its driver. Its need is what
 # the receiving side still takes after it, the period less the earliest
 # required time at a receiving load. Either is empty when no timed path
-# crosses the port. Besides both figures come whether the net reaches a cell
-# outside the group and the top-level port on the net, if any.
-proc port_timing {instance group pin} {
+# crosses the port. Besides both figures comes the top-level port on the
+# net, if any.
+proc port_timing {instance pin} {
   global period
   set inside [expr {[get_property $pin direction] eq "input"}]
   set net [get_nets -of_objects $pin]
   set arrival ""
   set required ""
   set prefix $instance/
-  set outside 0
   foreach leaf [leaf_pins $net] {
     set direction [get_property $leaf direction]
-    set name [get_full_name $leaf]
-    set here [expr {[string first $prefix $name] == 0}]
-    set member 0
-    foreach other $group {
-      if {[string first $other/ $name] == 0} {
-        set member 1
-      }
-    }
-    if {!$member} {
-      set outside 1
-    }
+    set here [expr {[string first $prefix [get_full_name $leaf]] == 0}]
     if {$direction eq "output"} {
       foreach edge {rise fall} {
         set value [get_property $leaf arrival_max_$edge]
@@ -86,7 +74,7 @@ proc port_timing {instance group pin} {
   foreach port [get_ports -quiet -of_objects $net] {
     set top_port [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
   }
-  return [list $arrival $need $outside $top_port]
+  return [list $arrival $need $top_port]
 }
 
 proc later {a b} {
@@ -105,84 +93,71 @@ set missing 0
 
 # Figures of the table, by instance and port
 foreach {instance port table_arrival table_need} $partition_ports {
-  set table($instance,$port) [list $table_arrival $table_need]
+  set rows($instance,$port) [list $table_arrival $table_need]
 }
 
 # Bits of a bus take its worst figure
-foreach group $groups {
-  foreach instance $group {
-    if {[llength [get_cells -quiet $instance]] != 1} {
-      fail "no instance $instance"
+foreach instance $instances {
+  if {[llength [get_cells -quiet $instance]] != 1} {
+    fail "no instance $instance"
+  }
+  array unset arrival
+  array unset need
+  array unset bits
+  array unset direction
+  array unset via
+  foreach pin [get_pins $instance/*] {
+    set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
+    if {$port eq "clk_i"} {
+      continue
     }
-    array unset arrival
-    array unset need
-    array unset bits
-    array unset crossing
-    array unset direction
-    array unset via
-    foreach pin [get_pins $instance/*] {
-      set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
-      if {$port eq "clk_i"} {
-        continue
-      }
-      lassign [port_timing $instance $group $pin] pin_arrival pin_need outside top_port
-      if {![info exists bits($port)]} {
-        set bits($port) 0
-        set arrival($port) ""
-        set need($port) ""
-        set crossing($port) 0
-        set via($port) ""
-        set direction($port) [get_property $pin direction]
-      }
-      incr bits($port)
-      set arrival($port) [later $arrival($port) $pin_arrival]
-      set need($port) [later $need($port) $pin_need]
-      if {$outside} {
-        set crossing($port) 1
-      }
-      if {$top_instance ne "" && $top_port ne ""} {
-        set crossing($port) 1
-        if {$top_port ni $via($port)} {
-          lappend via($port) $top_port
-        }
+    lassign [port_timing $instance $pin] pin_arrival pin_need top_port
+    if {![info exists bits($port)]} {
+      set bits($port) 0
+      set arrival($port) ""
+      set need($port) ""
+      set via($port) ""
+      set direction($port) [get_property $pin direction]
+    }
+    incr bits($port)
+    set arrival($port) [later $arrival($port) $pin_arrival]
+    set need($port) [later $need($port) $pin_need]
+    if {$top_instance ne "" && $top_port ne ""} {
+      if {$top_port ni $via($port)} {
+        lappend via($port) $top_port
       }
     }
-    puts "\n== Ports of $instance"
-    puts [format "%-20s %-9s %5s %10s %10s  %s" port direction bits "arrival" "need" "wired to"]
-    foreach port [lsort [array names bits]] {
-      set known($instance,$port) 1
-      if {!$crossing($port)} {
-        continue
-      }
-      set wired [expr {$via($port) eq "" ? "" : "$top_instance [join $via($port) {, }]"}]
-      puts [format "%-20s %-9s %5d %10s %10s  %s" $port $direction($port) $bits($port) \
-        [show $arrival($port)] [show $need($port)] $wired]
-      puts [string trim "budget-row $instance $port $direction($port) [figure $arrival($port)]\
-        [figure $need($port)] [join [lmap top_port $via($port) {string cat $top_instance:$top_port}]]"]
+  }
+  puts "\n== Ports of $instance"
+  puts [format "%-20s %-9s %5s %10s %10s  %s" port direction bits "arrival" "need" "wired to"]
+  foreach port [lsort [array names bits]] {
+    set wired [expr {$via($port) eq "" ? "" : "$top_instance [join $via($port) {, }]"}]
+    puts [format "%-20s %-9s %5d %10s %10s  %s" $port $direction($port) $bits($port) \
+      [show $arrival($port)] [show $need($port)] $wired]
+    puts [string trim "budget-row $instance $port $direction($port) [figure $arrival($port)]\
+      [figure $need($port)] [join [lmap top_port $via($port) {string cat $top_instance:$top_port}]]"]
 
-      # Straight to a port of the engine, the figure of that port's row counts
-      foreach top_port $via($port) {
-        if {![info exists table($top_instance,$top_port)]} {
-          puts "budget: no table row for $top_instance $top_port, wired to $instance $port"
-          incr missing
-          continue
-        }
-        lassign $table($top_instance,$top_port) top_arrival top_need
-        if {$direction($port) eq "input" && $top_arrival ne "-"} {
-          set arrival($port) [later $arrival($port) $top_arrival]
-        }
-        if {$direction($port) ne "input" && $top_need ne "-"} {
-          set need($port) [later $need($port) $top_need]
-        }
+    # Straight to a port of the engine, the figure of that port's row counts
+    foreach top_port $via($port) {
+      if {![info exists rows($top_instance,$top_port)]} {
+        puts "budget: no table row for $top_instance $top_port, wired to $instance $port"
+        incr missing
+        continue
       }
-      set measured($instance,$port) [list $arrival($port) $need($port)]
+      lassign $rows($top_instance,$top_port) top_arrival top_need
+      if {$direction($port) eq "input" && $top_arrival ne "-"} {
+        set arrival($port) [later $arrival($port) $top_arrival]
+      }
+      if {$direction($port) ne "input" && $top_need ne "-"} {
+        set need($port) [later $need($port) $top_need]
+      }
     }
+    set measured($instance,$port) [list $arrival($port) $need($port)]
   }
 }
 
 # Every figure of the partition table in the constraints must cover this
-# netlist's, and every partition port but the clock must have a row. A row
-# for a port that no partition has is left alone.
+# netlist's, and every port but the clock must have a row
 puts "\n== Partition table"
 set short $missing
 foreach {instance port table_arrival table_need} $partition_ports {
@@ -190,10 +165,8 @@ foreach {instance port table_arrival table_need} $partition_ports {
     continue
   }
   if {![info exists measured($instance,$port)]} {
-    if {![info exists known($instance,$port)]} {
-      puts "budget: table row $instance $port matches no port"
-      incr short
-    }
+    puts "budget: table row $instance $port matches no port"
+    incr short
     continue
   }
   foreach figure [lindex $measured($instance,$port)] table [list $table_arrival $table_need] \

@@ -108,10 +108,12 @@ def main():
                      rounded(need) if need is not None else old[1])
 
     # Rows of units that no report measures stay as they are
+    measured_instances = set(order)
     for key, value in table.items():
-        if key[0] not in order:
+        if key[0] not in measured_instances:
             rows[key] = value
-            order.append(key[0])
+            if key[0] not in order:
+                order.append(key[0])
 
     instances = [name for name, _ in table] + order
     instances = list(dict.fromkeys(name for name in instances if any(key[0] == name for key in rows)))

@@ -62,21 +62,21 @@ $(BUILDS:%=area-%): area-%:
 # partition table of the constraints: the units of the top on the full
 # netlist, whose units are kept as modules, and the sweep on the traceback
 # engine's own netlist, because the full netlist flattens the engine
-BUDGET_GROUPS := {$(UV_STREAM_UNITS)} {$(UV_CONTROL_UNITS)} u_array u_traceback
+BUDGET_INSTANCES := $(UV_STREAM_UNITS) $(UV_CONTROL_UNITS) u_array u_traceback
 budget_report = $(TIMING_DIR)/$(1).budget.rpt
 engine_netlist = $(call synth_netlist,$(1)_traceback)
 
-#   $(call port_budget,<report name>,<netlist>,<top>,<groups>,<environment>)
+#   $(call port_budget,<report name>,<netlist>,<top>,<instances>,<environment>)
 define port_budget
 mkdir -p $(TIMING_DIR); \
 status=0; \
-BUDGET_GROUPS="$(4)" TIMING_NETLIST=$(2) TIMING_SDC=$(SYN)/constraint.sdc \
+BUDGET_INSTANCES="$(4)" TIMING_NETLIST=$(2) TIMING_SDC=$(SYN)/constraint.sdc \
   TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(3) $(5) \
   $(STA) -no_splash -no_init -exit $(SYN)/port_budget.tcl > $(TIMING_DIR)/$(1).budget.log 2>&1 \
   || status=$$?; \
 grep -v '^Warning' $(TIMING_DIR)/$(1).budget.log > $(call budget_report,$(1)); \
 grep -E '^(timing: error|budget: )' $(call budget_report,$(1)) | sed 's/^/port-budgets $(1): /'; \
-for section in $(patsubst %,'== Ports of %',$(subst {,,$(subst },,$(4)))) '== Partition table' '== End'; do \
+for section in $(patsubst %,'== Ports of %',$(4)) '== Partition table' '== End'; do \
   grep -q "$$section" $(call budget_report,$(1)) \
     || { echo "port-budgets $(1): report $(call budget_report,$(1)) lacks '$$section'"; exit 1; }; \
 done; \
@@ -89,17 +89,19 @@ port-budgets: $(BUILDS:%=port-budgets-%) $(BUILDS:%=port-budgets-%-engine)
 
 $(BUILDS:%=port-budgets-%): port-budgets-%:
 	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
-	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_GROUPS))
+	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES))
 
 $(BUILDS:%=port-budgets-%-engine): port-budgets-%-engine:
 	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
 	@$(call port_budget,$*-engine,$(call engine_netlist,$*),uv_traceback,u_sweep,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
 
-# The partition table written afresh from the reports of make port-budgets.
-# The sweep's rows take the engine rows they are wired to, so a second pass
-# checks them against the table just written.
+# The partition table written afresh from the measurements of make
+# port-budgets, which fail while the table is short. The engine's netlist
+# can only be read once the table has a row for every port of the engine,
+# so the rows of the full netlists are written first.
 port-budgets-update:
-	@$(MAKE) -k port-budgets || true
+	@$(MAKE) -k $(BUILDS:%=port-budgets-%) || true
+	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc $(foreach build,$(BUILDS),$(call budget_report,$(build)))
+	@$(MAKE) -k $(BUILDS:%=port-budgets-%-engine) || true
 	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc \
 	  $(foreach build,$(BUILDS),$(call budget_report,$(build)) $(call budget_report,$(build)-engine))
-	@$(MAKE) port-budgets
