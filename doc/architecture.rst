@@ -1949,9 +1949,9 @@ README's known issues). The APB read data, the walk's direction bits and the
 DMA's staging and tag writes have since been moved into registers, and
 placement has not been rerun. The arrays laid out alone are
 routed with ``make pnr-<build>-small`` and meet setup and hold at both corners.
-The rest of the design is laid out in two more partitions, the units around
-the array and the traceback engine, as the README describes under Place and
-route.
+The rest of the design is laid out in four more partitions, two groups of
+the units around the array, the traceback engine without its sweep and the
+sweep, as the README describes under Place and route.
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

@@ -1,8 +1,8 @@
 # Placement of the full builds and layout of partitions, outside CI
 
 # Element counts of the routed reduced arrays. The protein array of 32
-# elements synthesizes to 32,249 cells, and the nucleotide one of 64 to about
-# 25,000.
+# elements synthesizes to 41,342 cells (make synth-protein-small), and the
+# nucleotide one of 64 came to about 25,000 when it was routed.
 LAYOUT_SMALL_PES_protein ?= 32
 LAYOUT_SMALL_PES_nucleotide ?= 64
 LAYOUT_THREADS ?= 4

@@ -113,10 +113,14 @@ make place-<build>      # full-size floorplan, macro placement, placement and ti
 make pnr                # every routed partition of both builds, one after another (outside CI)
 make pnr-<build>        # the routed partitions of one build, one after another
 make pnr-<build>-small  # the array alone at 32 or 64 elements, routed at both corners
-make pnr-<build>-units  # the units around the array and traceback engine, full size, routed at both corners
-make pnr-<build>-traceback  # the traceback engine alone at full size with its RAMs, routed at both corners
+make pnr-<build>-control  # the command processor, registers, profile loader, hit filter and result writer, routed at both corners
+make pnr-<build>-stream # the DMA, boundary manager and database streamer, routed at both corners
+make pnr-<build>-engine # the traceback engine without its sweep, with its RAMs, routed at both corners
+make pnr-<build>-sweep  # the traceback sweep with its 32 elements, routed at both corners
+make synth-<build>-<partition>  # the flow's synthesis of one partition alone, with its cell count
 make port-budgets       # port timing of the partitions in the synthesized netlists, against the constraints
-make layout-report-<build>[-small|-units|-traceback]  # figures of a finished layout run
+make port-budgets-update  # the constraints' partition table written afresh from those measurements
+make layout-report-<build>[-<partition>]  # figures of a finished layout run
 make netlist-sim-<build> netlist-bench-<build>  # one directed job on the netlist in Icarus, or on the RTL
 make top_<build>_throughput_full_<100|400|1000>  # full-size throughput runs
 make top_nucleotide_throughput_both_full_<100|400|1000>  # the same with both strands scored
@@ -172,7 +176,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left), and the traceback engine and nucleotide units partitions are not run, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and the control, stream, traceback engine and sweep partitions are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein +1.4 ps, no failing endpoint (-37.1 ps before the repair); nucleotide -4.4 ps on 5 endpoints (total -18.0 ps, -453.0 ps before the repair), all in the boundary manager's refill reservation and input look-ahead counters; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -218,46 +222,80 @@ interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 ## Place and route
 
 The whole design is too large to route on our machine (8 cores and 23 GB
-shared with other jobs, where the 44,131-cell units partition takes 16 GB in
-detailed routing), so we route it in partitions. Every partition is a flow variant of its own under
-`build/orfs`, built from the same `syn/config.mk` and `syn/constraint.sdc`,
-and runs through floorplan, placement, clock tree synthesis, global and
-detailed routing and the final reports at the slow (WC) and fast (BC)
-corners.
+shared with other jobs), so we route it in partitions of at most about 30,000
+cells, which should take about 10 GB or less in detailed routing. Every
+partition is a flow variant of its own under `build/orfs`, built from the same
+`syn/config.mk` and `syn/constraint.sdc`, and runs through floorplan,
+placement, clock tree synthesis, global and detailed routing and the final
+reports at the slow (WC) and fast (BC) corners.
 
 | Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
-| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 32,249, about 25,000 | `make pnr-<build>-small` | routed |
-| Units | `uv_swa_top` without `u_array` and `u_traceback`: the command processor, registers, DMA, database streamer, profile loader, boundary manager, hit filter, result writer and reset synchronizer | 44,131, 45,903 | `make pnr-<build>-units` | routed, no run finished yet |
-| Traceback engine | `uv_traceback` at full size with its RAM macros | 56,830, 58,568 | `make pnr-<build>-traceback` | routed, not run |
+| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,342 (32,249 when it was routed), about 25,000 when it was routed | `make pnr-<build>-small` | routed |
+| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,812, about 16,800 | `make pnr-<build>-control` | not run yet |
+| Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 33,135, about 35,200 | `make pnr-<build>-stream` | not run yet |
+| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | not run yet |
+| Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 46,164, about 43,200 | `make pnr-<build>-sweep` | not run yet |
 | Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
 
 The full array is only placed, as part of the full build, because its
 116,309 cells (protein) and 198,343 cells (nucleotide) are two to four times
 what routing can hold here. The array is routed at 32 or 64 elements
-instead, which exercises the element, its clock gates and the array's ports. The units partition is cut out of the
-top in the flow's synthesis hook (`syn/keep_units.tcl`): Yosys `expose
--evert` removes the two instances and turns every connection to them into a
-port named `<instance>__<port>` (for example `u_traceback__rec_o`). Ports
-that only pass a signal from the array to the traceback engine or back
-(`tb_sel`, `tb_sel_code` and `tb_sub`) or pass on the clock are dropped. A
-partition cell count differs a little from the same units in the full
-netlist, because constants and unused outputs no longer cross the cut.
+instead, which exercises the element, its clock gates and the array's ports.
+The other partitions are cut out of the top or of the traceback engine in the
+flow's synthesis hook (`syn/keep_units.tcl`). Yosys `expose -evert` removes
+the instances that `syn/config.mk` lists for the partition and turns every
+connection to them into a port named `<instance>__<port>`, for example
+`u_traceback__rec_o` in the control units or `u_sweep__done_o` in the
+traceback engine partition. Ports that only pass a signal from one cut
+instance to another (such as `tb_sel`, `tb_sel_code` and `tb_sub` between the
+array and the traceback engine) or pass on the clock are dropped. So is an
+output of the module that a cut instance drives straight, such as the
+traceback engine's write channel, which comes from the sweep. A partition's
+cell count differs a little from the same units in the full netlist, because
+constants and unused outputs no longer cross the cut. `make
+synth-<build>-<partition>` runs the flow's synthesis of one partition alone
+and prints its cell count. The protein figures of the four new partitions
+come from it. The nucleotide ones are the sums of the same units in the
+netlists of `make synth-nucleotide` and `make synth-nucleotide-traceback`,
+and the partitions synthesized alone came out 5% to 13% larger than those
+sums in the protein build.
+
+The stream units, the traceback sweep and now the protein array are above
+the 30,000 cells we aim for. The protein array has grown since it was
+routed, and 32 elements is the smallest reduced build the package allows (a
+multiple of 32). The boundary manager and the database streamer are joined
+by the sequence bus (290 bits) and the result bus, so they stay in one
+partition. Unlike the array, the sweep has no element count of its own to
+reduce. Its 32 elements come from the package constant `TbPes`, which also
+sizes its ports and its strip arithmetic, so it is laid out at full size. If
+it runs out of memory, its element chain (`uv_traceback_array`, which does
+take its element count as a parameter) can be cut out and laid out at a
+reduced size the way the array is.
 
 Every port has a maximum and a minimum delay. The maximum is what the other
-side of the port takes in the full synthesized netlists of both builds,
-rounded up to 10 ps, plus 150 ps for the wire between the partitions. An
-input gets the latest arrival at the port, and an output the time the
-receiving side still needs after it. `make port-budgets` measures these on
-the netlists of `make synth` and fails when the table in
-`syn/constraint.sdc` does not cover them. The minimum is 5% of the period on
-inputs and 0 on outputs. The ports of the units and traceback partitions are
-timed against the clock where it reaches one of the partition's flops that
-no clock gate drives, because the budgets come from ideal clocks and hold
-relative to the clock at the flops on both sides. Timed against the clock
-at the port, a first run of the units partition lost its clock tree's
-insertion delay, about 470 ps, on every output and missed setup by 230 ps on
-the job configuration to the traceback engine after clock tree synthesis.
+side of the port takes in the synthesized netlists of both builds, rounded
+up to 10 ps, plus 150 ps for the wire between the partitions. An input gets
+the latest arrival at the port, and an output the time the receiving side
+still needs after it. The minimum is 5% of the period on inputs and 0 on
+outputs. `make port-budgets` measures every port of the array, the
+traceback engine and the units of both unit groups on the full netlists of
+`make synth`, whose units are kept as modules. A port between two units of
+the same group gets a row too, because a bus that carries it between cut
+units along with other bits stays in the partition. The full netlists flatten the
+traceback engine, so the sweep's ports are measured on the engine's own
+netlist (`make synth-<build>-traceback`, with its units kept), and a sweep
+port wired straight to a port of the engine takes that port's figures. The
+target fails when the table in `syn/constraint.sdc` does not cover a
+measurement or lacks a partition port, and `make port-budgets-update` writes
+the table afresh from the same measurements, so the table is not edited by
+hand. Every partition's ports are timed against the clock where it reaches
+one of the partition's flops that no clock gate drives, because the budgets
+come from ideal clocks and hold relative to the clock at the flops on both
+sides. Timed against the clock at the port, a first run of the units
+partition before the split lost its clock tree's insertion delay, about
+470 ps, on every output and missed setup by 230 ps on the job configuration
+to the traceback engine after clock tree synthesis.
 
 `make layout-report-<build>-<partition>` prints the figures below from the
 run's reports and fails on a missing report or section, a DRC violation, an
@@ -267,24 +305,18 @@ unrouted net or negative slack at either corner.
 |---|---|---|
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
-| Protein units (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units` |
-| Protein traceback engine | not run, see below | `make pnr-protein-traceback` |
-| Nucleotide units, nucleotide traceback engine | not run | `make pnr-nucleotide-units`, `make pnr-nucleotide-traceback` |
+| Protein units before the split (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units`, which the control and stream partitions replace |
+| Control, stream, traceback engine and sweep partitions, both builds | not run yet | `make pnr-<build>-control`, `make pnr-<build>-stream`, `make pnr-<build>-engine`, `make pnr-<build>-sweep` |
 
 The array rows come from runs before the report counted routed nets itself,
 and their final report gave no setup slack at the fast corner or hold slack
-beyond the two given. The units partition needs about 16 GB or more in
-detailed routing, which fits the machine only when little else runs. If it
-cannot finish, it should be split into two unit groups, for example the DMA,
-boundary manager and database streamer (29,617 cells) and the rest (14,514
-cells), with their ports budgeted by `make port-budgets` like the others.
-The traceback engine was not routed whole for the same reason: it has 56,830
-cells and about twice the core area of the units partition (19,010 against
-9,394 um^2 of cells and macros at the same 40% utilization).
-It should be split into the sweep (`u_sweep`, about 42,300 cells with the 32
-elements) and the rest (about 14,500 cells with the direction RAM), with the
-sweep's port budgets measured on the traceback engine's own netlist, because
-the full netlist flattens the engine.
+beyond the two given. The units partition needed about 16 GB or more in
+detailed routing, which fits the machine only when little else runs, so it
+is now routed as two groups, the stream and control units. The traceback
+engine was never routed whole for the same reason. It has 56,830 cells and
+about twice the core area of the old units partition (19,010 against 9,394
+um^2 of cells and macros at the same 40% utilization), so its sweep is laid
+out apart from the rest.
 
 ## Known issues
 
@@ -388,31 +420,39 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs
   (best: 2,640 violations left after two passes, no negative slack after
-  global routing), and the traceback
-  engine partitions and the nucleotide units partition have not been run, so
-  no routed figure covers them yet. The traceback engine needs splitting
-  first, because laid out whole it would take more memory than the machine
-  has beside other jobs.
+  global routing), so it was split into the control and stream units. Those
+  two, the traceback engine and its sweep have not been run in either build,
+  so no routed figure covers them yet. The sweep is laid out at full size,
+  above the 30,000 cells we aim for, because its element count is a package
+  constant and not a parameter.
 - Partition port budgets add 150 ps per side for the wire between
   partitions, which is an estimate, and the ports of the partitions are
-  placed by the flow, not where the neighbouring partition sits. One
-  connection needs more than the period with both allowances: the traceback
-  engine's records to the result writer (`rec_o`, 950 ps out of the engine
-  and 500 ps into the writer, 1,750 ps against 1,739 ps). The select to the
-  array (`tb_sel`) adds up to 1,810 ps, but its need runs through the array
-  and back into the engine over `tb_sub`, so it counts the engine twice.
-  Every other connection has at least 160 ps to spare. Each partition still
-  gets its own side of a path plus one allowance.
-- The array partition keeps the port table it was routed with, measured on
-  an earlier netlist. On the current netlists the array's inputs arrive up to
-  24 ps later than that table says (`gap_open_i` 146.2 ps against 130,
-  `gap_ext_i` 133.5 against 130 and `tb_sel_i` 353.8 against 330), and its
-  ports are timed against the clock at the port, not at its flops, so its
-  inputs gain and its outputs lose its clock insertion delay. The array
-  partition has not been routed again since. Its element takes 149.04 um^2
-  (protein) and 60.17 um^2 (nucleotide) of its own cells after routing, with
-  the clock trees, hold buffers and sized-up drivers of a 32- or 64-element
-  array whose ports are budgeted as unit boundaries.
+  placed by the flow, not where the neighbouring partition sits. Each
+  partition gets its own side of a path plus one allowance, but with both
+  allowances these rows of the table add up to more than the period (`make
+  port-budgets`): the tap handshake between the array and the boundary
+  manager (`tap_ready` 1,860 ps, `tap_on` 1,860 and `tap_valid` 1,850, the
+  tap room path above), the job stop from the command processor into the
+  boundary manager (1,860), the job configuration out of the command
+  processor (1,760), the results into the boundary manager (1,770), and the
+  sweep's `pass_i` (2,260), `start_i` (1,970), `job_cfg_i` (1,950),
+  `flush_i` (1,940), `rd_req_ready_i` (1,940), `rd_req_valid_o` (1,930),
+  `land_valid_i` (1,750) and `tb_sel_o` (1,740). A row takes the worst bit
+  for its arrival and for its need, which can come from different bits and
+  paths, so each sum is an upper bound. The select to the array (`tb_sel`,
+  1,850) counts the engine twice, because its need runs through the array
+  and back into the engine over `tb_sub`.
+- The array partition was routed with a port table of its own, measured on
+  an earlier netlist and timed against the clock at the port, not at its
+  flops, so its inputs gained and its outputs lost its clock insertion delay.
+  On the netlists of `make synth` its inputs arrive up to 27 ps later than
+  that table said (`gap_open_i` 136.3 ps against 130, `gap_ext_i` 133.5
+  against 130 and `tb_sel_i` 357.4 against 330, `make port-budgets`). It now
+  takes the array rows of the partition table, tap ports included, timed at
+  its flops like the other partitions, and has not been routed with them. Its element takes 149.04
+  um^2 (protein) and 60.17 um^2 (nucleotide) of its own cells after routing,
+  with the clock trees, hold buffers and sized-up drivers of a 32- or
+  64-element array whose ports are budgeted as unit boundaries.
 - Packed queries miss their area budget in both builds (`make synth-<build>
   area-<build>` before and after the feature): the array share falls from
   61.9% to 61.7% (protein) and from 72.3% to 71.9% (nucleotide), and after
@@ -428,10 +468,7 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   first measurement.
 - A tap's room for the next advance counts its push of the current advance,
   so the boundary manager's advance register reaches its next decision through
-  the taps of all eight groups and an AND across the array. The array's ports
-  for the taps (`tap_room_o`, `tap_valid_o`, `tap_ready_i`, `tap_o`,
-  `tap_stream_i`, `tap_on_i`, `group_cfg_i`) have no entry in the array
-  partition's port table yet.
+  the taps of all eight groups and an AND across the array.
 - A packed job's profile load reads each query's table entry again just
   before its residues, so that the loader keeps one entry instead of eight.
   That costs one memory round trip per query on every packed job.
