@@ -435,9 +435,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   tap room path above), the job stop from the command processor into the
   boundary manager (1,860), the job configuration out of the command
   processor (1,760), the results into the boundary manager (1,770), and the
-  sweep's `pass_i` (2,260), `start_i` (1,970), `job_cfg_i` (1,950),
+  sweep's `pass_i` (2,260), `job_cfg_i` (2,050), `start_i` (1,970),
   `flush_i` (1,940), `rd_req_ready_i` (1,940), `rd_req_valid_o` (1,930),
-  `land_valid_i` (1,750) and `tb_sel_o` (1,740). A row takes the worst bit
+  `land_valid_i` (1,750), `tb_sel_code_o` (1,750) and `tb_sel_o` (1,740). A row takes the worst bit
   for its arrival and for its need, which can come from different bits and
   paths, so each sum is an upper bound. The select to the array (`tb_sel`,
   1,850) counts the engine twice, because its need runs through the array
