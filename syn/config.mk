@@ -43,7 +43,7 @@ export SYNTH_HDL_FRONTEND = slang
 # every cell to one of them. Each unit is flattened inside. Hierarchical
 # optimization still carries constants and unused outputs across the unit
 # ports, which would otherwise keep logic behind tied-off client ports. The
-# same hook cuts the units of UV_CUT out of the top.
+# same hook cuts the units of UV_CUT out of the module laid out.
 export SYNTH_CANONICALIZE_TCL = $(UV_SYN_DIR)/keep_units.tcl
 export SYNTH_OPT_HIER = 1
 export SYNTH_ARGS = -noabc
