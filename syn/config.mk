@@ -92,7 +92,12 @@ export MACRO_PLACE_HALO = $(or $(UV_MACRO_HALO_$(UV_VARIANT)),2 2)
 # plain flop over DFFHQNx1 (0.29 um^2) and an inverter that logic absorbs.
 override export DONT_USE_CELLS = SDF* DFFHQx4_ASAP7_75t_R DFFLQx4_ASAP7_75t_R
 
-export CORE_UTILIZATION = 40
+# The control partition has more ports than a die at 40% has places for on
+# its edges (5,175 pins against 4,756 places in the protein build, which
+# needs a perimeter of 497 um against 463 um), so its core is placed at 30%.
+UV_CORE_UTILIZATION_protein_control := 30
+UV_CORE_UTILIZATION_nucleotide_control := 30
+export CORE_UTILIZATION = $(or $(UV_CORE_UTILIZATION_$(UV_VARIANT)),40)
 
 # The full nucleotide build is placed at a lower density. At 0.60 the
 # routability mode of global placement measured a routing congestion of 1.21
