@@ -3,10 +3,11 @@
 // the head of the read data, element P-1 first, so no strip store is needed.
 // In strip 0 of a protein job the 32 x 32 matrix comes first into the matrix
 // RAM, one matrix row per word, and each protein row is one read of it. A
-// packed job reads and checks its whole query table first, then builds its
-// queries from the last one down and reads each table entry again just ahead
-// of its residues, so only one entry is held. When no strip loads, the same
-// path shifts in the traceback's rows.
+// packed job reads and checks its whole query table, then reads every entry
+// again from the last one down for the residue addresses, so that all
+// residue reads go out in one run, and the rows take each query's length
+// from one more entry read just ahead of its residues. When no strip loads,
+// the same path shifts in the traceback's rows.
 `include "uv_assert.svh"
 
 module uv_profile
@@ -80,7 +81,7 @@ module uv_profile
   localparam int unsigned PageBeatW = $clog2(PageBeats);
   localparam int unsigned BurstW = $clog2(BurstMax + 1);
   localparam int unsigned OffsetW = (QueryBeatW > MatrixCountW) ? QueryBeatW : MatrixCountW;
-  localparam int unsigned OutstandingMax = MaxQueries + MatrixBeats + StripBeats;
+  localparam int unsigned OutstandingMax = 3 * MaxQueries + MatrixBeats + StripBeats;
   localparam int unsigned OutstandingW = $clog2(OutstandingMax + 1);
 
   typedef enum logic [2:0] {
@@ -119,6 +120,7 @@ module uv_profile
   logic                             req_offered_q;
   logic          [OutstandingW-1:0] outstanding_q;
   logic          [MatrixCountW-1:0] matrix_rx_q;
+  logic          [PackedCountW-1:0] addr_left_q;
 
   logic          [     RowIdxW-1:0] row_q;
   logic                             stage_valid_q;
@@ -154,8 +156,11 @@ module uv_profile
   // is the head whenever r is active, because the beats come in the order the
   // rows leave. Rows from the bound up to the limit are active. A packed job
   // moves both down per query, and a row below the bound waits for the next
-  // query's table entry at the head.
+  // query's table entry at the head. The address beats of a packed job come
+  // ahead of every residue beat and go to the requests, not the rows.
   logic                matrix_done;
+  logic                addr_wait;
+  logic                addr_first;
   logic                need_entry;
   logic                row_active;
   logic [    PosW-1:0] row_pos;
@@ -163,9 +168,12 @@ module uv_profile
   logic                bad_code;
   logic                want_step;
   logic                want_entry;
+  logic                want_addr;
   logic                step;
   logic                pop;
   logic                entry_take;
+  logic                addr_take;
+  logic                bound_take;
   logic                matrix_beat;
   logic                table_beat;
   logic                table_take;
@@ -173,6 +181,8 @@ module uv_profile
   logic                fault_other;
 
   assign matrix_done = IsNuc || matrix_rx_q[MatrixCountW-1];
+  assign addr_wait   = (addr_left_q != '0);
+  assign addr_first  = (addr_left_q == job_cfg_i.query_count);
   assign need_entry  = (RowCountW'(row_q) < row_bound_q);
   assign row_active  = !need_entry && (RowCountW'(row_q) < row_limit_q);
   assign head_code   = rd_data_i.data[row_pos*MemCodeW+:MemCodeW];
@@ -192,14 +202,22 @@ module uv_profile
   end
 
   assign want_step = (state_q == LoadRun) && !fault_q && !need_entry &&
-      (!row_active || (rd_data_valid_i && matrix_done));
+      (!row_active || (rd_data_valid_i && matrix_done && !addr_wait));
   assign fault_code = want_step && row_active && (rd_data_i.err || bad_code);
   assign step = want_step && !fault_code && !job_stop_i;
   assign pop = step && row_active && (row_pos == '0);
   assign matrix_beat = (state_q == LoadRun) && !fault_q && rd_data_valid_i && !matrix_done;
   assign want_entry = (state_q == LoadRun) && !fault_q && need_entry && rd_data_valid_i &&
-      matrix_done;
+      matrix_done && !addr_wait;
   assign entry_take = want_entry && !rd_data_i.err && !job_stop_i;
+
+  // An address beat is taken once the requests of the query above are out.
+  // The first one is the last query's entry, and the rows take it too, at
+  // once, because the rows still above it are inactive whatever its length.
+  assign want_addr = (state_q == LoadRun) && !fault_q && addr_wait && rd_data_valid_i &&
+      matrix_done && (req_left_q == '0);
+  assign addr_take = want_addr && !rd_data_i.err && !job_stop_i;
+  assign bound_take = entry_take || (addr_take && addr_first);
 
   // Query table, one entry per beat
   logic                    table_done;
@@ -230,8 +248,8 @@ module uv_profile
       .threshold_value_o(threshold_value_o)
   );
 
-  // Entry at the head when the rows reach the next query down. Its rows end
-  // at the bound and fill whole groups.
+  // Entry at the head when the rows reach the next query down, or the first
+  // address beat. Its rows end at the bound and fill whole groups.
   uv_query_entry_t                  head_entry;
   logic            [ RowCountW-1:0] entry_len;
   logic            [ RowCountW-1:0] entry_rows;
@@ -245,7 +263,7 @@ module uv_profile
   assign entry_beats = StripBeatW'((entry_len + RowCountW'(CodesPerBeat - 1)) >> PosW);
 
   // Every fault comes from the beat at the head
-  assign fault_other = ((matrix_beat || table_beat || want_entry) && rd_data_i.err) ||
+  assign fault_other = ((matrix_beat || table_beat || want_entry || want_addr) && rd_data_i.err) ||
       (table_beat && !table_ok);
 
   // Load sequencing
@@ -302,7 +320,7 @@ module uv_profile
       end else if (state_q == LoadTable && table_done) begin
         row_limit_q <= table_rows;
         row_bound_q <= table_rows;
-      end else if (entry_take) begin
+      end else if (bound_take) begin
         row_limit_q <= entry_first + entry_len;
         row_bound_q <= entry_first;
       end
@@ -313,17 +331,17 @@ module uv_profile
   logic [AddrW-BeatOffW-1:0] entry_addr_q;
 
   always_ff @(posedge clk_i) begin
-    if (entry_take) begin
+    if (addr_take) begin
       entry_addr_q <= head_entry.addr[AddrW-1:BeatOffW];
     end
   end
 
   // Requests: the query table of a packed job and the matrix in bursts, then
   // the strip's query beats one per request from the top beat down. A packed
-  // job asks for each query's table entry again after the residues of the
-  // query above it, and for the query's residues once the rows have taken
-  // that entry. A burst is planned a cycle ahead and stops at the end of its
-  // 4 KB page.
+  // job then asks for every entry from the last one down, and for a query's
+  // residues as soon as its address beat is taken, followed by the entry of
+  // the query below for the rows. A burst is planned a cycle ahead and stops
+  // at the end of its 4 KB page.
   logic [    AddrW-1:0] req_base;
   logic [PageBeatW-1:0] req_page_beat;
   logic [  PageBeatW:0] page_left;
@@ -396,7 +414,7 @@ module uv_profile
           req_left_q  <= MatrixCountW'(query_beats);
           req_beat_q  <= query_top;
         end
-      end else if (entry_take) begin
+      end else if (addr_take) begin
         burst_planned_q <= 1'b0;
         req_phase_q     <= ReqQuery;
         req_left_q      <= MatrixCountW'(entry_beats);
@@ -411,7 +429,7 @@ module uv_profile
           req_beat_q  <= '0;
         end else if (req_burst && req_last && job_cfg_i.query_packed) begin
           req_phase_q <= ReqEntry;
-          req_left_q  <= MatrixCountW'(1);
+          req_left_q  <= MatrixCountW'(job_cfg_i.query_count);
           req_beat_q  <= OffsetW'(req_query_q);
         end else if (req_burst && req_last) begin
           req_phase_q <= ReqQuery;
@@ -438,13 +456,14 @@ module uv_profile
     end
   end
 
-  // Beats in flight. Table and matrix beats are taken as they come, a query
-  // beat with its last row and an entry beat when the rows reach its query.
-  // Outside a load every beat is dropped.
+  // Beats in flight. Table and matrix beats are taken as they come, an
+  // address beat when the requests are out, a query beat with its last row
+  // and an entry beat when the rows reach its query. Outside a load every
+  // beat is dropped.
   logic beat_take;
 
   assign rd_data_ready_o = !(state_q inside {LoadTable, LoadRun}) || fault_q || matrix_beat ||
-      table_beat || pop || entry_take;
+      table_beat || pop || entry_take || addr_take;
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -461,6 +480,7 @@ module uv_profile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       matrix_rx_q <= '0;
+      addr_left_q <= '0;
       fault_q     <= 1'b0;
       err_valid_q <= 1'b0;
       err_code_q  <= ERR_NONE;
@@ -470,6 +490,11 @@ module uv_profile
         matrix_rx_q <= load_matrix_q ? '0 : MatrixCountW'(MatrixBeats);
       end else if (matrix_beat) begin
         matrix_rx_q <= matrix_rx_q + 1'b1;
+      end
+      if (state_q == LoadPlan) begin
+        addr_left_q <= job_cfg_i.query_packed ? job_cfg_i.query_count : '0;
+      end else if (addr_take) begin
+        addr_left_q <= addr_left_q - 1'b1;
       end
       if (job_stop_i || state_q == LoadIdle) begin
         fault_q <= 1'b0;
@@ -646,7 +671,7 @@ module uv_profile
       entries_q     <= '0;
       entry_beats_q <= '0;
       entry_taken_q <= '0;
-    end else if (entry_take) begin
+    end else if (bound_take) begin
       entries_q     <= entries_q + 1'b1;
       entry_beats_q <= entry_beats;
       entry_taken_q <= '0;
@@ -657,12 +682,15 @@ module uv_profile
 
   `UV_ASSERT(
       EntryFits,
-      entry_take |-> (entry_len != '0) && (entry_rows <= row_bound_q) && (head_entry.addr[BeatOffW-1:0] == '0))
-  `UV_ASSERT(EntryAfterBeats, entry_take |-> (entry_taken_q == entry_beats_q))
-  `UV_ASSERT(EntryWhileRequestsWait, entry_take |-> (req_left_q == '0) && !rd_req_valid_o)
+      bound_take |-> (entry_len != '0) && (entry_rows <= row_bound_q) && (head_entry.addr[BeatOffW-1:0] == '0))
+  `UV_ASSERT(EntryAfterBeats, bound_take |-> (entry_taken_q == entry_beats_q))
+  `UV_ASSERT(AddressWhileRequestsWait, addr_take |-> (req_left_q == '0) && !rd_req_valid_o)
+  `UV_ASSERT(AddressFits, addr_take |-> (entry_len != '0) && (head_entry.addr[BeatOffW-1:0] == '0))
+  `UV_ASSERT(AddressesBeforeRows, (pop || entry_take) |-> !addr_wait)
+  `UV_ASSERT(AddressesOnlyPacked, state_q == LoadRun && addr_wait |-> job_cfg_i.query_packed)
   `UV_ASSERT(
       EntriesAtTail,
-      state_q == LoadTail && job_cfg_i.query_packed |-> (entries_q == job_cfg_i.query_count) && (row_bound_q == '0) && (entry_taken_q == entry_beats_q))
+      state_q == LoadTail && job_cfg_i.query_packed |-> (entries_q == job_cfg_i.query_count) && (addr_left_q == '0) && (row_bound_q == '0) && (entry_taken_q == entry_beats_q))
   `UV_ASSERT(ResiduesAfterTable,
              rd_req_valid_o && req_phase_q == ReqQuery && job_cfg_i.query_packed |-> table_done)
   `UV_ASSERT(RowsAfterTable, row_shift_o && !stage_tb_q && job_cfg_i.query_packed |-> table_done)
