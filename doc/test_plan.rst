@@ -728,8 +728,11 @@ Test                         Builds      Covers
                                          another queue, and a packed job on the aborted queue
 ``packed_bus_error``         both        SLVERR on the whole table read, DECERR on entry 5
                                          alone, SLVERR and DECERR on the residues of queries 0
-                                         and 6. Each must give ``BUS_ERROR`` with the profile
-                                         client in ``ERR_INFO``, as a query read does
+                                         and 6, and DECERR on one entry below the last, set at
+                                         the loader's first residue read, so that only a later
+                                         read of that entry fails. Each must give
+                                         ``BUS_ERROR`` with the profile client in
+                                         ``ERR_INFO``, as a query read does
 ``packed_reset``             both        Two resets of block and memory once the pass reads
                                          residues. After the first, a read of ``ID`` whose setup
                                          phase is the first cycle after ``rst_ni`` rises, and
@@ -757,6 +760,7 @@ The tests fail when their stimulus misses its purpose:
   the pair of identical queries, and more tied results than 64 in each of
   queries 0, 2 and 3 of the second job.
 * ``packed_strands``: reverse-strand hits in every query.
+* ``packed_bus_error``: a read of the faulted entry after its fault was set.
 * ``packed_traceback_hits``: hits in every query and a gapped transcript.
 * ``packed_traceback_list``: a query with a full list.
 * ``packed_traceback_errors``: a profile read of the table before the fault is

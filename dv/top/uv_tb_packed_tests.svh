@@ -1141,8 +1141,19 @@ task automatic test_packed_abort();
   check_done_exact("packed abort");
 endtask
 
-// SLVERR and DECERR on the table read, then on a query's residues, each
-// reported as a bus error on a query read
+// Whether an address lies in the residues of one of a packed job's queries
+function automatic bit in_query(uv_job job, longint unsigned addr);
+  foreach (job.queries[q]) begin
+    int bytes = Nucleotide ? (job.queries[q].residues.size() + 1) / 2 :
+        job.queries[q].residues.size();
+    if (addr >= job.queries[q].addr && addr < job.queries[q].addr + bytes) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// SLVERR and DECERR on the table read, on a query's residues and on an entry
+// read after the table has passed, each reported as a bus error on a query
+// read
 task automatic test_packed_bus_error();
   uv_job job;
   int lengths[PackedGroups];
@@ -1164,6 +1175,40 @@ task automatic test_packed_bus_error();
     run_packed_error(job, variant % NumQueues, CodeBusError, ClientProfile);
     mem_fault_clear();
   end
+
+  // DECERR on one entry from the loader's first residue read on, when the
+  // table has passed its checks, so that only a later read of the entry fails
+  begin
+    int faulted = rand_range(0, PackedGroups - 2);
+    longint unsigned entry_lo;
+    int unsigned since;
+    int unsigned faulted_at;
+    bit seen = 1'b0;
+    job = packed_job("packed, bus error on an entry read after the table", lengths);
+    add_packed_database(job, 10, 100);
+    prepare_packed(job, 1);
+    note(packed_summary(job));
+    entry_lo = job.table_addr + TableEntryBytes * faulted;
+    since = cycle;
+    submit(job, 1);
+    done_expected[1]++;
+    while (!seen && cycle - since < 200_000) begin
+      @(posedge clk);
+      foreach (ar_log[k])
+      if (ar_log[k].cycle >= since && ar_log[k].id == RdProfile && in_query(job, ar_log[k].addr))
+        seen = 1'b1;
+    end
+    check(seen, $sformatf("%s: no residue read of the loader seen", job.name));
+    faulted_at = cycle;
+    mem_fault(1'b0, entry_lo, entry_lo + TableEntryBytes, 1'b1);
+    wait_done(1, done_expected[1]);
+    check(reads_in(entry_lo, entry_lo + TableEntryBytes, faulted_at) > 0, $sformatf(
+          "%s: no read of entry %0d after its fault was set", job.name, faulted));
+    check_ring_completion(job, CodeBusError);
+    check_err_info(job, CodeBusError, ClientProfile);
+    mem_fault_clear();
+  end
+
   job = packed_job("packed, after the bus errors", lengths);
   add_packed_database(job, 20, 200);
   prepare_packed(job, 1);
