@@ -1790,16 +1790,36 @@ unpacked job, so a packed job leaves nothing behind for the next one. A query
 count of 0 or above 8 or a misaligned table is caught by the command processor
 at once. Bus errors on the table read, aborts and reset act as in any job.
 
-The loader holds only the entry of the query it is building, not the table.
-After the check it builds the queries from the last one down, and it reads each
-query's entry again right after the residue reads of the query above it. The
-rows take that entry when they reach the query's top group, and only then are
-its residue beats requested, so each query costs one extra read latency, a few
-hundred cycles per job. In the protein build the matrix is read between the
-table and the first entry, so a bus error on the matrix is reported only for a
-table that passed its checks. The checks themselves sit in
-``uv_profile_table``, which also holds the group bits, the active row count and
-the thresholds on their way to the hit filter.
+The loader keeps no copy of the table. After the check it builds the queries
+from the last one down. Right behind the table (and the matrix) it asks for
+every entry again, one per request, from the last entry down. We call these
+the address beats. They reach the head of the read data ahead of any residue
+beat, and the loader takes each one as soon as the requests of the query above
+are out. It then asks for that query's residue beats and, for every query but
+the last one built, for the entry of the query below once more. The rows take
+that later copy of an entry when they reach the query's top group. The first
+address beat serves the rows as well, because the rows above the last query
+are inactive whatever its length. For example, a job of three queries reads
+entries 2, 1 and 0, then the residues of query 2, entry 1, the residues of
+query 1, entry 0 and the residues of query 0. The residue reads of all queries
+therefore go out in one run as soon as the table has passed its checks, in
+place of one read latency per query, and the only state added is a 4-bit count
+of the address beats still to come. With the typical threshold, ``make
+top_protein_packed_throughput`` measures a ``SETUP`` of 1,144 to 1,965 cycles
+per job and ``make top_nucleotide_packed_throughput`` one of 1,014 to 1,588,
+over its lengths and seeds.
+
+An address beat at the head waits until the requests ahead of it are out, so
+every beat of the run must fit in the profile's landing region at once, or the
+loader would wait on itself. A job of eight queries keeps at most 15 entry
+beats and all residue beats of the strip in flight, which is 23 beats
+(protein) and 31 (nucleotide) of the region's 32. A bus error on any of these
+reads stops the job with ``BUS_ERROR``, and after an abort or a fault the
+loader drops every beat still in flight, as in an unpacked job. In the protein
+build the matrix is read between the table and the first entry, so a bus error
+on the matrix is reported only for a table that passed its checks. The checks
+themselves sit in ``uv_profile_table``, which also holds the group bits, the
+active row count and the thresholds on their way to the hit filter.
 
 With traceback selected, every hit or every list entry of every query is
 traced, one pair at a time as in an unpacked job. The engine reads the traced
