@@ -211,9 +211,9 @@ module uv_profile
       matrix_done && !addr_wait;
   assign entry_take = want_entry && !rd_data_i.err && !job_stop_i;
 
-  // An address beat is taken once the requests of the query above are out.
-  // The first one is the last query's entry, and the rows take it too, at
-  // once, because the rows still above it are inactive whatever its length.
+  // An address beat holds the head until the requests of the query above are
+  // out, so all entry and residue beats of a job must fit in the landing room.
+  // The rows take the first one too, because the rows above it are inactive.
   assign want_addr = (state_q == LoadRun) && !fault_q && addr_wait && rd_data_valid_i &&
       matrix_done && (req_left_q == '0);
   assign addr_take = want_addr && !rd_data_i.err && !job_stop_i;
