@@ -1683,12 +1683,13 @@ Collection and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The boundary manager collects the tap results round robin, in any order, and
-completes each from its side store. A side store entry (database index, strand,
-length and header address) also counts how many of the job's queries still owe
-it a result. The entry retires when that count reaches zero, which in a packed
-job can be before the sequence's last column leaves the array. Because the
-collection order is free, no tap waits for another. Results go on to the hit
-filter with their query index.
+completes each from its side store entry (database index, strand, length and
+header address). Every tap reports the sequences of a stream in order, so the
+store keeps per stream and query the position that the query reports next. The
+oldest entry of a stream retires when the result collected is the last of the
+job's queries to report it, which in a packed job can be before the sequence's
+last column leaves the array. Because the collection order is free, no tap
+waits for another. Results go on to the hit filter with their query index.
 
 Only the tap FIFOs push back through the advance. The array advances only when
 every tap FIFO has room for what the advance can still deliver, and the
@@ -1709,12 +1710,14 @@ flush on a job stop empties the tap FIFOs with the rest of the array.
 A tap names its sequence by the position of the side store entry, counted per
 stream from the pass start, and the store's pointers restart at every pass
 start to match. The collector (``uv_boundary_collect``) takes one result per
-cycle, reads the entry by stream and position in the next cycle and sends the
-completed result into the result FIFO a cycle after that. It takes a result
-only when the FIFO has room for it and for the two still in its pipeline, so
-nothing stalls after the take. The owed counts sit in flops beside the store
-RAM, because the RAM's write port belongs to the streamer. The output tracker
-is off in a packed pass, which leaves the RAM's read port to the collector, and
+cycle and reads the entry by stream and position in the same cycle, and the
+completed result goes into the result FIFO in the next one, as the entry leaves
+the RAM. It takes a result only when the FIFO has room for it and for the one
+still in its pipeline, so nothing stalls after the take. The report positions
+sit in flops beside the store RAM, 16 of 6 bits, because the RAM's write port
+belongs to the streamer. They carry one bit more than the store's pointers,
+since a query near the array input can be a whole store ahead of the head. The
+output tracker is off in a packed pass, which leaves the RAM's read port to the collector, and
 the advance then waits on the taps' room alone.
 
 The drain count of an unpacked pass stops once the last valid slot has left

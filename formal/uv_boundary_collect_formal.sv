@@ -150,6 +150,7 @@ module uv_boundary_collect_formal
   logic                           collect;
   logic                           collect_stream;
   logic          [   SeqPosW-1:0] collect_pos;
+  uv_query_idx_t                  collect_query;
   uv_bnd_entry_t                  entry;
   logic                           result_push;
   uv_result_t                     result;
@@ -179,7 +180,8 @@ module uv_boundary_collect_formal
       .owed_i          (PackedCountW'(Taps)),
       .collect_i       (collect),
       .collect_stream_i(collect_stream),
-      .collect_pos_i   (collect_pos[PtrW-1:0])
+      .collect_pos_i   (collect_pos[PtrW-1:0]),
+      .collect_query_i (collect_query)
   );
 
   uv_boundary_collect #(
@@ -195,6 +197,7 @@ module uv_boundary_collect_formal
       .collect_o       (collect),
       .collect_stream_o(collect_stream),
       .collect_pos_o   (collect_pos),
+      .collect_query_o (collect_query),
       .entry_i         (entry),
       .fifo_count_i    (result_count_q),
       .push_o          (result_push),
@@ -234,7 +237,7 @@ module uv_boundary_collect_formal
   logic [Taps-1:0][1:0] wait_q;
   logic                 roomy;
 
-  assign roomy = 32'(result_count_q) + 2 < ResultDepth;
+  assign roomy = 32'(result_count_q) + 1 < ResultDepth;
 
   for (genvar g = 0; g < Taps; g++) begin : gen_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,13 +260,17 @@ module uv_boundary_collect_formal
     end
   end
 
-  // Some tap still owes the oldest entry of each stream
-  logic [1:0] owing;
+  // Some tap still owes the oldest entry of each stream, and the results taken
+  // so far with the one taken now, which the store counts at once
+  logic [     1:0]                owing;
+  logic [Taps-1:0][1:0][SeqW-1:0] taken_now;
 
   always_comb begin
     owing = '0;
     for (int s = 0; s < 2; s++) begin
       for (int g = 0; g < Taps; g++) begin
+        taken_now[g][s] = taken_q[g][s] +
+            SeqW'(tap_valid[g] && tap_ready[g] && tap[g].stream == 1'(s));
         if (taken_q[g][s] == retired_q[s]) begin
           owing[s] = 1'b1;
         end
@@ -305,12 +312,12 @@ module uv_boundary_collect_formal
         // An entry retires once every tap's result for it has been taken
         if (retire[s]) begin
           for (int g = 0; g < Taps; g++) begin
-            assert (taken_q[g][s] != retired_q[s]);
+            assert (taken_now[g][s] != retired_q[s]);
           end
         end
 
-        // and no later than that, once the pipeline is empty
-        if (!busy && pushed_q[s] != retired_q[s]) begin
+        // and no later than that
+        if (pushed_q[s] != retired_q[s]) begin
           assert (owing[s]);
         end
       end
@@ -325,61 +332,34 @@ module uv_boundary_collect_formal
   // the tap FIFOs and the collector's pipeline to the counts above.
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  uv_tap_result_t                           stage_result;
-  logic                                     stage_valid;
-  logic                                     last_valid;
-  logic                                     last_stream;
-  uv_query_idx_t                            last_query;
-  logic           [SeqW-1:0]                stage_seq;
-  logic           [SeqW-1:0]                last_seq;
-  logic           [Taps-1:0][1:0][SeqW-1:0] collected;
+  logic                     last_valid;
+  logic                     last_stream;
+  uv_query_idx_t            last_query;
+  logic          [SeqW-1:0] last_seq;
 
-  assign stage_valid  = u_collect.collect_q;
-  assign stage_result = u_collect.collect_result_q;
-  assign last_valid   = u_collect.push_q;
-  assign last_query   = u_collect.push_query_q;
-  assign last_stream  = entry.strand;
+  assign last_valid  = u_collect.push_q;
+  assign last_query  = u_collect.push_query_q;
+  assign last_stream = entry.strand;
 
   always_comb begin
-    last_seq  = '0;
-    stage_seq = '0;
+    last_seq = '0;
     for (int g = 0; g < Taps; g++) begin
       if (last_query == uv_query_idx_t'(g)) begin
         last_seq = delivered_q[g][last_stream];
-      end
-    end
-    for (int g = 0; g < Taps; g++) begin
-      if (stage_result.query == uv_query_idx_t'(g)) begin
-        stage_seq = delivered_q[g][stage_result.stream] + SeqW'(last_valid &&
-            last_query == stage_result.query && last_stream == stage_result.stream);
-      end
-    end
-    for (int g = 0; g < Taps; g++) begin
-      for (int t = 0; t < 2; t++) begin
-        collected[g][t] = taken_q[g][t] - SeqW'(stage_valid &&
-            stage_result.query == uv_query_idx_t'(g) && stage_result.stream == 1'(t));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_q && !job_stop_i) begin
-      assert (32'(result_count_q) + 32'(stage_valid) + 32'(last_valid) <= ResultDepth);
+      assert (32'(result_count_q) + 32'(last_valid) <= ResultDepth);
 
-      // Pipeline stages hold the next results of their tap and stream
+      // The pipeline stage holds the next result of its tap and stream
       if (last_valid) begin
         assert (32'(last_query) < Taps);
         assert (entry.db_index[SeqW-1:0] == last_seq);
         assert (u_collect.push_score_q == score_of(32'(last_query), last_seq));
         assert (u_collect.push_col_q == col_of(32'(last_query), last_seq));
-      end
-      if (stage_valid) begin
-        assert (32'(stage_result.query) < Taps);
-        assert (stage_result.seq_pos == SeqPosW'(stage_seq[PtrW-1:0]));
-        assert (stage_result.score == score_of(32'(stage_result.query), stage_seq));
-        assert (stage_result.end_col == col_of(32'(stage_result.query), stage_seq));
-        assert (SeqW'(stage_seq - retired_q[stage_result.stream]) <
-                SeqW'(pushed_q[stage_result.stream] - retired_q[stage_result.stream]));
       end
 
       for (int s = 0; s < 2; s++) begin
@@ -387,39 +367,32 @@ module uv_boundary_collect_formal
         assert (SeqW'(pushed_q[s] - retired_q[s]) <= SeqW'(Depth));
         assert (u_store.count_q[s] == CountW'(SeqW'(pushed_q[s] - retired_q[s])));
         assert (u_store.wr_ptr_q[s] == pushed_q[s][PtrW-1:0]);
-        assert (u_store.rd_ptr_q[s] == retired_q[s][PtrW-1:0]);
+        assert (u_store.rd_ptr_q[s] == retired_q[s][PtrW:0]);
 
-        // Occupied entries: the RAM word and the results still owed
+        // Occupied entries hold their sequence
         for (int e = 0; e < Depth; e++) begin
           logic [PtrW-1:0] offset;
           logic [SeqW-1:0] seq;
           uv_bnd_entry_t word;
-          int unsigned done;
 
-          offset = PtrW'(e) - u_store.rd_ptr_q[s];
+          offset = PtrW'(e) - u_store.rd_ptr_q[s][PtrW-1:0];
           seq = retired_q[s] + SeqW'(offset);
           word = u_store.u_ram.g_model.mem_q[{1'(s), PtrW'(e)}];
-          done = 0;
-          for (int g = 0; g < Taps; g++) begin
-            if (SeqW'(collected[g][s] - retired_q[s]) > SeqW'(offset)) begin
-              done++;
-            end
-          end
           if (CountW'(offset) < u_store.count_q[s]) begin
             assert (word.db_index[SeqW-1:0] == seq);
             assert (word.strand == uv_strand_e'(s));
-            assert (done + 32'(u_store.g_owed.left_q[s][e]) == Taps - 1);
           end
         end
 
         for (int g = 0; g < Taps; g++) begin
+          // Each tap's next position in the store is the count of its results
+          // taken
+          assert (u_store.g_owed.next_q[s][g] == taken_q[g][s][PtrW:0]);
+
           // Counts stay in order: retired, taken, produced, pushed
           assert (SeqW'(taken_q[g][s] - retired_q[s]) <= SeqW'(produced_q[g][s] - retired_q[s]));
           assert (SeqW'(produced_q[g][s] - retired_q[s]) <= SeqW'(pushed_q[s] - retired_q[s]));
-          assert (SeqW'(collected[g][s] - retired_q[s]) <= SeqW'(taken_q[g][s] - retired_q[s]));
           assert (taken_q[g][s] - delivered_q[g][s] ==
-                  SeqW'(stage_valid && stage_result.query == uv_query_idx_t'(g) &&
-                        stage_result.stream == 1'(s)) +
                   SeqW'(last_valid && last_query == uv_query_idx_t'(g) && last_stream == 1'(s)));
         end
       end

@@ -197,6 +197,7 @@ module uv_boundary
   logic                                      collect;
   logic                                      collect_stream;
   logic          [   SeqPosW-1:0]            collect_pos;
+  uv_query_idx_t                             collect_query;
   logic                                      collect_push;
   uv_result_t                                collect_result;
   logic                                      collect_busy;
@@ -426,6 +427,7 @@ module uv_boundary
       .Width  (EntryW),
       .Depth  (StoreDepth),
       .Counted(1'b1),
+      .Queries(MaxQueries),
       .OwedW  (PackedCountW)
   ) u_store (
       .clk_i           (clk_i),
@@ -445,7 +447,8 @@ module uv_boundary
       .owed_i          (job_cfg_i.query_count),
       .collect_i       (collect),
       .collect_stream_i(collect_stream),
-      .collect_pos_i   (collect_pos)
+      .collect_pos_i   (collect_pos),
+      .collect_query_i (collect_query)
   );
 
   uv_boundary_store #(
@@ -469,7 +472,8 @@ module uv_boundary
       .owed_i          ('0),
       .collect_i       (1'b0),
       .collect_stream_i(1'b0),
-      .collect_pos_i   ('0)
+      .collect_pos_i   ('0),
+      .collect_query_i ('0)
   );
 
   uv_boundary_collect #(
@@ -484,6 +488,7 @@ module uv_boundary
       .collect_o       (collect),
       .collect_stream_o(collect_stream),
       .collect_pos_o   (collect_pos),
+      .collect_query_o (collect_query),
       .entry_i         (head),
       .fifo_count_i    (result_count),
       .push_o          (collect_push),

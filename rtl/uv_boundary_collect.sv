@@ -1,8 +1,8 @@
 // Collector of a packed pass. It takes one exit tap result per cycle, round
-// robin over the taps that hold one, reads the result's side store entry a
-// cycle later and completes the result from it a cycle after that, when it
-// goes into the result FIFO. A result is taken only when the FIFO has room for
-// it and for the two still in the pipeline, so nothing after the take stalls.
+// robin over the taps that hold one, and reads and counts the result's side
+// store entry in the same cycle. A cycle later the entry leaves the RAM and
+// completes the result on its way into the result FIFO. A result is taken only
+// when the FIFO has room for it and for the one still in the pipeline.
 `include "uv_assert.svh"
 
 module uv_boundary_collect
@@ -21,10 +21,11 @@ module uv_boundary_collect
     output logic           [Taps-1:0] tap_ready_o,
     input  uv_tap_result_t [Taps-1:0] tap_i,
 
-    // Side store, read and counted one cycle after the take
+    // Side store, read and counted at the take
     output logic                        collect_o,
     output logic                        collect_stream_o,
     output logic          [SeqPosW-1:0] collect_pos_o,
+    output uv_query_idx_t               collect_query_o,
     input  uv_bnd_entry_t               entry_i,
 
     // Result FIFO
@@ -43,16 +44,14 @@ module uv_boundary_collect
   logic                         take;
   uv_tap_result_t               picked;
 
-  logic                         collect_q;
-  uv_tap_result_t               collect_result_q;
   logic                         push_q;
   uv_query_idx_t                push_query_q;
   logic           [ ScoreW-1:0] push_score_q;
   logic           [   ColW-1:0] push_col_q;
 
   // Pick a tap
-  assign room = (FifoCountW + 1)'(fifo_count_i) + (FifoCountW + 1)'(collect_q) +
-      (FifoCountW + 1)'(push_q) < (FifoCountW + 1)'(ResultDepth);
+  assign room = (FifoCountW + 1)'(fifo_count_i) + (FifoCountW + 1)'(push_q) <
+      (FifoCountW + 1)'(ResultDepth);
   assign take = grant_valid && room && !job_stop_i;
 
   uv_arbiter #(
@@ -71,33 +70,26 @@ module uv_boundary_collect
   assign picked = tap_i[grant_idx];
 
   // Store read and count
+  assign collect_o = take;
+  assign collect_stream_o = picked.stream;
+  assign collect_pos_o = picked.seq_pos;
+  assign collect_query_o = picked.query;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      collect_q <= 1'b0;
-      push_q    <= 1'b0;
-    end else if (job_stop_i) begin
-      collect_q <= 1'b0;
-      push_q    <= 1'b0;
+      push_q <= 1'b0;
     end else begin
-      collect_q <= take;
-      push_q    <= collect_q;
+      push_q <= take;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      collect_result_q <= picked;
-    end
-    if (collect_q) begin
-      push_query_q <= collect_result_q.query;
-      push_score_q <= collect_result_q.score;
-      push_col_q   <= collect_result_q.end_col;
+      push_query_q <= picked.query;
+      push_score_q <= picked.score;
+      push_col_q   <= picked.end_col;
     end
   end
-
-  assign collect_o = collect_q;
-  assign collect_stream_o = collect_result_q.stream;
-  assign collect_pos_o = collect_result_q.seq_pos;
 
   // Completed result
   assign push_o = push_q;
@@ -112,7 +104,7 @@ module uv_boundary_collect
           seq_addr: entry_i.seq_addr
       };
 
-  assign busy_o = collect_q || push_q;
+  assign busy_o = push_q;
 
   logic unused;
   assign unused = ^entry_i.spill_off;

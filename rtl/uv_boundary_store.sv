@@ -3,17 +3,19 @@
 // each advance reads the oldest entry of the stream whose slot is captured, so
 // the RAM's read register holds that stream's head in the cycle the output side
 // looks at the slot. In a packed pass the collector reads entries by position
-// instead, and every entry counts the results it still owes and retires when
-// the last one is collected.
+// instead, and the head of a stream retires when the last query of the job
+// reports it.
 `include "uv_assert.svh"
 
 module uv_boundary_store #(
     parameter  int unsigned Width   = 8,
     parameter  int unsigned Depth   = 32,
     parameter  bit          Counted = 1'b0,
+    parameter  int unsigned Queries = 8,
     parameter  int unsigned OwedW   = 4,
     localparam int unsigned PtrW    = $clog2(Depth),
-    localparam int unsigned CountW  = $clog2(Depth + 1)
+    localparam int unsigned CountW  = $clog2(Depth + 1),
+    localparam int unsigned QueryW  = (Queries > 1) ? $clog2(Queries) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -30,15 +32,16 @@ module uv_boundary_store #(
     output logic [      1:0] pop_o,
 
     // Packed pass: read by position and retire on the last owed result
-    input logic             count_on_i,
-    input logic [OwedW-1:0] owed_i,
-    input logic             collect_i,
-    input logic             collect_stream_i,
-    input logic [ PtrW-1:0] collect_pos_i
+    input logic              count_on_i,
+    input logic [ OwedW-1:0] owed_i,
+    input logic              collect_i,
+    input logic              collect_stream_i,
+    input logic [  PtrW-1:0] collect_pos_i,
+    input logic [QueryW-1:0] collect_query_i
 );
 
   logic [   1:0][  PtrW-1:0] wr_ptr_q;
-  logic [   1:0][  PtrW-1:0] rd_ptr_q;
+  logic [   1:0][    PtrW:0] rd_ptr_q;
   logic [   1:0][CountW-1:0] count_q;
 
   logic                      rd_en;
@@ -52,7 +55,7 @@ module uv_boundary_store #(
 
   assign rd_en = count_on_i ? collect_i : read_i;
   assign rd_addr = count_on_i ? {collect_stream_i, collect_pos_i} :
-      {read_stream_i, rd_ptr_q[read_stream_i]};
+      {read_stream_i, rd_ptr_q[read_stream_i][PtrW-1:0]};
 
   uv_ram_1r1w #(
       .Width(Width),
@@ -67,51 +70,64 @@ module uv_boundary_store #(
       .rd_data_o(head_o)
   );
 
-  // Results owed, kept as the count after the next one, so that an entry
-  // owing one result holds zero. The write port of the RAM is taken by the
-  // pushes, so the counts sit in flops beside it. Like the RAM words they are
-  // written at the push and need no reset.
+  // Every query reports the sequences of a stream in order, so per stream and
+  // query we keep the position it reports next. It carries one bit more than
+  // the pointers, because a query can be a whole store ahead of the head. The
+  // head has been reported by a query once that position is past the read
+  // pointer, and it retires when the collected result is the last one missing.
   if (Counted) begin : g_owed
-    logic [      1:0][Depth-1:0][OwedW-2:0] left_q;
-    logic [OwedW-2:0]                       left;
+    logic [        1:0][Queries-1:0][PtrW:0] next_q;
+    logic [Queries-1:0]                      reported;
+    logic [     PtrW:0]                      collect_next;
+    logic [     PtrW:0]                      head;
 
-    assign left = left_q[collect_stream_i][collect_pos_i];
+    assign head = rd_ptr_q[collect_stream_i];
+    assign collect_next = {next_q[collect_stream_i][collect_query_i][PtrW], collect_pos_i} + 1'b1;
+
+    for (genvar q = 0; q < Queries; q++) begin : gen_reported
+      assign reported[q] = (OwedW'(q) >= owed_i) || (collect_query_i == QueryW'(q)) ||
+          (next_q[collect_stream_i][q] != head);
+    end
 
     for (genvar s = 0; s < 2; s++) begin : gen_owed_stream
       assign retire[s] = count_on_i && collect_i && !flush_i && (collect_stream_i == 1'(s)) &&
-          (left == '0);
+          (&reported);
 
-      for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        logic load;
+      for (genvar q = 0; q < Queries; q++) begin : gen_query
         logic take;
 
-        assign load = push_i && (push_stream_i == 1'(s)) && (wr_ptr_q[s] == PtrW'(e));
-        assign take = collect_i && (collect_stream_i == 1'(s)) && (collect_pos_i == PtrW'(e));
+        assign take = count_on_i && collect_i && (collect_stream_i == 1'(s)) &&
+            (collect_query_i == QueryW'(q));
 
-        always_ff @(posedge clk_i) begin
-          if (load) begin
-            left_q[s][e] <= (OwedW - 1)'(owed_i - 1'b1);
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            next_q[s][q] <= '0;
+          end else if (flush_i) begin
+            next_q[s][q] <= '0;
           end else if (take) begin
-            left_q[s][e] <= left_q[s][e] - 1'b1;
+            next_q[s][q] <= collect_next;
           end
         end
-
-        `UV_ASSERT(NoLoadAtCollect, !(load && take && count_on_i))
       end
 
       // Entries of a stream retire in order, because every tap reports the
       // sequences of a stream in order and each entry waits for all of them
-      `UV_ASSERT(RetireHead, retire[s] |-> collect_pos_i == rd_ptr_q[s])
+      `UV_ASSERT(RetireHead, retire[s] |-> collect_pos_i == rd_ptr_q[s][PtrW-1:0])
     end
 
     `UV_ASSERT(OwedInRange, push_i && count_on_i |-> owed_i != '0)
+    `UV_ASSERT(OwedQueries, collect_i && count_on_i |-> 32'(owed_i) <= Queries)
+    `UV_ASSERT(CollectOwed, collect_i && count_on_i |-> OwedW'(collect_query_i) < owed_i)
+    `UV_ASSERT(CollectInOrder,
+               collect_i && count_on_i |->
+               collect_pos_i == next_q[collect_stream_i][collect_query_i][PtrW-1:0])
     `UV_ASSERT(CollectStored,
                collect_i && count_on_i |->
-               CountW'(PtrW'(collect_pos_i - rd_ptr_q[collect_stream_i])) <
+               CountW'(PtrW'(collect_pos_i - rd_ptr_q[collect_stream_i][PtrW-1:0])) <
                count_q[collect_stream_i])
   end else begin : g_no_owed
     logic unused;
-    assign unused = ^{owed_i, collect_stream_i, collect_pos_i};
+    assign unused = ^{owed_i, collect_stream_i, collect_pos_i, collect_query_i};
     assign retire = '0;
   end
 
