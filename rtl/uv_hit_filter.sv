@@ -55,65 +55,72 @@ module uv_hit_filter
     HeapPopHold
   } heap_e;
 
-  heap_e                                     state_q;
-  heap_e                                     state_d;
-  logic          [MaxQueries-1:0][SizeW-1:0] size_q;
-  logic          [    ScoreW-1:0]            threshold_q       [MaxQueries];
-  uv_query_idx_t                             query_q;
-  logic          [      IdxW-1:0]            hole_q;
-  logic                                      child_right_q;
-  logic                                      move_q;
-  logic                                      list_pending_q;
-  logic                                      drain_q;
-  logic                                      rec_pending_q;
-  logic                                      rec_list_q;
-  logic                                      list_done_q;
-  logic                                      perf_hit_q;
-  uv_result_t                                x_q;
-  uv_result_t                                child_q;
+  heap_e                                      state_q;
+  heap_e                                      state_d;
+  logic          [MaxQueries-1:0][ SizeW-1:0] size_q;
+  logic          [MaxQueries-1:0][ScoreW-1:0] thresholds;
+  uv_query_idx_t                              query_q;
+  logic          [      IdxW-1:0]             hole_q;
+  logic                                       child_right_q;
+  logic                                       move_q;
+  logic                                       list_pending_q;
+  logic                                       drain_q;
+  logic                                       rec_pending_q;
+  logic                                       rec_list_q;
+  logic                                       list_done_q;
+  logic                                       perf_hit_q;
+  uv_result_t                                 x_q;
+  uv_result_t                                 child_q;
 
-  logic                                      is_hit;
-  logic                                      hit_waiting;
-  uv_query_idx_t                             hit_query;
-  uv_query_idx_t                             last_query;
-  logic          [    ScoreW-1:0]            threshold;
-  logic          [     SizeW-1:0]            hit_size;
-  logic          [     SizeW-1:0]            size;
-  uv_result_t                                hit_entry;
+  logic                                       is_hit;
+  logic                                       hit_waiting;
+  uv_query_idx_t                              hit_query;
+  uv_query_idx_t                              last_query;
+  logic          [    ScoreW-1:0]             threshold;
+  uv_query_idx_t                              size_query;
+  logic          [     SizeW-1:0]             size;
+  logic          [     SizeW-1:0]             size_step;
+  logic                                       size_write;
+  uv_result_t                                 hit_entry;
 
-  logic                                      ram_req;
-  logic                                      ram_we;
-  logic          [      IdxW-1:0]            ram_addr;
-  logic          [ HeapAddrW-1:0]            heap_addr;
-  uv_result_t                                ram_wdata;
-  uv_result_t                                ram_rdata;
-  logic          [    EntryW-1:0]            ram_rdata_raw;
+  logic                                       ram_req;
+  logic                                       ram_we;
+  logic          [      IdxW-1:0]             ram_addr;
+  logic          [ HeapAddrW-1:0]             heap_addr;
+  uv_result_t                                 ram_wdata;
+  uv_result_t                                 ram_rdata;
+  logic          [    EntryW-1:0]             ram_rdata_raw;
 
-  logic          [      IdxW-1:0]            parent;
-  logic          [    ChildW-1:0]            left;
-  logic          [    ChildW-1:0]            right;
-  logic          [      IdxW-1:0]            child_idx;
-  logic                                      has_left;
-  logic                                      has_right;
-  logic                                      take_hit;
-  logic                                      start_drain;
-  logic                                      hole_done;
+  logic          [      IdxW-1:0]             parent;
+  logic          [    ChildW-1:0]             left;
+  logic          [    ChildW-1:0]             right;
+  logic          [      IdxW-1:0]             child_idx;
+  logic                                       has_left;
+  logic                                       has_right;
+  logic                                       take_hit;
+  logic                                       start_drain;
+  logic                                       hole_done;
 
   // Sort keys, a smaller key ranks lower. Database index and strand make
   // every key of a job distinct, so there are no ties.
-  logic          [      KeyW-1:0]            x_key;
-  logic          [      KeyW-1:0]            child_key;
-  logic          [      KeyW-1:0]            rdata_key;
-  logic                                      rdata_below_x;
-  logic                                      rdata_below_child;
+  logic          [      KeyW-1:0]             x_key;
+  logic          [      KeyW-1:0]             child_key;
+  logic          [      KeyW-1:0]             rdata_key;
+  logic                                       rdata_below_x;
+  logic                                       rdata_below_child;
 
   // Queries of the job. An unpacked job has query 0 alone, with the
   // descriptor's threshold.
   assign last_query = job_cfg_i.query_packed ? QueryIdxW'(job_cfg_i.query_count - 1'b1) : '0;
   assign hit_query = job_cfg_i.query_packed ? result_i.query : '0;
-  assign threshold = job_cfg_i.query_packed ? threshold_q[hit_query] : job_cfg_i.threshold;
-  assign hit_size = size_q[hit_query];
-  assign size = size_q[query_q];
+  assign threshold = job_cfg_i.query_packed ? thresholds[hit_query] : job_cfg_i.threshold;
+
+  // One count read serves the waiting hit while the heaps are idle and the
+  // heap in hand otherwise, and one write adds an insert or removes a pop
+  assign size_query = (state_q == HeapIdle) ? hit_query : query_q;
+  assign size = size_q[size_query];
+  assign size_step = (state_q == HeapIdle) ? SizeW'(1) : '1;
+  assign size_write = (take_hit && (size != SizeW'(TopK))) || (state_q == HeapPopLast);
 
   always_comb begin
     hit_entry       = result_i;
@@ -164,7 +171,7 @@ module uv_hit_filter
     unique case (state_q)
       HeapIdle: begin
         if (take_hit) begin
-          state_d = (hit_size == SizeW'(TopK)) ? HeapRootRead : HeapUpRead;
+          state_d = (size == SizeW'(TopK)) ? HeapRootRead : HeapUpRead;
         end else if (start_drain) begin
           state_d = HeapPopRoot;
         end
@@ -305,17 +312,9 @@ module uv_hit_filter
       rec_list_q     <= 1'b0;
       list_done_q    <= 1'b0;
       perf_hit_q     <= 1'b0;
-      for (int q = 0; q < MaxQueries; q++) begin
-        threshold_q[q] <= '0;
-      end
     end else begin
       list_done_q <= 1'b0;
-
-      if (threshold_valid_i) begin
-        threshold_q[threshold_query_i] <= threshold_value_i;
-      end
-
-      perf_hit_q <= take_hit;
+      perf_hit_q  <= take_hit;
 
       if (job_start_i || job_stop_i) begin
         // The record select stays put, so a burst the writer has begun
@@ -327,6 +326,10 @@ module uv_hit_filter
         rec_pending_q  <= 1'b0;
       end else begin
         state_q <= state_d;
+
+        if (size_write) begin
+          size_q[size_query] <= size + size_step;
+        end
 
         if (list_start_i) begin
           list_pending_q <= 1'b1;
@@ -342,9 +345,8 @@ module uv_hit_filter
               rec_pending_q <= 1'b1;
               rec_list_q    <= 1'b0;
               query_q       <= hit_query;
-              if (hit_size != SizeW'(TopK)) begin
-                hole_q            <= IdxW'(hit_size);
-                size_q[hit_query] <= hit_size + 1'b1;
+              if (size != SizeW'(TopK)) begin
+                hole_q <= IdxW'(size);
               end
             end else if (start_drain) begin
               list_pending_q <= 1'b0;
@@ -389,9 +391,8 @@ module uv_hit_filter
             end
           end
           HeapPopLast: begin
-            rec_pending_q   <= 1'b1;
-            rec_list_q      <= 1'b1;
-            size_q[query_q] <= size - 1'b1;
+            rec_pending_q <= 1'b1;
+            rec_list_q    <= 1'b1;
           end
           HeapPopHold: begin
             hole_q <= '0;
@@ -400,6 +401,28 @@ module uv_hit_filter
         endcase
       end
     end
+  end
+
+  // Thresholds are data and go without a reset. The profile loader writes the
+  // threshold of every query of a packed job before its pass, and an unpacked
+  // job reads the descriptor's instead. Each query's threshold is loaded
+  // through a clock gate of its own rather than an enable per bit.
+  for (genvar q = 0; q < MaxQueries; q++) begin : g_threshold
+    logic              threshold_clk;
+    logic [ScoreW-1:0] value_q;
+
+    uv_clock_gate u_threshold_gate (
+        .clk_i    (clk_i),
+        .en_i     (threshold_valid_i && (threshold_query_i == QueryIdxW'(q))),
+        .test_en_i(1'b0),
+        .clk_o    (threshold_clk)
+    );
+
+    always_ff @(posedge threshold_clk) begin
+      value_q <= threshold_value_i;
+    end
+
+    assign thresholds[q] = value_q;
   end
 
   // Moving entry and the child being compared, each loaded through a clock
