@@ -5,7 +5,8 @@
 // job takes them from its configuration. In a packed job the pair's entry of
 // the query table is read as a single beat through the engine's read client,
 // and its ADDR and LEN hold until the next entry is read. The beat lands
-// straight in the entry registers, so the request needs no landing space.
+// straight in the entry registers, so the request needs no landing space, and
+// the entry's address goes into the register that held the request's.
 module uv_traceback_entry
   import uv_pkg::*;
 #(
@@ -40,14 +41,13 @@ module uv_traceback_entry
   localparam int unsigned Pes = build_pes(Build);
   localparam int unsigned EntryOffW = $clog2(QueryEntryBytes);
 
-  logic                                req_q;
-  logic                                wait_q;
-  logic                                done_q;
-  logic                                failed_q;
-  logic            [AddrW-1:EntryOffW] req_addr_q;
-  logic            [ AddrW-1:BeatOffW] entry_addr_q;
-  logic            [    QueryLenW-1:0] entry_len_q;
-  uv_query_entry_t                     entry;
+  logic                               req_q;
+  logic                               wait_q;
+  logic                               done_q;
+  logic                               failed_q;
+  logic            [AddrW-1:BeatOffW] addr_q;
+  logic            [   QueryLenW-1:0] entry_len_q;
+  uv_query_entry_t                    entry;
 
   // Request and landing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,37 +77,41 @@ module uv_traceback_entry
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      req_addr_q <= table_addr_i[AddrW-1:EntryOffW] + (AddrW - EntryOffW)'(query_i);
-    end
+  if (EntryOffW != BeatOffW) begin : g_entry_check
+    $error("uv_traceback_entry: a table entry must be one beat");
   end
 
   // A request on offer at the read client stays until taken, also through a
   // flush, and its beat then lands with nobody waiting for it
   assign req_valid_o = req_q && (!flush_i || req_held_i);
-  assign req_o.addr = {req_addr_q, EntryOffW'(0)};
+  assign req_o.addr = {addr_q, BeatOffW'(0)};
   assign req_o.len = '0;
 
   // Entry fields. The profile loader checked every entry before the pass, so
   // the address is aligned and the length fits.
   assign entry = uv_query_entry_t'(land_data_i);
 
+  // The request address is needed only until the request is taken, which is
+  // always before its beat lands
   always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      addr_q <= table_addr_i[AddrW-1:BeatOffW] + (AddrW - BeatOffW)'(query_i);
+    end else if (land_valid_i && wait_q && !flush_i) begin
+      addr_q <= entry.addr[AddrW-1:BeatOffW];
+    end
     if (land_valid_i && wait_q && !flush_i) begin
-      entry_addr_q <= entry.addr[AddrW-1:BeatOffW];
-      entry_len_q  <= QueryLenW'(entry.len);
+      entry_len_q <= QueryLenW'(entry.len);
     end
   end
 
-  assign query_addr_o = packed_i ? {entry_addr_q, BeatOffW'(0)} : table_addr_i;
+  assign query_addr_o = packed_i ? {addr_q, BeatOffW'(0)} : table_addr_i;
   assign query_len_o = packed_i ? entry_len_q : job_query_len_i;
   assign done_o = done_q;
   assign failed_o = failed_q;
   assign idle_o = !req_q && !wait_q;
 
   logic unused;
-  assign unused = ^{table_addr_i[EntryOffW-1:0], entry.rsvd_106, entry.threshold, entry.rsvd_80,
+  assign unused = ^{table_addr_i[BeatOffW-1:0], entry.rsvd_106, entry.threshold, entry.rsvd_80,
                     entry.rsvd_48, entry.addr[BeatOffW-1:0], entry.len[QueryEntryLenW-1:QueryLenW]};
 
   `UV_ASSERT(StartPacked, start_i |-> packed_i && !req_q && !wait_q && !flush_i)
