@@ -1713,11 +1713,13 @@ start to match. The collector (``uv_boundary_collect``) takes one result per
 cycle and reads the entry by stream and position in the same cycle, and the
 completed result goes into the result FIFO in the next one, as the entry leaves
 the RAM. It takes a result only when the FIFO has room for it and for the one
-still in its pipeline, so nothing stalls after the take. The report positions
-sit in flops beside the store RAM, 16 of 6 bits, because the RAM's write port
-belongs to the streamer. They carry one bit more than the store's pointers,
-since a query near the array input can be a whole store ahead of the head. The
-output tracker is off in a packed pass, which leaves the RAM's read port to the collector, and
+still in its pipeline, so nothing stalls after the take. The store counts the
+result in the cycle after the take, from registers, because the taps' valid
+and the pick already take most of the cycle (the valid comes back from the
+array through the taps' enable, which a job stop clears). The report positions sit in flops beside the store
+RAM, 16 of 6 bits, because the RAM's write port belongs to the streamer. They
+carry one bit more than the store's pointers, since a query near the array
+input can be a whole store ahead of the head. The output tracker is off in a packed pass, which leaves the RAM's read port to the collector, and
 the advance then waits on the taps' room alone.
 
 The drain count of an unpacked pass stops once the last valid slot has left

@@ -260,17 +260,13 @@ module uv_boundary_collect_formal
     end
   end
 
-  // Some tap still owes the oldest entry of each stream, and the results taken
-  // so far with the one taken now, which the store counts at once
-  logic [     1:0]                owing;
-  logic [Taps-1:0][1:0][SeqW-1:0] taken_now;
+  // Some tap still owes the oldest entry of each stream
+  logic [1:0] owing;
 
   always_comb begin
     owing = '0;
     for (int s = 0; s < 2; s++) begin
       for (int g = 0; g < Taps; g++) begin
-        taken_now[g][s] = taken_q[g][s] +
-            SeqW'(tap_valid[g] && tap_ready[g] && tap[g].stream == 1'(s));
         if (taken_q[g][s] == retired_q[s]) begin
           owing[s] = 1'b1;
         end
@@ -312,12 +308,12 @@ module uv_boundary_collect_formal
         // An entry retires once every tap's result for it has been taken
         if (retire[s]) begin
           for (int g = 0; g < Taps; g++) begin
-            assert (taken_now[g][s] != retired_q[s]);
+            assert (taken_q[g][s] != retired_q[s]);
           end
         end
 
-        // and no later than that
-        if (pushed_q[s] != retired_q[s]) begin
+        // and no later than that, once the pipeline is empty
+        if (!busy && pushed_q[s] != retired_q[s]) begin
           assert (owing[s]);
         end
       end
@@ -332,20 +328,28 @@ module uv_boundary_collect_formal
   // the tap FIFOs and the collector's pipeline to the counts above.
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  logic                     last_valid;
-  logic                     last_stream;
-  uv_query_idx_t            last_query;
-  logic          [SeqW-1:0] last_seq;
+  logic                                    last_valid;
+  logic                                    last_stream;
+  uv_query_idx_t                           last_query;
+  logic          [SeqW-1:0]                last_seq;
+  logic          [Taps-1:0][1:0][SeqW-1:0] counted;
 
   assign last_valid  = u_collect.push_q;
   assign last_query  = u_collect.push_query_q;
   assign last_stream = entry.strand;
 
+  // Results the store has counted, a cycle behind the takes
   always_comb begin
     last_seq = '0;
     for (int g = 0; g < Taps; g++) begin
       if (last_query == uv_query_idx_t'(g)) begin
         last_seq = delivered_q[g][last_stream];
+      end
+    end
+    for (int g = 0; g < Taps; g++) begin
+      for (int t = 0; t < 2; t++) begin
+        counted[g][t] = taken_q[g][t] - SeqW'(u_store.g_owed.report_q &&
+            u_store.g_owed.report_query_q == 3'(g) && u_store.g_owed.report_stream_q == 1'(t));
       end
     end
   end
@@ -354,8 +358,13 @@ module uv_boundary_collect_formal
     if (rst_ni && !first_q && !job_stop_i) begin
       assert (32'(result_count_q) + 32'(last_valid) <= ResultDepth);
 
-      // The pipeline stage holds the next result of its tap and stream
+      // The pipeline stage holds the next result of its tap and stream, and
+      // the store counts it
+      assert (u_store.g_owed.report_q == last_valid);
       if (last_valid) begin
+        assert (u_store.g_owed.report_query_q == last_query);
+        assert (u_store.g_owed.report_stream_q == last_stream);
+        assert (u_store.g_owed.report_pos_q == last_seq[PtrW-1:0]);
         assert (32'(last_query) < Taps);
         assert (entry.db_index[SeqW-1:0] == last_seq);
         assert (u_collect.push_score_q == score_of(32'(last_query), last_seq));
@@ -368,6 +377,19 @@ module uv_boundary_collect_formal
         assert (u_store.count_q[s] == CountW'(SeqW'(pushed_q[s] - retired_q[s])));
         assert (u_store.wr_ptr_q[s] == pushed_q[s][PtrW-1:0]);
         assert (u_store.rd_ptr_q[s] == retired_q[s][PtrW:0]);
+
+        // Some tap has not been counted for the oldest entry yet
+        if (pushed_q[s] != retired_q[s]) begin
+          logic behind;
+
+          behind = 1'b0;
+          for (int g = 0; g < Taps; g++) begin
+            if (counted[g][s] == retired_q[s]) begin
+              behind = 1'b1;
+            end
+          end
+          assert (behind);
+        end
 
         // Occupied entries hold their sequence
         for (int e = 0; e < Depth; e++) begin
@@ -386,10 +408,11 @@ module uv_boundary_collect_formal
 
         for (int g = 0; g < Taps; g++) begin
           // Each tap's next position in the store is the count of its results
-          // taken
-          assert (u_store.g_owed.next_q[s][g] == taken_q[g][s][PtrW:0]);
+          // counted
+          assert (u_store.g_owed.next_q[s][g] == counted[g][s][PtrW:0]);
 
-          // Counts stay in order: retired, taken, produced, pushed
+          // Counts stay in order: retired, counted, taken, produced, pushed
+          assert (SeqW'(counted[g][s] - retired_q[s]) <= SeqW'(taken_q[g][s] - retired_q[s]));
           assert (SeqW'(taken_q[g][s] - retired_q[s]) <= SeqW'(produced_q[g][s] - retired_q[s]));
           assert (SeqW'(produced_q[g][s] - retired_q[s]) <= SeqW'(pushed_q[s] - retired_q[s]));
           assert (taken_q[g][s] - delivered_q[g][s] ==

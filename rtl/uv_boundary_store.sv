@@ -75,29 +75,50 @@ module uv_boundary_store #(
   // the pointers, because a query can be a whole store ahead of the head. The
   // head has been reported by a query once that position is past the read
   // pointer, and it retires when the collected result is the last one missing.
+  // A collect is counted in the cycle after its read, which keeps the path
+  // from the taps through the collector's pick off the pointers.
   if (Counted) begin : g_owed
+    logic                                    report_q;
+    logic                                    report_stream_q;
+    logic [   PtrW-1:0]                      report_pos_q;
+    logic [ QueryW-1:0]                      report_query_q;
     logic [        1:0][Queries-1:0][PtrW:0] next_q;
     logic [Queries-1:0]                      reported;
-    logic [     PtrW:0]                      collect_next;
+    logic [     PtrW:0]                      report_next;
     logic [     PtrW:0]                      head;
 
-    assign head = rd_ptr_q[collect_stream_i];
-    assign collect_next = {next_q[collect_stream_i][collect_query_i][PtrW], collect_pos_i} + 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_q <= 1'b0;
+      end else begin
+        report_q <= count_on_i && collect_i && !flush_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (collect_i) begin
+        report_stream_q <= collect_stream_i;
+        report_pos_q    <= collect_pos_i;
+        report_query_q  <= collect_query_i;
+      end
+    end
+
+    assign head = rd_ptr_q[report_stream_q];
+    assign report_next = {next_q[report_stream_q][report_query_q][PtrW], report_pos_q} + 1'b1;
 
     for (genvar q = 0; q < Queries; q++) begin : gen_reported
-      assign reported[q] = (OwedW'(q) >= owed_i) || (collect_query_i == QueryW'(q)) ||
-          (next_q[collect_stream_i][q] != head);
+      assign reported[q] = (OwedW'(q) >= owed_i) || (report_query_q == QueryW'(q)) ||
+          (next_q[report_stream_q][q] != head);
     end
 
     for (genvar s = 0; s < 2; s++) begin : gen_owed_stream
-      assign retire[s] = count_on_i && collect_i && !flush_i && (collect_stream_i == 1'(s)) &&
+      assign retire[s] = count_on_i && report_q && !flush_i && (report_stream_q == 1'(s)) &&
           (&reported);
 
       for (genvar q = 0; q < Queries; q++) begin : gen_query
         logic take;
 
-        assign take = count_on_i && collect_i && (collect_stream_i == 1'(s)) &&
-            (collect_query_i == QueryW'(q));
+        assign take = report_q && (report_stream_q == 1'(s)) && (report_query_q == QueryW'(q));
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
@@ -105,22 +126,22 @@ module uv_boundary_store #(
           end else if (flush_i) begin
             next_q[s][q] <= '0;
           end else if (take) begin
-            next_q[s][q] <= collect_next;
+            next_q[s][q] <= report_next;
           end
         end
       end
 
       // Entries of a stream retire in order, because every tap reports the
       // sequences of a stream in order and each entry waits for all of them
-      `UV_ASSERT(RetireHead, retire[s] |-> collect_pos_i == rd_ptr_q[s][PtrW-1:0])
+      `UV_ASSERT(RetireHead, retire[s] |-> report_pos_q == rd_ptr_q[s][PtrW-1:0])
     end
 
     `UV_ASSERT(OwedInRange, push_i && count_on_i |-> owed_i != '0)
-    `UV_ASSERT(OwedQueries, collect_i && count_on_i |-> 32'(owed_i) <= Queries)
-    `UV_ASSERT(CollectOwed, collect_i && count_on_i |-> OwedW'(collect_query_i) < owed_i)
+    `UV_ASSERT(OwedQueries, report_q && count_on_i |-> 32'(owed_i) <= Queries)
+    `UV_ASSERT(CollectOwed, report_q && count_on_i |-> OwedW'(report_query_q) < owed_i)
     `UV_ASSERT(CollectInOrder,
-               collect_i && count_on_i |->
-               collect_pos_i == next_q[collect_stream_i][collect_query_i][PtrW-1:0])
+               report_q && count_on_i |->
+               report_pos_q == next_q[report_stream_q][report_query_q][PtrW-1:0])
     `UV_ASSERT(CollectStored,
                collect_i && count_on_i |->
                CountW'(PtrW'(collect_pos_i - rd_ptr_q[collect_stream_i][PtrW-1:0])) <
