@@ -308,7 +308,12 @@ DR-26 serious  Protein share on the plan's      Taps and entry gates are array  
                protein share from about 65% to  added outside the array is       60.22% to 59.70% and 71.00% to
                63.2% on the budget, and lower   budgeted at 300 um^2 in all, and 70.46% after it, and about 530 and
                on the design as built           the protein share must not fall  555 um^2 added outside the array,
-                                                below its release 1.0 figure     a miss (README, Known issues)
+                                                below its release 1.0 figure     a miss (README, Known issues).
+                                                                                 After the second area pass
+                                                                                 ``make area-<build>`` gives 62.0%
+                                                                                 and 72.2% before placement and
+                                                                                 about 408 and 384 um^2 added,
+                                                                                 still a miss
 DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput_full_<len>``,
                queries, threshold 1, 2,000      for consecutive ring slots into  with a typical threshold and with
                sequences of length 100, write   bursts of up to 16 beats that    threshold 1 and read and write

@@ -424,8 +424,19 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   gates add 769 um^2 inside the array, against about 595 in the plan (eight
   taps of about 70 and seven gates of about 5). The
   hit filter's 512-entry heap RAM maps to two 256 x 128 macros, about 2,750
-  um^2 of macro area against 336 before. Nothing has been cut yet. This is the
-  first measurement.
+  um^2 of macro area against 336 before. A second pass cut the side store's
+  per-entry counts (now one report position per stream and query), one of the
+  collector's two stages, one of the hit filter's two count ports and the
+  thresholds' reset and enables (now a clock gate per query), and the table
+  read's separate request address register. With it the units come to
+  (protein, then nucleotide, before and after the second pass, `make
+  synth-<build> area-<build>`): boundary manager 1,335.9 to 1,241.0 and
+  1,349.6 to 1,241.9 um^2, hit filter 357.0 to 326.9 in both, traceback engine
+  6,035.7 to 6,022.9 and 6,175.9 to 6,142.9, and the profile loader, which did
+  not change, 223.3 to 232.7 and 221.8 to 221.8. The feature then adds about
+  408 um^2 (protein) and 384 um^2 (nucleotide) outside the array, still above
+  300, and the share before placement is 62.0% and 72.2%. Placement has not
+  been rerun.
 - A tap's room for the next advance counts its push of the current advance,
   so the boundary manager's advance register reaches its next decision through
   the taps of all eight groups and an AND across the array. The array's ports
