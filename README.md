@@ -163,9 +163,9 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run), reverse strand in bursts of up to 16 beats | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
 | Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
-| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.928 and 0.929, 0.989 and 0.982, 0.995 and 0.993; nucleotide 0.935 and 0.928, 0.983 and 0.982 (length 1,000 not run) | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
-| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (lengths 400 and 1,000 not run) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
-| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.853 to 0.872 and 0.551 to 0.795, nucleotide 0.856 to 0.912 and 0.695 to 0.789, every run below the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
+| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.928 and 0.929, 0.989 and 0.982, 0.995 and 0.993; nucleotide 0.935 and 0.928, 0.983 and 0.982, 0.993 and 0.993; on the RTL before the three-entry tap FIFOs, the overlapped table entry reads and the second area cuts, not run again since | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
+| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (100), 0.987 and 0.991 (400), 0.995 and 0.996 (1,000); on the same RTL as the row above | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.878 to 0.914 and 0.575 to 0.818, nucleotide 0.877 to 0.940 and 0.691 to 0.811; only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.70% (18,225 of 30,528 um^2) and nucleotide 70.46% (30,191 of 42,847 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
@@ -325,24 +325,28 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The reduced packed throughput run, `top_<build>_packed_throughput` (eight
   queries of G residues against about 20,000 residues per query in the protein
   build and 36,000 in the nucleotide build, at lengths 100, 400 and 1,000),
-  misses 0.92 cell updates per cycle per active row on every seed, length and
-  threshold, with 0.551 to 0.872 in the protein build and 0.695 to 0.912 in
-  the nucleotide build, so it is kept out of `make test` in
-  `TOP_KNOWN_FAIL_<build>`. Every full run of 2,000 sequences made so far meets
-  the target (see Measured results), so the miss comes from costs per job that
-  so short a job cannot spread. The array advances about 500 to 1,100 times
-  more than there are residues in the protein build (1,300 to 2,100 in the
-  nucleotide build), mostly the 2P idle advances that fill and empty it.
-  `SETUP` counts about 1,900 to 2,700 cycles with few hits, for the query
-  table, one memory round trip per query while the rows load, and the matrix.
-  With threshold 1 the drain of the per-query lists adds about 13 to 21 cycles
-  per list entry, so `SETUP` reaches 13,300 to 13,800 cycles once all eight
-  lists hold 64 entries, against a protein pass of about 20,700 advances.
-  `STALL_IN` is 0 in every run. With the typical threshold `STALL_OUT` counts
-  7,999 cycles, about 4 per sequence, in the full runs at length 100 in both
-  builds and at nucleotide length 400 (15,999 on both strands), but 0 at
-  protein lengths 400 and 1,000 and in the protein reduced runs. Where those
-  cycles come from has not been traced.
+  misses 0.92 cell updates per cycle per active row after two attempts, so it
+  is kept out of `make test` in `TOP_KNOWN_FAIL_<build>`. The second attempt
+  overlapped the profile loader's table entry reads (the loader reads every
+  entry again right behind the table, ahead of the residues, instead of one
+  round trip per query), which took `SETUP` down by about 600 to 1,300 cycles
+  a job. With it the protein build gives 0.878 to 0.914 with the typical
+  threshold and 0.575 to 0.818 with threshold 1, and the nucleotide build
+  0.877 to 0.940 and 0.691 to 0.811 (three seeds each, first attempt 0.551 to
+  0.872 and 0.695 to 0.912). Only the nucleotide runs at lengths 400 and 1,000
+  with the typical threshold meet the target. These figures come from the
+  loader change alone, before the three-entry tap FIFOs and the second area
+  cuts joined it. Every full run of 2,000 sequences meets the target (see
+  Measured results), so the miss comes from costs per job that so short a job
+  cannot spread: the 2P idle advances that fill and empty the array, the query
+  table and matrix reads, and with threshold 1 the drain of the eight lists,
+  about 13 to 21 cycles per list entry, which alone keeps `SETUP` near 12,700
+  cycles against a protein pass of about 20,700 advances. `STALL_IN` is 0 in
+  every run. With the typical threshold `STALL_OUT` counts 7,999 cycles, about
+  4 per sequence, in the full runs at length 100 in both builds and at
+  nucleotide lengths 400 and 1,000 (15,999 on both strands), but 0 with
+  threshold 1 and at protein lengths 400 and 1,000. Where those cycles come
+  from has not been traced.
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
@@ -477,12 +481,17 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   408 um^2 (protein) and 384 um^2 (nucleotide) outside the array, still above
   300, and the share before placement is 62.0% and 72.2%. Placement has not
   been rerun.
-- A tap's room for the next advance counts its push of the current advance,
-  so the boundary manager's advance register reaches its next decision through
-  the taps of all eight groups and an AND across the array.
-- A packed job's profile load reads each query's table entry again just
-  before its residues, so that the loader keeps one entry instead of eight.
-  That costs one memory round trip per query on every packed job.
+- A packed job's profile load reads each table entry up to three times: in
+  the table check, once more right behind it for the query's address, and
+  again after the residue requests of the query above for its length, so
+  that the loader holds one entry and a 4-bit count instead of eight
+  entries. The reads overlap, but each is a beat of memory traffic. The
+  address beats wait at the head of the loader's landing region until the
+  residue requests ahead of them are out, so a job's entry and residue beats
+  must fit in that region together (23 of 32 beats in the protein build and
+  31 of 32 in the nucleotide build). That limit is stated in the loader's
+  comments only. No elaboration check or assertion ties it to the size of
+  the DMA's landing region for the loader.
 - Four coverage bins are waived with their reasons in
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
