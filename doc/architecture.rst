@@ -1824,16 +1824,23 @@ per job and ``make top_nucleotide_packed_throughput`` one of 1,014 to 1,588,
 over its lengths and seeds.
 
 An address beat at the head waits until the requests ahead of it are out, so
-every beat of the run must fit in the profile's landing region at once, or the
-loader would wait on itself. A job of eight queries keeps at most 15 entry
-beats and all residue beats of the strip in flight, which is 23 beats
-(protein) and 31 (nucleotide) of the region's 32. A bus error on any of these
-reads stops the job with ``BUS_ERROR``, and after an abort or a fault the
-loader drops every beat still in flight, as in an unpacked job. In the protein
-build the matrix is read between the table and the first entry, so a bus error
-on the matrix is reported only for a table that passed its checks. The checks
-themselves sit in ``uv_profile_table``, which also holds the group bits, the
-active row count and the thresholds on their way to the hit filter.
+the beats behind it and the next request must fit in the profile's landing
+region, or the loader would wait on itself. The head has already left the
+region. The most is needed at the last address beat of eight queries of one
+group each. Behind it are the residue beats of queries 7 to 1 and the entries
+of queries 6 to 1, and the entry of query 0 is the next request, which is 14
+beats (protein) and 21 (nucleotide) of the region's 32. The other address beats
+have been taken by then, and the residues of query 0 are not yet asked for. A
+whole burst must fit as well, which in the protein build is a 16-beat matrix
+burst. The loader compares both with the region at elaboration, and an
+assertion holds its beats in flight to the bound while an address beat waits. A
+bus error on any entry or residue read stops the job with ``BUS_ERROR``, and
+after an abort or a fault the loader drops every beat still in flight, as in an
+unpacked job. In the protein build the matrix is read between the table and the
+first entry, so a bus error on the matrix is reported only for a table that
+passed its checks. The checks themselves sit in ``uv_profile_table``, which
+also holds the group bits, the active row count and the thresholds on their way
+to the hit filter.
 
 With traceback selected, every hit or every list entry of every query is
 traced, one pair at a time as in an unpacked job. The engine reads the traced

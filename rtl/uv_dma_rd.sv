@@ -64,6 +64,7 @@ module uv_dma_rd
   function automatic int unsigned land_depth(int unsigned client);
     case (client)
       RdCmd: return 16;
+      RdProfile: return ProfileLandingBeats;
       RdRefill: return 64;
       RdTraceback: return 48;
       default: return 32;

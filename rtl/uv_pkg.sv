@@ -198,6 +198,10 @@ package uv_pkg;
   localparam int unsigned RdRefill = 5;
   localparam int unsigned RdTraceback = 6;
 
+  // Landing region of the profile loader, in beats. The loader checks its
+  // worst case against it.
+  localparam int unsigned ProfileLandingBeats = 32;
+
   localparam int unsigned NumWrClients = 3;
   localparam int unsigned WrSpill = 0;
   localparam int unsigned WrScratch = 1;

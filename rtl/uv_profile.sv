@@ -84,6 +84,14 @@ module uv_profile
   localparam int unsigned OutstandingMax = 3 * MaxQueries + MatrixBeats + StripBeats;
   localparam int unsigned OutstandingW = $clog2(OutstandingMax + 1);
 
+  // Landing room
+  localparam int unsigned GroupBeats = (GroupPes + CodesPerBeat - 1) / CodesPerBeat;
+  localparam int unsigned AddressWaitBeats = (MaxQueries - 1) + (QueryGroups - 1) * GroupBeats;
+  localparam int unsigned TableBurst = (MaxQueries < BurstMax) ? MaxQueries : BurstMax;
+  localparam int unsigned LongestBurst = IsNuc ? TableBurst : BurstMax;
+  localparam int unsigned LandingNeed =
+      (AddressWaitBeats > LongestBurst) ? AddressWaitBeats : LongestBurst;
+
   typedef enum logic [2:0] {
     LoadIdle,
     LoadPlan,
@@ -212,8 +220,8 @@ module uv_profile
   assign entry_take = want_entry && !rd_data_i.err && !job_stop_i;
 
   // An address beat holds the head until the requests of the query above are
-  // out, so all entry and residue beats of a job must fit in the landing room.
-  // The rows take the first one too, because the rows above it are inactive.
+  // out. The rows take the first one too, because the rows above it are
+  // inactive.
   assign want_addr = (state_q == LoadRun) && !fault_q && addr_wait && rd_data_valid_i &&
       matrix_done && (req_left_q == '0);
   assign addr_take = want_addr && !rd_data_i.err && !job_stop_i;
@@ -475,6 +483,20 @@ module uv_profile
       outstanding_q <= outstanding_q - 1'b1;
     end
   end
+
+  // Landing room. The loader waits on its own requests only while an address
+  // beat holds the head. It then has in flight at most one table entry for
+  // every query but one, the head among them, and the residue beats of every
+  // group but one, which is 14 beats (protein) or 21 (nucleotide). The head
+  // has left the region, so the next request still fits as long as the region
+  // takes that many. It must also take a whole burst.
+  if (LandingNeed > ProfileLandingBeats) begin : g_landing_check
+    $error("uv_profile: the landing region is smaller than the loader's worst case");
+  end
+
+  `UV_ASSERT(
+      AddressWaitInRoom,
+      (state_q == LoadRun) && !fault_q && addr_wait && rd_data_valid_i && matrix_done && (req_left_q != '0) |-> (outstanding_q <= OutstandingW'(AddressWaitBeats)))
 
   // Faults and matrix beat count
   always_ff @(posedge clk_i or negedge rst_ni) begin
