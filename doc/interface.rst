@@ -615,7 +615,8 @@ Bits     Field          Meaning
 
 The residues of query k are ``LEN`` residues from ``ADDR``, packed as in Query
 and residues. Queries may share or overlap memory. The other bits of an entry
-are reserved.
+are reserved. The block reads each entry more than once while the job
+runs, so software must not change the table until the job has completed.
 
 The array's P elements form eight groups of G = P/8 elements, 16 in the
 protein build and 64 in the nucleotide build. Query k takes ceil(``LEN``/G)

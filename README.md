@@ -485,13 +485,17 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the table check, once more right behind it for the query's address, and
   again after the residue requests of the query above for its length, so
   that the loader holds one entry and a 4-bit count instead of eight
-  entries. The reads overlap, but each is a beat of memory traffic. The
-  address beats wait at the head of the loader's landing region until the
-  residue requests ahead of them are out, so a job's entry and residue beats
-  must fit in that region together (23 of 32 beats in the protein build and
-  31 of 32 in the nucleotide build). That limit is stated in the loader's
-  comments only. No elaboration check or assertion ties it to the size of
-  the DMA's landing region for the loader.
+  entries. The reads overlap, but each is a beat of memory traffic. An
+  address beat waits at the head of the loader's read data until the residue
+  requests ahead of it are out, so the beats behind it and the next request
+  must fit in the loader's landing region in the DMA: at most 14 of its 32
+  beats in the protein build and 21 in the nucleotide build, and the protein
+  build must also fit a 16-beat matrix burst. The loader checks both against
+  the region at elaboration (Verilator builds its simulators with
+  `-Wno-fatal`, so there only `make lint elab` stops on it) and asserts the
+  bound in simulation. Software that changes a table entry during the job
+  breaks the bound and can stall the loader until the job is aborted. The
+  specification forbids that change.
 - Four coverage bins are waived with their reasons in
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
