@@ -762,12 +762,13 @@ command at 240), so a region's pointers are offsets of four to six bits and its
 base is only wiring.
 
 A landed beat is read from the RAM a cycle after its grant, from a registered
-address, and appears on the RAM output a cycle later. The command processor,
-the profile loader and the traceback engine take every beat in the cycle it is
-offered, so they read that output directly and need no buffer of their own. An
-assertion in the DMA holds them to it, and a client that ever lowers its ready
-must be moved to the buffered group. The stream readers and the refill reader
-get an output register each, filled against a credit. The credit comes back a
+address, and appears on the RAM output a cycle later. The command processor and
+the traceback engine take every beat in the cycle it is offered, so they read
+that output directly and need no buffer of their own. An assertion in the DMA
+holds them to it, and a client that ever lowers its ready must be moved to the
+buffered group. The profile loader holds a query beat while it builds rows from
+it, so it is in the buffered group. It and the stream readers and the refill
+reader get an output register each, filled against a credit. The credit comes back a
 cycle after the client takes the beat, so one register sustains a quarter of a
 beat per cycle, and the refill reader, which needs a little more, gets two.
 
