@@ -163,8 +163,8 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run), reverse strand in bursts of up to 16 beats | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
 | Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
-| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.928 and 0.929, 0.989 and 0.982, 0.995 and 0.993; nucleotide 0.935 and 0.928, 0.983 and 0.982, 0.993 and 0.993; on the RTL before the three-entry tap FIFOs, the overlapped table entry reads and the second area cuts, not run again since | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
-| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (100), 0.987 and 0.991 (400), 0.995 and 0.996 (1,000); on the same RTL as the row above | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
+| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932, nucleotide 0.974 and 0.932 at length 100. Lengths 400 and 1,000 were measured on the RTL before the three-entry tap FIFOs, the overlapped table entry reads and the second area cuts and not run again since: protein 0.989 and 0.982, 0.995 and 0.993, nucleotide 0.983 and 0.982, 0.993 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
+| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (100), 0.987 and 0.991 (400), 0.995 and 0.996 (1,000), on the RTL before the three-entry tap FIFOs | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
 | Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.878 to 0.914 and 0.575 to 0.818, nucleotide 0.877 to 0.940 and 0.691 to 0.811; only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
@@ -342,11 +342,30 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   table and matrix reads, and with threshold 1 the drain of the eight lists,
   about 13 to 21 cycles per list entry, which alone keeps `SETUP` near 12,700
   cycles against a protein pass of about 20,700 advances. `STALL_IN` is 0 in
-  every run. With the typical threshold `STALL_OUT` counts 7,999 cycles, about
-  4 per sequence, in the full runs at length 100 in both builds and at
-  nucleotide lengths 400 and 1,000 (15,999 on both strands), but 0 with
-  threshold 1 and at protein lengths 400 and 1,000. Where those cycles come
-  from has not been traced.
+  every run. In the full runs at length 100 (`make
+  top_<build>_packed_throughput_full_100`) `STALL_OUT` is 0 with the typical
+  threshold, and 1,409 (protein) and 493 (nucleotide) cycles with threshold 1.
+  Those are real stalls at the hit filter. Each list fills at the 64th
+  sequence, and for a while after that many hits still replace the root and
+  walk down the heap, so the hit filter falls behind the 16 results per 200
+  advances, the result FIFO fills and the taps hold the array. In the protein
+  run they all fall between about the 80th and the 130th sequence. The 7,999
+  cycles of the first full runs with the typical threshold came from the
+  two-entry tap FIFO, which dropped its room when a push landed on an entry
+  that the collector was taking in the same cycle. With sequences of one
+  length, stream B's sequences end one advance behind stream A's whenever B's
+  first sequence starts right behind A's, and then every tap held one advance
+  per pair of sequences, 4 per sequence. The three-entry FIFO with its room
+  decoded from the count does not hold on that pattern. On the RTL of those
+  runs with the new tap alone, the protein run at length 100 goes from 7,999
+  cycles and 0.928 to 0 and 0.963.
+- `STALL_OUT` leaves out every cycle after both streams have ended and the
+  array has drained. An unpacked pass ends there, but a packed pass goes on
+  advancing idle slots until every side store entry has retired, and a tap
+  room hold in that tail goes uncounted. The last of the 8,000 holds above
+  fell there, at tap 7, so the run counted 7,999. The counter would need the
+  side store term of the advance decision, and no test can tell the two
+  apart yet, so it is left as it is.
 - The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
   macros against 8,000 (`make area-<build>`). Its element meets its target
