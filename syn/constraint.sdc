@@ -19,18 +19,20 @@ set unit_max_fraction 0.33
 
 # Partitions laid out on their own (see the README, Place and route) take the
 # figures of the full netlists (make port-budgets), the latest of both builds
-# rounded up to 10 ps. Each row gives a port's arrival (the latest at its
-# driver) and need (what its receiving side still takes after it). A
-# partition takes the arrival at its inputs and the need at its outputs, each
-# with the wire allowance below. A port that no timed path crosses in either
-# build (-) gets the wire allowance alone. The reset pins are not timed before
+# rounded up to 10 ps. Each row gives the arrival (the latest at the driver)
+# and need (what the receiving side still takes after it) of a single-bit
+# port or of a run of bus bits with the same figures, so every bit is
+# budgeted by its own paths and not by the worst bit of its bus. A partition
+# takes the arrival at its inputs and the need at its outputs, each with the
+# wire allowance below. A bit that no timed path crosses in either build (-)
+# gets the wire allowance alone. The reset pins are not timed before
 # placement, so the synchronized reset gets the clock to output of its
 # synchronizer flop (80 ps). The sweep's ports come from the traceback
 # engine's own netlist, because the full netlist flattens the engine, and a
-# sweep port wired straight to a port of the engine takes that port's row.
+# sweep port bit wired straight to a port of the engine takes that bit's row.
 # make port-budgets-update writes the rows from the measurements. A figure
-# that no timed path gives in either build keeps the value it has here,
-# which is how the reset rows keep their 80 ps.
+# that no timed path gives in either build keeps the value it has here, which
+# is how the reset rows keep their 80 ps.
 
 # The wire between two partitions adds the same allowance on each side,
 # because the netlist before placement has none. It is an estimate, not
@@ -456,6 +458,29 @@ proc partition_clock_pin {} {
   return [get_pins [lindex [lsort $pins] 0]]
 }
 
+# Port bits of a table row: a single-bit port by name, a bus bit by its
+# index (pass_i[142]) and a run of bus bits by its first and last index
+# (pass_i[14:20])
+proc partition_bits {name} {
+  if {[regexp {^\w+$} $name]} {
+    return [list $name]
+  }
+  if {![regexp {^(\w+)\[(0|[1-9][0-9]*)(?::(0|[1-9][0-9]*))?\]$} $name -> bus first last]} {
+    error "constraint.sdc: cannot parse partition port $name"
+  }
+  if {$last eq ""} {
+    set last $first
+  }
+  if {$first > $last} {
+    error "constraint.sdc: partition port $name runs backwards"
+  }
+  set bits {}
+  for {set bit $first} {$bit <= $last} {incr bit} {
+    lappend bits "$bus\[$bit\]"
+  }
+  return $bits
+}
+
 # Budgets of partition ports, given the name a port has in the partition
 # for every instance port of the table
 proc partition_delays {port_name} {
@@ -463,7 +488,10 @@ proc partition_delays {port_name} {
   set reference [partition_clock_pin]
   set budgeted {}
   foreach {instance name arrival need} $partition_ports {
-    set ports [get_ports -quiet [$port_name $instance $name]]
+    set ports {}
+    foreach bit [partition_bits $name] {
+      lappend ports {*}[get_ports -quiet [$port_name $instance $bit]]
+    }
     if {[llength $ports] == 0} {
       continue
     }

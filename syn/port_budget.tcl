@@ -1,13 +1,13 @@
-# Arrival and need at every port of the units laid out as partitions, from
-# the synthesized netlist before placement. A port between two units of the
-# same partition gets a row too, because a bus port that carries it between
-# cut units along with other bits stays in the partition.
+# Arrival and need at every port bit of the units laid out as partitions,
+# from the synthesized netlist before placement. A port between two units of
+# the same partition gets rows too, because a bus port that carries it
+# between cut units along with other bits stays in the partition.
 set instances $::env(BUDGET_INSTANCES)
 
 # The traceback engine's netlist times the sweep, and the engine's own ports
-# stand for the instance that BUDGET_TOP names in the table. A sweep port
-# wired straight to one of them takes that row's figure, because nothing of
-# the engine lies between.
+# stand for the instance that BUDGET_TOP names in the table. A sweep port bit
+# wired straight to one of them takes that bit's figure in the table, because
+# nothing of the engine lies between.
 set top_instance [expr {[info exists ::env(BUDGET_TOP)] ? $::env(BUDGET_TOP) : ""}]
 
 source [file join [file dirname [info script]] timing_load.tcl]
@@ -37,10 +37,10 @@ proc timed {value} {
   return [expr {[string is double -strict $value] && abs($value) < 1e20}]
 }
 
-# The arrival of a port is the latest arrival at its driver. Its need is what
-# the receiving side still takes after it, the period less the earliest
+# The arrival of a port bit is the latest arrival at its driver. Its need is
+# what the receiving side still takes after it, the period less the earliest
 # required time at a receiving load. Either is empty when no timed path
-# crosses the port. Besides both figures comes the top-level port on the
+# crosses the bit. Besides both figures come the top-level port bits on the
 # net, if any.
 proc port_timing {instance pin} {
   global period
@@ -70,15 +70,16 @@ proc port_timing {instance pin} {
     }
   }
   set need [expr {$required eq "" ? "" : $period - $required}]
-  set top_port ""
-  foreach port [get_ports -quiet -of_objects $net] {
-    set top_port [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
-  }
-  return [list $arrival $need $top_port]
+  set top_ports [lmap port [get_ports -quiet -of_objects $net] {get_full_name $port}]
+  return [list $arrival $need $top_ports]
 }
 
 proc later {a b} {
   return [expr {$b ne "" && ($a eq "" || $b > $a) ? $b : $a}]
+}
+
+proc total {a b} {
+  return [expr {$a eq "" && $b eq "" ? "" : ($a eq "" ? 0 : $a) + ($b eq "" ? 0 : $b)}]
 }
 
 proc show {value} {
@@ -89,98 +90,119 @@ proc figure {value} {
   return [expr {$value eq "" ? "-" : [format %.1f $value]}]
 }
 
-set missing 0
-
-# Figures of the table, by instance and port
+# Figures of the table, by instance and port bit
+if {[llength $partition_ports] % 4 != 0} {
+  fail "the partition table has [llength $partition_ports] fields, not four a row"
+}
 foreach {instance port table_arrival table_need} $partition_ports {
-  set rows($instance,$port) [list $table_arrival $table_need]
+  foreach value [list $table_arrival $table_need] {
+    if {$value ne "-" && ![string is double -strict $value]} {
+      fail "cannot parse the table row $instance $port $table_arrival $table_need"
+    }
+  }
+  if {[catch {partition_bits $port} row_bits]} {
+    fail $row_bits
+  }
+  foreach bit $row_bits {
+    if {[info exists rows($instance,$bit)]} {
+      fail "table rows $instance [lindex $rows($instance,$bit) 2] and $port overlap"
+    }
+    set rows($instance,$bit) [list $table_arrival $table_need $port]
+  }
 }
 
-# Bits of a bus take its worst figure
+set missing 0
+
+# Every bit on its own, with the worst bit of each port for the summary
 foreach instance $instances {
   if {[llength [get_cells -quiet $instance]] != 1} {
     fail "no instance $instance"
   }
-  array unset arrival
-  array unset need
   array unset bits
   array unset direction
-  array unset via
+  array unset arrival
+  array unset need
+  array unset sum
+  set lines {}
   foreach pin [get_pins $instance/*] {
-    set port [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""]
+    set bit [get_property $pin lib_pin_name]
+    set port [regsub {\[[0-9]+\]$} $bit ""]
     if {$port eq "clk_i"} {
       continue
     }
-    lassign [port_timing $instance $pin] pin_arrival pin_need top_port
-    if {![info exists bits($port)]} {
-      set bits($port) 0
-      set arrival($port) ""
-      set need($port) ""
-      set via($port) ""
-      set direction($port) [get_property $pin direction]
+    lassign [port_timing $instance $pin] bit_arrival bit_need top_ports
+    set bit_direction [get_property $pin direction]
+    set wired {}
+    if {$top_instance ne ""} {
+      set wired $top_ports
     }
-    incr bits($port)
-    set arrival($port) [later $arrival($port) $pin_arrival]
-    set need($port) [later $need($port) $pin_need]
-    if {$top_instance ne "" && $top_port ne ""} {
-      if {$top_port ni $via($port)} {
-        lappend via($port) $top_port
-      }
-    }
-  }
-  puts "\n== Ports of $instance"
-  puts [format "%-20s %-9s %5s %10s %10s  %s" port direction bits "arrival" "need" "wired to"]
-  foreach port [lsort [array names bits]] {
-    set wired [expr {$via($port) eq "" ? "" : "$top_instance [join $via($port) {, }]"}]
-    puts [format "%-20s %-9s %5d %10s %10s  %s" $port $direction($port) $bits($port) \
-      [show $arrival($port)] [show $need($port)] $wired]
-    puts [string trim "budget-row $instance $port $direction($port) [figure $arrival($port)]\
-      [figure $need($port)] [join [lmap top_port $via($port) {string cat $top_instance:$top_port}]]"]
+    lappend lines [string trim "budget-row $instance $bit $bit_direction [figure $bit_arrival]\
+      [figure $bit_need] [join [lmap top_port $wired {string cat $top_instance:$top_port}]]"]
 
-    # Straight to a port of the engine, the figure of that port's row counts
-    foreach top_port $via($port) {
+    # Straight to a port of the engine, the figure of that bit's row counts
+    foreach top_port $wired {
       if {![info exists rows($top_instance,$top_port)]} {
-        puts "budget: no table row for $top_instance $top_port, wired to $instance $port"
+        puts "budget: no table row for $top_instance $top_port, wired to $instance $bit"
         incr missing
         continue
       }
       lassign $rows($top_instance,$top_port) top_arrival top_need
-      if {$direction($port) eq "input" && $top_arrival ne "-"} {
-        set arrival($port) [later $arrival($port) $top_arrival]
+      if {$bit_direction eq "input" && $top_arrival ne "-"} {
+        set bit_arrival [later $bit_arrival $top_arrival]
       }
-      if {$direction($port) ne "input" && $top_need ne "-"} {
-        set need($port) [later $need($port) $top_need]
+      if {$bit_direction ne "input" && $top_need ne "-"} {
+        set bit_need [later $bit_need $top_need]
       }
     }
-    set measured($instance,$port) [list $arrival($port) $need($port)]
+    set measured($instance,$bit) [list $bit_arrival $bit_need]
+    set seen($instance,$port) 1
+
+    if {![info exists bits($port)]} {
+      set bits($port) 0
+      set direction($port) $bit_direction
+      set arrival($port) ""
+      set need($port) ""
+      set sum($port) ""
+    }
+    incr bits($port)
+    set arrival($port) [later $arrival($port) $bit_arrival]
+    set need($port) [later $need($port) $bit_need]
+    set sum($port) [later $sum($port) [total $bit_arrival $bit_need]]
   }
+  puts "\n== Ports of $instance"
+  puts [format "%-20s %-9s %5s %10s %10s %10s" port direction bits arrival need "bit sum"]
+  foreach port [lsort [array names bits]] {
+    puts [format "%-20s %-9s %5d %10s %10s %10s" $port $direction($port) $bits($port) \
+      [show $arrival($port)] [show $need($port)] [show $sum($port)]]
+  }
+  puts [join $lines "\n"]
 }
 
-# Every figure of the partition table in the constraints must cover this
-# netlist's, and every port but the clock must have a row
+# Every bit must have a row whose figures cover its own, and every row must
+# name a port of the netlist. A bus can be narrower in this build than the
+# table's rows, which cover both builds.
 puts "\n== Partition table"
 set short $missing
 foreach {instance port table_arrival table_need} $partition_ports {
-  if {$instance ni $instances} {
-    continue
-  }
-  if {![info exists measured($instance,$port)]} {
+  if {$instance in $instances && ![info exists seen($instance,[regsub {\[.*$} $port ""])]} {
     puts "budget: table row $instance $port matches no port"
+    incr short
+  }
+}
+foreach key [lsort [array names measured]] {
+  lassign [split $key ,] instance bit
+  if {![info exists rows($key)]} {
+    puts "budget: no table row for $instance $bit"
     incr short
     continue
   }
-  foreach figure [lindex $measured($instance,$port)] table [list $table_arrival $table_need] \
-      kind {arrival need} {
+  lassign $rows($key) table_arrival table_need
+  foreach figure $measured($key) table [list $table_arrival $table_need] kind {arrival need} {
     if {$figure ne "" && ($table eq "-" || $table < [format %.1f $figure])} {
-      puts [format "budget: %s %s %s %.1f ps is over the table's %s" $instance $port $kind $figure $table]
+      puts [format "budget: %s %s %s %.1f ps is over the table's %s" $instance $bit $kind $figure $table]
       incr short
     }
   }
-  unset measured($instance,$port)
-}
-foreach key [array names measured] {
-  puts "budget: no table row for [string map {, { }} $key]"
-  incr short
 }
 puts "budget: $short figures not covered by the table"
 
