@@ -273,29 +273,41 @@ it runs out of memory, its element chain (`uv_traceback_array`, which does
 take its element count as a parameter) can be cut out and laid out at a
 reduced size the way the array is.
 
-Every port has a maximum and a minimum delay. The maximum is what the other
-side of the port takes in the synthesized netlists of both builds, rounded
-up to 10 ps, plus 150 ps for the wire between the partitions. An input gets
-the latest arrival at the port, and an output the time the receiving side
-still needs after it. The minimum is 5% of the period on inputs and 0 on
-outputs. `make port-budgets` measures every port of the array, the
-traceback engine and the units of both unit groups on the full netlists of
-`make synth`, whose units are kept as modules. A port between two units of
-the same group gets a row too, because a bus that carries it between cut
-units along with other bits stays in the partition. The full netlists flatten the
+Every port bit has a maximum and a minimum delay. The maximum is what the
+other side of the bit takes in the synthesized netlists of both builds,
+rounded up to 10 ps, plus 150 ps for the wire between the partitions. An
+input bit gets the latest arrival at its driver, and an output bit the time
+the receiving side still needs after it. The minimum is 5% of the period on
+inputs and 0 on outputs. We measure each bit on its own, because the worst
+arrival and the worst need of a bus can come from different bits and paths.
+A bus budgeted by its worst bit on both sides could add up to more than the
+period, as the sweep's `pass_i` did, where no path through a single bit is
+that long. The table in `syn/constraint.sdc` has a row for every single-bit
+port and covers a bus by runs of adjacent bits with the same figures, for
+example `u_sweep pass_i[14:20]` for seven bits and `u_sweep pass_i[142]` for
+one, and the constraints apply each row to exactly those bits of the
+partition's port.
+
+`make port-budgets` measures every port bit of the array, the traceback
+engine and the units of both unit groups on the full netlists of `make
+synth`, whose units are kept as modules. A port between two units of the
+same group gets rows too, because a bus that carries it between cut units
+along with other bits stays in the partition. The full netlists flatten the
 traceback engine, so the sweep's ports are measured on the engine's own
 netlist (`make synth-<build>-traceback`, with its units kept), and a sweep
-port wired straight to a port of the engine takes that port's figures. The
-target fails when the table in `syn/constraint.sdc` does not cover a
-measurement or lacks a partition port, and `make port-budgets-update` writes
-the table afresh from the same measurements, so the table is not edited by
-hand. Every partition's ports are timed against the clock where it reaches
-one of the partition's flops that no clock gate drives, because the budgets
-come from ideal clocks and hold relative to the clock at the flops on both
-sides. Timed against the clock at the port, a first run of the units
+port bit wired straight to a port of the engine takes that bit's figures.
+The target fails when a port bit has no row or a figure above its row, when
+a row names no port of the netlist or cannot be parsed, or when a report
+section is missing. A bus can be narrower in one build than in the other, so
+its rows may cover bits that one build lacks. `make port-budgets-update`
+writes the table afresh from the same measurements, so the table is not
+edited by hand. Every partition's ports are timed against the clock where it
+reaches one of the partition's flops that no clock gate drives, because the
+budgets come from ideal clocks and hold relative to the clock at the flops
+on both sides. Timed against the clock at the port, a first run of the units
 partition before the split lost its clock tree's insertion delay, about
-470 ps, on every output and missed setup by 230 ps on the job configuration
-to the traceback engine after clock tree synthesis.
+470 ps, on every output and missed setup by 230 ps on the job configuration to
+the traceback engine after clock tree synthesis.
 
 `make layout-report-<build>-<partition>` prints the figures below from the
 run's reports and fails on a missing report or section, a DRC violation, an
