@@ -463,20 +463,27 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - Partition port budgets add 150 ps per side for the wire between
   partitions, which is an estimate, and the ports of the partitions are
   placed by the flow, not where the neighbouring partition sits. Each
-  partition gets its own side of a path plus one allowance, but with both
-  allowances these rows of the table add up to more than the period (`make
-  port-budgets`): the tap handshake between the array and the boundary
-  manager (`tap_ready` 1,860 ps, `tap_on` 1,860 and `tap_valid` 1,850, the
-  tap room path above), the job stop from the command processor into the
-  boundary manager (1,860), the job configuration out of the command
-  processor (1,760), the results into the boundary manager (1,770), and the
-  sweep's `pass_i` (2,260), `job_cfg_i` (2,050), `start_i` (1,970),
-  `flush_i` (1,940), `rd_req_ready_i` (1,940), `rd_req_valid_o` (1,930),
-  `land_valid_i` (1,750), `tb_sel_code_o` (1,750) and `tb_sel_o` (1,740). A row takes the worst bit
-  for its arrival and for its need, which can come from different bits and
-  paths, so each sum is an upper bound. The select to the array (`tb_sel`,
-  1,850) counts the engine twice, because its need runs through the array
-  and back into the engine over `tb_sub`.
+  partition gets its own side of a path plus one allowance. Measured per bit
+  (`make port-budgets`), these bits still add up to more than the period
+  with both allowances (sum of the table's arrival and need, plus 300 ps):
+  the job stop from the command processor into the boundary manager (1,890
+  ps), the tap handshake between the array and the boundary manager
+  (`tap_ready` bits 1,760 to 1,890, `tap_on` 1,880, `tap_valid` bits 1,820
+  to 1,880), the select to the array (`tb_sel`, 1,810), and the sweep's
+  `start_i` (2,040), `rd_req_ready_i` bits (1,910 to 2,010), `flush_i`
+  (2,000), `rd_req_valid_o` bits (1,990 and 2,000), `job_cfg_i` bits 380 to
+  388 (1,780 to 1,990) and `pass_i[145]` (1,750). Most are single-bit ports,
+  whose arrival and need can still come from different paths through the
+  same bit. Each figure is also the later of the two builds, so a row can
+  add the protein arrival to the nucleotide need (the job stop takes 1,435
+  ps in the protein build and 1,571 in the nucleotide build, but 1,590 in
+  the table), and rounding adds up to 20 ps. The select to the array counts
+  the engine twice, because its need runs through the array and back into
+  the engine over `tb_sub`. The `tb_sel` bits are timed in the protein build
+  only, because the nucleotide netlists time no path through them. Budgeted
+  per bus before, the sweep's `pass_i` summed to 2,260 ps, and the first
+  route of the engine partition missed setup by 393.8 ps on it (Place and
+  route). The control partition's route below still used the per-bus table.
 - The array partition was routed with a port table of its own, measured on
   an earlier netlist and timed against the clock at the port, not at its
   flops, so its inputs gained and its outputs lost its clock insertion delay.
