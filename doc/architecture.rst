@@ -1928,53 +1928,53 @@ reset net is not buffered yet.
 
 Standard-cell and macro area in um^2, from ``make area-protein`` and ``make
 area-nucleotide``, with the budget of every unit outside the array (protein,
-then nucleotide where the two differ). The last column is the protein build
-before the cuts of the engine's control and the second pass on the other
-units.
+then nucleotide where the two differ). The last column is the protein build of
+the release synthesis, before packed queries, the descending stream bursts and
+the placement fixes.
 
 ================== ========= ======= ========== ======= =============== ==========
 Unit               Protein   Protein Nucleotide Nucl.   Budget          Protein,
-                   std cells macros  std cells  macros                  before
+                   std cells macros  std cells  macros                  release
 ================== ========= ======= ========== ======= =============== ==========
-Alignment array       17,565       0     29,225       0                     17,568
-Traceback engine       5,950  12,841      6,056  13,006 5,000                7,946
-Database streamer        990       0      1,102       0 950 and 1,200        1,050
-Boundary manager       1,120   2,347      1,133   2,347 1,200                1,107
-DMA                    1,060   1,559      1,056   1,559 850                  1,102
-Registers                724       0        724       0 450                    737
-Command processor        409       0        395       0 350                    419
-Hit filter               231     336        231     336 200                    235
-Result writer            152       0        152       0 150                    174
-Profile loader           122     309         92       0 250                    124
-Reset synchronizer         1       0          1       0
-Top level                  5       0          5       0
-Total                 28,328  17,392     40,170  17,248                     30,466
+Alignment array       18,454       0     30,146       0                     17,565
+Traceback engine       5,998  12,841      6,142  13,006 5,000                5,950
+Database streamer        981       0      1,121       0 950 and 1,200          990
+Boundary manager       1,245   2,347      1,244   2,347 1,200                1,120
+DMA                    1,115   1,559      1,190   1,559 850                  1,060
+Registers                733       0        736       0 450                    724
+Command processor        419       0        414       0 350                    409
+Hit filter               327   2,752        327   2,752 200                    231
+Result writer            167       0        167       0 150                    152
+Profile loader           236     309        227       0 250                    122
+Reset synchronizer         1       0          1       0                          1
+Top level                  5       0          5       0                          5
+Total                 29,682  19,808     41,718  19,664                     28,328
 ================== ========= ======= ========== ======= =============== ==========
 
 ===================== =========== =========== ============ =========================
 Figure                Protein     Nucleotide  Target       Make target
 ===================== =========== =========== ============ =========================
-Array share           62.0%       72.8%       at least 65% ``make area-<build>``
-Outside the array     10,763 um^2 10,945 um^2              ``make area-<build>``
-Outside limit (35/65) 9,458 um^2  15,737 um^2              ``make area-<build>``
-Worst setup slack     +204.4 ps   +209.4 ps   at least 0   ``make timing-<build>``
+Array share           62.2%       72.3%       at least 65% ``make area-<build>``
+Outside the array     11,228 um^2 11,573 um^2              ``make area-<build>``
+Outside limit (35/65) 9,937 um^2  16,232 um^2              ``make area-<build>``
+Worst setup slack     +163.0 ps   +124.7 ps   at least 0   ``make timing-<build>``
 Worst hold slack      +37.0 ps    +37.0 ps    at least 0   ``make timing-<build>``
 ===================== =========== =========== ============ =========================
 
-No path fails. The worst paths of both builds end in the traceback elements:
-in the protein build from a group register of the pass constants into element
-31 (+204.4 ps), and in the nucleotide build from one element's direction code
-into the next (+209.4 ps). The command processor now drives ``job_stop_o`` and
-``job_start_o`` from flops of their own, which removed the nucleotide build's
-earlier miss of 58.8 ps on the stop net.
+No path fails. In the protein build the worst path runs from a gap register
+of the traceback elements' first group into the stage register of element 4
+(+163.0 ps), and in the nucleotide build from a group register of the pass
+constants into element 384 (+124.7 ps). The command processor drives
+``job_stop_o`` and ``job_start_o`` from flops of their own, which removed the
+nucleotide build's earlier miss of 58.8 ps on the stop net.
 
 The outside figure is everything but the array, and its limit is 35/65 of the
 array, which keeps the array at 65% of the standard-cell area. In the protein
-build the outside is 1,305 um^2 over that limit. The traceback engine is 950
-um^2 over its budget, and the streamer, the DMA, the registers, the command
-processor, the hit filter and the result writer are over theirs by about 690
-um^2 together. The boundary manager and the profile loader are within their
-budgets. The nucleotide build meets the share with 4,792 um^2 to spare.
+build the outside is 1,291 um^2 over that limit. The traceback engine is 998
+um^2 over its budget, and the streamer, the boundary manager, the DMA, the
+registers, the command processor, the hit filter and the result writer are
+over theirs by about 840 um^2 together. The profile loader is within its
+budget. The nucleotide build meets the share with 4,659 um^2 to spare.
 
 Both full builds are placed with ``make place-<build>``, which runs the
 flow's timing repair after placement, and the figures use wires estimated from

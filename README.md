@@ -169,7 +169,7 @@ are for this design unless the line says otherwise.
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 59.70% (18,225 of 30,528 um^2) and nucleotide 70.46% (30,191 of 42,847 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 61.7% and nucleotide 71.9% with packed queries, 61.9% and 72.3% before them | | `make area-<build>` |
+| Array share of standard-cell area before placement | protein 62.2% and nucleotide 72.3% with packed queries, 61.9% and 72.3% before them | | `make synth-<build> area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -178,9 +178,9 @@ are for this design unless the line says otherwise.
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and the control, stream, traceback engine and sweep partitions are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein +1.4 ps, no failing endpoint (-37.1 ps before the repair); nucleotide -4.4 ps on 5 endpoints (total -18.0 ps, -453.0 ps before the repair), all in the boundary manager's refill reservation and input look-ahead counters; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
-| Standard-cell and macro area | protein 28,328 um^2 of standard cells (array 17,565, traceback engine 5,950) and 17,392 um^2 of macros (traceback engine 12,841); nucleotide 40,170 um^2 of standard cells (array 29,225, traceback engine 6,056) and 17,248 um^2 of macros (traceback engine 13,006); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
-| Worst setup slack, slow corner, before placement | protein +204.0 ps and nucleotide +190.3 ps, no failing endpoint, measured before the latest walk, traceback element, DMA and result writer changes; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make timing-<build>` |
+| Worst setup slack, slow corner, before placement | protein +163.0 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
 | Traceback of the longest pair, 8,192 x 65,535 (first seed) | passed, both records checked against the model (4,481,785 checks), 69,956,616 cycles from the first sequence read to the last record's B response (294 reruns from checkpoints in 17,409,372 of them), 69 minutes of simulation | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` |
