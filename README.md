@@ -176,7 +176,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and the control, stream, traceback engine and sweep partitions are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and no run of the split partitions has finished: the protein control units and traceback engine were stopped in detailed routing (898 and 4,584 violations left, setup -19.65 and -393.8 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein +1.4 ps, no failing endpoint (-37.1 ps before the repair); nucleotide -4.4 ps on 5 endpoints (total -18.0 ps, -453.0 ps before the repair), all in the boundary manager's refill reservation and input look-ahead counters; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -232,9 +232,9 @@ reports at the slow (WC) and fast (BC) corners.
 | Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
 | Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,342 (32,249 when it was routed), about 25,000 when it was routed | `make pnr-<build>-small` | routed |
-| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,812, about 16,800 | `make pnr-<build>-control` | not run yet |
+| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,812, about 16,800 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
 | Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 33,135, about 35,200 | `make pnr-<build>-stream` | not run yet |
-| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | not run yet |
+| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | protein stopped in detailed routing, nucleotide not run |
 | Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 46,164, about 43,200 | `make pnr-<build>-sweep` | not run yet |
 | Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
 
@@ -318,7 +318,9 @@ unrouted net or negative slack at either corner.
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
 | Protein units before the split (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units`, which the control and stream partitions replace |
-| Control, stream, traceback engine and sweep partitions, both builds | not run yet | `make pnr-<build>-control`, `make pnr-<build>-stream`, `make pnr-<build>-engine`, `make pnr-<build>-sweep` |
+| Protein control units, per-bus port table (18,812 cells after synthesis, 22,924 after clock tree synthesis, 34% utilization) | stopped by the kernel for lack of memory in detailed routing, at 11.6 GB, 2 hours 1 minute into routing, when a CI run started beside it. Up to then setup was -28.97 ps after clock tree synthesis and -19.65 ps after global routing (total -26.80 ps, slow corner), on a path from the boundary manager's result input through the hit filter to its result ready output, which the partition times as two port budgets in series. Detailed routing went from 6,027 violations after its first pass to 898 after the second. An earlier run of the same partition was cut off before it finished | `make pnr-protein-control` |
+| Protein traceback engine, first run, per-bus port table (16,143 cells after synthesis) | stopped by us in detailed routing to free memory for other runs, with 4,584 violations after the first pass and 9.1 GB peak. Setup was -342.1 ps after clock tree synthesis and -393.8 ps after global routing (total -23,800 ps, slow corner), from the list's sequence address to the sweep's `pass_i[142]`, whose output delay of 1,330 ps came from the worst bit of the bus. The per-bit table gives that bit 320 ps | `make pnr-protein-engine` |
+| Stream units and traceback sweep in both builds, and the control units and traceback engine in the nucleotide build | not run yet | `make pnr-<build>-stream`, `make pnr-<build>-sweep`, `make pnr-nucleotide-control`, `make pnr-nucleotide-engine` |
 
 The array rows come from runs before the report counted routed nets itself,
 and their final report gave no setup slack at the fast corner or hold slack
@@ -455,11 +457,18 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs
   (best: 2,640 violations left after two passes, no negative slack after
-  global routing), so it was split into the control and stream units. Those
-  two, the traceback engine and its sweep have not been run in either build,
-  so no routed figure covers them yet. The sweep is laid out at full size,
-  above the 30,000 cells we aim for, because its element count is a package
-  constant and not a parameter.
+  global routing), so it was split into the control and stream units. No
+  run of the split partitions has finished. The protein control units were
+  stopped by the kernel for lack of memory in detailed routing, when a CI
+  run started beside them, with 898 violations left after two passes and
+  setup at -19.65 ps after global routing. The protein traceback engine was
+  stopped by us in detailed routing (4,584 violations after the first pass)
+  and missed setup by 393.8 ps on a port budget that the per-bit table has
+  since cut. Both ran on the per-bus table. The stream units and the sweep
+  have not been run, nor any partition of the nucleotide build, so no routed
+  figure covers them yet. The sweep is laid out at full size, above the
+  30,000 cells we aim for, because its element count is a package constant
+  and not a parameter.
 - Partition port budgets add 150 ps per side for the wire between
   partitions, which is an estimate, and the ports of the partitions are
   placed by the flow, not where the neighbouring partition sits. Each
