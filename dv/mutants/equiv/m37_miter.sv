@@ -89,8 +89,10 @@ module m37_miter
   `SAME(list_done, list_done_q)
   `SAME(perf_hit, perf_hit_q)
 
+  // Thresholds, loaded through clock gates and without reset
   for (genvar q = 0; q < MaxQueries; q++) begin : g_threshold
-    `SAME(threshold, threshold_q[q])
+    `START(threshold, g_threshold[q].value_q)
+    `START(threshold_gate, g_threshold[q].u_threshold_gate.en_latched)
   end
 
   // Clock gate latches
