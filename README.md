@@ -163,13 +163,13 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, 2,000 sequences of length 100, 400 | nucleotide 0.994, 0.998 x P (length 1,000 not run), reverse strand in bursts of up to 16 beats | at least 0.92 x P | `make top_nucleotide_throughput_both_full_<length>` |
 | Register port access | one wait state on every read and write, with `PRDATA` and `PSLVERR` from registers; the APB checker holds every top-level test to it, and `apb_timing` passes 3 seeds in each build (transfers back to back and with idle cycles, a read right after a write of the same register, an access in the first cycle after reset, reset in the middle of an access) | registered read data | `make top_<build>_apb_timing` |
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
-| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932, nucleotide 0.974 and 0.932 at length 100. Lengths 400 and 1,000 were measured on the RTL before the three-entry tap FIFOs, the overlapped table entry reads and the second area cuts and not run again since: protein 0.989 and 0.982, 0.995 and 0.993, nucleotide 0.983 and 0.982, 0.993 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
-| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, typical threshold and threshold 1 (first seed) | nucleotide 0.948 and 0.963 (100), 0.987 and 0.991 (400), 0.995 and 0.996 (1,000), on the RTL before the three-entry tap FIFOs | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
-| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.878 to 0.914 and 0.575 to 0.818, nucleotide 0.877 to 0.940 and 0.691 to 0.811; only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
+| Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932 (100), 0.990 and 0.983 (400), 0.995 and 0.993 (1,000); nucleotide 0.974 and 0.932, 0.994 and 0.983, 0.997 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
+| Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | nucleotide 0.987 and 0.964 (100), 0.997 and 0.991 (400), 0.999 and 0.996 (1,000) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.817, nucleotide 0.906 to 0.930 and 0.707 to 0.807; only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 59.70% (18,225 of 30,528 um^2) and nucleotide 70.46% (30,191 of 42,847 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 62.2% and nucleotide 72.3% with packed queries, 61.9% and 72.3% before them | | `make synth-<build> area-<build>` |
+| Array share of standard-cell area after placement | protein 60.02% (18,376 of 30,616 um^2) and nucleotide 70.56% (30,291 of 42,929 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
+| Array share of standard-cell area before placement | protein 62.2% and nucleotide 72.26% with packed queries, 61.9% and 72.33% before them | | `make synth-<build> area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
@@ -177,7 +177,7 @@ are for this design unless the line says otherwise.
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and no run of the split partitions has finished: the protein control units and traceback engine were stopped in detailed routing (898 and 4,584 violations left, setup -19.65 and -393.8 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
-| Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein +1.4 ps, no failing endpoint (-37.1 ps before the repair); nucleotide -4.4 ps on 5 endpoints (total -18.0 ps, -453.0 ps before the repair), all in the boundary manager's refill reservation and input look-ahead counters; hold +52.5 ps and +52.6 ps | at least 0 | `make place-<build>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein -10.3 ps (total -91.0 ps); nucleotide -2.5 ps (total -4.6 ps), on the traceback walk's direction word, read from the direction RAM through the read row register's buffer tree; hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +163.0 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
@@ -208,9 +208,10 @@ first sequence read to the B response of the last record.
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
-floorplan and placement took 41 minutes and 2.7 GB at most in the protein
-build (42 minutes and 3.6 GB in the nucleotide build, on older RTL), and the
-timing repair 3 to 5 minutes. The element figures come from Yosys with the ASAP7
+floorplan and placement took 1 hour 52 minutes and 2.8 GB at most in the
+protein build and 2 hours 57 minutes and 3.7 GB in the nucleotide build, and
+the timing repair 8 and 15 minutes, with other jobs sharing the machine
+(41 and 42 minutes on a quieter machine in earlier runs). The element figures come from Yosys with the ASAP7
 slow-corner Liberty and the mapping settings of `syn/config.mk`,
 before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
@@ -344,18 +345,16 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   overlapped the profile loader's table entry reads (the loader reads every
   entry again right behind the table, ahead of the residues, instead of one
   round trip per query), which took `SETUP` down by about 600 to 1,300 cycles
-  a job. With it the protein build gives 0.878 to 0.914 with the typical
-  threshold and 0.575 to 0.818 with threshold 1, and the nucleotide build
-  0.877 to 0.940 and 0.691 to 0.811 (three seeds each, first attempt 0.551 to
-  0.872 and 0.695 to 0.912). Only the nucleotide runs at lengths 400 and 1,000
-  with the typical threshold meet the target. These figures come from the
-  loader change alone, before the three-entry tap FIFOs and the second area
-  cuts joined it. Every full run of 2,000 sequences meets the target (see
+  a job. On the current RTL the protein build gives 0.884 to 0.907 with the
+  typical threshold and 0.574 to 0.817 with threshold 1, and the nucleotide
+  build 0.906 to 0.930 and 0.707 to 0.807 (three seeds each, first attempt
+  0.551 to 0.872 and 0.695 to 0.912). Only the nucleotide runs at lengths 400
+  and 1,000 with the typical threshold meet the target. Every full run of 2,000 sequences meets the target (see
   Measured results), so the miss comes from costs per job that so short a job
   cannot spread: the 2P idle advances that fill and empty the array, the query
   table and matrix reads, and with threshold 1 the drain of the eight lists,
-  about 13 to 21 cycles per list entry, which alone keeps `SETUP` near 12,700
-  cycles against a protein pass of about 20,700 advances. `STALL_IN` is 0 in
+  about 13 to 21 cycles per list entry, which alone keeps `SETUP` between
+  about 12,300 and 12,900 cycles in the full runs, against a protein pass of about 20,700 advances. `STALL_IN` is 0 in
   every run. In the full runs at length 100 (`make
   top_<build>_packed_throughput_full_100`) `STALL_OUT` is 0 with the typical
   threshold, and 1,409 (protein) and 493 (nucleotide) cycles with threshold 1.
@@ -393,10 +392,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   traceback_cycles` with `TbDirDepth` at 1,024, measured while the walk took
   two cycles a step), above the target. The trade
   is tabled in the architecture document, Traceback engine, Cycles.
-- The protein array share after placement is 59.70% against 65% with packed
-  queries (`make place-protein`, 60.22% before them), and 61.7% before
+- The protein array share after placement is 60.02% against 65% with packed
+  queries (`make place-protein`, 60.22% before them), and 62.2% before
   placement (`make area-protein`, which fails on it). The nucleotide build has
-  70.46% after placement (71.00% before packed queries). The unit figures
+  70.56% after placement (71.00% before packed queries). The unit figures
   below are older, from the release synthesis. In the protein build everything outside the array was 10,763
   um^2 against 9,458 before placement, and placement grows it by about 920
   um^2 of buffers and sized-up cells. Besides the
@@ -416,19 +415,23 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
   burst FIFOs and beat counters, in the architecture document, DMA). `make
   synth` has not been rerun since.
-- The nucleotide build misses setup after placement by 4.4 ps on 5 endpoints
-  (total -18.0 ps), with wires estimated from the placement and after the
-  flow's timing repair (`make place-nucleotide`, with packed queries). Its
-  earlier runs gave -18.4 ps (traceback element stage registers) and -10.0 ps
-  (the DMA's staging RAM write data and landing tags), and both of those are
-  now registered. What fails now is the boundary manager's refill reservation
-  counters (`carry_resv_q`, `land_resv_q`) and the input side's look-ahead
-  count (`ahead_q`). This is listed after three placements; the counters were
-  not changed. The protein build now meets setup after placement (+1.4 ps,
-  `make place-protein`), after the walk started registering its selected
-  direction bits (a cycle per step, 97,322 cycles for the widest 1000 x 1000
-  band in `make traceback_cycles`). The full builds are not routed, and Place
-  and route says which partitions are.
+- Both builds miss setup after placement on the current RTL, with wires
+  estimated from the placement and after the flow's timing repair (`make
+  place-<build>`): protein by 10.3 ps (total -91.0 ps) and nucleotide by
+  2.5 ps (total -4.6 ps). The nucleotide path runs from the direction RAM's
+  read row register through a buffer tree of more than 100 loads to the walk's
+  direction word. The protein run's path reports were removed before they
+  were read, so its endpoints are not known. Earlier placements gave -18.4
+  ps (traceback element stage registers), -10.0 ps (the DMA's staging RAM
+  write data and landing tags) and -4.4 ps (the boundary manager's refill
+  reservation and look-ahead counters, on the first packed RTL) in the
+  nucleotide build, and -8.0 ps and then +1.4 ps in the protein build, the
+  latter after the walk started registering its selected direction bits (a
+  cycle per step, 97,322 cycles for the widest 1000 x 1000 band in `make
+  traceback_cycles`). This is listed after three placements of the protein
+  build and four of the nucleotide build.
+  The full builds are not routed, and Place and route says which partitions
+  are.
 - The banded pass with its reruns takes 20,860 cycles for the long-gap
   1000 x 1000 pair and 22,175 for the widest band, and a strip switch costs
   about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
@@ -504,14 +507,16 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   um^2 (protein) and 60.17 um^2 (nucleotide) of its own cells after routing,
   with the clock trees, hold buffers and sized-up drivers of a 32- or
   64-element array whose ports are budgeted as unit boundaries.
-- Packed queries miss their area budget in both builds (`make synth-<build>
-  area-<build>` before and after the feature): the array share falls from
-  61.9% to 61.7% (protein) and from 72.3% to 71.9% (nucleotide), and after
-  placement from 60.22% to 59.70% and from 71.00% to 70.46% (`make
-  place-<build>`). About 530 um^2 (protein) and 555 um^2 (nucleotide) are
-  added outside the array against 300 (boundary manager +224, hit filter +126, profile loader +101 and
-  the traceback engine's table read about +80 um^2; the DMA's +43 and the
-  walk's register belong to the placement fixes). The exit taps and entry
+- Packed queries miss their area budget in both builds after two passes of
+  cuts (`make synth-<build> area-<build>` before and after the feature).
+  Outside the array the protein build grows from 10,796.6 to 11,227.5 um^2
+  (+431) and the nucleotide build from 11,179.3 to 11,572.5 um^2 (+393:
+  profile loader +135.5, boundary manager +109.8, hit filter +95.7,
+  traceback engine +51.6, command processor +7.7, DMA -3.0, result writer
+  -4.3), against 300. Before placement the array share rises from 61.9% to
+  62.2% in the protein build and falls from 72.33% to 72.26% in the
+  nucleotide build; after placement it falls from 60.22% to 60.02% and from
+  71.00% to 70.56% (`make place-<build>`). The exit taps and entry
   gates add 769 um^2 inside the array, against about 595 in the plan (eight
   taps of about 70 and seven gates of about 5). The
   hit filter's 512-entry heap RAM maps to two 256 x 128 macros, about 2,750
@@ -524,10 +529,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   synth-<build> area-<build>`): boundary manager 1,335.9 to 1,241.0 and
   1,349.6 to 1,241.9 um^2, hit filter 357.0 to 326.9 in both, traceback engine
   6,035.7 to 6,022.9 and 6,175.9 to 6,142.9, and the profile loader, which did
-  not change, 223.3 to 232.7 and 221.8 to 221.8. The feature then adds about
-  408 um^2 (protein) and 384 um^2 (nucleotide) outside the array, still above
-  300, and the share before placement is 62.0% and 72.2%. Placement has not
-  been rerun.
+  not change, 223.3 to 232.7 and 221.8 to 221.8. The landing check added
+  since leaves the logic as it was. The figures before and after the feature
+  at the head of this item come from fresh runs of both commits.
 - A packed job's profile load reads each table entry up to three times: in
   the table check, once more right behind it for the query's address, and
   again after the residue requests of the query above for its length, so
