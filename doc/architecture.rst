@@ -1867,7 +1867,11 @@ and seven entry gates of about 5 um^2. Outside the array it may add at most 300
 um^2 in all, for the collector and side store counts, the hit filter's
 per-query thresholds and counts, the loader's table read and group padding,
 the engine's table read and the writer's burst merging. The protein share is
-already below 65%, so the feature must not lower it.
+already below 65%, so the feature must not lower it. As built, the taps and
+gates take 769 um^2 inside the array against about 595 in this budget, and the
+feature adds 431 um^2 (protein) and 393 um^2 (nucleotide) outside the array
+(``make synth-<build> area-<build>`` before and after the feature), so both
+builds miss the 300 um^2 (README, Known issues).
 
 Reset
 -----
@@ -1978,19 +1982,29 @@ budget. The nucleotide build meets the share with 4,659 um^2 to spare.
 
 Both full builds are placed with ``make place-<build>``, which runs the
 flow's timing repair after placement, and the figures use wires estimated from
-the placement. An array element takes 128.49 um^2 (protein) and 55.40 um^2
-(nucleotide) of its own cells, averaged over the array, against targets of 180
-and 60 um^2. The array share after placement is 59.85% (protein) and 71.29%
-(nucleotide). In the protein build placement grows everything outside the
-array by about 920 um^2 of buffers and sized-up cells, so the share drops from
-62.0%. The timing repair takes the worst setup slack from -313.6 to -8.0
-ps (protein) and from -138.8 to -18.4 ps (nucleotide). What still fails is the
-APB read data, the traceback walk's column and run-length registers and, in
-the nucleotide build, two stage registers of traceback elements (see the
-README's known issues). The APB read data, the walk's direction bits and the
-DMA's staging and tag writes have since been moved into registers, and
-placement has not been rerun. The arrays laid out alone are
-routed with ``make pnr-<build>-small`` and meet setup and hold at both corners.
+the placement. On the current RTL an array element takes 128.38 um^2
+(protein) and 55.39 um^2 (nucleotide) of its own cells, averaged over the
+array, against targets of 180 and 60 um^2. The array share after placement is
+60.02% in the protein build (18,376 of 30,616 um^2) and 70.56% in the
+nucleotide build (30,291 of 42,929 um^2), against 60.22% and 71.00% before
+packed queries. Placement adds buffers and sized-up cells outside the array,
+so the protein share drops from 62.2% before placement. In the placement of
+the release RTL these grew everything outside the array by about 920 um^2.
+
+After the timing repair the worst setup slack is -10.3 ps (total -91.0 ps) in
+the protein build and -2.5 ps (total -4.6 ps) in the nucleotide build, and the
+worst hold slack is +52.5 ps in both (``make place-<build>``). The nucleotide
+path runs from the direction RAM's read row register through a buffer tree of
+more than 100 loads to the walk's direction word. The protein run's path
+reports were removed before they were read, so its endpoints are not known.
+In earlier placements the repair took the worst setup slack from -313.6 to
+-8.0 ps (protein) and from -138.8 to -18.4 ps (nucleotide), and what failed
+then was the APB read data, the traceback walk's column and run-length
+registers and, in the nucleotide build, two stage registers of traceback
+elements. The APB read data, the walk's direction bits and the DMA's staging
+and tag writes were moved into registers after those runs. The arrays laid
+out alone are routed with ``make pnr-<build>-small`` and meet setup and hold
+at both corners.
 The rest of the design is laid out in four more partitions, two groups of
 the units around the array, the traceback engine without its sweep and the
 sweep, as the README describes under Place and route.

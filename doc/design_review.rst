@@ -108,15 +108,15 @@ DR-9  major    Gap open 1, extend 10: a run of  Gap extend above gap open is a  
 DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area`` gives the
                with x1 cells is about 62 um^2   early, target kept               element's area before placement,
                before placement, against 60                                      and ``make place-nucleotide``
-               after                                                             after placement (55.40 um^2). The
+               after                                                             after placement (55.39 um^2). The
                                                                                  report fails on the placement's
                                                                                  setup slack, not on the area
 DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-protein`` fails when
                17,400 um^2, so everything else  single-stream traceback element, the array share before placement
                must stay under 9,400 um^2       every unit budgeted              is below 65%, and it fails today
-                                                                                 (62.0%). ``make place-protein``
-                                                                                 measures the placed share
-                                                                                 (59.85%, failing)
+                                                                                 (62.2%). ``make place-protein``
+                                                                                 measures the placed share (60.02%,
+                                                                                 failing)
 DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips``: ties
                and strip 1 reaches 50 at column then merges by higher score,     between strip 0 and strip 1 and
                20. A strictly-greater update    then lower column                between strip 0 and strip 2, with
@@ -233,8 +233,8 @@ DR-19 major    Protein build with 110 um^2      Budget the engine's control at  
                um^2: the engine is about 6,500  units at their budgets, and      ``make synth-protein
                um^2, and the array share stays  shrink the macros that the       area-protein`` (the share before
                near 61% even with every other   checkpoints and the single walk  placement). ``make place-protein``
-               unit at its budget               allow                            measures the share after
-                                                                                 placement (59.85%, failing)
+               unit at its budget               allow                            measures the share after placement
+                                                                                 (60.02%, failing)
 DR-20 major    L = 512, alignment from (1, 1)   Scratch need of B + C x R, with  Every seed of
                to (502, 512): two windows, so   C the checkpoint strips, checked ``traceback_<build>`` (a 64 x
                a checkpoint row goes to the     after the reverse pass and       1,114 pair of two windows with a
@@ -305,27 +305,34 @@ DR-25 serious  Length-1 sequences back to back. The side store never stalls the 
                                                 flight, so a tap whose results   advance held by the taps)
                                                 are taken in every cycle never
                                                 holds the array
-DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make area-<build>`` and ``make
-               figures: taps of about 70 um^2   cells, in the array unit and     place-<build>`` before and after
-               each and about 540 flops of      outside the element. The list's  the feature, with the feature's
-               per-query list state in the hit  last entry is its heap root in   cells by unit: share 61.9% to
-               filter. Counted outside the      the RAM, so only thresholds and  61.7% (protein) and 72.3% to 71.9%
-               array, the feature takes the     counts are flops. Everything     (nucleotide) before placement,
-               protein share from about 65% to  added outside the array is       60.22% to 59.70% and 71.00% to
-               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and 70.46% after it, and about 530 and
-               on the design as built           the protein share must not fall  555 um^2 added outside the array,
-                                                below its release 1.0 figure     a miss (README, Known issues).
-                                                                                 After the second area pass
-                                                                                 ``make area-<build>`` gives 62.0%
-                                                                                 and 72.2% before placement and
-                                                                                 about 408 and 384 um^2 added,
-                                                                                 still a miss
+DR-26 serious  Protein share on the plan's      Taps and entry gates are array   ``make synth-<build>
+               figures: taps of about 70 um^2   cells, in the array unit and     area-<build>`` and ``make
+               each and about 540 flops of      outside the element. The list's  place-<build>`` before and after
+               per-query list state in the hit  last entry is its heap root in   the feature, with the feature's
+               filter. Counted outside the      the RAM, so only thresholds and  cells by unit. After the first
+               array, the feature takes the     counts are flops. Everything     area pass the share went from
+               protein share from about 65% to  added outside the array is       61.9% to 61.7% (protein) and from
+               63.2% on the budget, and lower   budgeted at 300 um^2 in all, and 72.3% to 71.9% (nucleotide) before
+               on the design as built           the protein share must not fall  placement, and from 60.22% to
+                                                below its release 1.0 figure     59.70% and from 71.00% to 70.46%
+                                                                                 after it, with about 530 and 555
+                                                                                 um^2 added outside the array. On
+                                                                                 the current RTL, after the second
+                                                                                 pass, the share goes from 61.9% to
+                                                                                 62.2% (protein) and from 72.33% to
+                                                                                 72.26% (nucleotide) before
+                                                                                 placement, and from 60.22% to
+                                                                                 60.02% and from 71.00% to 70.56%
+                                                                                 after it, with 431 and 393 um^2
+                                                                                 added outside the array against
+                                                                                 300, still a miss (README, Known
+                                                                                 issues)
 DR-27 serious  Eight 16-residue protein         The result writer merges records ``top_<build>_packed_throughput_full_<len>``,
                queries, threshold 1, 2,000      for consecutive ring slots into  with a typical threshold and with
                sequences of length 100, write   bursts of up to 16 beats that    threshold 1 and read and write
                responses after 200 cycles. That never cross 4 KB, issued when    latency random up to 200 cycles,
-               is 8 hit records per 100 cycles, full, after a short idle time or at least 0.928 in every run made
-               and one burst per record with 8  at the end of the pass           (README), and ``make
+               is 8 hit records per 100 cycles, full, after a short idle time or at least 0.932 in every run on the
+               and one burst per record with 8  at the end of the pass           first seed (README), and ``make
                writes outstanding carries 4, so                                  test_result_writer``, which
                the array runs at about half                                      passes, with merged bursts cut at
                rate. Draining 512 list records                                   a 4 KB page and at the ring's last
@@ -333,10 +340,10 @@ DR-27 serious  Eight 16-residue protein         The result writer merges records
                                                                                  ``ring_end``, ``page_ring_end``
                                                                                  and ``ring_end_at_page``)
 DR-28 minor    The plan gave 16 results per 100 Figures corrected. The budget    ``top_<build>_packed_throughput_full_100``
-               cycles with both strands and at  holds, with about 104 RAM        in both builds (0.928 to 0.935)
+               cycles with both strands and at  holds, with about 104 RAM        in both builds (0.932 to 0.974)
                most 512 list insertions. A pair cycles per 100 cycles during     and
                of strands takes as long as a    the first fill and under 1%      ``top_nucleotide_packed_throughput_both_full_100``
-               pair of sequences, so it is 8    after it                         (0.948 and 0.963)
+               pair of sequences, so it is 8    after it                         (0.987 and 0.964)
                per 100 cycles, and a random
                order gives about 64 x (1 +
                ln(n/64)) insertions per list,

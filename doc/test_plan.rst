@@ -1050,16 +1050,17 @@ every cycle, which is not the design. ``formal_clock_gate`` proves that a flop
 behind the gate always equals a flop with the same enable, and the same proof
 fails with the enable tied high.
 
-Every proof is unbounded, either by ABC's PDR or by k-induction in smtbmc. PDR
-needs nothing but the properties. Where PDR did not finish in an hour on the
-loaded machine, we prove the same properties by k-induction and add lemmas that
-tie the port model to the unit's own counters. Those lemmas name internal
-signals and are marked as such in the harness. Induction depths below are in
-solver steps, so 8-induction in a multiclock proof spans four clock cycles. The
-DMA and command processor proofs also run a bounded check (40 and 60 steps),
-so a broken design gives a trace rather than an undecided induction, and the
-counter proof's induction depth of 20 steps does the same for a counter that
-stops counting. Every proof has cover points, and an unreached one fails.
+Every proof but the packed collector's round-robin check (``formal_collect``,
+bounded at 16 steps) is unbounded, either by ABC's PDR or by k-induction in
+smtbmc. PDR needs nothing but the properties. Where PDR did not finish in an
+hour on the loaded machine, we prove the same properties by k-induction and add
+lemmas that tie the port model to the unit's own counters. Those lemmas name
+internal signals and are marked as such in the harness. Induction depths below
+are in solver steps, so 8-induction in a multiclock proof spans four clock
+cycles. The DMA and command processor proofs also run a bounded check (40 and
+60 steps), so a broken design gives a trace rather than an undecided induction,
+and the counter proof's induction depth of 20 steps does the same for a counter
+that stops counting. Every proof has cover points, and an unreached one fails.
 
 ====================== ============================================================== ==============
 Target                 Properties                                                     Method
@@ -1113,11 +1114,12 @@ onto the head, because a ring holds at most N - 1 jobs. Units never report
 phases, holding the access until ``PREADY``, and checks one counter, chosen
 freely and held for the run.
 
-On the shared machine under a load of about 20, every one of the 28 tasks
-passed. The W stream's 20-induction took 1.5 to 2.5 minutes, the DMA's cover and
-bounded tasks 1.5 to 3 minutes, the command processor's bounded check 4 minutes
-and every other task under half a minute. A whole ``make formal`` took 15
-minutes.
+Before the collector's proof was added, on the shared machine under a load of
+about 20, every one of the 28 tasks of that time passed. The W stream's
+20-induction took 1.5 to 2.5 minutes, the DMA's cover and bounded tasks 1.5 to
+3 minutes, the command processor's bounded check 4 minutes and every other
+task under half a minute. A whole ``make formal`` took 15 minutes. The CI run
+in the README passed all 32 tasks.
 
 Faults planted on copies of the RTL made their targets fail. On the current
 design, a W engine that also ends a burst after its third beat left the W
@@ -1157,14 +1159,15 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 60 rows (see Moved, added and removed rows below). On
-this design ``make mutants`` kills 55 of them, ``m30``, ``m31``, ``m37`` and
-``m41`` are proved equivalent (Equivalence proofs below), and ``m49`` is
-waived. It sets the walk's late run-count flag on a flush instead of clearing
-it, which changes the count only if a walk starts in the cycle right after the
-flush. The engine never does that, because a flush ends the job and the next
-walk follows the passes of a new job, and no test can reach it from the
-engine's ports.
+logic, and now holds 67 rows (see Moved, added and removed rows below).
+``m30``, ``m31``, ``m37`` and ``m41`` are proved equivalent (Equivalence
+proofs below), and ``m49`` is waived. The last finished CI run of ``make
+mutants``, on the first 60 rows, killed 55 of them, and no run of all 67 rows
+has finished yet. ``m49`` sets the walk's late run-count flag on a flush
+instead of clearing it, which changes the count only if a walk starts in the
+cycle right after the flush. The engine never does that, because a flush ends
+the job and the next walk follows the passes of a new job, and no test can
+reach it from the engine's ports.
 The unit shares of the first draw were:
 
 ================= ========================================= ======= ======== =======================
@@ -1539,8 +1542,12 @@ that no run of ``make test`` takes: the traceback bench splits a planted run
 longer than 16,383, and the top-level bench has the use case test.
 
 Every RTL file is at 90% or more of its lines and of its branch
-arms, and every bin that is not waived is hit. Most files are at 100%, and
-these are not:
+arms, and every bin that is not waived is hit. In CI, over the 334 runs of
+``make test`` built with coverage (``make test COVERAGE=1 coverage-report``),
+the lowest are the traceback top module at 96.0% of lines and 97.4% of branch
+arms and the result writer at 97.7% of lines (README, Measured results). In
+the earlier ``make coverage`` run above most files were at 100%, and these
+were not:
 
 ============================== ================ ================
 Unit                           Lines            Branch arms
@@ -1594,9 +1601,12 @@ Tests that fail on their merits are kept out of ``make test`` and listed in
 The list holds ``packed_throughput`` of both builds, the reduced packed
 throughput run. It checks 0.92 cell updates per cycle per active row on jobs
 of about 20,000 (protein) and 36,000 (nucleotide) residues per query, where
-the costs of a pass that do not grow with the database keep it between 0.85
-and 0.92 with a typical threshold and between 0.56 and 0.80 with threshold 1
-(README, Known issues). Every other test, ``traceback_cycles``,
+the costs of a pass that do not grow with the database weigh more. Over three
+seeds it gives 0.884 to 0.907 (protein) and 0.906 to 0.930 (nucleotide) with a
+typical threshold, and 0.574 to 0.817 and 0.707 to 0.807 with threshold 1
+(``make top_<build>_packed_throughput``, README, Known issues). Only the
+nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the
+target. Every other test, ``traceback_cycles``,
 ``top_<build>_initial_state`` and ``top_<build>_write_order`` included, is in
 ``make test``.
 
