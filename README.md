@@ -379,9 +379,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   fell there, at tap 7, so the run counted 7,999. The counter would need the
   side store term of the advance decision, and no test can tell the two
   apart yet, so it is left as it is.
-- The traceback engine misses its budgets: 5,950 um^2 (protein) and 6,056 um^2
+- The traceback engine misses its budgets: 5,998 um^2 (protein) and 6,142 um^2
   (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
-  macros against 8,000 (`make area-<build>`). Its element meets its target
+  macros against 8,000 (`make synth-<build> area-<build>`). Its element meets its target
   (99.70 and 102.48 um^2 against 110, `make element_area`), so the miss is the
   control, about 2,810 um^2 against about 1,500 (`make engine_timing`, by
   submodule in the architecture document). One round of cuts took the control
