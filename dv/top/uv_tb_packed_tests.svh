@@ -1584,7 +1584,8 @@ endtask
 // Efficiency of eight queries of exactly G residues against sequences of one
 // length, read and write latency random up to 200 cycles. The full runs set
 // +throughput_length and +throughput_count (2,000 sequences), and
-// +throughput_both for both strands. CI runs fewer sequences. Each length runs
+// +throughput_both for both strands. The reduced run takes fewer sequences and
+// is kept out of make test as a known failure. Each length runs
 // with a typical threshold and with threshold 1, where nearly every result is
 // a hit. Every row of the pass is a query row, so the figure per active row is
 // CELLS / BUSY over the summed query lengths, over the whole job.

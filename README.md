@@ -64,8 +64,10 @@ What works today, and is exercised by `make test`:
   database. Each query takes whole groups of P/8 elements, with an entry gate
   in front of its first group and an exit tap after its last, and has its own
   threshold, top-64 list and traced pairs. Every query gives the results it
-  gives run alone as an unpacked job, which the `top_<build>_packed_*` tests
-  check against the model and against the same query run alone on the block.
+  gives run alone as an unpacked job. The `top_<build>_packed_*` tests check
+  every packed job against the model, and `packed_full`, `packed_lengths`,
+  `packed_single`, `packed_group_end` and `packed_ties` also run each query
+  alone on the block and compare.
 - The traceback engine (32 elements, 16-bit scores, exact forward pass, reverse
   pass for the start, banded pass with direction bits, run-length transcripts)
   in both builds, with its unit bench and top-level tests in `make test`. In
