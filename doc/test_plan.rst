@@ -1094,6 +1094,13 @@ Target                 Properties                                               
                        any 32-bit counter sampled after two quiet cycles returns the
                        number of its events since reset or the last ``PERF_CTRL``
                        clear
+``formal_collect``     ``uv_boundary_collect`` with ``uv_boundary_store``, 3 taps     3-induction,
+                       and a 4-entry side store and 2 taps and 2 entries: every       16-step
+                       (query, sequence, strand) result leaves at most once, in       bounded check
+                       order, with its score and column, neither the result FIFO nor  for the
+                       the harness's model of the three-entry tap FIFO overflows, and round robin
+                       the side store's counts follow its pushes and retirements.
+                       That every waiting tap is served is checked for 16 steps
 ====================== ============================================================== ==============
 
 The memory side of the DMA is free under the AXI rules that the properties need:

@@ -549,6 +549,26 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   bound in simulation. Software that changes a table entry during the job
   breaks the bound and can stall the loader until the job is aborted. The
   specification forbids that change.
+- The packed collector's proof (`make formal_collect`) checks the collector
+  and side store against the harness's own model of the three-entry tap
+  FIFO, not against `uv_array_tap`, whose overflow is covered by its
+  concurrent assertion in simulation only. That every waiting tap is served
+  is a 16-step bounded check, not a proof, and the arbiter's proof covers 2
+  to 5 and 7 requesters, not the collector's 8.
+- Four modules are above the 600 lines of logic we aim for (lines that are
+  neither blank nor comments): the command processor (673), the traceback
+  engine's top (643), the boundary manager (636) and the profile loader
+  (610). Packed queries took the last three over, and they have not been
+  split yet.
+- Of the packed cover points in the test plan most are reached by
+  construction and only four are counted, and no covergroup samples the
+  query count, the query index of records or the packed error codes.
+  Coverage is measured per file, so a file at 90% can still hold packed
+  branches that are hit less often.
+- In `packed_group_end` the query order is shuffled, so on some seeds the
+  saturating query takes the last groups, where a tap that leaves out its
+  group's last element could not show. We found this by reading the test and
+  have not checked which seeds cover the case.
 - Four coverage bins are waived with their reasons in
   `dv/coverage/exclusions.tsv`: ready held low by the block on R and on B,
   which the DMA never does, and the query of 8,192 and sequence of 65,535
