@@ -1168,9 +1168,8 @@ Column       Content
 The table was drawn as 30 mutants, three per unit, half of them in control
 logic, and now holds 67 rows (see Moved, added and removed rows below).
 ``m30``, ``m31``, ``m37`` and ``m41`` are proved equivalent (Equivalence
-proofs below), and ``m49`` is waived. The last finished CI run of ``make
-mutants``, on the first 60 rows, killed 55 of them, and no run of all 67 rows
-has finished yet. ``m49`` sets the walk's late run-count flag on a flush
+proofs below), and ``m49`` is waived. The last CI run of ``make mutants``
+killed the other 62. ``m49`` sets the walk's late run-count flag on a flush
 instead of clearing it, which changes the count only if a walk starts in the
 cycle right after the flush. The engine never does that, because a flush ends
 the job and the next walk follows the passes of a new job, and no test can
@@ -1233,7 +1232,11 @@ its test is ``top_nucleotide_search`` instead of the unit's default. The rows
 lines changed since revision ``e51c650`` in the units that run packed jobs,
 two per unit and one of each two in control logic. Their tests were chosen
 before the first run from the tests that run packed jobs through those lines,
-because the units' default tests run unpacked jobs only. A file of
+because the units' default tests run unpacked jobs only. The rows ``m62`` to
+``m68`` were drawn in the same way on the lines of later changes to the packed
+units (the tap's registered room, the loader's overlapped entry reads and the
+area cuts of the side store, collector, hit filter and table read), with the
+seed and lines of each draw in the table's comments. A file of
 its own is drawn on later in the same way, for example
 ``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
 MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with

@@ -178,7 +178,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split, and no run of the split partitions has finished: the protein control units and traceback engine were stopped in detailed routing (898 and 4,584 violations left, setup -19.65 and -393.8 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split. The protein traceback engine is routed with every net routed and 0 DRC violations, hold met, but setup misses by 388.3 ps (slow corner) and 173.1 ps (fast corner) on the sweep's read request handshake, which passes through the engine's read mux. The protein control units were stopped in detailed routing (898 violations left, -19.65 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein -10.3 ps (total -91.0 ps); nucleotide -2.5 ps (total -4.6 ps), on the traceback walk's direction word, read from the direction RAM through the read row register's buffer tree; hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -190,9 +190,9 @@ are for this design unless the line says otherwise.
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 32 tasks passed, every proof unbounded but the packed collector's round-robin check (bounded, 16 steps) | all pass | `make formal` |
-| Mutants | 60 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m61 on changed lines: 55 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 67 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m68 on changed lines: 62 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 334 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
-| CI on 8 cores, clean clone, empty HOME | passed in 67 minutes 36 seconds (334 test runs passed with coverage, coverage report passed, 32 proofs passed, 55 mutants killed, 4 proved equivalent and 1 waived) while a full-size placement shared the machine; `make test` with its builds took 63 minutes and the mutants 68, ending last | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 2 hours 16 minutes (346 test runs passed with coverage, coverage report passed, 32 proofs passed, 62 mutants killed, 4 proved equivalent and 1 waived) while a partition route and other builds shared the machine; `make test` with its builds took 128 minutes and the mutants 137, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
 first sequence read to the B response of the last record.
@@ -237,7 +237,7 @@ reports at the slow (WC) and fast (BC) corners.
 | Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,342 (32,249 when it was routed), about 25,000 when it was routed | `make pnr-<build>-small` | routed |
 | Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,812, about 16,800 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
 | Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 33,135, about 35,200 | `make pnr-<build>-stream` | not run yet |
-| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | protein stopped in detailed routing, nucleotide not run |
+| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | protein routed with negative setup slack, nucleotide not run |
 | Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 46,164, about 43,200 | `make pnr-<build>-sweep` | not run yet |
 | Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
 
@@ -323,6 +323,7 @@ unrouted net or negative slack at either corner.
 | Protein units before the split (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units`, which the control and stream partitions replace |
 | Protein control units, per-bus port table (18,812 cells after synthesis, 22,924 after clock tree synthesis, 34% utilization) | stopped by the kernel for lack of memory in detailed routing, at 11.6 GB, 2 hours 1 minute into routing, when a CI run started beside it. Up to then setup was -28.97 ps after clock tree synthesis and -19.65 ps after global routing (total -26.80 ps, slow corner), on a path from the boundary manager's result input through the hit filter to its result ready output, which the partition times as two port budgets in series. Detailed routing went from 6,027 violations after its first pass to 898 after the second. An earlier run of the same partition was cut off before it finished | `make pnr-protein-control` |
 | Protein traceback engine, first run, per-bus port table (16,143 cells after synthesis) | stopped by us in detailed routing to free memory for other runs, with 4,584 violations after the first pass and 9.1 GB peak. Setup was -342.1 ps after clock tree synthesis and -393.8 ps after global routing (total -23,800 ps, slow corner), from the list's sequence address to the sweep's `pass_i[142]`, whose output delay of 1,330 ps came from the worst bit of the bus. The per-bit table gives that bit 320 ps | `make pnr-protein-engine` |
+| Protein traceback engine, second run, per-bit port table (18,799 cells after routing, 1,708 um^2 of standard cells and 11,542 um^2 of macros) | every net routed (20,913 signal nets), 0 DRC violations at the end of detailed routing (5,244 after its first pass), hold +33.5 ps at the slow corner and +8.1 ps at the fast one, but setup -388.3 ps at the slow corner (total -2,957.5 ps) and -173.1 ps at the fast one. Every failing path runs from the sweep's `rd_req_valid_o` through the engine's read mux (arbiter grant, pick and take) back to the sweep's `rd_req_ready_i`, whose input and output delays (780 and 900 ps) are each what the sweep's own side takes plus the wire allowance. That is one of the port bits whose budgets add up to more than the period (Known issues). 2 hours 19 minutes, 11.7 GB peak, beside a CI run | `make pnr-protein-engine` |
 | Stream units and traceback sweep in both builds, and the control units and traceback engine in the nucleotide build | not run yet | `make pnr-<build>-stream`, `make pnr-<build>-sweep`, `make pnr-nucleotide-control`, `make pnr-nucleotide-engine` |
 
 The array rows come from runs before the report counted routed nets itself,
@@ -466,10 +467,16 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   run of the split partitions has finished. The protein control units were
   stopped by the kernel for lack of memory in detailed routing, when a CI
   run started beside them, with 898 violations left after two passes and
-  setup at -19.65 ps after global routing. The protein traceback engine was
-  stopped by us in detailed routing (4,584 violations after the first pass)
-  and missed setup by 393.8 ps on a port budget that the per-bit table has
-  since cut. Both ran on the per-bus table. The stream units and the sweep
+  setup at -19.65 ps after global routing, on the per-bus table. The protein
+  traceback engine has been run twice. The first run (per-bus table) missed
+  setup by 393.8 ps after global routing on a port budget that the per-bit
+  table has since cut. The second (per-bit table) routed every net with no
+  DRC violation and met hold, but misses setup by 388.3 ps at the slow corner
+  and 173.1 ps at the fast one, on the sweep's read request handshake, whose
+  ready depends on its valid through the read mux in the same cycle. The
+  fix is in the RTL: a register slice between each of the sweep's read
+  streams and the mux, so that the sweep's ready comes from a flop, and the
+  other sweep port bits of the list below taken from flops. The stream units and the sweep
   have not been run, nor any partition of the nucleotide build, so no routed
   figure covers them yet. The sweep is laid out at full size, above the
   30,000 cells we aim for, because its element count is a package constant
@@ -585,10 +592,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   address, assuming every other read agrees. That this covers every address
   is a written argument in the test plan (Equivalence proofs), not a tool
   result. m49 is waived with its reason (test plan, Mutants).
-- `.ci/run` took 67 minutes 36 seconds on a clean clone, with coverage builds,
-  60 mutant rows, the packed top tests and a full-size placement sharing the
-  machine for its whole run, against the aim of 30 minutes. `make test` with
-  its builds took 63 minutes and the mutants 68, ending last. Four rows (`m25`, `m29`, `m33` and
+- `.ci/run` took 2 hours 16 minutes on a clean clone, with coverage builds,
+  67 mutant rows, the packed top tests and a route of the traceback engine
+  partition sharing the machine for most of its run, against the aim of 30
+  minutes. `make test` with its builds took 128 minutes and the mutants 137,
+  ending last. An earlier run with a placement beside it took 67 minutes on
+  60 rows. Four rows (`m25`, `m29`, `m33` and
   `m34`) change a class header of their model and so compile the whole model
   again.
 - The review table marks three rows as checked in part, each with its reason,
