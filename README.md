@@ -191,7 +191,7 @@ are for this design unless the line says otherwise.
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 32 tasks passed, every proof unbounded but the packed collector's round-robin check (bounded, 16 steps) | all pass | `make formal` |
 | Mutants | 67 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m68 on changed lines: 62 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
-| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 334 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
+| Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 346 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
 | CI on 8 cores, clean clone, empty HOME | passed in 2 hours 16 minutes (346 test runs passed with coverage, coverage report passed, 32 proofs passed, 62 mutants killed, 4 proved equivalent and 1 waived) while a partition route and other builds shared the machine; `make test` with its builds took 128 minutes and the mutants 137, ending last | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
@@ -474,9 +474,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   DRC violation and met hold, but misses setup by 388.3 ps at the slow corner
   and 173.1 ps at the fast one, on the sweep's read request handshake, whose
   ready depends on its valid through the read mux in the same cycle. The
-  fix is in the RTL: a register slice between each of the sweep's read
-  streams and the mux, so that the sweep's ready comes from a flop, and the
-  other sweep port bits of the list below taken from flops. The stream units and the sweep
+  fix we intend is in the RTL and not on main yet: a register slice between
+  each of the sweep's read streams and the mux, so that the sweep's ready
+  comes from a flop, and the other sweep port bits of the list below taken
+  from flops. The stream units and the sweep
   have not been run, nor any partition of the nucleotide build, so no routed
   figure covers them yet. The sweep is laid out at full size, above the
   30,000 cells we aim for, because its element count is a package constant
