@@ -1552,7 +1552,7 @@ that no run of ``make test`` takes: the traceback bench splits a planted run
 longer than 16,383, and the top-level bench has the use case test.
 
 Every RTL file is at 90% or more of its lines and of its branch
-arms, and every bin that is not waived is hit. In CI, over the 334 runs of
+arms, and every bin that is not waived is hit. In CI, over the 346 runs of
 ``make test`` built with coverage (``make test COVERAGE=1 coverage-report``),
 the lowest are the traceback top module at 96.0% of lines and 97.4% of branch
 arms and the result writer at 97.7% of lines (README, Measured results). In
