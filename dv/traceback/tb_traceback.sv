@@ -2656,6 +2656,7 @@ module tb_traceback
   string phase;
   string build_name;
   int unsigned watchdog;
+  int unsigned fixed_read_latency;
 
   initial begin
     job_stop = 1'b0;
@@ -2677,6 +2678,13 @@ module tb_traceback
     u_mem.set_stalls(15, 15, 15, 10, 10);
     u_mem.set_ordering(1'b1, 1'b1);
     if (phase != "all" && phase != "fixture") u_mem.set_stalls(0, 0, 0, 0, 0);
+
+    // Every read at the same latency, the worst that the cycle target allows,
+    // and write responses anywhere up to it
+    if ($value$plusargs("read_latency=%d", fixed_read_latency)) begin
+      u_mem.set_read_latency(fixed_read_latency, fixed_read_latency);
+      u_mem.set_write_latency(1, fixed_read_latency);
+    end
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;

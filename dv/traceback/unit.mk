@@ -42,11 +42,14 @@ endef
 $(foreach b,protein nucleotide,$(eval $(call traceback_test_rule,$(b))))
 
 # Cycles of 1000 x 1000 protein pairs (near-diagonal, long gaps, the widest
-# band and a transcript of more than 512 runs), with the breakdown by phase.
-# The bench fails the run when a pair takes more than 100,000 cycles.
+# band and a transcript of more than 512 runs), with the breakdown by phase,
+# once with read latency random up to 200 cycles and once with every read at
+# 200. The bench fails the run when a pair takes more than 100,000 cycles.
 traceback_cycles: $(BUILD_DIR)/traceback_protein/Vtb_traceback
-	@$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles); status=$$?; \
-	grep 'traceback cycles' $(RESULTS)/$@/cycles.log; exit $$status
+	@status=0; \
+	$(call run_sim,cycles,$<,1,+seed=alder +phase=cycles) || status=1; \
+	$(call run_sim,cycles_latency_200,$<,1,+seed=alder +phase=cycles +read_latency=200) || status=1; \
+	grep 'traceback cycles' $(RESULTS)/$@/cycles.log $(RESULTS)/$@/cycles_latency_200.log; exit $$status
 
 # Bands of 16 windows or more with strips narrower and wider than a window,
 # and paths along the band's edge, with every rerun checked against the first
