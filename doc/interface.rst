@@ -100,9 +100,10 @@ profile, 2 stream headers, 3 stream A, 4 stream B, 5 refill, 6 traceback read,
 Clock and reset
 ---------------
 
-There is one clock. ``rst_ni`` is synchronized inside the block: assertion acts
-at once, and the internal reset is released on the second rising edge of
-``clk_i`` after ``rst_ni`` rises. A reset returns every register to its reset
+There is one clock. ``rst_ni`` is synchronized inside the block by two flops.
+Assertion acts at once, and the internal reset is released on the second rising
+edge of ``clk_i`` after ``rst_ni`` rises, or the third if ``rst_ni`` rises within
+the setup and hold window of an edge. A reset returns every register to its reset
 value, empties every queue state (head, tail, halt, abort) and abandons the
 running job without writing anything.
 
@@ -112,7 +113,9 @@ The first cycle after the release counts as the first access cycle of an access
 that is waiting, so the access completes one cycle later, with the usual wait
 state, and sees the reset values. For example, an access whose setup phase is
 in the first cycle after ``rst_ni`` rises spends one access cycle in reset and
-one in its wait state, and completes in its third access cycle.
+one in its wait state, and completes in its third access cycle. If ``rst_ni``
+rose within the setup and hold window, the release comes one edge later and the
+access spends two access cycles in reset and completes in its fourth.
 
 If the internal reset asserts during an access, ``apb_pready_o``,
 ``apb_pslverr_o`` and ``apb_prdata_o`` go low at once and the transfer does not
@@ -144,8 +147,9 @@ are the only registers with a read side effect.
 
 An access to an address that is not in the map, or that is not word-aligned,
 completes with ``PSLVERR`` and has no effect. Writes to read-only registers are ignored without
-an error, and write-only registers read as 0. A write updates only the bytes
-whose ``PSTRB`` bit is set. For ``Q_CTRL`` and ``PERF_CTRL`` the bytes that are
+an error, and write-only registers read as 0. Bits that no table names read as
+0, and writes to them are ignored. A write updates only the bytes whose
+``PSTRB`` bit is set. For ``Q_CTRL`` and ``PERF_CTRL`` the bytes that are
 not strobed count as 0. ``PPROT`` is ignored.
 
 Global registers
@@ -186,7 +190,8 @@ Register         Bits     Reset     Field
 ``IRQ_ENABLE``   7:0      0         Enable for each ``IRQ_STATUS`` bit
 ``ERR_INFO``     7:0      0         Completion code
 \                9:8      0         Queue
-\                15:12    0         Failing client, for a bus error
+\                15:12    0         Failing client for a bus error, 0 for other
+                                    codes
 \                31:16    0         Descriptor index (ring slot of the descriptor)
 ``SPILL_LO``     31:12    0         Base address bits 31:12; bits 11:0 read 0
 ``SPILL_HI``     15:0     0         Base address bits 47:32
@@ -198,7 +203,7 @@ Register         Bits     Reset     Field
 bit of ``IRQ_STATUS`` clears it. If an event sets a bit in the same cycle as a
 write clears it, the bit stays set. ``ERR_INFO`` is updated by every job that
 completes with a code other than 0, including register-only completions and
-aborts. Fields of ``ERR_INFO`` not named above read 0.
+aborts.
 
 The spill and scratch registers are sampled when a job starts. Writing them while
 a job runs affects the next job only.
@@ -229,8 +234,8 @@ running. ``SQ_BASE_LO``, ``SQ_BASE_HI`` and ``SQ_SIZE`` can be written only whil
 the queue is idle. Otherwise the write completes with ``PSLVERR`` and has no
 effect. An accepted write to any of the three also sets ``SQ_HEAD`` and
 ``SQ_TAIL`` to 0 and cancels a pending abort of that queue. A write to
-``SQ_TAIL`` with a value not below ``SQ_SIZE`` completes with ``PSLVERR`` and has
-no effect.
+``SQ_TAIL`` with a value, after the strobed bytes are merged, not below
+``SQ_SIZE`` completes with ``PSLVERR`` and has no effect.
 
 Job submission
 --------------
@@ -261,7 +266,10 @@ A job completes in one of two ways.
   the halted bit (the code and index stay readable). Other queues continue.
 
 Every job completes exactly once, and ``Q_DONE`` counts every completion of
-either kind.
+either kind. ``SQ_HEAD``, ``Q_DONE`` and ``IRQ_STATUS`` are updated within 8
+cycles of the response that ends the job: the completion entry's B response, or,
+for a register-only completion, the descriptor read's last R beat or the failing
+completion entry write's B response.
 
 Abort
 ~~~~~
@@ -271,8 +279,9 @@ job of that queue from ``SQ_HEAD`` up to, but not including, the captured index
 completes with code ``ABORTED``. A running job of that queue stops unless its
 completion entry write has already been issued, and then completes with
 ``ABORTED`` and no valid records. Pending jobs in the range complete with
-``ABORTED`` without running. Their descriptors are still read to find the result
-ring, so an unreadable descriptor or an invalid ring still gives a register-only
+``ABORTED`` without running. Like job starts, these completions wait for
+``CTRL.ENABLE``. Their descriptors are still read to find the result ring, so
+an unreadable descriptor or an invalid ring still gives a register-only
 completion, with its own code. Jobs added by later doorbells run normally. A
 second abort before the first range is done captures the tail again and so
 extends the range. An abort of an idle queue has no effect. An abort of a halted
@@ -320,7 +329,8 @@ Bits      Field           Meaning
                           ``PACKED`` is clear
 239:192   ``SEGS``        Segment list address, 16-byte aligned
 255:240   ``NSEGS``       Number of segment list entries, at least 1
-303:256   ``MATRIX``      Substitution matrix address, 16-byte aligned (protein)
+303:256   ``MATRIX``      Substitution matrix address, 16-byte aligned (protein;
+                          its alignment is checked in both builds)
 367:320   ``RING``        Result ring base, 32-byte aligned
 407:384   ``RING_SIZE``   Result ring size in 32-byte slots, at least 1
 ========= =============== ===========================================================
@@ -373,11 +383,10 @@ Result ring
 The result ring is ``RING_SIZE`` slots of 32 bytes from ``RING``. Slot 0 holds the
 completion entry, and the job's records fill slots 1, 2, 3 and so on in the order
 the block writes them, except that a transcript header can be written after
-operation records in later slots. Which record lands in which slot is not
-defined. Software
-must find records by their contents (type, query, database index, strand,
-rank). A job
-that needs more than ``RING_SIZE - 1`` records ends with ``RING_OVERFLOW``.
+its operation records, which take the slots above it. Which hit, list or header
+record lands in which slot is not defined, so software must find those records
+by their contents (type, query, database index, strand, rank). A job that needs
+more than ``RING_SIZE - 1`` records ends with ``RING_OVERFLOW``.
 
 Completion entry, slot 0:
 
@@ -441,11 +450,11 @@ Operation record (type 0x04): bits 7:0 are 0x04, bits 15:8 the number of runs in
 this record (1 to 15), and run k (0 to 14) is in bits 16k+31 to 16k+16. A run is
 an operation in bits 15:14 (0 aligned pair, 1 insertion: a query residue against
 a gap, 2 deletion: a database residue against a gap) and a length of 1 to 16383
-in bits 13:0. A transcript of n runs takes ceil(n/15) operation records, and the
-header and its operation records need not be in consecutive slots. Runs are
-ordered from the start of the alignment to its end. Two adjacent runs have
-different operations, except that a run longer than 16383 is split into
-consecutive runs of the same operation.
+in bits 13:0. A transcript of n runs takes ceil(n/15) operation records. A
+transcript's operation records take the slots right after its header, in run
+order. Runs are ordered from the start of the alignment to its end. Two adjacent runs have
+different operations, except that a run longer than 16383 is split into runs of
+16383 and a last run of the rest, all of the same operation.
 
 Spill area
 ~~~~~~~~~~
@@ -718,8 +727,10 @@ Completion entry write gets SLVERR or DECERR              ``BUS_ERROR``         
 The descriptor checks are made in the order of the table, and the first failing
 one gives the code. A job stop means that the block stops issuing reads and
 writes for the job, lets every issued burst complete, and then writes the
-completion entry with the code and zero records. When several errors occur in one
-job, the first one detected gives the code, and which one is first is not
+completion entry with the code and zero records. A spill burst that the block
+began to stage before the stop is still written, inside the spill area, so its
+``AWVALID`` can rise after the stop. When several errors occur in one job, the
+first one detected gives the code, and which one is first is not
 defined. ``ERR_INFO`` records the code, the queue, the descriptor index and, for a
 bus error, the client that saw it.
 
@@ -735,9 +746,10 @@ Where requests meet
   AWVALID rises, or later, leaves the job's code and records unchanged. In
   between, either outcome can occur. In every case the job completes exactly
   once, and its completion entry and records agree with the outcome.
-* Records and the ring. Records of one job may be written in any order and in
-  any slots from 1 up, each exactly once. The completion entry is written after
-  every record of the job has its B response.
+* Records and the ring. Records of one job may be written in any order, each
+  exactly once, in slots from 1 up, and operation records follow their
+  transcript header. The completion entry is written after every record of the
+  job has its B response.
 * Spill and refill of one column. A strip's refill reads start only after every
   spill write of the previous strip has its B response, so a refill always reads
   the value of the previous strip.
@@ -774,5 +786,11 @@ The 64-bit counters have the low word at the offset and the high word at offset
 +4. Reading the low word captures the high word, and the next read of the high
 word returns the captured value. Both words of a read are sampled at the end of
 its first access cycle. The other counters and the status registers likewise
-return their value from that cycle, one cycle before ``PREADY``. All counters reset to 0 and wrap. The array's
-efficiency for a job is ``CELLS / BUSY`` cell updates per cycle.
+return their value from that cycle, one cycle before ``PREADY``. Every counter
+event, and the clear, is registered once before the counters. A counter read
+therefore returns the events of the cycles before the read's setup cycle, and a
+``PERF_CTRL`` clear drops every event up to the end of the write's first access
+cycle. For example, ``BUSY`` read right after a clear of a running job returns
+1, and 2 with one idle cycle between the two accesses. All counters reset to 0
+and wrap. The array's efficiency for a job is ``CELLS / BUSY`` cell updates per
+cycle.
