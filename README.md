@@ -610,8 +610,17 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
 - Refill look-ahead is four sequences per stream, so long runs of very short
   sequences may see idle slots in refill strips (not measured).
-- The stream readers need about 3 cycles per sequence to set up, so sequences
-  shorter than about 3 residues run below one residue per cycle.
+- Very short sequences run below one residue per advance. A record is at least
+  two beats, and the DMA hands the header client at most one beat every four
+  cycles, so the walker takes a new sequence at most every 8 cycles. In the
+  nucleotide build the tighter limit is the side store, which holds 32
+  sequences per stream, each for about 2P advances, or about one sequence per
+  16 advances (architecture document, Streams and flow control, and its
+  Database streamer part). In one strip with fast memory every sequence of 1 to
+  8 residues takes about 8.2 advances in the protein build and 16.8 in the
+  nucleotide build, so sequences shorter than about 8 residues (protein) or 17
+  residues (nucleotide) run below one residue per advance, and 5-residue
+  sequences run at 0.61 and 0.30. No make target measures this rate.
 - When both streams are starved at a pass start, the array clocks idle slots,
   which adds to `ADV` without work.
 - Every APB access takes one wait state, because the read data and `PSLVERR`
