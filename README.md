@@ -167,7 +167,7 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932 (100), 0.990 and 0.983 (400), 0.995 and 0.993 (1,000); nucleotide 0.974 and 0.932, 0.994 and 0.983, 0.997 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
 | Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | nucleotide 0.987 and 0.964 (100), 0.997 and 0.991 (400), 0.999 and 0.996 (1,000) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
-| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.817, nucleotide 0.906 to 0.930 and 0.707 to 0.807; only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.585 (100), 0.897 to 0.907 and 0.649 to 0.657 (400), 0.891 to 0.907 and 0.809 to 0.817 (1,000); nucleotide 0.906 to 0.909 and 0.707 to 0.713 (100), 0.928 to 0.930 and 0.719 to 0.720 (400), 0.925 to 0.929 and 0.805 to 0.807 (1,000); only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 60.02% (18,376 of 30,616 um^2) and nucleotide 70.56% (30,291 of 42,929 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
@@ -221,6 +221,25 @@ read latency random up to 200 cycles and count `CELLS / BUSY`. The longest
 quiet stretch of any run of `make test` (no AXI handshake, APB write or
 interrupt while a job runs) is 3,859 cycles, against the progress watchdog's
 100,000.
+
+The packed throughput rows run one job per length and threshold: eight
+queries of exactly G residues (16 in the protein build, 64 in the nucleotide
+build) against sequences of that one length, with every read and write latency
+random up to 200 cycles. Residues are random, uniform over 20 letters in the
+protein build and over A, C, G and T with N at 1 in 16 in the nucleotide build.
+Every 16th sequence holds a whole copy of one query, the queries in turn, at a
+random place, and on both strands every other copy is reverse-complemented. The
+protein matrix has 5 to 12 on its diagonal and, off it, -1 to 3 in a quarter
+of the entries and -4 to -1 in the rest. The nucleotide scores are match 2,
+mismatch -3 and N -1. Gap open is 6 to 11 and gap extend 1 or 2, drawn per job.
+Each query's typical threshold is drawn from 42 to 64, a third to a half of the
+score of a whole copy, and threshold 1 makes every result a hit. The reduced
+sets are 200, 50 and 20 sequences (protein) and 360, 90 and 36 (nucleotide) at
+lengths 100, 400 and 1,000. With the typical threshold 1.1% to 11.9% of their
+results are hits in the protein build, and 0.8% to 1.0% in the nucleotide
+build, about one hit per copy. The figures depend on that share, because hits
+add hit and list records and, once a list is full, replace its root, which can
+hold the array (`STALL_OUT`).
 
 ## Place and route
 
@@ -340,46 +359,31 @@ out apart from the rest.
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
-- The reduced packed throughput run, `top_<build>_packed_throughput` (eight
-  queries of G residues against about 20,000 residues per query in the protein
-  build and 36,000 in the nucleotide build, at lengths 100, 400 and 1,000),
-  misses 0.92 cell updates per cycle per active row after two attempts, so it
-  is kept out of `make test` in `TOP_KNOWN_FAIL_<build>`. The second attempt
-  overlapped the profile loader's table entry reads (the loader reads every
-  entry again right behind the table, ahead of the residues, instead of one
-  round trip per query), which took `SETUP` down by about 600 to 1,300 cycles
-  a job. On the current RTL the protein build gives 0.884 to 0.907 with the
-  typical threshold and 0.574 to 0.817 with threshold 1, and the nucleotide
-  build 0.906 to 0.930 and 0.707 to 0.807 (three seeds each, first attempt
-  0.551 to 0.872 and 0.695 to 0.912). Only the nucleotide runs at lengths 400
-  and 1,000 with the typical threshold meet the target. Every full run of 2,000 sequences meets the target (see
-  Measured results), so the miss comes from costs per job that so short a job
-  cannot spread: the 2P idle advances that fill and empty the array, the query
-  table and matrix reads, and with threshold 1 the drain of the eight lists,
-  about 13 to 21 cycles per list entry, which alone keeps `SETUP` between
-  about 12,300 and 12,900 cycles in the full runs, against a protein pass of about 20,700 advances. `STALL_IN` is 0 in
-  every run. In the full runs at length 100 (`make
-  top_<build>_packed_throughput_full_100`) `STALL_OUT` is 0 with the typical
-  threshold, and 1,409 (protein) and 493 (nucleotide) cycles with threshold 1.
+- The reduced packed throughput run, `top_<build>_packed_throughput`, misses
+  0.92 cell updates per cycle per active row in every run but the nucleotide
+  ones at lengths 400 and 1,000 with the typical threshold, so it is kept out
+  of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the packed workload of
+  Measured results on 20,000 residues (protein) and 36,000 (nucleotide) per
+  length, and its figures are in the table there. Every full run of 2,000
+  sequences meets the target, so the miss comes from costs per job that so
+  short a job cannot spread: the 2P idle advances that fill and empty the
+  array, the query table and matrix reads, and with threshold 1 the drain of
+  the eight lists, about 13 to 21 cycles per list entry. In the reduced protein
+  runs at length 100 the drain raises `SETUP` from 1,533 to 1,906 cycles with
+  the typical threshold to 12,422 to 12,669 with threshold 1, against a pass
+  of about 20,700 advances. `STALL_IN` is 0 in every run. In the full runs at
+  length 100 (`make top_<build>_packed_throughput_full_100`) `STALL_OUT` is 0
+  with the typical threshold, and 1,409 (protein) and 493 (nucleotide) cycles
+  with threshold 1.
   Those are real stalls at the hit filter. Each list fills at the 64th
   sequence, and for a while after that many hits still replace the root and
   walk down the heap, so the hit filter falls behind the 16 results per 200
   advances, the result FIFO fills and the taps hold the array. In the protein
-  run they all fall between about the 80th and the 130th sequence. The 7,999
-  cycles of the first full runs with the typical threshold came from the
-  two-entry tap FIFO, which dropped its room when a push landed on an entry
-  that the collector was taking in the same cycle. With sequences of one
-  length, stream B's sequences end one advance behind stream A's whenever B's
-  first sequence starts right behind A's, and then every tap held one advance
-  per pair of sequences, 4 per sequence. The three-entry FIFO with its room
-  decoded from the count does not hold on that pattern. On the RTL of those
-  runs with the new tap alone, the protein run at length 100 goes from 7,999
-  cycles and 0.928 to 0 and 0.963.
+  run they all fall between about the 80th and the 130th sequence.
 - `STALL_OUT` leaves out every cycle after both streams have ended and the
   array has drained. An unpacked pass ends there, but a packed pass goes on
   advancing idle slots until every side store entry has retired, and a tap
-  room hold in that tail goes uncounted. The last of the 8,000 holds above
-  fell there, at tap 7, so the run counted 7,999. The counter would need the
+  room hold in that tail goes uncounted. The counter would need the
   side store term of the advance decision, and no test can tell the two
   apart yet, so it is left as it is.
 - The traceback engine misses its budgets: 5,998 um^2 (protein) and 6,142 um^2
