@@ -110,8 +110,7 @@ module uv_boundary_collect
   assign unused = ^entry_i.spill_off;
 
   for (genvar g = 0; g < Taps; g++) begin : gen_check
-    `UV_ASSERT_HANDSHAKE(TapHandshake, tap_valid_i[g], tap_ready_o[g], tap_i[g], clk_i,
-                         rst_ni && !job_stop_i)
+    `UV_ASSERT_HANDSHAKE_STOP(TapHandshake, tap_valid_i[g], tap_ready_o[g], tap_i[g], job_stop_i)
   end
 
   `UV_ASSERT(ReadyOnlyToValid, (tap_ready_o & ~tap_valid_i) == '0)

@@ -195,10 +195,9 @@ module uv_boundary_input
     `UV_ASSERT(FirstHasInfo, first_take[s] |-> ahead_q[s] != '0)
     `UV_ASSERT(RefillBeforeUse, take[s] && refill_on_i |-> column_valid_i[s])
     `UV_ASSERT(CarryBeforeFirst, first_take[s] && refill_on_i |-> carry_valid_i[s])
-    `UV_ASSERT_HANDSHAKE(ResHandshake, res_valid_i[s], res_ready_o[s], res_i[s], clk_i,
-                         rst_ni && !job_stop_i)
-    `UV_ASSERT_HANDSHAKE(SeqHandshake, seq_valid_i[s], seq_ready_o[s], seq_i[s], clk_i,
-                         rst_ni && !job_stop_i && !pass_start_i)
+    `UV_ASSERT_HANDSHAKE_STOP(ResHandshake, res_valid_i[s], res_ready_o[s], res_i[s], job_stop_i)
+    `UV_ASSERT_HANDSHAKE_STOP(SeqHandshake, seq_valid_i[s], seq_ready_o[s], seq_i[s],
+                              job_stop_i || pass_start_i)
     `UV_COVER(StarvedAtBoundary,
               advance_i && in_pass_i && (stream == 1'(s)) && !in_seq_q[s] &&
               !stream_end_i[s] && !residue_ok[s])

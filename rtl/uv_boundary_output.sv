@@ -248,7 +248,6 @@ module uv_boundary_output
   `UV_ASSERT_KNOWN(TagFirstKnown, is_col ? cap_tag_first_q : 1'b0)
   `UV_ASSERT_KNOWN(PopKnown, pop_o)
   `UV_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
-  `UV_ASSERT_HANDSHAKE(ResultHandshake, result_valid_o, result_ready_i, result_o, clk_i,
-                       rst_ni && !job_stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(ResultHandshake, result_valid_o, result_ready_i, result_o, job_stop_i)
 
 endmodule

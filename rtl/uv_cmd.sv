@@ -781,8 +781,7 @@ module uv_cmd
 
   // Handshakes and pulses
   `UV_ASSERT_HANDSHAKE(RdReqHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `UV_ASSERT(CmplHeld, cmpl_valid_o && !cmpl_ready_i |=> cmpl_valid_o || job_stop_o)
-  `UV_ASSERT(CmplStable, cmpl_valid_o && !cmpl_ready_i |=> $stable(cmpl_o) || job_stop_o)
+  `UV_ASSERT_HANDSHAKE_STOP(CmplHandshake, cmpl_valid_o, cmpl_ready_i, cmpl_o, job_stop_o)
   `UV_ASSERT(RdDataExpected, rd_data_valid_i |-> state_q == ST_DATA)
   `UV_ASSERT(RdDataLast, rd_data_valid_i |-> rd_data_i.last == (beat_q == BeatW'(DescBeats - 1)))
   `UV_ASSERT(ProfDoneExpected, prof_done_i |-> state_q inside {ST_PROFILE, ST_STOP})

@@ -246,8 +246,8 @@ module uv_db_stream_pair
   `UV_ASSERT(BalanceInRange, ($signed(balance_q) <= $signed(BalanceW'(1 << SeqLenW))) && ($signed
              (balance_q) >= -$signed(BalanceW'(1 << SeqLenW))))
   for (genvar s = 0; s < 2; s++) begin : gen_check
-    `UV_ASSERT_HANDSHAKE(InfoHandshake, info_valid_o[s], info_ready_i[s], info_o[s], clk_i,
-                         rst_ni && !stop_i && !start_i)
+    `UV_ASSERT_HANDSHAKE_STOP(InfoHandshake, info_valid_o[s], info_ready_i[s], info_o[s],
+                              stop_i || start_i)
   end
   `UV_ASSERT_KNOWN(StateKnown, state_q)
 

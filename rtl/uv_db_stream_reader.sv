@@ -614,10 +614,8 @@ module uv_db_stream_reader
 `endif
 
   // Boundary handshakes, where a job stop may drop valid
-  `UV_ASSERT(ResHold, res_valid_o && !res_ready_i && !stop_i |=> res_valid_o || stop_i)
-  `UV_ASSERT(ResStable, res_valid_o && !res_ready_i && !stop_i |=> $stable(res_o) || stop_i)
-  `UV_ASSERT(SeqHold, seq_valid_o && !seq_ready_i && !stop_i |=> seq_valid_o || stop_i)
-  `UV_ASSERT(SeqStable, seq_valid_o && !seq_ready_i && !stop_i |=> $stable(seq_o) || stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(ResHandshake, res_valid_o, res_ready_i, res_o, stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(SeqHandshake, seq_valid_o, seq_ready_i, seq_o, stop_i || start_i)
   `UV_ASSERT(FirstAfterSeq, res_take && res_o.first |-> !(seq_pending_q && (out_ptr_q == newest)))
   `UV_ASSERT(ResHasSeq, res_valid_o |-> (out_ptr_q != wr_ptr_q))
   `UV_ASSERT(SeqInQueue, seq_pending_q |-> (out_ptr_q != wr_ptr_q))

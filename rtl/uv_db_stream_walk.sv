@@ -566,8 +566,8 @@ module uv_db_stream_walk
 
   // Protocol checks
   `UV_ASSERT_HANDSHAKE(HdReqHandshake, hd_req_valid_o, hd_req_ready_i, hd_req_o)
-  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, {rec_len_o, rec_beat_o}, clk_i,
-                       rst_ni && !seg_flush)
+  `UV_ASSERT_HANDSHAKE_STOP(RecHandshake, rec_valid_o, rec_ready_i, {rec_len_o, rec_beat_o},
+                            seg_flush)
   `UV_ASSERT(BeatHasTag, hd_data_valid_i |-> tag_valid)
   `UV_ASSERT(DataHasTag, hd_data_valid_i |-> (tag_count != '0))
   `UV_ASSERT(

@@ -503,9 +503,8 @@ module uv_hit_filter
 
   // Handshakes
   // Results may be withdrawn when a job stop begins
-  `UV_ASSERT(ResultHeld, result_valid_i && !result_ready_o |=> result_valid_i || job_stop_i)
-  `UV_ASSERT(ResultStable, result_valid_i && !result_ready_o |=> $stable(result_i) || job_stop_i)
-  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i || job_stop_i, rec_o)
+  `UV_ASSERT_HANDSHAKE_STOP(ResultHandshake, result_valid_i, result_ready_o, result_i, job_stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(RecHandshake, rec_valid_o, rec_ready_i, rec_o, job_stop_i)
 
   // Heap bounds
   for (genvar q = 0; q < MaxQueries; q++) begin : g_heap_checks

@@ -460,11 +460,9 @@ module uv_result_writer
 
   // Handshakes. A job stop may withdraw a record or a completion request that
   // is still waiting. The beats of a record that has begun stay put until taken.
-  `UV_ASSERT(RecHeld, rec_valid_i && !rec_ready_o |=> rec_valid_i || job_stop_i)
-  `UV_ASSERT(RecStable, rec_valid_i && !rec_ready_o |=> $stable(rec_i) || job_stop_i)
-  `UV_ASSERT(TbRecHeld, tb_rec_valid_i && !tb_rec_ready_o |=> tb_rec_valid_i || job_stop_i)
-  `UV_ASSERT(TbRecStable, tb_rec_valid_i && !tb_rec_ready_o |=> $stable(tb_rec_i) || job_stop_i)
-  `UV_ASSERT(TbFlagsStable, tb_rec_valid_i && !tb_rec_ready_o |=> $stable(tb_flags) || job_stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(RecHandshake, rec_valid_i, rec_ready_o, rec_i, job_stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(TbRecHandshake, tb_rec_valid_i, tb_rec_ready_o, {tb_rec_i, tb_flags},
+                            job_stop_i)
   `UV_ASSERT_MUTEX(RecSourcesApart, rec_valid_i, tb_rec_valid_i)
 
   // One reservation at a time, and a fill only into a held slot unless the
@@ -473,8 +471,7 @@ module uv_result_writer
   `UV_ASSERT(ReserveAlone, offer && reserve |-> !held_q)
   `UV_ASSERT(FillHeld, offer && fill |-> held_q || err_sent_q)
   `UV_ASSERT(NoCommitWhileHeld, cmpl_take && (cmpl_i.code == ERR_NONE) |-> !held_q)
-  `UV_ASSERT(CmplHeld, cmpl_valid_i && !cmpl_ready_o |=> cmpl_valid_i || job_stop_i)
-  `UV_ASSERT(CmplStable, cmpl_valid_i && !cmpl_ready_o |=> $stable(cmpl_i) || job_stop_i)
+  `UV_ASSERT_HANDSHAKE_STOP(CmplHandshake, cmpl_valid_i, cmpl_ready_o, cmpl_i, job_stop_i)
   `UV_ASSERT_HANDSHAKE(WrReqHandshake, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `UV_ASSERT_HANDSHAKE(WrDataHandshake, wr_data_valid_o, wr_data_ready_i, wr_data_o)
 

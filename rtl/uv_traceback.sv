@@ -777,6 +777,6 @@ module uv_traceback
   // The direction RAM has one port, and writes land a cycle after the sweep makes them
   `UV_ASSERT_MUTEX(DirPortShared, dir_we, dir_re)
   `UV_ASSERT(NoErrorAfterDone, done_o |=> !err_o.valid)
-  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o && !job_stop_i, rec_ready_i || job_stop_i, rec_o)
+  `UV_ASSERT_HANDSHAKE_STOP(RecHandshake, rec_valid_o, rec_ready_i, rec_o, job_stop_i)
 
 endmodule

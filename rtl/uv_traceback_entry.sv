@@ -115,8 +115,7 @@ module uv_traceback_entry
                     entry.rsvd_48, entry.addr[BeatOffW-1:0], entry.len[QueryEntryLenW-1:QueryLenW]};
 
   `UV_ASSERT(StartPacked, start_i |-> packed_i && !req_q && !wait_q && !flush_i)
-  `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
-  `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)
+  `UV_ASSERT_HANDSHAKE_STOP(ReqHandshake, req_valid_o, req_ready_i, req_o, flush_i && !req_held_i)
   `UV_ASSERT(OfferKept, flush_i && req_held_i && req_q |-> req_valid_o)
   `UV_ASSERT(LandExpected, land_valid_i |-> (wait_q && !req_q) || flush_i)
   `UV_ASSERT(DoneAfterStart, done_o |-> packed_i)

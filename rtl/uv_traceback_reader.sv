@@ -333,8 +333,8 @@ module uv_traceback_reader
                     cmd_i.beats};
 
   // A flush may withdraw a request that the read client did not offer
-  `UV_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o || flush_i)
-  `UV_ASSERT(ReqStable, req_valid_o && !req_ready_i |=> $stable(req_o) || flush_i)
+  `UV_ASSERT_HANDSHAKE_STOP(ReqHandshake, req_valid_o, req_ready_i, req_o,
+                            flush_i && !stale_q && !req_held_i)
   `UV_ASSERT(OfferKept, flush_i && req_held_i |-> req_valid_o)
   `UV_ASSERT(OfferHasBurst, offer_q |-> burst_valid_q)
   `UV_ASSERT(LandExpected, land_valid_i |-> (reserve_q != landed_q))

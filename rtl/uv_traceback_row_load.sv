@@ -116,11 +116,7 @@ module uv_traceback_row_load
              tb_row_shifted_i |-> (shifted_q < load_q + (TbPeIdxW + 1)'(take)) || IsNuc)
   // A row on offer may be withdrawn only by a job stop, which the profile
   // loader sees in the same cycle
-  logic row_wait;
-
-  assign row_wait = tb_row_valid_o && !tb_row_ready_i && !flush_i;
-
-  `UV_ASSERT(RowHeld, row_wait |=> tb_row_valid_o || flush_i)
-  `UV_ASSERT(RowStable, row_wait |=> flush_i || $stable(tb_row_code_o) && $stable(tb_row_active_o))
+  `UV_ASSERT_HANDSHAKE_STOP(RowHandshake, tb_row_valid_o, tb_row_ready_i, {
+                            tb_row_code_o, tb_row_active_o}, flush_i)
 
 endmodule

@@ -90,6 +90,6 @@ module uv_traceback_unpack
   assign unused = ^{raw, cmd_i.count};
 
   `UV_ASSERT(CountFits, cmd_valid_i && cmd_ready_o |-> (32'(cmd_i.count) >> CountW) == 0)
-  `UV_ASSERT(CodeHeld, code_valid_o && !code_ready_i && !flush_i |=> code_valid_o || flush_i)
+  `UV_ASSERT_HANDSHAKE_STOP(CodeHandshake, code_valid_o, code_ready_i, code_o, flush_i)
 
 endmodule

@@ -391,7 +391,7 @@ module uv_traceback_walk
   logic unused;
   assign unused = ^{geometry, pass_i};
 
-  `UV_ASSERT_HANDSHAKE(RecHandshake, rec_valid_o, rec_ready_i, rec_o)
+  `UV_ASSERT_HANDSHAKE_STOP(RecHandshake, rec_valid_o, rec_ready_i, rec_o, flush_i)
   `UV_ASSERT(PassHeld, (state_q != StIdle) |-> $stable(pass_i))
   `UV_ASSERT(InsideRows, (state_q == StStep) |-> (row_q > base_row))
   `UV_ASSERT(WordTracksCell, (state_q == StRead) |-> (word_q == word))

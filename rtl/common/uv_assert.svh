@@ -23,6 +23,15 @@
     (valid) && !(ready) |=> $stable(payload)) \
     else $error("%m: payload under %s changed without ready", `"valid`");
 
+// Same, for a transfer that stop may abandon
+`define UV_ASSERT_HANDSHAKE_STOP(name, valid, ready, payload, stop, clk = clk_i, rst_n = rst_ni) \
+  name``_hold: assert property (@(posedge clk) disable iff (!(rst_n)) \
+    (valid) && !(ready) && !(stop) |=> (stop) || (valid)) \
+    else $error("%m: %s dropped without ready or stop", `"valid`"); \
+  name``_stable: assert property (@(posedge clk) disable iff (!(rst_n)) \
+    (valid) && !(ready) && !(stop) |=> (stop) || $stable(payload)) \
+    else $error("%m: payload under %s changed without ready or stop", `"valid`");
+
 // Two signals never high together
 `define UV_ASSERT_MUTEX(name, a, b, clk = clk_i, rst_n = rst_ni) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) !((a) && (b))) \
@@ -41,6 +50,7 @@
 `define UV_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define UV_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define UV_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define UV_ASSERT_HANDSHAKE_STOP(name, valid, ready, payload, stop, clk = clk_i, rst_n = rst_ni)
 `define UV_ASSERT_MUTEX(name, a, b, clk = clk_i, rst_n = rst_ni)
 `define UV_ASSERT_I(name, expr)
 `define UV_COVER(name, prop, clk = clk_i, rst_n = rst_ni)

@@ -92,9 +92,8 @@ module uv_fifo_ram #(
   `UV_ASSERT(NoOverflow, in_valid_i && !in_ready_o |-> !push)
   `UV_ASSERT(CountInRange, count_q <= CountW'(Depth))
   `UV_ASSERT(CountSplit, count_q == stored_q + CountW'(out_valid_q))
-  // A flush may withdraw the head entry, so it is exempt from the handshake rules
-  `UV_ASSERT(OutHold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o || flush_i)
-  `UV_ASSERT(OutStable, out_valid_o && !out_ready_i && !flush_i |=> $stable(out_data_o) || flush_i)
+  // A flush may withdraw the head entry
+  `UV_ASSERT_HANDSHAKE_STOP(OutHandshake, out_valid_o, out_ready_i, out_data_o, flush_i)
   `UV_ASSERT_KNOWN(CountKnown, count_q)
 
 endmodule
