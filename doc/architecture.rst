@@ -75,7 +75,9 @@ RAMs go through ``uv_ram_1p`` and ``uv_ram_1r1w``, and every clock gate is a
 clock gate of its own (parameter ``GatedLoads``) instead of an enable on every
 flop. Every inter-unit handshake is valid/ready unless it is a
 one-cycle start or done pulse, and every handshake carries the stability
-assertions of ``uv_assert.svh``.
+assertions of ``uv_assert.svh``. A handshake that a job stop, a flush or a pass
+start may abandon uses the variant ``UV_ASSERT_HANDSHAKE_STOP``, in which that
+signal may end a waiting transfer in the next cycle.
 
 A job
 -----
