@@ -194,6 +194,17 @@ Test                  Builds      Covers
                                   doorbell after the abort. Abort of an idle queue. Aborts near
                                   the completion entry write, 34 on a fixed schedule and 40
                                   with random latency and stalls
+``abort_hit_records`` both        Aborts while the hit filter hands hit and list records to
+                                  the result writer, in a job of 40 sequences, most of them
+                                  stretches of the query, with at least 20 hits and
+                                  ``TB_SEL`` 0. The trials are planned every 2 cycles from 16
+                                  to 40 cycles before the completion entry write of the
+                                  undisturbed run, and 10 each spread over the rest of the
+                                  list record writes and over the hit record writes of the
+                                  pass (see Aborts among the records). At least 10 aborts
+                                  must fall between two list record writes of the
+                                  undisturbed run and 5 between two hit record writes, and a
+                                  job on the aborted queue then runs normally
 ``queues``            both        Two jobs on each queue released together by ``CTRL.ENABLE``
                                   complete in priority and ring order. Jobs added while a queue 3
                                   job runs go by priority, and clearing the enable lets the
@@ -410,6 +421,16 @@ Test                    Covers
                         The aborted job must end with ``ABORTED``, no valid records
                         and ``ERR_INFO`` naming it, the search must match the model,
                         and a traced job on the aborted queue then runs normally
+``traceback_abort_``    Aborts while the traceback engine hands transcript records
+``records``             to the result writer, in a ``TB_SEL`` 1 job of three hits,
+                        so three pairs are traced. The trials are planned every 2
+                        cycles from 16 to 80 cycles before the completion entry
+                        write of the undisturbed run, where the last operation
+                        records go out, and 10 spread over the rest of the
+                        transcript record writes (see Aborts among the records).
+                        At least 10 aborts must fall between two transcript record
+                        writes of the undisturbed run, and a traced job on the
+                        aborted queue then runs normally
 ``traceback_bus_``      SLVERR, then DECERR, on one of the next four reads of ID 6,
 ``error``               injected 100 to 1,500 cycles after the work list read. The
                         job must end with ``BUS_ERROR`` and ``ERR_INFO`` client 6,
@@ -1018,6 +1039,30 @@ abort that is honoured ends the job early, and the measured distance is then
 shorter than planned. The second round runs fresh jobs with random latency and
 stalls and writes the abort 0 to 39 cycles after the last record write has been
 issued. The test prints how many trials of each round fell in each range.
+
+Aborts among the records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``abort_hit_records`` and ``traceback_abort_records`` abort a job while its
+records wait at the result writer. Reads and writes take 3 cycles, and
+``AWREADY`` is low in 10 percent of cycles, ``WREADY`` in 30 percent and B in
+30 percent of the cycles where a response is due, so records queue up behind
+the writes. The memory draws its timing from a generator of its
+own, which we reseed before every doorbell, so a rerun of the same job follows
+the undisturbed run cycle for cycle until the abort. The first run after the
+set-up has a schedule of its own, so the job runs undisturbed twice, both runs
+checked against the model, and the second gives the cycle of every record write
+and of the completion entry write. Each trial reruns the job with the abort
+planned a given number of cycles before that completion write.
+
+Every trial must keep the undisturbed run's writes up to the cycle before the
+abort takes effect, so its planned distance holds, and a planned or measured
+distance of 16 or more must give ``ABORTED``. The job must complete exactly
+once, with no valid records and ``ERR_INFO`` naming it, and must write nothing
+outside its ring and the scratch area and no slot twice. Every eighth trial
+rings a short job on another queue right after the abort, which must then
+complete as the model predicts. The test prints how many trials it ran, how
+many were aborted and how many fell between two record writes of each kind.
 
 Formal proofs
 -------------

@@ -74,6 +74,11 @@ TOP_CLOSURE_TESTS := write_order address_carry
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CLOSURE_TESTS)
 
+# Aborts while records pass to the result writer, swept over the record writes
+TOP_ABORT_RECORD_TESTS := traceback_abort_records abort_hit_records
+TOP_TESTS_protein += $(TOP_ABORT_RECORD_TESTS)
+TOP_TESTS_nucleotide += $(TOP_ABORT_RECORD_TESTS)
+
 # Register port timing
 TOP_APB_TESTS := apb_timing
 TOP_TESTS_protein += $(TOP_APB_TESTS)

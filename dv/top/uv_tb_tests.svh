@@ -1277,6 +1277,7 @@ function automatic void select_test(string name);
   if (traceback_test(test_base)) return;
   if (checkpoint_test(test_base)) return;
   if (packed_test(test_base)) return;
+  if (abort_records_test(test_base)) return;
   check(0, $sformatf("unknown test %s in the %s build", name, Nucleotide ? "nucleotide" : "protein"
         ));
   test_finished = 1'b1;
@@ -1312,6 +1313,7 @@ endfunction
 `UV_TB_TEST(completion_codes)
 
 `include "uv_tb_traceback_tests.svh"
+`include "uv_tb_abort_records.svh"
 `include "uv_tb_closure_tests.svh"
 `include "uv_tb_review_tests.svh"
 `include "uv_tb_checkpoint_tests.svh"
