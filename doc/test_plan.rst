@@ -428,9 +428,11 @@ Test                    Covers
                         write of the undisturbed run, where the last operation
                         records go out, and 10 spread over the rest of the
                         transcript record writes (see Aborts among the records).
-                        At least 10 aborts must fall between two transcript record
-                        writes of the undisturbed run, and a traced job on the
-                        aborted queue then runs normally
+                        The nucleotide build, whose trials take about 7,000
+                        cycles, stops the close trials at 40 cycles and spreads
+                        3. At least 10 aborts must fall between two transcript
+                        record writes of the undisturbed run, and a traced job on
+                        the aborted queue then runs normally
 ``traceback_bus_``      SLVERR, then DECERR, on one of the next four reads of ID 6,
 ``error``               injected 100 to 1,500 cycles after the work list read. The
                         job must end with ``BUS_ERROR`` and ``ERR_INFO`` client 6,

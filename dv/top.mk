@@ -79,6 +79,9 @@ TOP_ABORT_RECORD_TESTS := traceback_abort_records abort_hit_records
 TOP_TESTS_protein += $(TOP_ABORT_RECORD_TESTS)
 TOP_TESTS_nucleotide += $(TOP_ABORT_RECORD_TESTS)
 
+# A nucleotide trial takes about 7,000 cycles, so that build sweeps fewer points
+TOP_ARGS_nucleotide_traceback_abort_records := +sweep_near=40 +sweep_spread=3
+
 # Register port timing
 TOP_APB_TESTS := apb_timing
 TOP_TESTS_protein += $(TOP_APB_TESTS)
@@ -90,7 +93,7 @@ TOP_TESTS_nucleotide += $(TOP_APB_TESTS)
 define top_test_rule
 top_$(1)_$(2): $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
 $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%): top_$(1)_$(2).%: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@$$(call run_sim_in,top_$(1)_$(2),$(1)_$(2)_$$*,$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$*)
+	@$$(call run_sim_in,top_$(1)_$(2),$(1)_$(2)_$$*,$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$* $$(TOP_ARGS_$(1)_$(2)))
 .PHONY: top_$(1)_$(2) $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
 endef
 
