@@ -125,7 +125,7 @@ TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 # protein ones.
 TOP_SLOW_TESTS := traceback_hits traceback_many traceback_then_search throughput_strips throughput_both strips \
   bus_error_clients \
-  traceback_abort_search traceback_bus_error traceback_list
+  traceback_abort_search traceback_bus_error traceback_list traceback_abort_records abort_hit_records
 TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \
   $(TOP_INIT_SEEDS:%=top_nucleotide_initial_state.%)
 
