@@ -74,6 +74,14 @@ TOP_CLOSURE_TESTS := write_order address_carry
 TOP_TESTS_protein += $(TOP_CLOSURE_TESTS)
 TOP_TESTS_nucleotide += $(TOP_CLOSURE_TESTS)
 
+# Aborts while records pass to the result writer, swept over the record writes
+TOP_ABORT_RECORD_TESTS := traceback_abort_records abort_hit_records
+TOP_TESTS_protein += $(TOP_ABORT_RECORD_TESTS)
+TOP_TESTS_nucleotide += $(TOP_ABORT_RECORD_TESTS)
+
+# A nucleotide trial takes about 7,000 cycles, so that build sweeps fewer points
+TOP_ARGS_nucleotide_traceback_abort_records := +sweep_near=40 +sweep_spread=3
+
 # Register port timing
 TOP_APB_TESTS := apb_timing
 TOP_TESTS_protein += $(TOP_APB_TESTS)
@@ -85,7 +93,7 @@ TOP_TESTS_nucleotide += $(TOP_APB_TESTS)
 define top_test_rule
 top_$(1)_$(2): $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
 $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%): top_$(1)_$(2).%: $$(BUILD_DIR)/top_$(1)/Vuv_tb_top
-	@$$(call run_sim_in,top_$(1)_$(2),$(1)_$(2)_$$*,$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$*)
+	@$$(call run_sim_in,top_$(1)_$(2),$(1)_$(2)_$$*,$$<,$$(TOP_SEED),+test=$(1)_$(2) +seed_name=$$* $$(TOP_ARGS_$(1)_$(2)))
 .PHONY: top_$(1)_$(2) $$(TOP_SEED_NAMES:%=top_$(1)_$(2).%)
 endef
 
@@ -117,7 +125,7 @@ TOP_TESTS += top_protein_initial_state top_nucleotide_initial_state
 # protein ones.
 TOP_SLOW_TESTS := traceback_hits traceback_many traceback_then_search throughput_strips throughput_both strips \
   bus_error_clients \
-  traceback_abort_search traceback_bus_error traceback_list
+  traceback_abort_search traceback_bus_error traceback_list traceback_abort_records abort_hit_records
 TEST_FIRST += $(foreach t,$(TOP_SLOW_TESTS),$(TOP_SEED_NAMES:%=top_nucleotide_$(t).%)) \
   $(TOP_INIT_SEEDS:%=top_nucleotide_initial_state.%)
 
