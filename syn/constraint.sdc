@@ -13,10 +13,6 @@ set axi_max_fraction 0.25
 set input_min_fraction 0.05
 set output_hold 0
 
-# Another unit timed on its own (the traceback engine of make engine_timing)
-# gets a third of the period on each side of every port.
-set unit_max_fraction 0.33
-
 # Partitions laid out on their own (see the README, Place and route) take the
 # figures of the full netlists (make port-budgets), the latest of both builds
 # rounded up to 10 ps. Each row gives the arrival (the latest at the driver)
@@ -7128,5 +7124,5 @@ if {[llength [get_ports -quiet apb_psel_i]] > 0} {
 } elseif {[llength [get_ports -quiet tb_sub_o]] > 0} {
   check_budgeted [partition_delays array_port_name]
 } else {
-  port_delays [all_inputs -no_clocks] [all_outputs] $unit_max_fraction
+  error "constraint.sdc: no port budgets for this design"
 }

@@ -9,8 +9,7 @@ foreach lib [concat [lsort [glob $out_dir/lib/*.lib]] $::env(ENGINE_MACRO_LIBS)]
 read_verilog $netlist
 link_design uv_traceback
 
-# The constraint file gives a unit without the APB port a third of the period
-# on each side of every port
+# Port budgets from the partition table, as in the engine's partition run
 read_sdc $::env(ENGINE_SDC)
 set_false_path -from [get_ports rst_ni]
 sta::set_recovery_removal_checks_enabled 0
