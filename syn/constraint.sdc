@@ -3,6961 +3,6969 @@ set clk_period 1739
 
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
 
-# Port budgets as fractions of the period. The APB budgets date from when the
-# read data and PSLVERR were combinational from the APB inputs and together
-# left 60% of the period for that path. Both now come from registers.
-# Minimum delays are the earliest the bus changes after the edge (inputs) and
-# the hold time the bus asks for (outputs).
+# Port budgets of the chip as fractions of the period. The APB budgets date
+# from when the read data and PSLVERR were combinational from the APB inputs
+# and together left 60% of the period for that path. Both now come from
+# registers. Minimum delays are the earliest the bus changes after the edge
+# (inputs) and the hold time the bus asks for (outputs).
 set apb_max_fraction 0.2
 set axi_max_fraction 0.25
 set input_min_fraction 0.05
 set output_hold 0
 
 # Partitions laid out on their own (see the README, Place and route) take the
-# figures of the full netlists (make port-budgets), the latest of both builds
-# rounded up to 10 ps. Each row gives the arrival (the latest at the driver)
-# and need (what the receiving side still takes after it) of a single-bit
-# port or of a run of bus bits with the same figures, so every bit is
-# budgeted by its own paths and not by the worst bit of its bus. A partition
-# takes the arrival at its inputs and the need at its outputs, each with the
-# wire allowance below. A bit that no timed path crosses in either build (-)
-# gets the wire allowance alone. The reset pins are not timed before
-# placement, so the synchronized reset gets the clock to output of its
-# synchronizer flop (80 ps). The sweep's ports come from the traceback
-# engine's own netlist, because the full netlist flattens the engine, and a
-# sweep port bit wired straight to a port of the engine takes that bit's row.
-# make port-budgets-update writes the rows from the measurements. A figure
-# that no timed path gives in either build keeps the value it has here, which
-# is how the reset rows keep their 80 ps.
+# figures of the full netlists (make port-budgets). Each row covers a
+# single-bit port or a run of bus bits with the same figures, so every bit is
+# budgeted by its own paths and not by the worst bit of its bus. Its four
+# figures are the arrival (the latest at the driver) and need (what the
+# receiving side still takes after it) at the slow corner, rounded up to
+# 10 ps, then the earliest arrival and the hold need (the receiving flop's
+# hold time less the earliest path to it) at the fast corner, rounded down
+# and up to 10 ps, each the worse of both builds. A partition takes the
+# arrival and earliest arrival at its inputs and the need and hold need at
+# its outputs, the hold need as a negative minimum output delay that the
+# driving side must meet. Only the maximum gets the wire allowance below. On
+# the minimum it is left out, because the wire can only delay the bit, which
+# helps hold. A bit that no timed path crosses in either build (-) gets the
+# wire allowance alone as its maximum and 0 as its minimum. The reset pins
+# are not timed before placement, so the synchronized reset gets the clock to
+# output of its synchronizer flop (DFFASRHQNx1 without load, 78.8 ps at the
+# slow corner and 39.0 ps at the fast one), rounded like the measured figures
+# to 80 and 30 ps. The sweep's ports come from the traceback engine's own
+# netlist, because the full netlist flattens the engine, and a sweep port bit
+# wired straight to a port of the engine takes that bit's row. make
+# port-budgets-update writes the rows from the measurements. A figure that no
+# timed path gives in either build keeps the value it has here, which is how
+# the reset rows keep theirs.
 
 # The wire between two partitions adds the same allowance on each side,
 # because the netlist before placement has none. It is an estimate, not
 # measured.
 set unit_wire_delay 150
 set partition_ports {
-  u_array         advance_i[0]             150  310
-  u_array         advance_i[1]             150  320
-  u_array         advance_i[2]             150  300
-  u_array         advance_i[3]             150  380
-  u_array         advance_i[4]             150  290
-  u_array         advance_i[5]             150  310
-  u_array         advance_i[6]             150  320
-  u_array         advance_i[7]             150  330
-  u_array         advance_i[8:10]          140   70
-  u_array         advance_i[11]            150  350
-  u_array         advance_i[12:14]         140   70
-  u_array         advance_i[15]            150  300
-  u_array         advance_i[16:18]         140   70
-  u_array         advance_i[19]            150  350
-  u_array         advance_i[20:22]         140   70
-  u_array         advance_i[23]            150  350
-  u_array         advance_i[24:26]         140   70
-  u_array         advance_i[27]            150  350
-  u_array         advance_i[28:30]         140   70
-  u_array         advance_i[31]            150  370
-  u_array         gap_ext_i[0]             130   40
-  u_array         gap_ext_i[1]             100   60
-  u_array         gap_ext_i[2]             140   40
-  u_array         gap_ext_i[3]             100   60
-  u_array         gap_ext_i[4]             130   40
-  u_array         gap_ext_i[5]             100   60
-  u_array         gap_open_i[0]            140  740
-  u_array         gap_open_i[1]            120  760
-  u_array         gap_open_i[2]            130  750
-  u_array         gap_open_i[3]            110  720
-  u_array         gap_open_i[4]            140  670
-  u_array         gap_open_i[5]            110  600
-  u_array         group_cfg_i[0]           110   40
-  u_array         group_cfg_i[1]           100   40
-  u_array         group_cfg_i[2:4]         110   40
-  u_array         group_cfg_i[5]             -    -
-  u_array         group_cfg_i[6:29]        110   40
-  u_array         group_cfg_i[30]          100   40
-  u_array         group_cfg_i[31:34]       110   40
-  u_array         group_cfg_i[35]          100   40
-  u_array         group_cfg_i[36:41]       110   40
-  u_array         group_cfg_i[42:44]       100   40
-  u_array         group_cfg_i[45]            -    -
-  u_array         group_cfg_i[46:47]       100   40
-  u_array         match_i[0]               120   40
-  u_array         match_i[1]                90   60
-  u_array         match_i[2]               120   40
-  u_array         match_i[3]                90   60
-  u_array         match_i[4]               120   40
-  u_array         match_i[5]                90   60
-  u_array         mismatch_i[0]            120   40
-  u_array         mismatch_i[1]             90   60
-  u_array         mismatch_i[2]            120   40
-  u_array         mismatch_i[3]             90   60
-  u_array         mismatch_i[4]            120   40
-  u_array         mismatch_i[5]             90   60
-  u_array         n_score_i[0]             120   40
-  u_array         n_score_i[1]              90   60
-  u_array         n_score_i[2]             120   40
-  u_array         n_score_i[3]              90   60
-  u_array         n_score_i[4]             120   40
-  u_array         n_score_i[5]              90   60
-  u_array         row_i[0:2]               220   70
-  u_array         row_i[3]                 220   50
-  u_array         row_i[4]                 220   30
-  u_array         row_i[5]                 220   40
-  u_array         row_i[6]                 220   30
-  u_array         row_i[7]                 220   40
-  u_array         row_i[8]                 220   30
-  u_array         row_i[9]                 220   40
-  u_array         row_i[10]                220   30
-  u_array         row_i[11]                220   40
-  u_array         row_i[12]                220   30
-  u_array         row_i[13]                220   40
-  u_array         row_i[14]                220   30
-  u_array         row_i[15]                220   40
-  u_array         row_i[16]                220   30
-  u_array         row_i[17]                220   40
-  u_array         row_i[18]                220   30
-  u_array         row_i[19]                220   40
-  u_array         row_i[20]                220   30
-  u_array         row_i[21]                220   40
-  u_array         row_i[22]                220   30
-  u_array         row_i[23]                220   40
-  u_array         row_i[24]                220   30
-  u_array         row_i[25]                220   40
-  u_array         row_i[26]                220   30
-  u_array         row_i[27]                220   40
-  u_array         row_i[28]                220   30
-  u_array         row_i[29]                220   40
-  u_array         row_i[30]                220   30
-  u_array         row_i[31]                220   40
-  u_array         row_i[32]                220   30
-  u_array         row_i[33]                220   40
-  u_array         row_i[34]                220   30
-  u_array         row_i[35]                220   40
-  u_array         row_i[36]                220   30
-  u_array         row_i[37]                220   40
-  u_array         row_i[38]                220   30
-  u_array         row_i[39]                220   40
-  u_array         row_i[40]                220   30
-  u_array         row_i[41]                220   40
-  u_array         row_i[42]                220   30
-  u_array         row_i[43]                220   40
-  u_array         row_i[44]                220   30
-  u_array         row_i[45]                220   40
-  u_array         row_i[46]                220   30
-  u_array         row_i[47]                220   40
-  u_array         row_i[48]                220   30
-  u_array         row_i[49]                220   40
-  u_array         row_i[50]                220   30
-  u_array         row_i[51]                220   40
-  u_array         row_i[52]                220   30
-  u_array         row_i[53]                220   40
-  u_array         row_i[54]                220   30
-  u_array         row_i[55]                220   40
-  u_array         row_i[56]                220   30
-  u_array         row_i[57]                220   40
-  u_array         row_i[58]                220   30
-  u_array         row_i[59]                220   40
-  u_array         row_i[60]                220   30
-  u_array         row_i[61]                220   40
-  u_array         row_i[62]                220   30
-  u_array         row_i[63]                220   40
-  u_array         row_i[64]                220   30
-  u_array         row_i[65]                220   40
-  u_array         row_i[66]                220   30
-  u_array         row_i[67]                220   40
-  u_array         row_i[68]                220   30
-  u_array         row_i[69]                220   40
-  u_array         row_i[70]                220   30
-  u_array         row_i[71]                220   40
-  u_array         row_i[72]                220   30
-  u_array         row_i[73]                220   40
-  u_array         row_i[74]                220   30
-  u_array         row_i[75]                220   40
-  u_array         row_i[76]                220   30
-  u_array         row_i[77]                220   40
-  u_array         row_i[78]                220   30
-  u_array         row_i[79]                220   40
-  u_array         row_i[80]                220   30
-  u_array         row_i[81]                220   40
-  u_array         row_i[82]                220   30
-  u_array         row_i[83]                220   40
-  u_array         row_i[84]                220   30
-  u_array         row_i[85]                220   40
-  u_array         row_i[86]                220   30
-  u_array         row_i[87]                220   40
-  u_array         row_i[88]                220   30
-  u_array         row_i[89]                220   40
-  u_array         row_i[90]                220   30
-  u_array         row_i[91]                220   40
-  u_array         row_i[92]                220   30
-  u_array         row_i[93]                220   40
-  u_array         row_i[94]                220   30
-  u_array         row_i[95]                220   40
-  u_array         row_i[96]                220   30
-  u_array         row_i[97]                220   40
-  u_array         row_i[98]                220   30
-  u_array         row_i[99]                220   40
-  u_array         row_i[100]               220   30
-  u_array         row_i[101]               220   40
-  u_array         row_i[102]               220   30
-  u_array         row_i[103]               220   40
-  u_array         row_i[104]               220   30
-  u_array         row_i[105]               220   40
-  u_array         row_i[106]               220   30
-  u_array         row_i[107]               220   40
-  u_array         row_i[108]               220   30
-  u_array         row_i[109]               220   40
-  u_array         row_i[110]               220   30
-  u_array         row_i[111]               220   40
-  u_array         row_i[112]               220   30
-  u_array         row_i[113]               220   40
-  u_array         row_i[114]               220   30
-  u_array         row_i[115]               220   40
-  u_array         row_i[116]               220   30
-  u_array         row_i[117]               220   40
-  u_array         row_i[118]               220   30
-  u_array         row_i[119]               220   40
-  u_array         row_i[120]               220   30
-  u_array         row_i[121]               220   40
-  u_array         row_i[122]               220   30
-  u_array         row_i[123]               220   40
-  u_array         row_i[124]               220   30
-  u_array         row_i[125]               220   40
-  u_array         row_i[126]               220   30
-  u_array         row_i[127]               220   40
-  u_array         row_i[128]               220   30
-  u_array         row_i[129]               220   40
-  u_array         row_i[130]               220   30
-  u_array         row_i[131]               220   40
-  u_array         row_i[132]               220   30
-  u_array         row_i[133]               220   40
-  u_array         row_i[134]               220   30
-  u_array         row_i[135]               220   40
-  u_array         row_i[136]               220   30
-  u_array         row_i[137]               220   40
-  u_array         row_i[138]               220   30
-  u_array         row_i[139]               220   40
-  u_array         row_i[140]               220   30
-  u_array         row_i[141]               220   40
-  u_array         row_i[142]               220   30
-  u_array         row_i[143]               220   40
-  u_array         row_i[144]               220   30
-  u_array         row_i[145]               220   40
-  u_array         row_i[146]               220   30
-  u_array         row_i[147]               220   40
-  u_array         row_i[148]               220   30
-  u_array         row_i[149]               220   40
-  u_array         row_i[150]               220   30
-  u_array         row_i[151]               220   40
-  u_array         row_i[152]               220   30
-  u_array         row_i[153]               220   40
-  u_array         row_i[154]               220   30
-  u_array         row_i[155]               220   40
-  u_array         row_i[156]               220   30
-  u_array         row_i[157]               220   40
-  u_array         row_i[158]               220   30
-  u_array         row_i[159]               220   40
-  u_array         row_i[160]               220   30
-  u_array         row_i[161]               220   40
-  u_array         row_i[162]               220   30
-  u_array         row_i[163]               220   40
-  u_array         row_i[164]               220   30
-  u_array         row_i[165]               220   40
-  u_array         row_i[166]               220   30
-  u_array         row_i[167]               220   40
-  u_array         row_i[168]               220   30
-  u_array         row_i[169]               220   40
-  u_array         row_i[170]               220   30
-  u_array         row_i[171]               220   40
-  u_array         row_i[172]               220   30
-  u_array         row_i[173]               220   40
-  u_array         row_i[174]               220   30
-  u_array         row_i[175]               220   40
-  u_array         row_i[176]               220   30
-  u_array         row_i[177]               220   40
-  u_array         row_i[178]               220   30
-  u_array         row_i[179]               220   40
-  u_array         row_i[180]               220   30
-  u_array         row_i[181]               220   40
-  u_array         row_i[182]               220   30
-  u_array         row_i[183]               220   40
-  u_array         row_i[184]               220   30
-  u_array         row_i[185]               220   40
-  u_array         row_i[186]               220   30
-  u_array         row_i[187]               220   40
-  u_array         row_i[188]               220   30
-  u_array         row_i[189]               220   40
-  u_array         row_i[190]               220   30
-  u_array         row_i[191]               220   40
-  u_array         row_i[192]               120   30
-  u_array         row_shift_i              280   70
-  u_array         rst_ni                    80    -
-  u_array         slot_i[0]                 90  930
-  u_array         slot_i[1]                100  870
-  u_array         slot_i[2]                 90  810
-  u_array         slot_i[3]                100  710
-  u_array         slot_i[4]                 90  650
-  u_array         slot_i[5]                100  560
-  u_array         slot_i[6]                 90  510
-  u_array         slot_i[7]                100  460
-  u_array         slot_i[8]                 90  430
-  u_array         slot_i[9]                100  390
-  u_array         slot_i[10:11]            110  740
-  u_array         slot_i[12]               100  740
-  u_array         slot_i[13]               100  730
-  u_array         slot_i[14]               100  660
-  u_array         slot_i[15]               100  580
-  u_array         slot_i[16]               100  490
-  u_array         slot_i[17]               100  460
-  u_array         slot_i[18:19]            100  400
-  u_array         slot_i[20]               100 1040
-  u_array         slot_i[21]               100 1070
-  u_array         slot_i[22]               100 1060
-  u_array         slot_i[23]               100  920
-  u_array         slot_i[24]               100  860
-  u_array         slot_i[25]               140  720
-  u_array         slot_i[26]               150  920
-  u_array         slot_o[0]                120   80
-  u_array         slot_o[1]                130   80
-  u_array         slot_o[2]                120   80
-  u_array         slot_o[3]                140   80
-  u_array         slot_o[4]                120   80
-  u_array         slot_o[5]                140   80
-  u_array         slot_o[6]                110   80
-  u_array         slot_o[7]                140   80
-  u_array         slot_o[8]                120   80
-  u_array         slot_o[9]                130   80
-  u_array         slot_o[10]               110   80
-  u_array         slot_o[11]               100   80
-  u_array         slot_o[12]               110   80
-  u_array         slot_o[13]               100   80
-  u_array         slot_o[14]               110   80
-  u_array         slot_o[15]               100   80
-  u_array         slot_o[16]               110   80
-  u_array         slot_o[17]               100   80
-  u_array         slot_o[18]               110   80
-  u_array         slot_o[19]               100   80
-  u_array         slot_o[20:26]            130   80
-  u_array         slot_o[27]                80   90
-  u_array         slot_o[28]               130   80
-  u_array         slot_o[29]                80   90
-  u_array         slot_o[30]                 -    -
-  u_array         slot_o[31]               240   80
-  u_array         tap_o[0:3]               290  100
-  u_array         tap_o[4:20]              340  100
-  u_array         tap_o[21]                340  120
-  u_array         tap_o[22:25]             340  100
-  u_array         tap_o[26:29]             340  270
-  u_array         tap_o[30]                330  280
-  u_array         tap_o[31]                330  270
-  u_array         tap_o[32:33]             340  100
-  u_array         tap_o[34]                280  100
-  u_array         tap_o[35]                290  110
-  u_array         tap_o[36:38]             290  100
-  u_array         tap_o[39]                330  100
-  u_array         tap_o[40]                330  120
-  u_array         tap_o[41:44]             330  100
-  u_array         tap_o[45]                330  120
-  u_array         tap_o[46:51]             330  100
-  u_array         tap_o[52]                330  120
-  u_array         tap_o[53]                330  100
-  u_array         tap_o[54]                330  120
-  u_array         tap_o[55:56]             330  100
-  u_array         tap_o[57]                330  120
-  u_array         tap_o[58:60]             330  100
-  u_array         tap_o[61:66]             330  280
-  u_array         tap_o[67:68]             330  100
-  u_array         tap_o[69]                280  100
-  u_array         tap_o[70]                300  140
-  u_array         tap_o[71:73]             300  130
-  u_array         tap_o[74]                370  130
-  u_array         tap_o[75]                370  150
-  u_array         tap_o[76:79]             370  130
-  u_array         tap_o[80]                370  150
-  u_array         tap_o[81:86]             370  130
-  u_array         tap_o[87]                370  150
-  u_array         tap_o[88]                370  130
-  u_array         tap_o[89]                370  150
-  u_array         tap_o[90]                370  130
-  u_array         tap_o[91:92]             370  150
-  u_array         tap_o[93:95]             370  130
-  u_array         tap_o[96:99]             380  300
-  u_array         tap_o[100]               380  290
-  u_array         tap_o[101]               370  300
-  u_array         tap_o[102:103]           370  130
-  u_array         tap_o[104]               300  130
-  u_array         tap_o[105]               300  150
-  u_array         tap_o[106:108]           300  130
-  u_array         tap_o[109]               370  130
-  u_array         tap_o[110]               370  150
-  u_array         tap_o[111:114]           370  130
-  u_array         tap_o[115]               370  150
-  u_array         tap_o[116:121]           370  130
-  u_array         tap_o[122]               370  150
-  u_array         tap_o[123]               370  130
-  u_array         tap_o[124]               370  150
-  u_array         tap_o[125]               370  130
-  u_array         tap_o[126:127]           370  150
-  u_array         tap_o[128:130]           370  130
-  u_array         tap_o[131:134]           370  280
-  u_array         tap_o[135]               380  300
-  u_array         tap_o[136]               380  290
-  u_array         tap_o[137:138]           370  130
-  u_array         tap_o[139]               300  130
-  u_array         tap_o[140]               300  110
-  u_array         tap_o[141:143]           300  120
-  u_array         tap_o[144]               370  120
-  u_array         tap_o[145]               380  120
-  u_array         tap_o[146:149]           370  120
-  u_array         tap_o[150]               380  120
-  u_array         tap_o[151:156]           370  120
-  u_array         tap_o[157:159]           380  120
-  u_array         tap_o[160]               370  120
-  u_array         tap_o[161:162]           380  120
-  u_array         tap_o[163]               370  120
-  u_array         tap_o[164]               380  120
-  u_array         tap_o[165]               370  120
-  u_array         tap_o[166:168]           380  280
-  u_array         tap_o[169]               370  270
-  u_array         tap_o[170:171]           370  280
-  u_array         tap_o[172]               380  110
-  u_array         tap_o[173]               380  120
-  u_array         tap_o[174:178]           300  120
-  u_array         tap_o[179]               370  120
-  u_array         tap_o[180]               380  120
-  u_array         tap_o[181:184]           370  120
-  u_array         tap_o[185]               380  120
-  u_array         tap_o[186:191]           370  120
-  u_array         tap_o[192:194]           380  120
-  u_array         tap_o[195]               370  120
-  u_array         tap_o[196:197]           380  120
-  u_array         tap_o[198]               370  120
-  u_array         tap_o[199]               380  120
-  u_array         tap_o[200]               370  120
-  u_array         tap_o[201:203]           370  270
-  u_array         tap_o[204]               380  280
-  u_array         tap_o[205]               370  270
-  u_array         tap_o[206]               370  280
-  u_array         tap_o[207]               380  110
-  u_array         tap_o[208]               380  120
-  u_array         tap_o[209]               300  120
-  u_array         tap_o[210:213]           290  120
-  u_array         tap_o[214]               330  120
-  u_array         tap_o[215:217]           330  130
-  u_array         tap_o[218:219]           330  120
-  u_array         tap_o[220]               330  130
-  u_array         tap_o[221]               330  120
-  u_array         tap_o[222]               330  130
-  u_array         tap_o[223]               330  120
-  u_array         tap_o[224]               330  130
-  u_array         tap_o[225]               330  120
-  u_array         tap_o[226:227]           330  130
-  u_array         tap_o[228]               330  150
-  u_array         tap_o[229]               330  130
-  u_array         tap_o[230]               330  120
-  u_array         tap_o[231:232]           330  130
-  u_array         tap_o[233]               330  120
-  u_array         tap_o[234]               330  130
-  u_array         tap_o[235]               330  120
-  u_array         tap_o[236]               330  280
-  u_array         tap_o[237]               330  300
-  u_array         tap_o[238:241]           330  280
-  u_array         tap_o[242:243]           330  130
-  u_array         tap_o[244]               280  120
-  u_array         tap_o[245]               330  130
-  u_array         tap_o[246:248]           330  120
-  u_array         tap_o[249]               370  120
-  u_array         tap_o[250:252]           370  130
-  u_array         tap_o[253:254]           370  120
-  u_array         tap_o[255]               370  130
-  u_array         tap_o[256]               370  120
-  u_array         tap_o[257]               370  130
-  u_array         tap_o[258]               370  120
-  u_array         tap_o[259]               370  130
-  u_array         tap_o[260]               370  120
-  u_array         tap_o[261:262]           370  130
-  u_array         tap_o[263]               370  150
-  u_array         tap_o[264]               370  130
-  u_array         tap_o[265]               370  120
-  u_array         tap_o[266:267]           370  130
-  u_array         tap_o[268]               370  120
-  u_array         tap_o[269]               370  130
-  u_array         tap_o[270]               370  120
-  u_array         tap_o[271]               380  310
-  u_array         tap_o[272]               380  290
-  u_array         tap_o[273]               380  310
-  u_array         tap_o[274]               380  300
-  u_array         tap_o[275]               370  280
-  u_array         tap_o[276]               370  300
-  u_array         tap_o[277:278]           370  130
-  u_array         tap_o[279]               300  120
-  u_array         tap_on_i                 280 1300
-  u_array         tap_ready_i[0]          1170  250
-  u_array         tap_ready_i[1]          1330  250
-  u_array         tap_ready_i[2]          1330  260
-  u_array         tap_ready_i[3]          1320  250
-  u_array         tap_ready_i[4:5]        1210  250
-  u_array         tap_ready_i[6]          1210  260
-  u_array         tap_ready_i[7]          1210  250
-  u_array         tap_room_o               170  700
-  u_array         tap_stream_i             440   70
-  u_array         tap_valid_o[0]           570  970
-  u_array         tap_valid_o[1]           560  970
-  u_array         tap_valid_o[2]           550  970
-  u_array         tap_valid_o[3]           560  970
-  u_array         tap_valid_o[4]           550  980
-  u_array         tap_valid_o[5]           570  980
-  u_array         tap_valid_o[6]           560  990
-  u_array         tap_valid_o[7]           600  980
-  u_array         tb_sel_code_i[0]         120  990
-  u_array         tb_sel_code_i[1:2]       120 1090
-  u_array         tb_sel_code_i[3]         120  960
-  u_array         tb_sel_code_i[4]         120  890
-  u_array         tb_sel_code_i[5]          80 1040
-  u_array         tb_sel_code_i[6]          70 1080
-  u_array         tb_sel_code_i[7]          70 1060
-  u_array         tb_sel_code_i[8]          70  960
-  u_array         tb_sel_code_i[9]          70  900
-  u_array         tb_sel_code_i[10]         80 1010
-  u_array         tb_sel_code_i[11]         70 1070
-  u_array         tb_sel_code_i[12]         70 1050
-  u_array         tb_sel_code_i[13]         70 1000
-  u_array         tb_sel_code_i[14]         70  880
-  u_array         tb_sel_code_i[15]         80 1050
-  u_array         tb_sel_code_i[16]         70 1090
-  u_array         tb_sel_code_i[17]         70 1010
-  u_array         tb_sel_code_i[18]         70  960
-  u_array         tb_sel_code_i[19]         70  860
-  u_array         tb_sel_code_i[20]         80 1010
-  u_array         tb_sel_code_i[21:22]      70 1070
-  u_array         tb_sel_code_i[23]         70  950
-  u_array         tb_sel_code_i[24]         70  880
-  u_array         tb_sel_code_i[25]         80 1070
-  u_array         tb_sel_code_i[26]         70 1070
-  u_array         tb_sel_code_i[27:28]      70 1050
-  u_array         tb_sel_code_i[29]         70  890
-  u_array         tb_sel_code_i[30]         80 1040
-  u_array         tb_sel_code_i[31]         70 1090
-  u_array         tb_sel_code_i[32]         70 1060
-  u_array         tb_sel_code_i[33]         70  950
-  u_array         tb_sel_code_i[34]         70  890
-  u_array         tb_sel_code_i[35]         80 1040
-  u_array         tb_sel_code_i[36:37]      70 1080
-  u_array         tb_sel_code_i[38]         70  970
-  u_array         tb_sel_code_i[39]         70  890
-  u_array         tb_sel_code_i[40]         80 1050
-  u_array         tb_sel_code_i[41]         70 1100
-  u_array         tb_sel_code_i[42:43]      70  990
-  u_array         tb_sel_code_i[44]         70  870
-  u_array         tb_sel_code_i[45]         80 1040
-  u_array         tb_sel_code_i[46]         70 1110
-  u_array         tb_sel_code_i[47]         70 1030
-  u_array         tb_sel_code_i[48]         70  950
-  u_array         tb_sel_code_i[49]         70  890
-  u_array         tb_sel_code_i[50]         80 1000
-  u_array         tb_sel_code_i[51]         70 1080
-  u_array         tb_sel_code_i[52]         70 1070
-  u_array         tb_sel_code_i[53]         70  960
-  u_array         tb_sel_code_i[54]         70  940
-  u_array         tb_sel_code_i[55]         80 1050
-  u_array         tb_sel_code_i[56]         70 1100
-  u_array         tb_sel_code_i[57]         70 1080
-  u_array         tb_sel_code_i[58]         70  990
-  u_array         tb_sel_code_i[59]         70  880
-  u_array         tb_sel_code_i[60]         80 1000
-  u_array         tb_sel_code_i[61]         70 1110
-  u_array         tb_sel_code_i[62]         70 1050
-  u_array         tb_sel_code_i[63]         70  930
-  u_array         tb_sel_code_i[64]         70  890
-  u_array         tb_sel_code_i[65]         80 1060
-  u_array         tb_sel_code_i[66]         70 1060
-  u_array         tb_sel_code_i[67]         70 1010
-  u_array         tb_sel_code_i[68]         70  970
-  u_array         tb_sel_code_i[69]         70  880
-  u_array         tb_sel_code_i[70]         80 1030
-  u_array         tb_sel_code_i[71]         70 1100
-  u_array         tb_sel_code_i[72]         70 1110
-  u_array         tb_sel_code_i[73]         70  980
-  u_array         tb_sel_code_i[74]         70  900
-  u_array         tb_sel_code_i[75]         80 1060
-  u_array         tb_sel_code_i[76]         70 1080
-  u_array         tb_sel_code_i[77]         70 1040
-  u_array         tb_sel_code_i[78]         70  960
-  u_array         tb_sel_code_i[79]         70  880
-  u_array         tb_sel_code_i[80]         80 1020
-  u_array         tb_sel_code_i[81]         70 1100
-  u_array         tb_sel_code_i[82]         70 1050
-  u_array         tb_sel_code_i[83]         70  960
-  u_array         tb_sel_code_i[84]         70  890
-  u_array         tb_sel_code_i[85]         80 1060
-  u_array         tb_sel_code_i[86]         70 1100
-  u_array         tb_sel_code_i[87]         70 1030
-  u_array         tb_sel_code_i[88]         70  970
-  u_array         tb_sel_code_i[89]         70  880
-  u_array         tb_sel_code_i[90]         80 1000
-  u_array         tb_sel_code_i[91]         70 1080
-  u_array         tb_sel_code_i[92]         70 1000
-  u_array         tb_sel_code_i[93]         70  960
-  u_array         tb_sel_code_i[94]         70  890
-  u_array         tb_sel_code_i[95]         80 1070
-  u_array         tb_sel_code_i[96]         70 1110
-  u_array         tb_sel_code_i[97]         70 1090
-  u_array         tb_sel_code_i[98]         70  940
-  u_array         tb_sel_code_i[99]         70  900
-  u_array         tb_sel_code_i[100]        80 1020
-  u_array         tb_sel_code_i[101]        70 1100
-  u_array         tb_sel_code_i[102]        70 1050
-  u_array         tb_sel_code_i[103:104]    70  930
-  u_array         tb_sel_code_i[105]        80 1050
-  u_array         tb_sel_code_i[106]        70 1090
-  u_array         tb_sel_code_i[107]        70 1040
-  u_array         tb_sel_code_i[108]        70  980
-  u_array         tb_sel_code_i[109]        70  920
-  u_array         tb_sel_code_i[110]        80 1020
-  u_array         tb_sel_code_i[111:112]    70 1080
-  u_array         tb_sel_code_i[113]        70 1010
-  u_array         tb_sel_code_i[114]        70  890
-  u_array         tb_sel_code_i[115]        80 1020
-  u_array         tb_sel_code_i[116]        70 1100
-  u_array         tb_sel_code_i[117]        70 1030
-  u_array         tb_sel_code_i[118]        70  960
-  u_array         tb_sel_code_i[119]        70  870
-  u_array         tb_sel_code_i[120]        80 1010
-  u_array         tb_sel_code_i[121]        70 1080
-  u_array         tb_sel_code_i[122]        70 1070
-  u_array         tb_sel_code_i[123]        70  950
-  u_array         tb_sel_code_i[124]        70  880
-  u_array         tb_sel_code_i[125]        80 1060
-  u_array         tb_sel_code_i[126]        70 1080
-  u_array         tb_sel_code_i[127]        70 1020
-  u_array         tb_sel_code_i[128]        70  970
-  u_array         tb_sel_code_i[129]        70  890
-  u_array         tb_sel_code_i[130]        80 1010
-  u_array         tb_sel_code_i[131]        70 1090
-  u_array         tb_sel_code_i[132]        70 1010
-  u_array         tb_sel_code_i[133]        70  980
-  u_array         tb_sel_code_i[134]        70  880
-  u_array         tb_sel_code_i[135]        80 1010
-  u_array         tb_sel_code_i[136]        70 1120
-  u_array         tb_sel_code_i[137]        70 1090
-  u_array         tb_sel_code_i[138]        70 1000
-  u_array         tb_sel_code_i[139]        70  900
-  u_array         tb_sel_code_i[140]        80 1040
-  u_array         tb_sel_code_i[141]        70 1090
-  u_array         tb_sel_code_i[142]        70 1080
-  u_array         tb_sel_code_i[143]        70  960
-  u_array         tb_sel_code_i[144]        70  900
-  u_array         tb_sel_code_i[145]        80 1010
-  u_array         tb_sel_code_i[146]        70 1080
-  u_array         tb_sel_code_i[147]        70 1060
-  u_array         tb_sel_code_i[148]        70 1000
-  u_array         tb_sel_code_i[149]        70  880
-  u_array         tb_sel_code_i[150]        80 1010
-  u_array         tb_sel_code_i[151]        70 1090
-  u_array         tb_sel_code_i[152]        70 1000
-  u_array         tb_sel_code_i[153]        70  960
-  u_array         tb_sel_code_i[154]        70  880
-  u_array         tb_sel_code_i[155]        70 1050
-  u_array         tb_sel_code_i[156]        70 1060
-  u_array         tb_sel_code_i[157]        70 1040
-  u_array         tb_sel_code_i[158]        70  960
-  u_array         tb_sel_code_i[159]        70  860
-  u_array         tb_sel_i                 320 1190
-  u_array         tb_sub_o[0]              840   50
-  u_array         tb_sub_o[1]              830   30
-  u_array         tb_sub_o[2]              840   50
-  u_array         tb_sub_o[3]              820   30
-  u_array         tb_sub_o[4]              840   50
-  u_array         tb_sub_o[5]              800   30
-  u_array         tb_sub_o[6]              840   50
-  u_array         tb_sub_o[7]              810   30
-  u_array         tb_sub_o[8]              840   50
-  u_array         tb_sub_o[9]              830   30
-  u_array         tb_sub_o[10]             840   50
-  u_array         tb_sub_o[11]             780   30
-  u_array         tb_sub_o[12]             810   50
-  u_array         tb_sub_o[13]             830   30
-  u_array         tb_sub_o[14]             800   50
-  u_array         tb_sub_o[15]             840   30
-  u_array         tb_sub_o[16]             800   50
-  u_array         tb_sub_o[17]             810   30
-  u_array         tb_sub_o[18]             830   50
-  u_array         tb_sub_o[19]             800   30
-  u_array         tb_sub_o[20]             830   50
-  u_array         tb_sub_o[21]             810   30
-  u_array         tb_sub_o[22]             830   50
-  u_array         tb_sub_o[23]             780   30
-  u_array         tb_sub_o[24]             800   50
-  u_array         tb_sub_o[25]             830   30
-  u_array         tb_sub_o[26]             800   50
-  u_array         tb_sub_o[27]             810   30
-  u_array         tb_sub_o[28]             800   50
-  u_array         tb_sub_o[29]             800   30
-  u_array         tb_sub_o[30]             840   50
-  u_array         tb_sub_o[31]             820   30
-  u_array         tb_sub_o[32]             840   50
-  u_array         tb_sub_o[33]             840   30
-  u_array         tb_sub_o[34]             830   50
-  u_array         tb_sub_o[35]             800   30
-  u_array         tb_sub_o[36]             830   50
-  u_array         tb_sub_o[37]             810   30
-  u_array         tb_sub_o[38]             830   50
-  u_array         tb_sub_o[39]             820   30
-  u_array         tb_sub_o[40]             830   50
-  u_array         tb_sub_o[41]             800   30
-  u_array         tb_sub_o[42]             820   50
-  u_array         tb_sub_o[43]             830   30
-  u_array         tb_sub_o[44]             820   50
-  u_array         tb_sub_o[45]             820   30
-  u_array         tb_sub_o[46]             810   50
-  u_array         tb_sub_o[47]             800   30
-  u_array         tb_sub_o[48]             830   50
-  u_array         tb_sub_o[49]             830   30
-  u_array         tb_sub_o[50]             830   50
-  u_array         tb_sub_o[51]             830   30
-  u_array         tb_sub_o[52]             830   50
-  u_array         tb_sub_o[53]             800   30
-  u_array         tb_sub_o[54]             810   50
-  u_array         tb_sub_o[55]             830   30
-  u_array         tb_sub_o[56]             820   50
-  u_array         tb_sub_o[57]             830   30
-  u_array         tb_sub_o[58]             820   50
-  u_array         tb_sub_o[59]             810   30
-  u_array         tb_sub_o[60]             800   50
-  u_array         tb_sub_o[61]             810   30
-  u_array         tb_sub_o[62]             790   50
-  u_array         tb_sub_o[63]             820   30
-  u_array         tb_sub_o[64]             800   50
-  u_array         tb_sub_o[65]             800   30
-  u_array         tb_sub_o[66]             810   50
-  u_array         tb_sub_o[67]             820   30
-  u_array         tb_sub_o[68]             800   50
-  u_array         tb_sub_o[69]             810   30
-  u_array         tb_sub_o[70]             810   50
-  u_array         tb_sub_o[71]             800   30
-  u_array         tb_sub_o[72]             820   50
-  u_array         tb_sub_o[73]             810   30
-  u_array         tb_sub_o[74]             820   50
-  u_array         tb_sub_o[75]             830   30
-  u_array         tb_sub_o[76]             820   50
-  u_array         tb_sub_o[77]             810   30
-  u_array         tb_sub_o[78]             820   50
-  u_array         tb_sub_o[79]             810   30
-  u_array         tb_sub_o[80]             820   50
-  u_array         tb_sub_o[81]             810   30
-  u_array         tb_sub_o[82]             820   50
-  u_array         tb_sub_o[83]             790   30
-  u_array         tb_sub_o[84]             820   50
-  u_array         tb_sub_o[85]             810   30
-  u_array         tb_sub_o[86]             820   50
-  u_array         tb_sub_o[87]             820   30
-  u_array         tb_sub_o[88]             820   50
-  u_array         tb_sub_o[89]             810   30
-  u_array         tb_sub_o[90]             810   50
-  u_array         tb_sub_o[91]             810   30
-  u_array         tb_sub_o[92]             810   50
-  u_array         tb_sub_o[93]             810   30
-  u_array         tb_sub_o[94]             810   50
-  u_array         tb_sub_o[95]             790   30
-  u_array         tb_sub_o[96]             830   50
-  u_array         tb_sub_o[97]             800   30
-  u_array         tb_sub_o[98]             820   50
-  u_array         tb_sub_o[99]             810   30
-  u_array         tb_sub_o[100]            820   50
-  u_array         tb_sub_o[101]            780   30
-  u_array         tb_sub_o[102]            830   50
-  u_array         tb_sub_o[103]            860   30
-  u_array         tb_sub_o[104]            830   50
-  u_array         tb_sub_o[105]            840   30
-  u_array         tb_sub_o[106]            830   50
-  u_array         tb_sub_o[107]            810   30
-  u_array         tb_sub_o[108]            790   50
-  u_array         tb_sub_o[109]            810   30
-  u_array         tb_sub_o[110]            790   50
-  u_array         tb_sub_o[111]            820   30
-  u_array         tb_sub_o[112]            800   50
-  u_array         tb_sub_o[113]            800   30
-  u_array         tb_sub_o[114]            830   50
-  u_array         tb_sub_o[115]            830   30
-  u_array         tb_sub_o[116]            830   50
-  u_array         tb_sub_o[117]            810   30
-  u_array         tb_sub_o[118]            830   50
-  u_array         tb_sub_o[119]            810   30
-  u_array         tb_sub_o[120]            820   50
-  u_array         tb_sub_o[121]            830   30
-  u_array         tb_sub_o[122]            820   50
-  u_array         tb_sub_o[123]            820   30
-  u_array         tb_sub_o[124]            820   50
-  u_array         tb_sub_o[125]            810   30
-  u_array         tb_sub_o[126]            820   50
-  u_array         tb_sub_o[127]            830   30
-  u_array         tb_sub_o[128]            820   50
-  u_array         tb_sub_o[129]            830   30
-  u_array         tb_sub_o[130]            820   50
-  u_array         tb_sub_o[131]            790   30
-  u_array         tb_sub_o[132]            820   50
-  u_array         tb_sub_o[133]            820   30
-  u_array         tb_sub_o[134]            820   50
-  u_array         tb_sub_o[135]            820   30
-  u_array         tb_sub_o[136]            820   50
-  u_array         tb_sub_o[137]            810   30
-  u_array         tb_sub_o[138]            800   50
-  u_array         tb_sub_o[139]            820   30
-  u_array         tb_sub_o[140]            800   50
-  u_array         tb_sub_o[141]            820   30
-  u_array         tb_sub_o[142]            800   50
-  u_array         tb_sub_o[143]            820   30
-  u_array         tb_sub_o[144]            820   50
-  u_array         tb_sub_o[145]            830   30
-  u_array         tb_sub_o[146]            830   50
-  u_array         tb_sub_o[147]            830   30
-  u_array         tb_sub_o[148]            820   50
-  u_array         tb_sub_o[149]            810   30
-  u_array         tb_sub_o[150]            820   50
-  u_array         tb_sub_o[151]            840   30
-  u_array         tb_sub_o[152]            830   50
-  u_array         tb_sub_o[153]            830   30
-  u_array         tb_sub_o[154]            820   50
-  u_array         tb_sub_o[155]            810   30
-  u_array         tb_sub_o[156]            830   50
-  u_array         tb_sub_o[157]            830   30
-  u_array         tb_sub_o[158]            830   50
-  u_array         tb_sub_o[159]            830   30
-  u_array         tb_sub_o[160]            830   50
-  u_array         tb_sub_o[161]            810   30
-  u_array         tb_sub_o[162]            820   50
-  u_array         tb_sub_o[163]            820   30
-  u_array         tb_sub_o[164]            820   50
-  u_array         tb_sub_o[165]            820   30
-  u_array         tb_sub_o[166]            820   50
-  u_array         tb_sub_o[167]            790   30
-  u_array         tb_sub_o[168]            820   50
-  u_array         tb_sub_o[169]            800   30
-  u_array         tb_sub_o[170]            820   50
-  u_array         tb_sub_o[171]            790   30
-  u_array         tb_sub_o[172]            820   50
-  u_array         tb_sub_o[173]            810   30
-  u_array         tb_sub_o[174]            800   50
-  u_array         tb_sub_o[175]            830   30
-  u_array         tb_sub_o[176]            810   50
-  u_array         tb_sub_o[177]            830   30
-  u_array         tb_sub_o[178]            810   50
-  u_array         tb_sub_o[179]            800   30
-  u_array         tb_sub_o[180]            810   50
-  u_array         tb_sub_o[181]            810   30
-  u_array         tb_sub_o[182]            820   50
-  u_array         tb_sub_o[183]            810   30
-  u_array         tb_sub_o[184]            810   50
-  u_array         tb_sub_o[185]            790   30
-  u_array         tb_sub_o[186]            830   50
-  u_array         tb_sub_o[187]            840   30
-  u_array         tb_sub_o[188]            830   50
-  u_array         tb_sub_o[189]            840   30
-  u_array         tb_sub_o[190]            830   50
-  u_array         tb_sub_o[191]            800   30
-  u_traceback     busy_o                   360   50
-  u_traceback     done_o                   200  280
-  u_traceback     err_o[0]                 120  130
-  u_traceback     err_o[1]                 120  140
-  u_traceback     err_o[2:3]               150  130
-  u_traceback     err_o[4]                 110  140
-  u_traceback     err_o[5]                   -    -
-  u_traceback     err_o[6]                 110  140
-  u_traceback     err_o[7:11]                -    -
-  u_traceback     err_o[12]                110  510
-  u_traceback     idle_o                   680  330
-  u_traceback     job_cfg_i[0:11]            -    -
-  u_traceback     job_cfg_i[12]             90  460
-  u_traceback     job_cfg_i[13:14]          90  420
-  u_traceback     job_cfg_i[15]             90  510
-  u_traceback     job_cfg_i[16]            100  450
-  u_traceback     job_cfg_i[17]             90  470
-  u_traceback     job_cfg_i[18]             90  490
-  u_traceback     job_cfg_i[19]             90  510
-  u_traceback     job_cfg_i[20]             90  410
-  u_traceback     job_cfg_i[21]             90  400
-  u_traceback     job_cfg_i[22]             90  410
-  u_traceback     job_cfg_i[23]            100  410
-  u_traceback     job_cfg_i[24]             90  400
-  u_traceback     job_cfg_i[25]             90  440
-  u_traceback     job_cfg_i[26]            100  410
-  u_traceback     job_cfg_i[27:28]          90  410
-  u_traceback     job_cfg_i[29]            100  390
-  u_traceback     job_cfg_i[30:31]          80  460
-  u_traceback     job_cfg_i[32:59]           -    -
-  u_traceback     job_cfg_i[60]            100  860
-  u_traceback     job_cfg_i[61:62]         100  810
-  u_traceback     job_cfg_i[63]            100  730
-  u_traceback     job_cfg_i[64]             90  720
-  u_traceback     job_cfg_i[65]             90  710
-  u_traceback     job_cfg_i[66]            100  760
-  u_traceback     job_cfg_i[67:68]         100  730
-  u_traceback     job_cfg_i[69]            100  660
-  u_traceback     job_cfg_i[70]             90  690
-  u_traceback     job_cfg_i[71]             90  660
-  u_traceback     job_cfg_i[72]            100  640
-  u_traceback     job_cfg_i[73]             90  650
-  u_traceback     job_cfg_i[74]             90  550
-  u_traceback     job_cfg_i[75]            100  530
-  u_traceback     job_cfg_i[76]            100  450
-  u_traceback     job_cfg_i[77]            110  420
-  u_traceback     job_cfg_i[78]            100  450
-  u_traceback     job_cfg_i[79]            110  470
-  u_traceback     job_cfg_i[80]            100  420
-  u_traceback     job_cfg_i[81]             90  440
-  u_traceback     job_cfg_i[82]            100  390
-  u_traceback     job_cfg_i[83]             90  390
-  u_traceback     job_cfg_i[84]            100  380
-  u_traceback     job_cfg_i[85]            100  390
-  u_traceback     job_cfg_i[86:88]         100  350
-  u_traceback     job_cfg_i[89]            100  360
-  u_traceback     job_cfg_i[90]            100  310
-  u_traceback     job_cfg_i[91]            100  370
-  u_traceback     job_cfg_i[92]            100  360
-  u_traceback     job_cfg_i[93]            100  330
-  u_traceback     job_cfg_i[94]             90  320
-  u_traceback     job_cfg_i[95]             90  210
-  u_traceback     job_cfg_i[96:220]          -    -
-  u_traceback     job_cfg_i[221]           110  100
-  u_traceback     job_cfg_i[222]           120   90
-  u_traceback     job_cfg_i[223]           110  100
-  u_traceback     job_cfg_i[224]           110   90
-  u_traceback     job_cfg_i[225:226]       100  100
-  u_traceback     job_cfg_i[227]           110  100
-  u_traceback     job_cfg_i[228:229]       100  100
-  u_traceback     job_cfg_i[230]           110  100
-  u_traceback     job_cfg_i[231]           100  100
-  u_traceback     job_cfg_i[232]           100   90
-  u_traceback     job_cfg_i[233]           100  100
-  u_traceback     job_cfg_i[234:235]       100   90
-  u_traceback     job_cfg_i[236]           100  100
-  u_traceback     job_cfg_i[237]           100   90
-  u_traceback     job_cfg_i[238:239]       110  100
-  u_traceback     job_cfg_i[240:241]       100  100
-  u_traceback     job_cfg_i[242]           110  100
-  u_traceback     job_cfg_i[243:248]       100  100
-  u_traceback     job_cfg_i[249]           100   90
-  u_traceback     job_cfg_i[250:251]       100  100
-  u_traceback     job_cfg_i[252]           100   90
-  u_traceback     job_cfg_i[253:262]       100  100
-  u_traceback     job_cfg_i[263]           100   90
-  u_traceback     job_cfg_i[264:379]         -    -
-  u_traceback     job_cfg_i[380:381]       120 1020
-  u_traceback     job_cfg_i[382]           120 1060
-  u_traceback     job_cfg_i[383]           120 1000
-  u_traceback     job_cfg_i[384]           120 1020
-  u_traceback     job_cfg_i[385]           120  950
-  u_traceback     job_cfg_i[386]           120 1010
-  u_traceback     job_cfg_i[387:388]       120  900
-  u_traceback     job_cfg_i[389]           120  860
-  u_traceback     job_cfg_i[390]           110  840
-  u_traceback     job_cfg_i[391]           110  720
-  u_traceback     job_cfg_i[392]           120  720
-  u_traceback     job_cfg_i[393]           120  710
-  u_traceback     job_cfg_i[394]           120  680
-  u_traceback     job_cfg_i[395]           120  640
-  u_traceback     job_cfg_i[396]           110  650
-  u_traceback     job_cfg_i[397]           120  630
-  u_traceback     job_cfg_i[398:399]       120  680
-  u_traceback     job_cfg_i[400]           110  620
-  u_traceback     job_cfg_i[401]           120  540
-  u_traceback     job_cfg_i[402]           120  500
-  u_traceback     job_cfg_i[403:404]       120  600
-  u_traceback     job_cfg_i[405]           120  530
-  u_traceback     job_cfg_i[406]           120  540
-  u_traceback     job_cfg_i[407:408]       120  450
-  u_traceback     job_cfg_i[409]           120  430
-  u_traceback     job_cfg_i[410]           120  420
-  u_traceback     job_cfg_i[411]           120  360
-  u_traceback     job_cfg_i[412:413]       120  390
-  u_traceback     job_cfg_i[414]           120  340
-  u_traceback     job_cfg_i[415]           120  390
-  u_traceback     job_cfg_i[416:417]       120  380
-  u_traceback     job_cfg_i[418]           120  360
-  u_traceback     job_cfg_i[419]           120  310
-  u_traceback     job_cfg_i[420]           110  320
-  u_traceback     job_cfg_i[421]           110  260
-  u_traceback     job_cfg_i[422]           120  190
-  u_traceback     job_cfg_i[423]           120  150
-  u_traceback     job_cfg_i[424]           120   40
-  u_traceback     job_cfg_i[425]            90   80
-  u_traceback     job_cfg_i[426]           120   40
-  u_traceback     job_cfg_i[427]            90   80
-  u_traceback     job_cfg_i[428]           120   40
-  u_traceback     job_cfg_i[429]            90   80
-  u_traceback     job_cfg_i[430]           120   40
-  u_traceback     job_cfg_i[431]            90   80
-  u_traceback     job_cfg_i[432]           120   40
-  u_traceback     job_cfg_i[433]            90   80
-  u_traceback     job_cfg_i[434]           120   40
-  u_traceback     job_cfg_i[435]            90   80
-  u_traceback     job_cfg_i[436]           120   40
-  u_traceback     job_cfg_i[437]            90   80
-  u_traceback     job_cfg_i[438]           120   40
-  u_traceback     job_cfg_i[439]            90   80
-  u_traceback     job_cfg_i[440]           120   40
-  u_traceback     job_cfg_i[441]            90   80
-  u_traceback     job_cfg_i[442:451]         -    -
-  u_traceback     job_cfg_i[452]           130   40
-  u_traceback     job_cfg_i[453]           100   80
-  u_traceback     job_cfg_i[454]           140   40
-  u_traceback     job_cfg_i[455]           100   80
-  u_traceback     job_cfg_i[456]           130   40
-  u_traceback     job_cfg_i[457]           100   80
-  u_traceback     job_cfg_i[458]           140   40
-  u_traceback     job_cfg_i[459]           120   80
-  u_traceback     job_cfg_i[460]           130   40
-  u_traceback     job_cfg_i[461]           110   80
-  u_traceback     job_cfg_i[462]           140   40
-  u_traceback     job_cfg_i[463]           110   80
-  u_traceback     job_cfg_i[464:470]         -    -
-  u_traceback     job_cfg_i[471]           100  140
-  u_traceback     job_cfg_i[472]           100  120
-  u_traceback     job_cfg_i[473:475]       100  140
-  u_traceback     job_cfg_i[476]           100   90
-  u_traceback     job_cfg_i[477]           100  120
-  u_traceback     job_cfg_i[478:480]       110  140
-  u_traceback     job_cfg_i[481]           120  140
-  u_traceback     job_cfg_i[482]           110  130
-  u_traceback     job_cfg_i[483]           110  140
-  u_traceback     job_cfg_i[484]           130  130
-  u_traceback     job_cfg_i[485:488]         -    -
-  u_traceback     job_cfg_i[489]           240 1060
-  u_traceback     job_cfg_i[490:497]         -    -
-  u_traceback     job_cfg_i[498:499]       100  130
-  u_traceback     job_cfg_i[500:503]        90  160
-  u_traceback     job_cfg_i[504]            90  170
-  u_traceback     job_cfg_i[505:511]        90  160
-  u_traceback     job_cfg_i[512]            90  170
-  u_traceback     job_cfg_i[513]            90  160
-  u_traceback     job_cfg_i[514:515]        90  170
-  u_traceback     job_cfg_i[516:520]        90  160
-  u_traceback     job_cfg_i[521]            90  170
-  u_traceback     job_cfg_i[522:531]        90  160
-  u_traceback     job_cfg_i[532:549]         -    -
-  u_traceback     job_stop_i               160  320
-  u_traceback     rd_data_i[0]             120  320
-  u_traceback     rd_data_i[1]             110  530
-  u_traceback     rd_data_i[2:5]           560   50
-  u_traceback     rd_data_i[6]             580  150
-  u_traceback     rd_data_i[7]             570  150
-  u_traceback     rd_data_i[8]             570  170
-  u_traceback     rd_data_i[9]             440  120
-  u_traceback     rd_data_i[10]            580  170
-  u_traceback     rd_data_i[11]            570  190
-  u_traceback     rd_data_i[12]            580  170
-  u_traceback     rd_data_i[13]            570  180
-  u_traceback     rd_data_i[14:16]         570  170
-  u_traceback     rd_data_i[17]            440  140
-  u_traceback     rd_data_i[18]            570  200
-  u_traceback     rd_data_i[19]            570  180
-  u_traceback     rd_data_i[20]            580  170
-  u_traceback     rd_data_i[21]            570  200
-  u_traceback     rd_data_i[22]            580  170
-  u_traceback     rd_data_i[23:24]         570  180
-  u_traceback     rd_data_i[25]            450  150
-  u_traceback     rd_data_i[26:28]         570  190
-  u_traceback     rd_data_i[29:30]         570  210
-  u_traceback     rd_data_i[31]            570  180
-  u_traceback     rd_data_i[32]            560  170
-  u_traceback     rd_data_i[33]            440  170
-  u_traceback     rd_data_i[34]            570  170
-  u_traceback     rd_data_i[35]            570  180
-  u_traceback     rd_data_i[36]            570  190
-  u_traceback     rd_data_i[37]            570  150
-  u_traceback     rd_data_i[38:39]         570  170
-  u_traceback     rd_data_i[40]            560  180
-  u_traceback     rd_data_i[41]            440  170
-  u_traceback     rd_data_i[42]            570  170
-  u_traceback     rd_data_i[43]            570  180
-  u_traceback     rd_data_i[44]            570  170
-  u_traceback     rd_data_i[45]            570  150
-  u_traceback     rd_data_i[46]            570  170
-  u_traceback     rd_data_i[47]            570  180
-  u_traceback     rd_data_i[48]            560  180
-  u_traceback     rd_data_i[49]            430  170
-  u_traceback     rd_data_i[50:53]         550   50
-  u_traceback     rd_data_i[54:56]         540   50
-  u_traceback     rd_data_i[57]            420   50
-  u_traceback     rd_data_i[58:64]         540   50
-  u_traceback     rd_data_i[65]            410   50
-  u_traceback     rd_data_i[66]            570  200
-  u_traceback     rd_data_i[67:68]         560  200
-  u_traceback     rd_data_i[69]            570  160
-  u_traceback     rd_data_i[70:71]         570  200
-  u_traceback     rd_data_i[72]            560  200
-  u_traceback     rd_data_i[73]            430  160
-  u_traceback     rd_data_i[74:76]         570  200
-  u_traceback     rd_data_i[77]            570  160
-  u_traceback     rd_data_i[78:79]         570  200
-  u_traceback     rd_data_i[80]            560   50
-  u_traceback     rd_data_i[81]            430   50
-  u_traceback     rd_data_i[82:88]         560   50
-  u_traceback     rd_data_i[89]            430   50
-  u_traceback     rd_data_i[90:96]         560   50
-  u_traceback     rd_data_i[97]            430   50
-  u_traceback     rd_data_i[98:104]        560   50
-  u_traceback     rd_data_i[105]           430   50
-  u_traceback     rd_data_i[106:112]       560   50
-  u_traceback     rd_data_i[113]           430   50
-  u_traceback     rd_data_i[114:120]       550   50
-  u_traceback     rd_data_i[121]           420   50
-  u_traceback     rd_data_i[122:128]       550   50
-  u_traceback     rd_data_i[129]           420   50
-  u_traceback     rd_data_ready_o            -    -
-  u_traceback     rd_data_valid_i          210  920
-  u_traceback     rd_req_o[0:3]            710   30
-  u_traceback     rd_req_o[4:7]              -    -
-  u_traceback     rd_req_o[8:9]            770  100
-  u_traceback     rd_req_o[10]             770   90
-  u_traceback     rd_req_o[11:22]          840   90
-  u_traceback     rd_req_o[23]             850   90
-  u_traceback     rd_req_o[24:48]          840   90
-  u_traceback     rd_req_o[49:50]          850   90
-  u_traceback     rd_req_o[51]             770   90
-  u_traceback     rd_req_ready_i           140  680
-  u_traceback     rd_req_valid_o           360   70
-  u_traceback     rec_count_i[0]           160  180
-  u_traceback     rec_count_i[1]           140  110
-  u_traceback     rec_count_i[2]           130  170
-  u_traceback     rec_count_i[3]           130  150
-  u_traceback     rec_count_i[4:6]         130  110
-  u_traceback     rec_count_i[7]           130  160
-  u_traceback     rec_count_i[8]           140  120
-  u_traceback     rec_count_i[9]           130  160
-  u_traceback     rec_count_i[10]          140  110
-  u_traceback     rec_count_i[11]          120  160
-  u_traceback     rec_count_i[12]          130  110
-  u_traceback     rec_count_i[13]          120  110
-  u_traceback     rec_count_i[14]          130  110
-  u_traceback     rec_count_i[15]          140  140
-  u_traceback     rec_count_i[16]          140  170
-  u_traceback     rec_count_i[17]          130  130
-  u_traceback     rec_count_i[18]          140  130
-  u_traceback     rec_count_i[19:20]       130  130
-  u_traceback     rec_count_i[21]          130  160
-  u_traceback     rec_count_i[22]          130  150
-  u_traceback     rec_count_i[23]          130  180
-  u_traceback     rec_fill_o               180  830
-  u_traceback     rec_idle_i               280  370
-  u_traceback     rec_o[0]                 110  360
-  u_traceback     rec_o[1]                 160  330
-  u_traceback     rec_o[2]                 430  330
-  u_traceback     rec_o[3:7]                 -    -
-  u_traceback     rec_o[8]                 400  130
-  u_traceback     rec_o[9]                 340  130
-  u_traceback     rec_o[10]                390  130
-  u_traceback     rec_o[11]                350  120
-  u_traceback     rec_o[12:14]             410  120
-  u_traceback     rec_o[15]                  -    -
-  u_traceback     rec_o[16]                400  130
-  u_traceback     rec_o[17:19]             400  120
-  u_traceback     rec_o[20:21]             400  130
-  u_traceback     rec_o[22]                400  120
-  u_traceback     rec_o[23]                400  130
-  u_traceback     rec_o[24:25]             420  120
-  u_traceback     rec_o[26]                400  130
-  u_traceback     rec_o[27]                420  120
-  u_traceback     rec_o[28:30]             400  130
-  u_traceback     rec_o[31]                360  120
-  u_traceback     rec_o[32:47]             370  120
-  u_traceback     rec_o[48:57]             340  120
-  u_traceback     rec_o[58]                360  120
-  u_traceback     rec_o[59:63]             410  120
-  u_traceback     rec_o[64]                550  120
-  u_traceback     rec_o[65]                630  110
-  u_traceback     rec_o[66]                630  120
-  u_traceback     rec_o[67]                630  110
-  u_traceback     rec_o[68]                630  120
-  u_traceback     rec_o[69]                620  120
-  u_traceback     rec_o[70]                640  130
-  u_traceback     rec_o[71]                680  120
-  u_traceback     rec_o[72]                720  130
-  u_traceback     rec_o[73]                740  110
-  u_traceback     rec_o[74]                810  120
-  u_traceback     rec_o[75]                770  120
-  u_traceback     rec_o[76]                900  120
-  u_traceback     rec_o[77]                980  120
-  u_traceback     rec_o[78:79]            1000  130
-  u_traceback     rec_o[80]                590  130
-  u_traceback     rec_o[81]                590  120
-  u_traceback     rec_o[82:83]             590  130
-  u_traceback     rec_o[84]                590  120
-  u_traceback     rec_o[85]                600  130
-  u_traceback     rec_o[86]                590  130
-  u_traceback     rec_o[87:95]             590  120
-  u_traceback     rec_o[96:97]             630  130
-  u_traceback     rec_o[98]                630  120
-  u_traceback     rec_o[99:101]            630  130
-  u_traceback     rec_o[102]               710  130
-  u_traceback     rec_o[103]               760  120
-  u_traceback     rec_o[104]               790  130
-  u_traceback     rec_o[105]               780  130
-  u_traceback     rec_o[106]               860  120
-  u_traceback     rec_o[107]               930  120
-  u_traceback     rec_o[108]               950  130
-  u_traceback     rec_o[109]               930  130
-  u_traceback     rec_o[110:111]           360  130
-  u_traceback     rec_o[112:119]           590  130
-  u_traceback     rec_o[120:125]           590  110
-  u_traceback     rec_o[126:127]           360  110
-  u_traceback     rec_o[128:130]           460  130
-  u_traceback     rec_o[131]               460  140
-  u_traceback     rec_o[132:134]           460  130
-  u_traceback     rec_o[135]               550  120
-  u_traceback     rec_o[136:138]           550  130
-  u_traceback     rec_o[139]               550  120
-  u_traceback     rec_o[140]               550  130
-  u_traceback     rec_o[141]               550  120
-  u_traceback     rec_o[142:143]           550  130
-  u_traceback     rec_o[144]               550  120
-  u_traceback     rec_o[145:166]           350  120
-  u_traceback     rec_o[167:172]           420  120
-  u_traceback     rec_o[173]               350  120
-  u_traceback     rec_o[174]               420  120
-  u_traceback     rec_o[175]               350  120
-  u_traceback     rec_o[176:188]           420  120
-  u_traceback     rec_o[189]               350  120
-  u_traceback     rec_o[190]               420  120
-  u_traceback     rec_o[191]               350  120
-  u_traceback     rec_o[192:195]           370  120
-  u_traceback     rec_o[196]               370  130
-  u_traceback     rec_o[197:203]           370  120
-  u_traceback     rec_o[204]               370  130
-  u_traceback     rec_o[205]               370  120
-  u_traceback     rec_o[206:207]           370  130
-  u_traceback     rec_o[208:212]           370  120
-  u_traceback     rec_o[213]               370  130
-  u_traceback     rec_o[214:218]           370  120
-  u_traceback     rec_o[219:223]           360  120
-  u_traceback     rec_o[224:230]           420  130
-  u_traceback     rec_o[231:233]           420  120
-  u_traceback     rec_o[234:236]           420  130
-  u_traceback     rec_o[237]               350  120
-  u_traceback     rec_o[238]               420  120
-  u_traceback     rec_o[239]               350  120
-  u_traceback     rec_o[240:247]           420  120
-  u_traceback     rec_o[248:254]           420  110
-  u_traceback     rec_o[255]               350  110
-  u_traceback     rec_ready_i              830  460
-  u_traceback     rec_reserve_o            260  670
-  u_traceback     rec_valid_o              390  900
-  u_traceback     rst_ni                    80    -
-  u_traceback     start_i                  100  440
-  u_traceback     tb_row_active_o          560  100
-  u_traceback     tb_row_code_o[0:4]       620  300
-  u_traceback     tb_row_ready_i           120  550
-  u_traceback     tb_row_shifted_i         280  250
-  u_traceback     tb_row_valid_o           620  450
-  u_traceback     tb_sel_code_o[0]         120  990
-  u_traceback     tb_sel_code_o[1:2]       120 1090
-  u_traceback     tb_sel_code_o[3]         120  960
-  u_traceback     tb_sel_code_o[4]         120  890
-  u_traceback     tb_sel_code_o[5]          80 1040
-  u_traceback     tb_sel_code_o[6]          70 1080
-  u_traceback     tb_sel_code_o[7]          70 1060
-  u_traceback     tb_sel_code_o[8]          70  960
-  u_traceback     tb_sel_code_o[9]          70  900
-  u_traceback     tb_sel_code_o[10]         80 1010
-  u_traceback     tb_sel_code_o[11]         70 1070
-  u_traceback     tb_sel_code_o[12]         70 1050
-  u_traceback     tb_sel_code_o[13]         70 1000
-  u_traceback     tb_sel_code_o[14]         70  880
-  u_traceback     tb_sel_code_o[15]         80 1050
-  u_traceback     tb_sel_code_o[16]         70 1090
-  u_traceback     tb_sel_code_o[17]         70 1010
-  u_traceback     tb_sel_code_o[18]         70  960
-  u_traceback     tb_sel_code_o[19]         70  860
-  u_traceback     tb_sel_code_o[20]         80 1010
-  u_traceback     tb_sel_code_o[21:22]      70 1070
-  u_traceback     tb_sel_code_o[23]         70  950
-  u_traceback     tb_sel_code_o[24]         70  880
-  u_traceback     tb_sel_code_o[25]         80 1070
-  u_traceback     tb_sel_code_o[26]         70 1070
-  u_traceback     tb_sel_code_o[27:28]      70 1050
-  u_traceback     tb_sel_code_o[29]         70  890
-  u_traceback     tb_sel_code_o[30]         80 1040
-  u_traceback     tb_sel_code_o[31]         70 1090
-  u_traceback     tb_sel_code_o[32]         70 1060
-  u_traceback     tb_sel_code_o[33]         70  950
-  u_traceback     tb_sel_code_o[34]         70  890
-  u_traceback     tb_sel_code_o[35]         80 1040
-  u_traceback     tb_sel_code_o[36:37]      70 1080
-  u_traceback     tb_sel_code_o[38]         70  970
-  u_traceback     tb_sel_code_o[39]         70  890
-  u_traceback     tb_sel_code_o[40]         80 1050
-  u_traceback     tb_sel_code_o[41]         70 1100
-  u_traceback     tb_sel_code_o[42:43]      70  990
-  u_traceback     tb_sel_code_o[44]         70  870
-  u_traceback     tb_sel_code_o[45]         80 1040
-  u_traceback     tb_sel_code_o[46]         70 1110
-  u_traceback     tb_sel_code_o[47]         70 1030
-  u_traceback     tb_sel_code_o[48]         70  950
-  u_traceback     tb_sel_code_o[49]         70  890
-  u_traceback     tb_sel_code_o[50]         80 1000
-  u_traceback     tb_sel_code_o[51]         70 1080
-  u_traceback     tb_sel_code_o[52]         70 1070
-  u_traceback     tb_sel_code_o[53]         70  960
-  u_traceback     tb_sel_code_o[54]         70  940
-  u_traceback     tb_sel_code_o[55]         80 1050
-  u_traceback     tb_sel_code_o[56]         70 1100
-  u_traceback     tb_sel_code_o[57]         70 1080
-  u_traceback     tb_sel_code_o[58]         70  990
-  u_traceback     tb_sel_code_o[59]         70  880
-  u_traceback     tb_sel_code_o[60]         80 1000
-  u_traceback     tb_sel_code_o[61]         70 1110
-  u_traceback     tb_sel_code_o[62]         70 1050
-  u_traceback     tb_sel_code_o[63]         70  930
-  u_traceback     tb_sel_code_o[64]         70  890
-  u_traceback     tb_sel_code_o[65]         80 1060
-  u_traceback     tb_sel_code_o[66]         70 1060
-  u_traceback     tb_sel_code_o[67]         70 1010
-  u_traceback     tb_sel_code_o[68]         70  970
-  u_traceback     tb_sel_code_o[69]         70  880
-  u_traceback     tb_sel_code_o[70]         80 1030
-  u_traceback     tb_sel_code_o[71]         70 1100
-  u_traceback     tb_sel_code_o[72]         70 1110
-  u_traceback     tb_sel_code_o[73]         70  980
-  u_traceback     tb_sel_code_o[74]         70  900
-  u_traceback     tb_sel_code_o[75]         80 1060
-  u_traceback     tb_sel_code_o[76]         70 1080
-  u_traceback     tb_sel_code_o[77]         70 1040
-  u_traceback     tb_sel_code_o[78]         70  960
-  u_traceback     tb_sel_code_o[79]         70  880
-  u_traceback     tb_sel_code_o[80]         80 1020
-  u_traceback     tb_sel_code_o[81]         70 1100
-  u_traceback     tb_sel_code_o[82]         70 1050
-  u_traceback     tb_sel_code_o[83]         70  960
-  u_traceback     tb_sel_code_o[84]         70  890
-  u_traceback     tb_sel_code_o[85]         80 1060
-  u_traceback     tb_sel_code_o[86]         70 1100
-  u_traceback     tb_sel_code_o[87]         70 1030
-  u_traceback     tb_sel_code_o[88]         70  970
-  u_traceback     tb_sel_code_o[89]         70  880
-  u_traceback     tb_sel_code_o[90]         80 1000
-  u_traceback     tb_sel_code_o[91]         70 1080
-  u_traceback     tb_sel_code_o[92]         70 1000
-  u_traceback     tb_sel_code_o[93]         70  960
-  u_traceback     tb_sel_code_o[94]         70  890
-  u_traceback     tb_sel_code_o[95]         80 1070
-  u_traceback     tb_sel_code_o[96]         70 1110
-  u_traceback     tb_sel_code_o[97]         70 1090
-  u_traceback     tb_sel_code_o[98]         70  940
-  u_traceback     tb_sel_code_o[99]         70  900
-  u_traceback     tb_sel_code_o[100]        80 1020
-  u_traceback     tb_sel_code_o[101]        70 1100
-  u_traceback     tb_sel_code_o[102]        70 1050
-  u_traceback     tb_sel_code_o[103:104]    70  930
-  u_traceback     tb_sel_code_o[105]        80 1050
-  u_traceback     tb_sel_code_o[106]        70 1090
-  u_traceback     tb_sel_code_o[107]        70 1040
-  u_traceback     tb_sel_code_o[108]        70  980
-  u_traceback     tb_sel_code_o[109]        70  920
-  u_traceback     tb_sel_code_o[110]        80 1020
-  u_traceback     tb_sel_code_o[111:112]    70 1080
-  u_traceback     tb_sel_code_o[113]        70 1010
-  u_traceback     tb_sel_code_o[114]        70  890
-  u_traceback     tb_sel_code_o[115]        80 1020
-  u_traceback     tb_sel_code_o[116]        70 1100
-  u_traceback     tb_sel_code_o[117]        70 1030
-  u_traceback     tb_sel_code_o[118]        70  960
-  u_traceback     tb_sel_code_o[119]        70  870
-  u_traceback     tb_sel_code_o[120]        80 1010
-  u_traceback     tb_sel_code_o[121]        70 1080
-  u_traceback     tb_sel_code_o[122]        70 1070
-  u_traceback     tb_sel_code_o[123]        70  950
-  u_traceback     tb_sel_code_o[124]        70  880
-  u_traceback     tb_sel_code_o[125]        80 1060
-  u_traceback     tb_sel_code_o[126]        70 1080
-  u_traceback     tb_sel_code_o[127]        70 1020
-  u_traceback     tb_sel_code_o[128]        70  970
-  u_traceback     tb_sel_code_o[129]        70  890
-  u_traceback     tb_sel_code_o[130]        80 1010
-  u_traceback     tb_sel_code_o[131]        70 1090
-  u_traceback     tb_sel_code_o[132]        70 1010
-  u_traceback     tb_sel_code_o[133]        70  980
-  u_traceback     tb_sel_code_o[134]        70  880
-  u_traceback     tb_sel_code_o[135]        80 1010
-  u_traceback     tb_sel_code_o[136]        70 1120
-  u_traceback     tb_sel_code_o[137]        70 1090
-  u_traceback     tb_sel_code_o[138]        70 1000
-  u_traceback     tb_sel_code_o[139]        70  900
-  u_traceback     tb_sel_code_o[140]        80 1040
-  u_traceback     tb_sel_code_o[141]        70 1090
-  u_traceback     tb_sel_code_o[142]        70 1080
-  u_traceback     tb_sel_code_o[143]        70  960
-  u_traceback     tb_sel_code_o[144]        70  900
-  u_traceback     tb_sel_code_o[145]        80 1010
-  u_traceback     tb_sel_code_o[146]        70 1080
-  u_traceback     tb_sel_code_o[147]        70 1060
-  u_traceback     tb_sel_code_o[148]        70 1000
-  u_traceback     tb_sel_code_o[149]        70  880
-  u_traceback     tb_sel_code_o[150]        80 1010
-  u_traceback     tb_sel_code_o[151]        70 1090
-  u_traceback     tb_sel_code_o[152]        70 1000
-  u_traceback     tb_sel_code_o[153]        70  960
-  u_traceback     tb_sel_code_o[154]        70  880
-  u_traceback     tb_sel_code_o[155]        70 1050
-  u_traceback     tb_sel_code_o[156]        70 1060
-  u_traceback     tb_sel_code_o[157]        70 1040
-  u_traceback     tb_sel_code_o[158]        70  960
-  u_traceback     tb_sel_code_o[159]        70  860
-  u_traceback     tb_sel_o                 320 1190
-  u_traceback     tb_sub_i[0]              840   50
-  u_traceback     tb_sub_i[1]              830   30
-  u_traceback     tb_sub_i[2]              840   50
-  u_traceback     tb_sub_i[3]              820   30
-  u_traceback     tb_sub_i[4]              840   50
-  u_traceback     tb_sub_i[5]              800   30
-  u_traceback     tb_sub_i[6]              840   50
-  u_traceback     tb_sub_i[7]              810   30
-  u_traceback     tb_sub_i[8]              840   50
-  u_traceback     tb_sub_i[9]              830   30
-  u_traceback     tb_sub_i[10]             840   50
-  u_traceback     tb_sub_i[11]             780   30
-  u_traceback     tb_sub_i[12]             810   50
-  u_traceback     tb_sub_i[13]             830   30
-  u_traceback     tb_sub_i[14]             800   50
-  u_traceback     tb_sub_i[15]             840   30
-  u_traceback     tb_sub_i[16]             800   50
-  u_traceback     tb_sub_i[17]             810   30
-  u_traceback     tb_sub_i[18]             830   50
-  u_traceback     tb_sub_i[19]             800   30
-  u_traceback     tb_sub_i[20]             830   50
-  u_traceback     tb_sub_i[21]             810   30
-  u_traceback     tb_sub_i[22]             830   50
-  u_traceback     tb_sub_i[23]             780   30
-  u_traceback     tb_sub_i[24]             800   50
-  u_traceback     tb_sub_i[25]             830   30
-  u_traceback     tb_sub_i[26]             800   50
-  u_traceback     tb_sub_i[27]             810   30
-  u_traceback     tb_sub_i[28]             800   50
-  u_traceback     tb_sub_i[29]             800   30
-  u_traceback     tb_sub_i[30]             840   50
-  u_traceback     tb_sub_i[31]             820   30
-  u_traceback     tb_sub_i[32]             840   50
-  u_traceback     tb_sub_i[33]             840   30
-  u_traceback     tb_sub_i[34]             830   50
-  u_traceback     tb_sub_i[35]             800   30
-  u_traceback     tb_sub_i[36]             830   50
-  u_traceback     tb_sub_i[37]             810   30
-  u_traceback     tb_sub_i[38]             830   50
-  u_traceback     tb_sub_i[39]             820   30
-  u_traceback     tb_sub_i[40]             830   50
-  u_traceback     tb_sub_i[41]             800   30
-  u_traceback     tb_sub_i[42]             820   50
-  u_traceback     tb_sub_i[43]             830   30
-  u_traceback     tb_sub_i[44]             820   50
-  u_traceback     tb_sub_i[45]             820   30
-  u_traceback     tb_sub_i[46]             810   50
-  u_traceback     tb_sub_i[47]             800   30
-  u_traceback     tb_sub_i[48]             830   50
-  u_traceback     tb_sub_i[49]             830   30
-  u_traceback     tb_sub_i[50]             830   50
-  u_traceback     tb_sub_i[51]             830   30
-  u_traceback     tb_sub_i[52]             830   50
-  u_traceback     tb_sub_i[53]             800   30
-  u_traceback     tb_sub_i[54]             810   50
-  u_traceback     tb_sub_i[55]             830   30
-  u_traceback     tb_sub_i[56]             820   50
-  u_traceback     tb_sub_i[57]             830   30
-  u_traceback     tb_sub_i[58]             820   50
-  u_traceback     tb_sub_i[59]             810   30
-  u_traceback     tb_sub_i[60]             800   50
-  u_traceback     tb_sub_i[61]             810   30
-  u_traceback     tb_sub_i[62]             790   50
-  u_traceback     tb_sub_i[63]             820   30
-  u_traceback     tb_sub_i[64]             800   50
-  u_traceback     tb_sub_i[65]             800   30
-  u_traceback     tb_sub_i[66]             810   50
-  u_traceback     tb_sub_i[67]             820   30
-  u_traceback     tb_sub_i[68]             800   50
-  u_traceback     tb_sub_i[69]             810   30
-  u_traceback     tb_sub_i[70]             810   50
-  u_traceback     tb_sub_i[71]             800   30
-  u_traceback     tb_sub_i[72]             820   50
-  u_traceback     tb_sub_i[73]             810   30
-  u_traceback     tb_sub_i[74]             820   50
-  u_traceback     tb_sub_i[75]             830   30
-  u_traceback     tb_sub_i[76]             820   50
-  u_traceback     tb_sub_i[77]             810   30
-  u_traceback     tb_sub_i[78]             820   50
-  u_traceback     tb_sub_i[79]             810   30
-  u_traceback     tb_sub_i[80]             820   50
-  u_traceback     tb_sub_i[81]             810   30
-  u_traceback     tb_sub_i[82]             820   50
-  u_traceback     tb_sub_i[83]             790   30
-  u_traceback     tb_sub_i[84]             820   50
-  u_traceback     tb_sub_i[85]             810   30
-  u_traceback     tb_sub_i[86]             820   50
-  u_traceback     tb_sub_i[87]             820   30
-  u_traceback     tb_sub_i[88]             820   50
-  u_traceback     tb_sub_i[89]             810   30
-  u_traceback     tb_sub_i[90]             810   50
-  u_traceback     tb_sub_i[91]             810   30
-  u_traceback     tb_sub_i[92]             810   50
-  u_traceback     tb_sub_i[93]             810   30
-  u_traceback     tb_sub_i[94]             810   50
-  u_traceback     tb_sub_i[95]             790   30
-  u_traceback     tb_sub_i[96]             830   50
-  u_traceback     tb_sub_i[97]             800   30
-  u_traceback     tb_sub_i[98]             820   50
-  u_traceback     tb_sub_i[99]             810   30
-  u_traceback     tb_sub_i[100]            820   50
-  u_traceback     tb_sub_i[101]            780   30
-  u_traceback     tb_sub_i[102]            830   50
-  u_traceback     tb_sub_i[103]            860   30
-  u_traceback     tb_sub_i[104]            830   50
-  u_traceback     tb_sub_i[105]            840   30
-  u_traceback     tb_sub_i[106]            830   50
-  u_traceback     tb_sub_i[107]            810   30
-  u_traceback     tb_sub_i[108]            790   50
-  u_traceback     tb_sub_i[109]            810   30
-  u_traceback     tb_sub_i[110]            790   50
-  u_traceback     tb_sub_i[111]            820   30
-  u_traceback     tb_sub_i[112]            800   50
-  u_traceback     tb_sub_i[113]            800   30
-  u_traceback     tb_sub_i[114]            830   50
-  u_traceback     tb_sub_i[115]            830   30
-  u_traceback     tb_sub_i[116]            830   50
-  u_traceback     tb_sub_i[117]            810   30
-  u_traceback     tb_sub_i[118]            830   50
-  u_traceback     tb_sub_i[119]            810   30
-  u_traceback     tb_sub_i[120]            820   50
-  u_traceback     tb_sub_i[121]            830   30
-  u_traceback     tb_sub_i[122]            820   50
-  u_traceback     tb_sub_i[123]            820   30
-  u_traceback     tb_sub_i[124]            820   50
-  u_traceback     tb_sub_i[125]            810   30
-  u_traceback     tb_sub_i[126]            820   50
-  u_traceback     tb_sub_i[127]            830   30
-  u_traceback     tb_sub_i[128]            820   50
-  u_traceback     tb_sub_i[129]            830   30
-  u_traceback     tb_sub_i[130]            820   50
-  u_traceback     tb_sub_i[131]            790   30
-  u_traceback     tb_sub_i[132]            820   50
-  u_traceback     tb_sub_i[133]            820   30
-  u_traceback     tb_sub_i[134]            820   50
-  u_traceback     tb_sub_i[135]            820   30
-  u_traceback     tb_sub_i[136]            820   50
-  u_traceback     tb_sub_i[137]            810   30
-  u_traceback     tb_sub_i[138]            800   50
-  u_traceback     tb_sub_i[139]            820   30
-  u_traceback     tb_sub_i[140]            800   50
-  u_traceback     tb_sub_i[141]            820   30
-  u_traceback     tb_sub_i[142]            800   50
-  u_traceback     tb_sub_i[143]            820   30
-  u_traceback     tb_sub_i[144]            820   50
-  u_traceback     tb_sub_i[145]            830   30
-  u_traceback     tb_sub_i[146]            830   50
-  u_traceback     tb_sub_i[147]            830   30
-  u_traceback     tb_sub_i[148]            820   50
-  u_traceback     tb_sub_i[149]            810   30
-  u_traceback     tb_sub_i[150]            820   50
-  u_traceback     tb_sub_i[151]            840   30
-  u_traceback     tb_sub_i[152]            830   50
-  u_traceback     tb_sub_i[153]            830   30
-  u_traceback     tb_sub_i[154]            820   50
-  u_traceback     tb_sub_i[155]            810   30
-  u_traceback     tb_sub_i[156]            830   50
-  u_traceback     tb_sub_i[157]            830   30
-  u_traceback     tb_sub_i[158]            830   50
-  u_traceback     tb_sub_i[159]            830   30
-  u_traceback     tb_sub_i[160]            830   50
-  u_traceback     tb_sub_i[161]            810   30
-  u_traceback     tb_sub_i[162]            820   50
-  u_traceback     tb_sub_i[163]            820   30
-  u_traceback     tb_sub_i[164]            820   50
-  u_traceback     tb_sub_i[165]            820   30
-  u_traceback     tb_sub_i[166]            820   50
-  u_traceback     tb_sub_i[167]            790   30
-  u_traceback     tb_sub_i[168]            820   50
-  u_traceback     tb_sub_i[169]            800   30
-  u_traceback     tb_sub_i[170]            820   50
-  u_traceback     tb_sub_i[171]            790   30
-  u_traceback     tb_sub_i[172]            820   50
-  u_traceback     tb_sub_i[173]            810   30
-  u_traceback     tb_sub_i[174]            800   50
-  u_traceback     tb_sub_i[175]            830   30
-  u_traceback     tb_sub_i[176]            810   50
-  u_traceback     tb_sub_i[177]            830   30
-  u_traceback     tb_sub_i[178]            810   50
-  u_traceback     tb_sub_i[179]            800   30
-  u_traceback     tb_sub_i[180]            810   50
-  u_traceback     tb_sub_i[181]            810   30
-  u_traceback     tb_sub_i[182]            820   50
-  u_traceback     tb_sub_i[183]            810   30
-  u_traceback     tb_sub_i[184]            810   50
-  u_traceback     tb_sub_i[185]            790   30
-  u_traceback     tb_sub_i[186]            830   50
-  u_traceback     tb_sub_i[187]            840   30
-  u_traceback     tb_sub_i[188]            830   50
-  u_traceback     tb_sub_i[189]            840   30
-  u_traceback     tb_sub_i[190]            830   50
-  u_traceback     tb_sub_i[191]            800   30
-  u_traceback     wr_data_o[0]               -    -
-  u_traceback     wr_data_o[1:10]          220   80
-  u_traceback     wr_data_o[11:16]         220   70
-  u_traceback     wr_data_o[17:42]         220   80
-  u_traceback     wr_data_o[43:48]         220   70
-  u_traceback     wr_data_o[49:58]         220   80
-  u_traceback     wr_data_o[59:64]         220   70
-  u_traceback     wr_data_o[65:74]         220   80
-  u_traceback     wr_data_o[75:80]         220   70
-  u_traceback     wr_data_o[81:90]         220   80
-  u_traceback     wr_data_o[91:96]         220   70
-  u_traceback     wr_data_o[97:106]        220   80
-  u_traceback     wr_data_o[107:112]       220   70
-  u_traceback     wr_data_o[113:122]       220   80
-  u_traceback     wr_data_o[123:128]       220   70
-  u_traceback     wr_data_ready_i          110  640
-  u_traceback     wr_data_valid_o          460  500
-  u_traceback     wr_req_o[0]              380   30
-  u_traceback     wr_req_o[1]              340   30
-  u_traceback     wr_req_o[2]              390   30
-  u_traceback     wr_req_o[3]              410   30
-  u_traceback     wr_req_o[4:7]              -    -
-  u_traceback     wr_req_o[8]              370   80
-  u_traceback     wr_req_o[9]              330   80
-  u_traceback     wr_req_o[10:11]          390   80
-  u_traceback     wr_req_o[12:13]          460   80
-  u_traceback     wr_req_o[14]             490   80
-  u_traceback     wr_req_o[15]             480   80
-  u_traceback     wr_req_o[16]             570   80
-  u_traceback     wr_req_o[17]             580   80
-  u_traceback     wr_req_o[18]             620   80
-  u_traceback     wr_req_o[19]             670   80
-  u_traceback     wr_req_o[20]             710   80
-  u_traceback     wr_req_o[21]             760   80
-  u_traceback     wr_req_o[22:44]          860   90
-  u_traceback     wr_req_o[45]             850   90
-  u_traceback     wr_req_o[46]             860   90
-  u_traceback     wr_req_o[47]             850   90
-  u_traceback     wr_req_o[48]             860   90
-  u_traceback     wr_req_o[49]             850   90
-  u_traceback     wr_req_o[50:51]          860   90
-  u_traceback     wr_req_ready_i           150  530
-  u_traceback     wr_req_valid_o           310   80
-  u_traceback     wr_resp_i                310   60
-  u_traceback     wr_resp_ready_o            -    -
-  u_traceback     wr_resp_valid_i          330  390
-  u_reset_sync    rst_ni                     -    -
-  u_reset_sync    rst_no                    80    -
-  u_dma           axi_araddr_o[0]           90    -
-  u_dma           axi_araddr_o[1:3]        120    -
-  u_dma           axi_araddr_o[4:47]        80    -
-  u_dma           axi_arburst_o[0:1]         -    -
-  u_dma           axi_arcache_o[0:3]         -    -
-  u_dma           axi_arid_o[0:2]          100    -
-  u_dma           axi_arid_o[3]              -    -
-  u_dma           axi_arlen_o[0:3]         100    -
-  u_dma           axi_arlen_o[4:7]           -    -
-  u_dma           axi_arlock_o               -    -
-  u_dma           axi_arprot_o[0:2]          -    -
-  u_dma           axi_arqos_o[0:3]           -    -
-  u_dma           axi_arready_i              -  330
-  u_dma           axi_arsize_o[0:2]          -    -
-  u_dma           axi_arvalid_o            110    -
-  u_dma           axi_awaddr_o[0]           90    -
-  u_dma           axi_awaddr_o[1:3]        120    -
-  u_dma           axi_awaddr_o[4:47]        80    -
-  u_dma           axi_awburst_o[0:1]         -    -
-  u_dma           axi_awcache_o[0:3]         -    -
-  u_dma           axi_awid_o[0:1]          140    -
-  u_dma           axi_awid_o[2:3]            -    -
-  u_dma           axi_awlen_o[0]           140    -
-  u_dma           axi_awlen_o[1]           130    -
-  u_dma           axi_awlen_o[2]           140    -
-  u_dma           axi_awlen_o[3]           130    -
-  u_dma           axi_awlen_o[4:7]           -    -
-  u_dma           axi_awlock_o               -    -
-  u_dma           axi_awprot_o[0:2]          -    -
-  u_dma           axi_awqos_o[0:3]           -    -
-  u_dma           axi_awready_i              -  400
-  u_dma           axi_awsize_o[0:2]          -    -
-  u_dma           axi_awvalid_o            110    -
-  u_dma           axi_bid_i[0:3]             -   70
-  u_dma           axi_bready_o             110  470
-  u_dma           axi_bresp_i[0:1]           -   70
-  u_dma           axi_bvalid_i               -  150
-  u_dma           axi_rdata_i[0:127]         -   50
-  u_dma           axi_rid_i[0]               -  830
-  u_dma           axi_rid_i[1]               -  840
-  u_dma           axi_rid_i[2:3]             -  860
-  u_dma           axi_rlast_i                -  490
-  u_dma           axi_rready_o               -    -
-  u_dma           axi_rresp_i[0:1]           -   70
-  u_dma           axi_rvalid_i               -  850
-  u_dma           axi_wdata_o[0:127]       220    -
-  u_dma           axi_wlast_o              100    -
-  u_dma           axi_wready_i               -  600
-  u_dma           axi_wstrb_o[0:15]          -    -
-  u_dma           axi_wvalid_o             110    -
-  u_dma           idle_o                   360  340
-  u_dma           rd_data_o[0]             120  320
-  u_dma           rd_data_o[1]             110  530
-  u_dma           rd_data_o[2]             560  180
-  u_dma           rd_data_o[3]             560  170
-  u_dma           rd_data_o[4]             560  200
-  u_dma           rd_data_o[5]             560  190
-  u_dma           rd_data_o[6]             580  150
-  u_dma           rd_data_o[7]             570  150
-  u_dma           rd_data_o[8]             570  170
-  u_dma           rd_data_o[9]             440  120
-  u_dma           rd_data_o[10]            580  170
-  u_dma           rd_data_o[11]            570  190
-  u_dma           rd_data_o[12]            580  170
-  u_dma           rd_data_o[13]            570  180
-  u_dma           rd_data_o[14:16]         570  170
-  u_dma           rd_data_o[17]            440  140
-  u_dma           rd_data_o[18]            570  200
-  u_dma           rd_data_o[19]            570  180
-  u_dma           rd_data_o[20]            580  170
-  u_dma           rd_data_o[21]            570  200
-  u_dma           rd_data_o[22]            580  170
-  u_dma           rd_data_o[23:24]         570  180
-  u_dma           rd_data_o[25]            450  150
-  u_dma           rd_data_o[26:28]         570  190
-  u_dma           rd_data_o[29:30]         570  210
-  u_dma           rd_data_o[31]            570  180
-  u_dma           rd_data_o[32]            560  170
-  u_dma           rd_data_o[33]            440  170
-  u_dma           rd_data_o[34]            570  170
-  u_dma           rd_data_o[35]            570  180
-  u_dma           rd_data_o[36]            570  190
-  u_dma           rd_data_o[37]            570  150
-  u_dma           rd_data_o[38:39]         570  170
-  u_dma           rd_data_o[40]            560  180
-  u_dma           rd_data_o[41]            440  170
-  u_dma           rd_data_o[42]            570  170
-  u_dma           rd_data_o[43]            570  180
-  u_dma           rd_data_o[44]            570  170
-  u_dma           rd_data_o[45]            570  150
-  u_dma           rd_data_o[46]            570  170
-  u_dma           rd_data_o[47]            570  180
-  u_dma           rd_data_o[48]            560  180
-  u_dma           rd_data_o[49]            430  170
-  u_dma           rd_data_o[50:53]         550   90
-  u_dma           rd_data_o[54:56]         540   90
-  u_dma           rd_data_o[57]            420   70
-  u_dma           rd_data_o[58:59]         540   90
-  u_dma           rd_data_o[60:64]         540   50
-  u_dma           rd_data_o[65]            410   50
-  u_dma           rd_data_o[66]            570  200
-  u_dma           rd_data_o[67:68]         560  200
-  u_dma           rd_data_o[69]            570  160
-  u_dma           rd_data_o[70:71]         570  200
-  u_dma           rd_data_o[72]            560  200
-  u_dma           rd_data_o[73]            430  160
-  u_dma           rd_data_o[74:76]         570  200
-  u_dma           rd_data_o[77]            570  160
-  u_dma           rd_data_o[78:79]         570  200
-  u_dma           rd_data_o[80]            560   90
-  u_dma           rd_data_o[81]            430   70
-  u_dma           rd_data_o[82:88]         560   90
-  u_dma           rd_data_o[89]            430   70
-  u_dma           rd_data_o[90:96]         560   90
-  u_dma           rd_data_o[97]            430   70
-  u_dma           rd_data_o[98:104]        560   90
-  u_dma           rd_data_o[105]           430   70
-  u_dma           rd_data_o[106:112]       560   90
-  u_dma           rd_data_o[113]           430   70
-  u_dma           rd_data_o[114:120]       550   90
-  u_dma           rd_data_o[121]           420   70
-  u_dma           rd_data_o[122:128]       550   90
-  u_dma           rd_data_o[129]           420   70
-  u_dma           rd_data_o[130]           100  520
-  u_dma           rd_data_o[131]             -    -
-  u_dma           rd_data_o[132]           150  580
-  u_dma           rd_data_o[133]           160  550
-  u_dma           rd_data_o[134]           150  560
-  u_dma           rd_data_o[135]           150  570
-  u_dma           rd_data_o[136:137]       150  600
-  u_dma           rd_data_o[138:139]        90  560
-  u_dma           rd_data_o[140]           150  580
-  u_dma           rd_data_o[141]           150  550
-  u_dma           rd_data_o[142]           150  560
-  u_dma           rd_data_o[143]           150  570
-  u_dma           rd_data_o[144]           150  600
-  u_dma           rd_data_o[145]           150  590
-  u_dma           rd_data_o[146:147]        90  560
-  u_dma           rd_data_o[148]           150  520
-  u_dma           rd_data_o[149]           150  590
-  u_dma           rd_data_o[150:151]       150  570
-  u_dma           rd_data_o[152:153]       150  600
-  u_dma           rd_data_o[154:155]        90  560
-  u_dma           rd_data_o[156]           150  530
-  u_dma           rd_data_o[157]           150  580
-  u_dma           rd_data_o[158:159]       150  570
-  u_dma           rd_data_o[160]           150  600
-  u_dma           rd_data_o[161]           150  590
-  u_dma           rd_data_o[162:163]        90  560
-  u_dma           rd_data_o[164]           150  570
-  u_dma           rd_data_o[165:167]       150  560
-  u_dma           rd_data_o[168:169]       150  590
-  u_dma           rd_data_o[170:171]        90  550
-  u_dma           rd_data_o[172]           150  570
-  u_dma           rd_data_o[173]           150  580
-  u_dma           rd_data_o[174:175]       150  560
-  u_dma           rd_data_o[176]           150  590
-  u_dma           rd_data_o[177]           150  600
-  u_dma           rd_data_o[178:179]        90  540
-  u_dma           rd_data_o[180]           150  580
-  u_dma           rd_data_o[181]           150  590
-  u_dma           rd_data_o[182:183]       150  560
-  u_dma           rd_data_o[184]           150  590
-  u_dma           rd_data_o[185]           150  600
-  u_dma           rd_data_o[186:187]        90  560
-  u_dma           rd_data_o[188]           150  570
-  u_dma           rd_data_o[189]           150  580
-  u_dma           rd_data_o[190:191]       150  560
-  u_dma           rd_data_o[192]           150  590
-  u_dma           rd_data_o[193]           150  600
-  u_dma           rd_data_o[194]            80  550
-  u_dma           rd_data_o[195]            90  550
-  u_dma           rd_data_o[196:199]       160  710
-  u_dma           rd_data_o[200]           180  660
-  u_dma           rd_data_o[201]           160  680
-  u_dma           rd_data_o[202]           110  630
-  u_dma           rd_data_o[203]           100  620
-  u_dma           rd_data_o[204]           150  580
-  u_dma           rd_data_o[205]           150  560
-  u_dma           rd_data_o[206]           150  570
-  u_dma           rd_data_o[207]           150  530
-  u_dma           rd_data_o[208:209]       150  600
-  u_dma           rd_data_o[210:211]        90  560
-  u_dma           rd_data_o[212]           150  560
-  u_dma           rd_data_o[213]           150  570
-  u_dma           rd_data_o[214]           150  560
-  u_dma           rd_data_o[215]           150  550
-  u_dma           rd_data_o[216:217]       150  600
-  u_dma           rd_data_o[218]            80  550
-  u_dma           rd_data_o[219]            90  540
-  u_dma           rd_data_o[220:222]       150  560
-  u_dma           rd_data_o[223]           150  570
-  u_dma           rd_data_o[224:225]       150  600
-  u_dma           rd_data_o[226]            80  550
-  u_dma           rd_data_o[227]            90  550
-  u_dma           rd_data_o[228]           150  580
-  u_dma           rd_data_o[229]           150  570
-  u_dma           rd_data_o[230:231]       150  560
-  u_dma           rd_data_o[232]           150  620
-  u_dma           rd_data_o[233]           150  600
-  u_dma           rd_data_o[234:235]        90  560
-  u_dma           rd_data_o[236]           150  580
-  u_dma           rd_data_o[237]           150  560
-  u_dma           rd_data_o[238]           150  580
-  u_dma           rd_data_o[239]           150  530
-  u_dma           rd_data_o[240]           150  620
-  u_dma           rd_data_o[241]           150  580
-  u_dma           rd_data_o[242]            90  560
-  u_dma           rd_data_o[243]            80  560
-  u_dma           rd_data_o[244]           150  570
-  u_dma           rd_data_o[245]           150  550
-  u_dma           rd_data_o[246]           150  570
-  u_dma           rd_data_o[247]           150  540
-  u_dma           rd_data_o[248:249]       150  600
-  u_dma           rd_data_o[250:251]        90  560
-  u_dma           rd_data_o[252]           150  530
-  u_dma           rd_data_o[253]           150  560
-  u_dma           rd_data_o[254]           120  550
-  u_dma           rd_data_o[255]           120  530
-  u_dma           rd_data_o[256]           120  590
-  u_dma           rd_data_o[257]           120  570
-  u_dma           rd_data_o[258]            80  560
-  u_dma           rd_data_o[259]            90  560
-  u_dma           rd_data_o[260]            90  300
-  u_dma           rd_data_o[261]            80  290
-  u_dma           rd_data_o[262:265]        90  580
-  u_dma           rd_data_o[266:267]       100  510
-  u_dma           rd_data_o[268]           100  460
-  u_dma           rd_data_o[269]           100  420
-  u_dma           rd_data_o[270]           110  380
-  u_dma           rd_data_o[271]           100  330
-  u_dma           rd_data_o[272]           100  290
-  u_dma           rd_data_o[273]           100  260
-  u_dma           rd_data_o[274]           100  200
-  u_dma           rd_data_o[275]           100  170
-  u_dma           rd_data_o[276]           110  120
-  u_dma           rd_data_o[277]           100   90
-  u_dma           rd_data_o[278:309]        90   30
-  u_dma           rd_data_o[310:325]         -    -
-  u_dma           rd_data_o[326:329]        90  380
-  u_dma           rd_data_o[330:331]        90  360
-  u_dma           rd_data_o[332:333]        90  350
-  u_dma           rd_data_o[334:335]        90  380
-  u_dma           rd_data_o[336]            90  370
-  u_dma           rd_data_o[337]            90  380
-  u_dma           rd_data_o[338:339]        90  430
-  u_dma           rd_data_o[340]            90  420
-  u_dma           rd_data_o[341]            90  430
-  u_dma           rd_data_o[342:343]        90  380
-  u_dma           rd_data_o[344]            90  370
-  u_dma           rd_data_o[345:347]        90  380
-  u_dma           rd_data_o[348]            90  370
-  u_dma           rd_data_o[349:351]        90  380
-  u_dma           rd_data_o[352]            90  370
-  u_dma           rd_data_o[353:355]        90  380
-  u_dma           rd_data_o[356]            90  370
-  u_dma           rd_data_o[357]            90  380
-  u_dma           rd_data_o[358:389]         -    -
-  u_dma           rd_data_o[390]            90  330
-  u_dma           rd_data_o[391]            90  280
-  u_dma           rd_data_o[392:394]        90   70
-  u_dma           rd_data_o[395]            90   90
-  u_dma           rd_data_o[396:398]        90   70
-  u_dma           rd_data_o[399]            90   90
-  u_dma           rd_data_o[400:402]        90   70
-  u_dma           rd_data_o[403]            90   90
-  u_dma           rd_data_o[404:406]        90   70
-  u_dma           rd_data_o[407]            90   90
-  u_dma           rd_data_o[408:410]        90   70
-  u_dma           rd_data_o[411]            90   90
-  u_dma           rd_data_o[412:414]        90   70
-  u_dma           rd_data_o[415]            90   90
-  u_dma           rd_data_o[416:418]        90   70
-  u_dma           rd_data_o[419]            90   90
-  u_dma           rd_data_o[420:422]        90   70
-  u_dma           rd_data_o[423]            90   90
-  u_dma           rd_data_o[424:426]        90   70
-  u_dma           rd_data_o[427]            90   90
-  u_dma           rd_data_o[428:430]        90   70
-  u_dma           rd_data_o[431]            90   90
-  u_dma           rd_data_o[432:434]        90   70
-  u_dma           rd_data_o[435]            90   90
-  u_dma           rd_data_o[436:438]        90   70
-  u_dma           rd_data_o[439]            90   90
-  u_dma           rd_data_o[440:442]        90   70
-  u_dma           rd_data_o[443]            90   90
-  u_dma           rd_data_o[444:446]        90   70
-  u_dma           rd_data_o[447]            90   90
-  u_dma           rd_data_o[448:450]        90   70
-  u_dma           rd_data_o[451]            90   90
-  u_dma           rd_data_o[452:454]        90   70
-  u_dma           rd_data_o[455]            90   90
-  u_dma           rd_data_o[456:458]        90   70
-  u_dma           rd_data_o[459]            90   90
-  u_dma           rd_data_o[460:462]        90   70
-  u_dma           rd_data_o[463]            90   90
-  u_dma           rd_data_o[464:466]        90   70
-  u_dma           rd_data_o[467]            90   90
-  u_dma           rd_data_o[468:470]        90   70
-  u_dma           rd_data_o[471]            90   90
-  u_dma           rd_data_o[472:474]        90   70
-  u_dma           rd_data_o[475]            90   90
-  u_dma           rd_data_o[476:478]        90   70
-  u_dma           rd_data_o[479]            90   90
-  u_dma           rd_data_o[480:482]        90   70
-  u_dma           rd_data_o[483]            90   90
-  u_dma           rd_data_o[484:486]        90   70
-  u_dma           rd_data_o[487]            90   90
-  u_dma           rd_data_o[488:490]        90   70
-  u_dma           rd_data_o[491]            90   90
-  u_dma           rd_data_o[492:494]        90   70
-  u_dma           rd_data_o[495]            90   90
-  u_dma           rd_data_o[496:498]        90   70
-  u_dma           rd_data_o[499]            90   90
-  u_dma           rd_data_o[500:502]        90   70
-  u_dma           rd_data_o[503]            90   90
-  u_dma           rd_data_o[504:506]        90   70
-  u_dma           rd_data_o[507]            90   90
-  u_dma           rd_data_o[508:510]        90   70
-  u_dma           rd_data_o[511]            90   90
-  u_dma           rd_data_o[512:514]        90   70
-  u_dma           rd_data_o[515]            90   90
-  u_dma           rd_data_o[516:518]        90   70
-  u_dma           rd_data_o[519]            90   90
-  u_dma           rd_data_o[520]            80  350
-  u_dma           rd_data_o[521]            90  280
-  u_dma           rd_data_o[522:524]        90   70
-  u_dma           rd_data_o[525]            90   90
-  u_dma           rd_data_o[526:528]        90   70
-  u_dma           rd_data_o[529]            90   90
-  u_dma           rd_data_o[530:532]        90   70
-  u_dma           rd_data_o[533]            90   90
-  u_dma           rd_data_o[534:536]        90   70
-  u_dma           rd_data_o[537]            90   90
-  u_dma           rd_data_o[538:540]        90   70
-  u_dma           rd_data_o[541]            90   90
-  u_dma           rd_data_o[542:544]        90   70
-  u_dma           rd_data_o[545]            90   90
-  u_dma           rd_data_o[546:548]        90   70
-  u_dma           rd_data_o[549]            90   90
-  u_dma           rd_data_o[550:552]        90   70
-  u_dma           rd_data_o[553]            90   90
-  u_dma           rd_data_o[554:556]        90   70
-  u_dma           rd_data_o[557]            90   90
-  u_dma           rd_data_o[558:560]        90   70
-  u_dma           rd_data_o[561]            90   90
-  u_dma           rd_data_o[562:564]        90   70
-  u_dma           rd_data_o[565]            90   90
-  u_dma           rd_data_o[566:568]        90   70
-  u_dma           rd_data_o[569]            90   90
-  u_dma           rd_data_o[570:572]        90   70
-  u_dma           rd_data_o[573]            90   90
-  u_dma           rd_data_o[574:576]        90   70
-  u_dma           rd_data_o[577]            90   90
-  u_dma           rd_data_o[578:580]        90   70
-  u_dma           rd_data_o[581]            90   90
-  u_dma           rd_data_o[582:584]        90   70
-  u_dma           rd_data_o[585]            90   90
-  u_dma           rd_data_o[586:588]        90   70
-  u_dma           rd_data_o[589]            90   90
-  u_dma           rd_data_o[590:592]        90   70
-  u_dma           rd_data_o[593]            90   90
-  u_dma           rd_data_o[594:596]        90   70
-  u_dma           rd_data_o[597]            90   90
-  u_dma           rd_data_o[598:600]        90   70
-  u_dma           rd_data_o[601]            90   90
-  u_dma           rd_data_o[602:604]        90   70
-  u_dma           rd_data_o[605]            90   90
-  u_dma           rd_data_o[606:608]        90   70
-  u_dma           rd_data_o[609]            90   90
-  u_dma           rd_data_o[610:612]        90   70
-  u_dma           rd_data_o[613]            90   90
-  u_dma           rd_data_o[614:616]        90   70
-  u_dma           rd_data_o[617]            90   90
-  u_dma           rd_data_o[618:620]        90   70
-  u_dma           rd_data_o[621]            90   90
-  u_dma           rd_data_o[622:624]        90   70
-  u_dma           rd_data_o[625]            90   90
-  u_dma           rd_data_o[626:628]        90   70
-  u_dma           rd_data_o[629]            90   90
-  u_dma           rd_data_o[630:632]        90   70
-  u_dma           rd_data_o[633]            90   90
-  u_dma           rd_data_o[634:636]        90   70
-  u_dma           rd_data_o[637]            90   90
-  u_dma           rd_data_o[638:640]        90   70
-  u_dma           rd_data_o[641]            90   90
-  u_dma           rd_data_o[642:644]        90   70
-  u_dma           rd_data_o[645]            90   90
-  u_dma           rd_data_o[646:648]        90   70
-  u_dma           rd_data_o[649]            90   90
-  u_dma           rd_data_o[650]            80  210
-  u_dma           rd_data_o[651]            80  420
-  u_dma           rd_data_o[652:661]       180   50
-  u_dma           rd_data_o[662:667]       150   50
-  u_dma           rd_data_o[668:683]       180   50
-  u_dma           rd_data_o[684:779]       150   50
-  u_dma           rd_data_o[780:909]         -    -
-  u_dma           rd_data_ready_i[0]         -    -
-  u_dma           rd_data_ready_i[1]       720  150
-  u_dma           rd_data_ready_i[2]       470  140
-  u_dma           rd_data_ready_i[3:4]     240  150
-  u_dma           rd_data_ready_i[5:6]       -    -
-  u_dma           rd_data_valid_o[0]       210  280
-  u_dma           rd_data_valid_o[1]       170  740
-  u_dma           rd_data_valid_o[2]       160  430
-  u_dma           rd_data_valid_o[3]       160  370
-  u_dma           rd_data_valid_o[4]       160  380
-  u_dma           rd_data_valid_o[5]       150  780
-  u_dma           rd_data_valid_o[6]       210  920
-  u_dma           rd_req_down_i[0:2]         -    -
-  u_dma           rd_req_down_i[3]         520   90
-  u_dma           rd_req_down_i[4]         550   90
-  u_dma           rd_req_down_i[5:6]         -    -
-  u_dma           rd_req_i[0:9]              -    -
-  u_dma           rd_req_i[10:15]          110  130
-  u_dma           rd_req_i[16]             110   80
-  u_dma           rd_req_i[17:20]          110  130
-  u_dma           rd_req_i[21]             110   80
-  u_dma           rd_req_i[22]             110  130
-  u_dma           rd_req_i[23]             110   80
-  u_dma           rd_req_i[24:25]          110  130
-  u_dma           rd_req_i[26]             420  130
-  u_dma           rd_req_i[27]             430  130
-  u_dma           rd_req_i[28]             470  140
-  u_dma           rd_req_i[29]             490  130
-  u_dma           rd_req_i[30]             510  130
-  u_dma           rd_req_i[31]             530  140
-  u_dma           rd_req_i[32]             580   90
-  u_dma           rd_req_i[33]             590  140
-  u_dma           rd_req_i[34]             670  130
-  u_dma           rd_req_i[35]             630  140
-  u_dma           rd_req_i[36]             670  130
-  u_dma           rd_req_i[37]             720  130
-  u_dma           rd_req_i[38]             730  130
-  u_dma           rd_req_i[39]             730   90
-  u_dma           rd_req_i[40]             770  130
-  u_dma           rd_req_i[41]             790  130
-  u_dma           rd_req_i[42]             790  140
-  u_dma           rd_req_i[43:44]          710  140
-  u_dma           rd_req_i[45]             750  140
-  u_dma           rd_req_i[46]             730  140
-  u_dma           rd_req_i[47]             760  130
-  u_dma           rd_req_i[48]             730   90
-  u_dma           rd_req_i[49]             730  140
-  u_dma           rd_req_i[50]             800  130
-  u_dma           rd_req_i[51]             780  140
-  u_dma           rd_req_i[52]             130   40
-  u_dma           rd_req_i[53]             180   40
-  u_dma           rd_req_i[54]             200   30
-  u_dma           rd_req_i[55]             220   30
-  u_dma           rd_req_i[56:59]            -    -
-  u_dma           rd_req_i[60]             570   80
-  u_dma           rd_req_i[61]             510   90
-  u_dma           rd_req_i[62]             560  120
-  u_dma           rd_req_i[63]             580   90
-  u_dma           rd_req_i[64]             620  120
-  u_dma           rd_req_i[65]             600  100
-  u_dma           rd_req_i[66]             650   90
-  u_dma           rd_req_i[67]             620  140
-  u_dma           rd_req_i[68]             690  130
-  u_dma           rd_req_i[69]             710  120
-  u_dma           rd_req_i[70]             740   90
-  u_dma           rd_req_i[71]             760   90
-  u_dma           rd_req_i[72]             750  120
-  u_dma           rd_req_i[73]             750  130
-  u_dma           rd_req_i[74]             770  130
-  u_dma           rd_req_i[75]             810  120
-  u_dma           rd_req_i[76]             830  130
-  u_dma           rd_req_i[77]             800  120
-  u_dma           rd_req_i[78]             780  120
-  u_dma           rd_req_i[79]             820  120
-  u_dma           rd_req_i[80]             830  130
-  u_dma           rd_req_i[81]             840   90
-  u_dma           rd_req_i[82]             850  120
-  u_dma           rd_req_i[83]             820  120
-  u_dma           rd_req_i[84]             860  130
-  u_dma           rd_req_i[85]             800  120
-  u_dma           rd_req_i[86]             790  120
-  u_dma           rd_req_i[87]             810   90
-  u_dma           rd_req_i[88]             880  120
-  u_dma           rd_req_i[89]             810  120
-  u_dma           rd_req_i[90]             850   90
-  u_dma           rd_req_i[91]             880  120
-  u_dma           rd_req_i[92]             820  130
-  u_dma           rd_req_i[93]             810  120
-  u_dma           rd_req_i[94]             860  120
-  u_dma           rd_req_i[95]             870   90
-  u_dma           rd_req_i[96]             830  120
-  u_dma           rd_req_i[97]             820   90
-  u_dma           rd_req_i[98]             850   90
-  u_dma           rd_req_i[99]             850  130
-  u_dma           rd_req_i[100]            840  130
-  u_dma           rd_req_i[101]            820  130
-  u_dma           rd_req_i[102]            840   90
-  u_dma           rd_req_i[103]            810  120
-  u_dma           rd_req_i[104:107]         90   30
-  u_dma           rd_req_i[108:111]          -    -
-  u_dma           rd_req_i[112:113]         80   90
-  u_dma           rd_req_i[114:119]         90  140
-  u_dma           rd_req_i[120]             80  130
-  u_dma           rd_req_i[121:124]         90  140
-  u_dma           rd_req_i[125]             80  130
-  u_dma           rd_req_i[126]             90  140
-  u_dma           rd_req_i[127]             80  130
-  u_dma           rd_req_i[128:135]         90  140
-  u_dma           rd_req_i[136]             80  130
-  u_dma           rd_req_i[137:142]         90  140
-  u_dma           rd_req_i[143]             80  130
-  u_dma           rd_req_i[144:151]         90  140
-  u_dma           rd_req_i[152]             80  130
-  u_dma           rd_req_i[153:155]         90  140
-  u_dma           rd_req_i[156]            500   40
-  u_dma           rd_req_i[157]            570   30
-  u_dma           rd_req_i[158]            600   30
-  u_dma           rd_req_i[159]            610   30
-  u_dma           rd_req_i[160:163]          -    -
-  u_dma           rd_req_i[164]            580  100
-  u_dma           rd_req_i[165]            650   90
-  u_dma           rd_req_i[166]            700  140
-  u_dma           rd_req_i[167]            730  130
-  u_dma           rd_req_i[168]            770  140
-  u_dma           rd_req_i[169]            770  130
-  u_dma           rd_req_i[170]            790  130
-  u_dma           rd_req_i[171]            780  140
-  u_dma           rd_req_i[172]            160  140
-  u_dma           rd_req_i[173]            150  140
-  u_dma           rd_req_i[174:175]        140  120
-  u_dma           rd_req_i[176]            130  140
-  u_dma           rd_req_i[177]            120  150
-  u_dma           rd_req_i[178]            130  140
-  u_dma           rd_req_i[179]            140  150
-  u_dma           rd_req_i[180:181]        140  140
-  u_dma           rd_req_i[182:183]        140  150
-  u_dma           rd_req_i[184]            140  140
-  u_dma           rd_req_i[185]            140  130
-  u_dma           rd_req_i[186]            140  150
-  u_dma           rd_req_i[187]            140  140
-  u_dma           rd_req_i[188]            140  150
-  u_dma           rd_req_i[189:190]        140  140
-  u_dma           rd_req_i[191]            140  130
-  u_dma           rd_req_i[192]            140  150
-  u_dma           rd_req_i[193]            150  150
-  u_dma           rd_req_i[194]            140  130
-  u_dma           rd_req_i[195]            140  150
-  u_dma           rd_req_i[196]            150  140
-  u_dma           rd_req_i[197]            140  140
-  u_dma           rd_req_i[198]            150  140
-  u_dma           rd_req_i[199]            140  130
-  u_dma           rd_req_i[200]            150  140
-  u_dma           rd_req_i[201:202]        140  120
-  u_dma           rd_req_i[203]            140  140
-  u_dma           rd_req_i[204:205]        150  140
-  u_dma           rd_req_i[206]            140  120
-  u_dma           rd_req_i[207]            130  140
-  u_dma           rd_req_i[208]            470   40
-  u_dma           rd_req_i[209]            570   30
-  u_dma           rd_req_i[210]            610   30
-  u_dma           rd_req_i[211]            620   30
-  u_dma           rd_req_i[212:215]          -    -
-  u_dma           rd_req_i[216]            600  140
-  u_dma           rd_req_i[217]            660  140
-  u_dma           rd_req_i[218]            690  100
-  u_dma           rd_req_i[219]            730  100
-  u_dma           rd_req_i[220:221]        770  100
-  u_dma           rd_req_i[222:223]        780  100
-  u_dma           rd_req_i[224]            160  100
-  u_dma           rd_req_i[225:226]        140  100
-  u_dma           rd_req_i[227]            130  100
-  u_dma           rd_req_i[228:247]        140  100
-  u_dma           rd_req_i[248]            150  100
-  u_dma           rd_req_i[249]            140  100
-  u_dma           rd_req_i[250]            190  110
-  u_dma           rd_req_i[251:254]        140  100
-  u_dma           rd_req_i[255]            150  100
-  u_dma           rd_req_i[256:258]        140  100
-  u_dma           rd_req_i[259]            130  100
-  u_dma           rd_req_i[260:263]         90   30
-  u_dma           rd_req_i[264:267]          -    -
-  u_dma           rd_req_i[268:269]        120  140
-  u_dma           rd_req_i[270:275]        120   90
-  u_dma           rd_req_i[276]            200  100
-  u_dma           rd_req_i[277]            210  100
-  u_dma           rd_req_i[278]            240  100
-  u_dma           rd_req_i[279]            280  100
-  u_dma           rd_req_i[280]            320  100
-  u_dma           rd_req_i[281]            360  100
-  u_dma           rd_req_i[282]            400  100
-  u_dma           rd_req_i[283]            480  100
-  u_dma           rd_req_i[284]            520  100
-  u_dma           rd_req_i[285]            550  100
-  u_dma           rd_req_i[286]            590  100
-  u_dma           rd_req_i[287]            620  100
-  u_dma           rd_req_i[288]            640  100
-  u_dma           rd_req_i[289]            690  100
-  u_dma           rd_req_i[290]            680  100
-  u_dma           rd_req_i[291:292]        760  100
-  u_dma           rd_req_i[293]            820  100
-  u_dma           rd_req_i[294]            800  100
-  u_dma           rd_req_i[295:296]        850  100
-  u_dma           rd_req_i[297]            970  100
-  u_dma           rd_req_i[298]            980  100
-  u_dma           rd_req_i[299]           1000  100
-  u_dma           rd_req_i[300]            980  100
-  u_dma           rd_req_i[301:302]        970  100
-  u_dma           rd_req_i[303]            990  100
-  u_dma           rd_req_i[304]            960  100
-  u_dma           rd_req_i[305]            990  100
-  u_dma           rd_req_i[306]            950  100
-  u_dma           rd_req_i[307]           1020  100
-  u_dma           rd_req_i[308]            970  100
-  u_dma           rd_req_i[309]           1000  100
-  u_dma           rd_req_i[310]            970  100
-  u_dma           rd_req_i[311]            940  100
-  u_dma           rd_req_i[312:315]        710   30
-  u_dma           rd_req_i[316:319]          -    -
-  u_dma           rd_req_i[320:321]        770  100
-  u_dma           rd_req_i[322]            770   90
-  u_dma           rd_req_i[323:334]        840   90
-  u_dma           rd_req_i[335]            850   90
-  u_dma           rd_req_i[336:360]        840   90
-  u_dma           rd_req_i[361:362]        850   90
-  u_dma           rd_req_i[363]            770   90
-  u_dma           rd_req_ready_o[0]        120  300
-  u_dma           rd_req_ready_o[1]        150  350
-  u_dma           rd_req_ready_o[2]        140  540
-  u_dma           rd_req_ready_o[3]        170  460
-  u_dma           rd_req_ready_o[4]        170  530
-  u_dma           rd_req_ready_o[5]        130  540
-  u_dma           rd_req_ready_o[6]        140  680
-  u_dma           rd_req_valid_i[0]        250   80
-  u_dma           rd_req_valid_i[1]        360   70
-  u_dma           rd_req_valid_i[2]        110   70
-  u_dma           rd_req_valid_i[3:4]      150   70
-  u_dma           rd_req_valid_i[5]        110   70
-  u_dma           rd_req_valid_i[6]        360   70
-  u_dma           rst_ni                     -    -
-  u_dma           wr_data_i[0]               -    -
-  u_dma           wr_data_i[1:10]          260   90
-  u_dma           wr_data_i[11:16]           -    -
-  u_dma           wr_data_i[17:42]         260   90
-  u_dma           wr_data_i[43:48]           -    -
-  u_dma           wr_data_i[49:58]         260   90
-  u_dma           wr_data_i[59:64]           -    -
-  u_dma           wr_data_i[65:74]         260   90
-  u_dma           wr_data_i[75:80]           -    -
-  u_dma           wr_data_i[81:90]         260   90
-  u_dma           wr_data_i[91:96]           -    -
-  u_dma           wr_data_i[97:106]        260   90
-  u_dma           wr_data_i[107:112]         -    -
-  u_dma           wr_data_i[113:122]       260   90
-  u_dma           wr_data_i[123:129]         -    -
-  u_dma           wr_data_i[130:139]       220   80
-  u_dma           wr_data_i[140:145]       220   70
-  u_dma           wr_data_i[146:171]       220   80
-  u_dma           wr_data_i[172:177]       220   70
-  u_dma           wr_data_i[178:187]       220   80
-  u_dma           wr_data_i[188:193]       220   70
-  u_dma           wr_data_i[194:203]       220   80
-  u_dma           wr_data_i[204:209]       220   70
-  u_dma           wr_data_i[210:219]       220   80
-  u_dma           wr_data_i[220:225]       220   70
-  u_dma           wr_data_i[226:235]       220   80
-  u_dma           wr_data_i[236:241]       220   70
-  u_dma           wr_data_i[242:251]       220   80
-  u_dma           wr_data_i[252:257]       220   70
-  u_dma           wr_data_i[258]             -    -
-  u_dma           wr_data_i[259:260]       770   80
-  u_dma           wr_data_i[261]           710   80
-  u_dma           wr_data_i[262]           670   70
-  u_dma           wr_data_i[263:268]       730   80
-  u_dma           wr_data_i[269]           660   80
-  u_dma           wr_data_i[270]           720   80
-  u_dma           wr_data_i[271:273]       730   80
-  u_dma           wr_data_i[274]           680   80
-  u_dma           wr_data_i[275:276]       730   80
-  u_dma           wr_data_i[277]           770   80
-  u_dma           wr_data_i[278]           720   80
-  u_dma           wr_data_i[279]           770   80
-  u_dma           wr_data_i[280]           730   80
-  u_dma           wr_data_i[281]           770   80
-  u_dma           wr_data_i[282:283]       730   80
-  u_dma           wr_data_i[284]           770   80
-  u_dma           wr_data_i[285]           720   80
-  u_dma           wr_data_i[286:288]       730   80
-  u_dma           wr_data_i[289]           720   80
-  u_dma           wr_data_i[290:306]       730   80
-  u_dma           wr_data_i[307:310]       770   80
-  u_dma           wr_data_i[311:320]       690   80
-  u_dma           wr_data_i[321:322]       770   80
-  u_dma           wr_data_i[323]           730   80
-  u_dma           wr_data_i[324]           700   80
-  u_dma           wr_data_i[325]           720   80
-  u_dma           wr_data_i[326]           700   80
-  u_dma           wr_data_i[327:330]       720   80
-  u_dma           wr_data_i[331]           770   80
-  u_dma           wr_data_i[332]           780   80
-  u_dma           wr_data_i[333]           860   80
-  u_dma           wr_data_i[334]           820   80
-  u_dma           wr_data_i[335]           940   80
-  u_dma           wr_data_i[336]          1020   80
-  u_dma           wr_data_i[337:338]      1050   80
-  u_dma           wr_data_i[339]           730   80
-  u_dma           wr_data_i[340]           700   80
-  u_dma           wr_data_i[341:342]       720   80
-  u_dma           wr_data_i[343]           700   80
-  u_dma           wr_data_i[344:345]       720   80
-  u_dma           wr_data_i[346]           730   80
-  u_dma           wr_data_i[347:354]       770   80
-  u_dma           wr_data_i[355]           730   90
-  u_dma           wr_data_i[356:357]       690   90
-  u_dma           wr_data_i[358:360]       700   90
-  u_dma           wr_data_i[361]           760   90
-  u_dma           wr_data_i[362]           810   80
-  u_dma           wr_data_i[363]           840   80
-  u_dma           wr_data_i[364]           820   80
-  u_dma           wr_data_i[365]           910   80
-  u_dma           wr_data_i[366]           970   80
-  u_dma           wr_data_i[367]          1000   80
-  u_dma           wr_data_i[368]           980   80
-  u_dma           wr_data_i[369:378]       710   80
-  u_dma           wr_data_i[379:386]       710   70
-  u_dma           wr_data_ready_o[0]       110  820
-  u_dma           wr_data_ready_o[1]       110  640
-  u_dma           wr_data_ready_o[2]       110  670
-  u_dma           wr_data_valid_i[0]       120  540
-  u_dma           wr_data_valid_i[1]       460  500
-  u_dma           wr_data_valid_i[2]       860  440
-  u_dma           wr_req_i[0:1]            470   30
-  u_dma           wr_req_i[2]              490   30
-  u_dma           wr_req_i[3]              540   30
-  u_dma           wr_req_i[4:7]              -    -
-  u_dma           wr_req_i[8]              530   70
-  u_dma           wr_req_i[9:15]           530   80
-  u_dma           wr_req_i[16]             440   80
-  u_dma           wr_req_i[17:18]          460   80
-  u_dma           wr_req_i[19]             490   80
-  u_dma           wr_req_i[20]             540   80
-  u_dma           wr_req_i[21]             560   80
-  u_dma           wr_req_i[22]             580   80
-  u_dma           wr_req_i[23]             620   90
-  u_dma           wr_req_i[24]             670   80
-  u_dma           wr_req_i[25]             630   80
-  u_dma           wr_req_i[26]             730   80
-  u_dma           wr_req_i[27]             680   80
-  u_dma           wr_req_i[28]             790   80
-  u_dma           wr_req_i[29]             720   80
-  u_dma           wr_req_i[30]             860   80
-  u_dma           wr_req_i[31]             770   80
-  u_dma           wr_req_i[32]             910   80
-  u_dma           wr_req_i[33]             830   80
-  u_dma           wr_req_i[34]             950   80
-  u_dma           wr_req_i[35]             820   80
-  u_dma           wr_req_i[36]             980   80
-  u_dma           wr_req_i[37]             950   80
-  u_dma           wr_req_i[38]            1000   80
-  u_dma           wr_req_i[39]            1010   90
-  u_dma           wr_req_i[40]            1000   90
-  u_dma           wr_req_i[41]            1010   90
-  u_dma           wr_req_i[42]            1000   80
-  u_dma           wr_req_i[43:44]          970   80
-  u_dma           wr_req_i[45]             970   90
-  u_dma           wr_req_i[46]            1000   80
-  u_dma           wr_req_i[47]            1010   80
-  u_dma           wr_req_i[48]            1040   80
-  u_dma           wr_req_i[49]             990   80
-  u_dma           wr_req_i[50:51]         1000   80
-  u_dma           wr_req_i[52]             380   30
-  u_dma           wr_req_i[53]             340   30
-  u_dma           wr_req_i[54]             390   30
-  u_dma           wr_req_i[55]             410   30
-  u_dma           wr_req_i[56:59]            -    -
-  u_dma           wr_req_i[60]             370   80
-  u_dma           wr_req_i[61]             330   80
-  u_dma           wr_req_i[62:63]          390   80
-  u_dma           wr_req_i[64:65]          460   80
-  u_dma           wr_req_i[66]             490   80
-  u_dma           wr_req_i[67]             480   80
-  u_dma           wr_req_i[68]             570   80
-  u_dma           wr_req_i[69]             580   80
-  u_dma           wr_req_i[70]             620   80
-  u_dma           wr_req_i[71]             670   80
-  u_dma           wr_req_i[72]             710   80
-  u_dma           wr_req_i[73]             760   80
-  u_dma           wr_req_i[74:96]          860   90
-  u_dma           wr_req_i[97]             850   90
-  u_dma           wr_req_i[98]             860   90
-  u_dma           wr_req_i[99]             850   90
-  u_dma           wr_req_i[100]            860   90
-  u_dma           wr_req_i[101]            850   90
-  u_dma           wr_req_i[102:103]        860   90
-  u_dma           wr_req_i[104]              -    -
-  u_dma           wr_req_i[105:107]        320   30
-  u_dma           wr_req_i[108:112]          -    -
-  u_dma           wr_req_i[113]            310   80
-  u_dma           wr_req_i[114]            340   80
-  u_dma           wr_req_i[115]            360   70
-  u_dma           wr_req_i[116]            310   70
-  u_dma           wr_req_i[117]            360   70
-  u_dma           wr_req_i[118:119]        370   70
-  u_dma           wr_req_i[120]            380   70
-  u_dma           wr_req_i[121]            430   70
-  u_dma           wr_req_i[122:123]        470   70
-  u_dma           wr_req_i[124:125]        510   70
-  u_dma           wr_req_i[126]            560   70
-  u_dma           wr_req_i[127]            540   70
-  u_dma           wr_req_i[128]            480   70
-  u_dma           wr_req_i[129]            490   80
-  u_dma           wr_req_i[130]            530   70
-  u_dma           wr_req_i[131]            500   70
-  u_dma           wr_req_i[132]            590   70
-  u_dma           wr_req_i[133]            550   70
-  u_dma           wr_req_i[134]            610   70
-  u_dma           wr_req_i[135]            570   80
-  u_dma           wr_req_i[136]            490   80
-  u_dma           wr_req_i[137]            510   70
-  u_dma           wr_req_i[138]            590   70
-  u_dma           wr_req_i[139]            610   70
-  u_dma           wr_req_i[140]            600   80
-  u_dma           wr_req_i[141]            610   70
-  u_dma           wr_req_i[142]            640   70
-  u_dma           wr_req_i[143]            630   70
-  u_dma           wr_req_i[144]            530   70
-  u_dma           wr_req_i[145]            640   70
-  u_dma           wr_req_i[146]            580   70
-  u_dma           wr_req_i[147]            610   70
-  u_dma           wr_req_i[148]            630   70
-  u_dma           wr_req_i[149]            650   80
-  u_dma           wr_req_i[150]            600   70
-  u_dma           wr_req_i[151]            640   70
-  u_dma           wr_req_i[152]            630   70
-  u_dma           wr_req_i[153]            550   70
-  u_dma           wr_req_i[154]            630   70
-  u_dma           wr_req_i[155]            610   80
-  u_dma           wr_req_ready_o[0]        140  310
-  u_dma           wr_req_ready_o[1]        150  530
-  u_dma           wr_req_ready_o[2]        150  410
-  u_dma           wr_req_valid_i[0]        140   80
-  u_dma           wr_req_valid_i[1]        310   80
-  u_dma           wr_req_valid_i[2]        120   70
-  u_dma           wr_resp_o[0]             290  220
-  u_dma           wr_resp_o[1]             310   60
-  u_dma           wr_resp_o[2]             290  120
-  u_dma           wr_resp_ready_i[0:2]       -    -
-  u_dma           wr_resp_valid_o[0]       350  240
-  u_dma           wr_resp_valid_o[1]       330  390
-  u_dma           wr_resp_valid_o[2]       330  330
-  u_boundary      advance_o[0]             150  310
-  u_boundary      advance_o[1]             150  320
-  u_boundary      advance_o[2]             150  300
-  u_boundary      advance_o[3]             150  380
-  u_boundary      advance_o[4]             150  290
-  u_boundary      advance_o[5]             150  310
-  u_boundary      advance_o[6]             150  320
-  u_boundary      advance_o[7]             150  330
-  u_boundary      advance_o[8:10]          140   70
-  u_boundary      advance_o[11]            150  350
-  u_boundary      advance_o[12:14]         140   70
-  u_boundary      advance_o[15]            150  300
-  u_boundary      advance_o[16:18]         140   70
-  u_boundary      advance_o[19]            150  350
-  u_boundary      advance_o[20:22]         140   70
-  u_boundary      advance_o[23]            150  350
-  u_boundary      advance_o[24:26]         140   70
-  u_boundary      advance_o[27]            150  350
-  u_boundary      advance_o[28:30]         140   70
-  u_boundary      advance_o[31]            150  370
-  u_boundary      err_o[0]                 110  130
-  u_boundary      err_o[1]                   -    -
-  u_boundary      err_o[2]                 140  160
-  u_boundary      err_o[3]                 100  140
-  u_boundary      err_o[4:5]                 -    -
-  u_boundary      err_o[6]                 100  140
-  u_boundary      err_o[7:11]                -    -
-  u_boundary      err_o[12]                110  510
-  u_boundary      idle_o                   410  340
-  u_boundary      job_cfg_i[0:155]           -    -
-  u_boundary      job_cfg_i[156]           100  970
-  u_boundary      job_cfg_i[157]           100 1010
-  u_boundary      job_cfg_i[158]           110  900
-  u_boundary      job_cfg_i[159]           100  910
-  u_boundary      job_cfg_i[160]           110  820
-  u_boundary      job_cfg_i[161]           100  840
-  u_boundary      job_cfg_i[162]           100  800
-  u_boundary      job_cfg_i[163]           100  840
-  u_boundary      job_cfg_i[164]           100  810
-  u_boundary      job_cfg_i[165]            90  830
-  u_boundary      job_cfg_i[166]            90  810
-  u_boundary      job_cfg_i[167]           100  790
-  u_boundary      job_cfg_i[168]            90  770
-  u_boundary      job_cfg_i[169]            90  660
-  u_boundary      job_cfg_i[170]           100  630
-  u_boundary      job_cfg_i[171]            90  610
-  u_boundary      job_cfg_i[172]            90  600
-  u_boundary      job_cfg_i[173:174]        90  610
-  u_boundary      job_cfg_i[175]            90  570
-  u_boundary      job_cfg_i[176]            90  420
-  u_boundary      job_cfg_i[177]           100  450
-  u_boundary      job_cfg_i[178]            90  460
-  u_boundary      job_cfg_i[179]            90  440
-  u_boundary      job_cfg_i[180]           100  360
-  u_boundary      job_cfg_i[181]           100  350
-  u_boundary      job_cfg_i[182]           100  370
-  u_boundary      job_cfg_i[183]           100  400
-  u_boundary      job_cfg_i[184]            90  400
-  u_boundary      job_cfg_i[185:186]       100  400
-  u_boundary      job_cfg_i[187]           100  390
-  u_boundary      job_cfg_i[188]           100  310
-  u_boundary      job_cfg_i[189]           100  240
-  u_boundary      job_cfg_i[190]            90  240
-  u_boundary      job_cfg_i[191]            80  180
-  u_boundary      job_cfg_i[192:463]         -    -
-  u_boundary      job_cfg_i[464]           110  440
-  u_boundary      job_cfg_i[465]           120  440
-  u_boundary      job_cfg_i[466]           120  430
-  u_boundary      job_cfg_i[467]           100  370
-  u_boundary      job_cfg_i[468]           100  310
-  u_boundary      job_cfg_i[469]           110  270
-  u_boundary      job_cfg_i[470]           110  230
-  u_boundary      job_cfg_i[471:472]       100  300
-  u_boundary      job_cfg_i[473:477]       100  310
-  u_boundary      job_cfg_i[478]           110  480
-  u_boundary      job_cfg_i[479]           110  470
-  u_boundary      job_cfg_i[480]           110  350
-  u_boundary      job_cfg_i[481]           120  340
-  u_boundary      job_cfg_i[482]           110  320
-  u_boundary      job_cfg_i[483]           110  300
-  u_boundary      job_cfg_i[484]           130  310
-  u_boundary      job_cfg_i[485]           330  640
-  u_boundary      job_cfg_i[486]           290  660
-  u_boundary      job_cfg_i[487]           230  770
-  u_boundary      job_cfg_i[488]           220  760
-  u_boundary      job_cfg_i[489]           240  260
-  u_boundary      job_cfg_i[490:549]         -    -
-  u_boundary      job_stop_i               160 1430
-  u_boundary      packed_rows_i[0]         110   80
-  u_boundary      packed_rows_i[1]         120   80
-  u_boundary      packed_rows_i[2:3]       130   80
-  u_boundary      packed_rows_i[4]         130   90
-  u_boundary      packed_rows_i[5]         130   80
-  u_boundary      packed_rows_i[6]         120   80
-  u_boundary      packed_rows_i[7]         110   90
-  u_boundary      packed_rows_i[8:9]       120   80
-  u_boundary      pass_done_o              100  400
-  u_boundary      pass_start_i             150  980
-  u_boundary      pass_strip_i[0]          120  550
-  u_boundary      pass_strip_i[1]          130  520
-  u_boundary      pass_strip_i[2]          130  390
-  u_boundary      pass_strip_i[3]          140  340
-  u_boundary      pass_strip_i[4]          140  370
-  u_boundary      pass_strip_i[5]          140  350
-  u_boundary      pass_strip_i[6]          130  360
-  u_boundary      perf_advance_o           260   70
-  u_boundary      perf_cells_o[0:9]        390   50
-  u_boundary      perf_in_pass_o           140   70
-  u_boundary      perf_seq_done_o          100   40
-  u_boundary      perf_stall_in_o          100   40
-  u_boundary      perf_stall_out_o         100   40
-  u_boundary      refill_data_i[0]          80  210
-  u_boundary      refill_data_i[1]          80  420
-  u_boundary      refill_data_i[2:11]      180   50
-  u_boundary      refill_data_i[12:17]     150   50
-  u_boundary      refill_data_i[18:33]     180   50
-  u_boundary      refill_data_i[34:129]    150   50
-  u_boundary      refill_data_ready_o        -    -
-  u_boundary      refill_data_valid_i      150  780
-  u_boundary      refill_req_o[0:3]         90   30
-  u_boundary      refill_req_o[4:7]          -    -
-  u_boundary      refill_req_o[8:9]        120  140
-  u_boundary      refill_req_o[10:15]      120   90
-  u_boundary      refill_req_o[16]         200  100
-  u_boundary      refill_req_o[17]         210  100
-  u_boundary      refill_req_o[18]         240  100
-  u_boundary      refill_req_o[19]         280  100
-  u_boundary      refill_req_o[20]         320  100
-  u_boundary      refill_req_o[21]         360  100
-  u_boundary      refill_req_o[22]         400  100
-  u_boundary      refill_req_o[23]         480  100
-  u_boundary      refill_req_o[24]         520  100
-  u_boundary      refill_req_o[25]         550  100
-  u_boundary      refill_req_o[26]         590  100
-  u_boundary      refill_req_o[27]         620  100
-  u_boundary      refill_req_o[28]         640  100
-  u_boundary      refill_req_o[29]         690  100
-  u_boundary      refill_req_o[30]         680  100
-  u_boundary      refill_req_o[31:32]      760  100
-  u_boundary      refill_req_o[33]         820  100
-  u_boundary      refill_req_o[34]         800  100
-  u_boundary      refill_req_o[35:36]      850  100
-  u_boundary      refill_req_o[37]         970  100
-  u_boundary      refill_req_o[38]         980  100
-  u_boundary      refill_req_o[39]        1000  100
-  u_boundary      refill_req_o[40]         980  100
-  u_boundary      refill_req_o[41:42]      970  100
-  u_boundary      refill_req_o[43]         990  100
-  u_boundary      refill_req_o[44]         960  100
-  u_boundary      refill_req_o[45]         990  100
-  u_boundary      refill_req_o[46]         950  100
-  u_boundary      refill_req_o[47]        1020  100
-  u_boundary      refill_req_o[48]         970  100
-  u_boundary      refill_req_o[49]        1000  100
-  u_boundary      refill_req_o[50]         970  100
-  u_boundary      refill_req_o[51]         940  100
-  u_boundary      refill_req_ready_i       130  540
-  u_boundary      refill_req_valid_o       110   70
-  u_boundary      res_i[0]                 390  520
-  u_boundary      res_i[1]                 140  800
-  u_boundary      res_i[2]                 550  110
-  u_boundary      res_i[3]                 620  110
-  u_boundary      res_i[4:6]               550  110
-  u_boundary      res_i[7]                 410  490
-  u_boundary      res_i[8]                 140  810
-  u_boundary      res_i[9]                 570   80
-  u_boundary      res_i[10]                550   80
-  u_boundary      res_i[11]                530   90
-  u_boundary      res_i[12]                520   80
-  u_boundary      res_i[13]                530   90
-  u_boundary      res_ready_o[0]           690  470
-  u_boundary      res_ready_o[1]           680  370
-  u_boundary      res_valid_i[0]           180  720
-  u_boundary      res_valid_i[1]           200  760
-  u_boundary      result_o[0:3]              -    -
-  u_boundary      result_o[4:79]           220   70
-  u_boundary      result_o[80]               -    -
-  u_boundary      result_o[81]             220  820
-  u_boundary      result_o[82]             220  810
-  u_boundary      result_o[83:84]          220  820
-  u_boundary      result_o[85]             220  850
-  u_boundary      result_o[86]             220  820
-  u_boundary      result_o[87]             220  840
-  u_boundary      result_o[88]             220  830
-  u_boundary      result_o[89]             220  840
-  u_boundary      result_o[90]             220  860
-  u_boundary      result_o[91:123]         220   70
-  u_boundary      result_o[124]            220 1010
-  u_boundary      result_o[125]            220  990
-  u_boundary      result_o[126]            220  950
-  u_boundary      result_ready_i           700  630
-  u_boundary      result_valid_o           610  690
-  u_boundary      rst_ni                     -    -
-  u_boundary      seq_i[0:3]                 -    -
-  u_boundary      seq_i[4:11]               90  200
-  u_boundary      seq_i[12]                 90  740
-  u_boundary      seq_i[13]                 90  750
-  u_boundary      seq_i[14]                 90  740
-  u_boundary      seq_i[15]                 90  690
-  u_boundary      seq_i[16]                 90  730
-  u_boundary      seq_i[17]                 90  700
-  u_boundary      seq_i[18]                 90  690
-  u_boundary      seq_i[19]                 90  680
-  u_boundary      seq_i[20]                 90  720
-  u_boundary      seq_i[21:22]              90  680
-  u_boundary      seq_i[23:24]              90  560
-  u_boundary      seq_i[25]                 90  520
-  u_boundary      seq_i[26]                 90  540
-  u_boundary      seq_i[27]                 90  490
-  u_boundary      seq_i[28]                 90  480
-  u_boundary      seq_i[29]                 90  410
-  u_boundary      seq_i[30]                 90  380
-  u_boundary      seq_i[31]                 90  310
-  u_boundary      seq_i[32:51]               -    -
-  u_boundary      seq_i[52]                110  150
-  u_boundary      seq_i[53]                100  150
-  u_boundary      seq_i[54:55]             100  160
-  u_boundary      seq_i[56]                100  150
-  u_boundary      seq_i[57]                110  160
-  u_boundary      seq_i[58]                120  150
-  u_boundary      seq_i[59:60]             110  150
-  u_boundary      seq_i[61]                100  160
-  u_boundary      seq_i[62]                 90  150
-  u_boundary      seq_i[63:64]             100  150
-  u_boundary      seq_i[65]                100  160
-  u_boundary      seq_i[66]                110  150
-  u_boundary      seq_i[67:68]             110  160
-  u_boundary      seq_i[69]                100  150
-  u_boundary      seq_i[70]                100  160
-  u_boundary      seq_i[71:72]             100  150
-  u_boundary      seq_i[73]                 90  150
-  u_boundary      seq_i[74:75]             120  160
-  u_boundary      seq_i[76:77]             130  160
-  u_boundary      seq_i[78]                110  160
-  u_boundary      seq_i[79:80]             110  150
-  u_boundary      seq_i[81]                100  150
-  u_boundary      seq_i[82]                100  160
-  u_boundary      seq_i[83]                130  160
-  u_boundary      seq_i[84]                120  160
-  u_boundary      seq_i[85]                100  150
-  u_boundary      seq_i[86:90]             110  160
-  u_boundary      seq_i[91]                120  160
-  u_boundary      seq_i[92:93]             110  160
-  u_boundary      seq_i[94:95]             100  150
-  u_boundary      seq_i[96]                380  210
-  u_boundary      seq_i[97]                360  210
-  u_boundary      seq_i[98]                400  210
-  u_boundary      seq_i[99]                380  210
-  u_boundary      seq_i[100]               400  210
-  u_boundary      seq_i[101:103]           420  210
-  u_boundary      seq_i[104]               360  210
-  u_boundary      seq_i[105:110]           420  210
-  u_boundary      seq_i[111]               340  210
-  u_boundary      seq_i[112]               520  150
-  u_boundary      seq_i[113:144]            80  150
-  u_boundary      seq_i[145:148]             -    -
-  u_boundary      seq_i[149:156]            90  180
-  u_boundary      seq_i[157]                90  780
-  u_boundary      seq_i[158]                80  780
-  u_boundary      seq_i[159]                80  770
-  u_boundary      seq_i[160]                80  720
-  u_boundary      seq_i[161:162]            80  750
-  u_boundary      seq_i[163]                80  730
-  u_boundary      seq_i[164]                80  720
-  u_boundary      seq_i[165]                80  760
-  u_boundary      seq_i[166]                80  730
-  u_boundary      seq_i[167]                80  720
-  u_boundary      seq_i[168]                80  610
-  u_boundary      seq_i[169]                80  600
-  u_boundary      seq_i[170]                80  570
-  u_boundary      seq_i[171]                80  580
-  u_boundary      seq_i[172]                80  540
-  u_boundary      seq_i[173]                80  520
-  u_boundary      seq_i[174]                80  440
-  u_boundary      seq_i[175]                80  430
-  u_boundary      seq_i[176]                90  280
-  u_boundary      seq_i[177:196]             -    -
-  u_boundary      seq_i[197:200]           100  140
-  u_boundary      seq_i[201:202]           110  140
-  u_boundary      seq_i[203]               120  140
-  u_boundary      seq_i[204:205]           110  140
-  u_boundary      seq_i[206:207]           100  140
-  u_boundary      seq_i[208]               110  140
-  u_boundary      seq_i[209]               100  140
-  u_boundary      seq_i[210:211]           110  140
-  u_boundary      seq_i[212:215]           100  140
-  u_boundary      seq_i[216]               110  140
-  u_boundary      seq_i[217]               100  140
-  u_boundary      seq_i[218]                90  140
-  u_boundary      seq_i[219]               120  150
-  u_boundary      seq_i[220]               120  140
-  u_boundary      seq_i[221:222]           130  150
-  u_boundary      seq_i[223]               110  140
-  u_boundary      seq_i[224]               120  150
-  u_boundary      seq_i[225]               110  140
-  u_boundary      seq_i[226]               100  140
-  u_boundary      seq_i[227:229]           120  140
-  u_boundary      seq_i[230:231]           110  140
-  u_boundary      seq_i[232]               100  140
-  u_boundary      seq_i[233:235]           110  140
-  u_boundary      seq_i[236]               120  150
-  u_boundary      seq_i[237:239]           110  140
-  u_boundary      seq_i[240]               100  140
-  u_boundary      seq_i[241]               330  190
-  u_boundary      seq_i[242]               310  190
-  u_boundary      seq_i[243:244]           330  190
-  u_boundary      seq_i[245]               320  190
-  u_boundary      seq_i[246]               310  190
-  u_boundary      seq_i[247]               320  190
-  u_boundary      seq_i[248:249]           330  190
-  u_boundary      seq_i[250]               320  190
-  u_boundary      seq_i[251:253]           330  190
-  u_boundary      seq_i[254]               320  190
-  u_boundary      seq_i[255]               330  190
-  u_boundary      seq_i[256]               300  190
-  u_boundary      seq_i[257]               550  140
-  u_boundary      seq_i[258:289]            80  140
-  u_boundary      seq_ready_o[0]           380   90
-  u_boundary      seq_ready_o[1]           960   80
-  u_boundary      seq_valid_i[0]           200  550
-  u_boundary      seq_valid_i[1]           200  950
-  u_boundary      slot_i[0]                120   80
-  u_boundary      slot_i[1]                130   80
-  u_boundary      slot_i[2]                120   80
-  u_boundary      slot_i[3]                140   80
-  u_boundary      slot_i[4]                120   80
-  u_boundary      slot_i[5]                140   80
-  u_boundary      slot_i[6]                110   80
-  u_boundary      slot_i[7]                140   80
-  u_boundary      slot_i[8]                120   80
-  u_boundary      slot_i[9]                130   80
-  u_boundary      slot_i[10]               110   80
-  u_boundary      slot_i[11]               100   80
-  u_boundary      slot_i[12]               110   80
-  u_boundary      slot_i[13]               100   80
-  u_boundary      slot_i[14]               110   80
-  u_boundary      slot_i[15]               100   80
-  u_boundary      slot_i[16]               110   80
-  u_boundary      slot_i[17]               100   80
-  u_boundary      slot_i[18]               110   80
-  u_boundary      slot_i[19]               100   80
-  u_boundary      slot_i[20:26]            130   80
-  u_boundary      slot_i[27]                80   90
-  u_boundary      slot_i[28]               130   80
-  u_boundary      slot_i[29]                80   90
-  u_boundary      slot_i[30]                 -    -
-  u_boundary      slot_i[31]               240   80
-  u_boundary      slot_o[0]                 90  930
-  u_boundary      slot_o[1]                100  870
-  u_boundary      slot_o[2]                 90  810
-  u_boundary      slot_o[3]                100  710
-  u_boundary      slot_o[4]                 90  650
-  u_boundary      slot_o[5]                100  560
-  u_boundary      slot_o[6]                 90  510
-  u_boundary      slot_o[7]                100  460
-  u_boundary      slot_o[8]                 90  430
-  u_boundary      slot_o[9]                100  390
-  u_boundary      slot_o[10:11]            110  740
-  u_boundary      slot_o[12]               100  740
-  u_boundary      slot_o[13]               100  730
-  u_boundary      slot_o[14]               100  660
-  u_boundary      slot_o[15]               100  580
-  u_boundary      slot_o[16]               100  490
-  u_boundary      slot_o[17]               100  460
-  u_boundary      slot_o[18:19]            100  400
-  u_boundary      slot_o[20]               100 1040
-  u_boundary      slot_o[21]               100 1070
-  u_boundary      slot_o[22]               100 1060
-  u_boundary      slot_o[23]               100  920
-  u_boundary      slot_o[24]               100  860
-  u_boundary      slot_o[25]               140  720
-  u_boundary      slot_o[26]               150  920
-  u_boundary      spill_data_o[0]            -    -
-  u_boundary      spill_data_o[1:10]       260   90
-  u_boundary      spill_data_o[11:16]        -    -
-  u_boundary      spill_data_o[17:42]      260   90
-  u_boundary      spill_data_o[43:48]        -    -
-  u_boundary      spill_data_o[49:58]      260   90
-  u_boundary      spill_data_o[59:64]        -    -
-  u_boundary      spill_data_o[65:74]      260   90
-  u_boundary      spill_data_o[75:80]        -    -
-  u_boundary      spill_data_o[81:90]      260   90
-  u_boundary      spill_data_o[91:96]        -    -
-  u_boundary      spill_data_o[97:106]     260   90
-  u_boundary      spill_data_o[107:112]      -    -
-  u_boundary      spill_data_o[113:122]    260   90
-  u_boundary      spill_data_o[123:128]      -    -
-  u_boundary      spill_data_ready_i       110  820
-  u_boundary      spill_data_valid_o       120  540
-  u_boundary      spill_req_o[0:1]         470   30
-  u_boundary      spill_req_o[2]           490   30
-  u_boundary      spill_req_o[3]           540   30
-  u_boundary      spill_req_o[4:7]           -    -
-  u_boundary      spill_req_o[8]           530   70
-  u_boundary      spill_req_o[9:15]        530   80
-  u_boundary      spill_req_o[16]          440   80
-  u_boundary      spill_req_o[17:18]       460   80
-  u_boundary      spill_req_o[19]          490   80
-  u_boundary      spill_req_o[20]          540   80
-  u_boundary      spill_req_o[21]          560   80
-  u_boundary      spill_req_o[22]          580   80
-  u_boundary      spill_req_o[23]          620   90
-  u_boundary      spill_req_o[24]          670   80
-  u_boundary      spill_req_o[25]          630   80
-  u_boundary      spill_req_o[26]          730   80
-  u_boundary      spill_req_o[27]          680   80
-  u_boundary      spill_req_o[28]          790   80
-  u_boundary      spill_req_o[29]          720   80
-  u_boundary      spill_req_o[30]          860   80
-  u_boundary      spill_req_o[31]          770   80
-  u_boundary      spill_req_o[32]          910   80
-  u_boundary      spill_req_o[33]          830   80
-  u_boundary      spill_req_o[34]          950   80
-  u_boundary      spill_req_o[35]          820   80
-  u_boundary      spill_req_o[36]          980   80
-  u_boundary      spill_req_o[37]          950   80
-  u_boundary      spill_req_o[38]         1000   80
-  u_boundary      spill_req_o[39]         1010   90
-  u_boundary      spill_req_o[40]         1000   90
-  u_boundary      spill_req_o[41]         1010   90
-  u_boundary      spill_req_o[42]         1000   80
-  u_boundary      spill_req_o[43:44]       970   80
-  u_boundary      spill_req_o[45]          970   90
-  u_boundary      spill_req_o[46]         1000   80
-  u_boundary      spill_req_o[47]         1010   80
-  u_boundary      spill_req_o[48]         1040   80
-  u_boundary      spill_req_o[49]          990   80
-  u_boundary      spill_req_o[50:51]      1000   80
-  u_boundary      spill_req_ready_i        140  310
-  u_boundary      spill_req_valid_o        140   80
-  u_boundary      spill_resp_i             290  220
-  u_boundary      spill_resp_ready_o         -    -
-  u_boundary      spill_resp_valid_i       350  240
-  u_boundary      stream_end_i[0]          130  760
-  u_boundary      stream_end_i[1]          140  780
-  u_boundary      tap_i[0:3]               290  100
-  u_boundary      tap_i[4:20]              340  100
-  u_boundary      tap_i[21]                340  120
-  u_boundary      tap_i[22:25]             340  100
-  u_boundary      tap_i[26:29]             340  270
-  u_boundary      tap_i[30]                330  280
-  u_boundary      tap_i[31]                330  270
-  u_boundary      tap_i[32:33]             340  100
-  u_boundary      tap_i[34]                280  100
-  u_boundary      tap_i[35]                290  110
-  u_boundary      tap_i[36:38]             290  100
-  u_boundary      tap_i[39]                330  100
-  u_boundary      tap_i[40]                330  120
-  u_boundary      tap_i[41:44]             330  100
-  u_boundary      tap_i[45]                330  120
-  u_boundary      tap_i[46:51]             330  100
-  u_boundary      tap_i[52]                330  120
-  u_boundary      tap_i[53]                330  100
-  u_boundary      tap_i[54]                330  120
-  u_boundary      tap_i[55:56]             330  100
-  u_boundary      tap_i[57]                330  120
-  u_boundary      tap_i[58:60]             330  100
-  u_boundary      tap_i[61:66]             330  280
-  u_boundary      tap_i[67:68]             330  100
-  u_boundary      tap_i[69]                280  100
-  u_boundary      tap_i[70]                300  140
-  u_boundary      tap_i[71:73]             300  130
-  u_boundary      tap_i[74]                370  130
-  u_boundary      tap_i[75]                370  150
-  u_boundary      tap_i[76:79]             370  130
-  u_boundary      tap_i[80]                370  150
-  u_boundary      tap_i[81:86]             370  130
-  u_boundary      tap_i[87]                370  150
-  u_boundary      tap_i[88]                370  130
-  u_boundary      tap_i[89]                370  150
-  u_boundary      tap_i[90]                370  130
-  u_boundary      tap_i[91:92]             370  150
-  u_boundary      tap_i[93:95]             370  130
-  u_boundary      tap_i[96:99]             380  300
-  u_boundary      tap_i[100]               380  290
-  u_boundary      tap_i[101]               370  300
-  u_boundary      tap_i[102:103]           370  130
-  u_boundary      tap_i[104]               300  130
-  u_boundary      tap_i[105]               300  150
-  u_boundary      tap_i[106:108]           300  130
-  u_boundary      tap_i[109]               370  130
-  u_boundary      tap_i[110]               370  150
-  u_boundary      tap_i[111:114]           370  130
-  u_boundary      tap_i[115]               370  150
-  u_boundary      tap_i[116:121]           370  130
-  u_boundary      tap_i[122]               370  150
-  u_boundary      tap_i[123]               370  130
-  u_boundary      tap_i[124]               370  150
-  u_boundary      tap_i[125]               370  130
-  u_boundary      tap_i[126:127]           370  150
-  u_boundary      tap_i[128:130]           370  130
-  u_boundary      tap_i[131:134]           370  280
-  u_boundary      tap_i[135]               380  300
-  u_boundary      tap_i[136]               380  290
-  u_boundary      tap_i[137:138]           370  130
-  u_boundary      tap_i[139]               300  130
-  u_boundary      tap_i[140]               300  110
-  u_boundary      tap_i[141:143]           300  120
-  u_boundary      tap_i[144]               370  120
-  u_boundary      tap_i[145]               380  120
-  u_boundary      tap_i[146:149]           370  120
-  u_boundary      tap_i[150]               380  120
-  u_boundary      tap_i[151:156]           370  120
-  u_boundary      tap_i[157:159]           380  120
-  u_boundary      tap_i[160]               370  120
-  u_boundary      tap_i[161:162]           380  120
-  u_boundary      tap_i[163]               370  120
-  u_boundary      tap_i[164]               380  120
-  u_boundary      tap_i[165]               370  120
-  u_boundary      tap_i[166:168]           380  280
-  u_boundary      tap_i[169]               370  270
-  u_boundary      tap_i[170:171]           370  280
-  u_boundary      tap_i[172]               380  110
-  u_boundary      tap_i[173]               380  120
-  u_boundary      tap_i[174:178]           300  120
-  u_boundary      tap_i[179]               370  120
-  u_boundary      tap_i[180]               380  120
-  u_boundary      tap_i[181:184]           370  120
-  u_boundary      tap_i[185]               380  120
-  u_boundary      tap_i[186:191]           370  120
-  u_boundary      tap_i[192:194]           380  120
-  u_boundary      tap_i[195]               370  120
-  u_boundary      tap_i[196:197]           380  120
-  u_boundary      tap_i[198]               370  120
-  u_boundary      tap_i[199]               380  120
-  u_boundary      tap_i[200]               370  120
-  u_boundary      tap_i[201:203]           370  270
-  u_boundary      tap_i[204]               380  280
-  u_boundary      tap_i[205]               370  270
-  u_boundary      tap_i[206]               370  280
-  u_boundary      tap_i[207]               380  110
-  u_boundary      tap_i[208]               380  120
-  u_boundary      tap_i[209]               300  120
-  u_boundary      tap_i[210:213]           290  120
-  u_boundary      tap_i[214]               330  120
-  u_boundary      tap_i[215:217]           330  130
-  u_boundary      tap_i[218:219]           330  120
-  u_boundary      tap_i[220]               330  130
-  u_boundary      tap_i[221]               330  120
-  u_boundary      tap_i[222]               330  130
-  u_boundary      tap_i[223]               330  120
-  u_boundary      tap_i[224]               330  130
-  u_boundary      tap_i[225]               330  120
-  u_boundary      tap_i[226:227]           330  130
-  u_boundary      tap_i[228]               330  150
-  u_boundary      tap_i[229]               330  130
-  u_boundary      tap_i[230]               330  120
-  u_boundary      tap_i[231:232]           330  130
-  u_boundary      tap_i[233]               330  120
-  u_boundary      tap_i[234]               330  130
-  u_boundary      tap_i[235]               330  120
-  u_boundary      tap_i[236]               330  280
-  u_boundary      tap_i[237]               330  300
-  u_boundary      tap_i[238:241]           330  280
-  u_boundary      tap_i[242:243]           330  130
-  u_boundary      tap_i[244]               280  120
-  u_boundary      tap_i[245]               330  130
-  u_boundary      tap_i[246:248]           330  120
-  u_boundary      tap_i[249]               370  120
-  u_boundary      tap_i[250:252]           370  130
-  u_boundary      tap_i[253:254]           370  120
-  u_boundary      tap_i[255]               370  130
-  u_boundary      tap_i[256]               370  120
-  u_boundary      tap_i[257]               370  130
-  u_boundary      tap_i[258]               370  120
-  u_boundary      tap_i[259]               370  130
-  u_boundary      tap_i[260]               370  120
-  u_boundary      tap_i[261:262]           370  130
-  u_boundary      tap_i[263]               370  150
-  u_boundary      tap_i[264]               370  130
-  u_boundary      tap_i[265]               370  120
-  u_boundary      tap_i[266:267]           370  130
-  u_boundary      tap_i[268]               370  120
-  u_boundary      tap_i[269]               370  130
-  u_boundary      tap_i[270]               370  120
-  u_boundary      tap_i[271]               380  310
-  u_boundary      tap_i[272]               380  290
-  u_boundary      tap_i[273]               380  310
-  u_boundary      tap_i[274]               380  300
-  u_boundary      tap_i[275]               370  280
-  u_boundary      tap_i[276]               370  300
-  u_boundary      tap_i[277:278]           370  130
-  u_boundary      tap_i[279]               300  120
-  u_boundary      tap_on_o                 280 1300
-  u_boundary      tap_ready_o[0]          1170  250
-  u_boundary      tap_ready_o[1]          1330  250
-  u_boundary      tap_ready_o[2]          1330  260
-  u_boundary      tap_ready_o[3]          1320  250
-  u_boundary      tap_ready_o[4:5]        1210  250
-  u_boundary      tap_ready_o[6]          1210  260
-  u_boundary      tap_ready_o[7]          1210  250
-  u_boundary      tap_room_i               170  700
-  u_boundary      tap_stream_o             440   70
-  u_boundary      tap_valid_i[0]           570  970
-  u_boundary      tap_valid_i[1]           560  970
-  u_boundary      tap_valid_i[2]           550  970
-  u_boundary      tap_valid_i[3]           560  970
-  u_boundary      tap_valid_i[4]           550  980
-  u_boundary      tap_valid_i[5]           570  980
-  u_boundary      tap_valid_i[6]           560  990
-  u_boundary      tap_valid_i[7]           600  980
-  u_db_stream     err_o[0]                 100  100
-  u_db_stream     err_o[1]                 100  130
-  u_db_stream     err_o[2]                 100  140
-  u_db_stream     err_o[3]                   -    -
-  u_db_stream     err_o[4:6]               110  140
-  u_db_stream     err_o[7:11]                -    -
-  u_db_stream     err_o[12]                120  520
-  u_db_stream     hd_data_i[0]              90  300
-  u_db_stream     hd_data_i[1]              80  290
-  u_db_stream     hd_data_i[2:5]            90  580
-  u_db_stream     hd_data_i[6:7]           100  510
-  u_db_stream     hd_data_i[8]             100  460
-  u_db_stream     hd_data_i[9]             100  420
-  u_db_stream     hd_data_i[10]            110  380
-  u_db_stream     hd_data_i[11]            100  330
-  u_db_stream     hd_data_i[12]            100  290
-  u_db_stream     hd_data_i[13]            100  260
-  u_db_stream     hd_data_i[14]            100  200
-  u_db_stream     hd_data_i[15]            100  170
-  u_db_stream     hd_data_i[16]            110  120
-  u_db_stream     hd_data_i[17]            100   90
-  u_db_stream     hd_data_i[18:49]          90   30
-  u_db_stream     hd_data_i[50:65]           -    -
-  u_db_stream     hd_data_i[66:69]          90  380
-  u_db_stream     hd_data_i[70:71]          90  360
-  u_db_stream     hd_data_i[72:73]          90  350
-  u_db_stream     hd_data_i[74:75]          90  380
-  u_db_stream     hd_data_i[76]             90  370
-  u_db_stream     hd_data_i[77]             90  380
-  u_db_stream     hd_data_i[78:79]          90  430
-  u_db_stream     hd_data_i[80]             90  420
-  u_db_stream     hd_data_i[81]             90  430
-  u_db_stream     hd_data_i[82:83]          90  380
-  u_db_stream     hd_data_i[84]             90  370
-  u_db_stream     hd_data_i[85:87]          90  380
-  u_db_stream     hd_data_i[88]             90  370
-  u_db_stream     hd_data_i[89:91]          90  380
-  u_db_stream     hd_data_i[92]             90  370
-  u_db_stream     hd_data_i[93:95]          90  380
-  u_db_stream     hd_data_i[96]             90  370
-  u_db_stream     hd_data_i[97]             90  380
-  u_db_stream     hd_data_i[98:129]          -    -
-  u_db_stream     hd_data_ready_o          470  140
-  u_db_stream     hd_data_valid_i          160  430
-  u_db_stream     hd_req_o[0:3]             90   30
-  u_db_stream     hd_req_o[4:7]              -    -
-  u_db_stream     hd_req_o[8:9]             80   90
-  u_db_stream     hd_req_o[10:15]           90  140
-  u_db_stream     hd_req_o[16]              80  130
-  u_db_stream     hd_req_o[17:20]           90  140
-  u_db_stream     hd_req_o[21]              80  130
-  u_db_stream     hd_req_o[22]              90  140
-  u_db_stream     hd_req_o[23]              80  130
-  u_db_stream     hd_req_o[24:31]           90  140
-  u_db_stream     hd_req_o[32]              80  130
-  u_db_stream     hd_req_o[33:38]           90  140
-  u_db_stream     hd_req_o[39]              80  130
-  u_db_stream     hd_req_o[40:47]           90  140
-  u_db_stream     hd_req_o[48]              80  130
-  u_db_stream     hd_req_o[49:51]           90  140
-  u_db_stream     hd_req_ready_i           140  540
-  u_db_stream     hd_req_valid_o           110   70
-  u_db_stream     idle_o                   250  340
-  u_db_stream     job_cfg_i[0:107]           -    -
-  u_db_stream     job_cfg_i[108]            90  500
-  u_db_stream     job_cfg_i[109]            90  550
-  u_db_stream     job_cfg_i[110]            90  530
-  u_db_stream     job_cfg_i[111]            90  560
-  u_db_stream     job_cfg_i[112]            90  550
-  u_db_stream     job_cfg_i[113]            90  530
-  u_db_stream     job_cfg_i[114]            90  520
-  u_db_stream     job_cfg_i[115]            90  500
-  u_db_stream     job_cfg_i[116]            90  510
-  u_db_stream     job_cfg_i[117]            90  480
-  u_db_stream     job_cfg_i[118]            90  510
-  u_db_stream     job_cfg_i[119]            90  440
-  u_db_stream     job_cfg_i[120]            90  450
-  u_db_stream     job_cfg_i[121]            90  460
-  u_db_stream     job_cfg_i[122]            90  440
-  u_db_stream     job_cfg_i[123]            90  490
-  u_db_stream     job_cfg_i[124]            90  480
-  u_db_stream     job_cfg_i[125]            90  460
-  u_db_stream     job_cfg_i[126]            90  470
-  u_db_stream     job_cfg_i[127]            90  210
-  u_db_stream     job_cfg_i[128:155]         -    -
-  u_db_stream     job_cfg_i[156]           100   90
-  u_db_stream     job_cfg_i[157]           100   80
-  u_db_stream     job_cfg_i[158]           110   90
-  u_db_stream     job_cfg_i[159]           100   80
-  u_db_stream     job_cfg_i[160]           110  100
-  u_db_stream     job_cfg_i[161]           100  100
-  u_db_stream     job_cfg_i[162]           100   90
-  u_db_stream     job_cfg_i[163]           100   80
-  u_db_stream     job_cfg_i[164]           100   90
-  u_db_stream     job_cfg_i[165]            90   70
-  u_db_stream     job_cfg_i[166]            90   90
-  u_db_stream     job_cfg_i[167]           100   80
-  u_db_stream     job_cfg_i[168]            90   80
-  u_db_stream     job_cfg_i[169]            90   90
-  u_db_stream     job_cfg_i[170]           100   90
-  u_db_stream     job_cfg_i[171:172]        90  100
-  u_db_stream     job_cfg_i[173]            90   80
-  u_db_stream     job_cfg_i[174]            90  110
-  u_db_stream     job_cfg_i[175]            90   80
-  u_db_stream     job_cfg_i[176]            90    -
-  u_db_stream     job_cfg_i[177]           100    -
-  u_db_stream     job_cfg_i[178:179]        90    -
-  u_db_stream     job_cfg_i[180:183]       100    -
-  u_db_stream     job_cfg_i[184]            90    -
-  u_db_stream     job_cfg_i[185:189]       100    -
-  u_db_stream     job_cfg_i[190]            90    -
-  u_db_stream     job_cfg_i[191]            80    -
-  u_db_stream     job_cfg_i[192:311]         -    -
-  u_db_stream     job_cfg_i[312]           120  120
-  u_db_stream     job_cfg_i[313:320]       120   90
-  u_db_stream     job_cfg_i[321]           120  120
-  u_db_stream     job_cfg_i[322]           120   90
-  u_db_stream     job_cfg_i[323]           120  120
-  u_db_stream     job_cfg_i[324]           120  110
-  u_db_stream     job_cfg_i[325]           120   80
-  u_db_stream     job_cfg_i[326:327]       120   90
-  u_db_stream     job_cfg_i[328:331]         -    -
-  u_db_stream     job_cfg_i[332:337]       110   90
-  u_db_stream     job_cfg_i[338:339]       110  100
-  u_db_stream     job_cfg_i[340:348]       110  130
-  u_db_stream     job_cfg_i[349]           110  120
-  u_db_stream     job_cfg_i[350]           110  130
-  u_db_stream     job_cfg_i[351]           110  120
-  u_db_stream     job_cfg_i[352:357]       110  130
-  u_db_stream     job_cfg_i[358:364]       110  120
-  u_db_stream     job_cfg_i[365]           110  130
-  u_db_stream     job_cfg_i[366]           110  120
-  u_db_stream     job_cfg_i[367:369]       110  130
-  u_db_stream     job_cfg_i[370]           110  120
-  u_db_stream     job_cfg_i[371:372]       110  130
-  u_db_stream     job_cfg_i[373]           110  120
-  u_db_stream     job_cfg_i[374]           110   90
-  u_db_stream     job_cfg_i[375]           110  130
-  u_db_stream     job_cfg_i[376:463]         -    -
-  u_db_stream     job_cfg_i[464]           110    -
-  u_db_stream     job_cfg_i[465]           120  460
-  u_db_stream     job_cfg_i[466]           120  410
-  u_db_stream     job_cfg_i[467:468]       100  460
-  u_db_stream     job_cfg_i[469]           110  410
-  u_db_stream     job_cfg_i[470]           110  450
-  u_db_stream     job_cfg_i[471:489]         -    -
-  u_db_stream     job_cfg_i[490]           100  350
-  u_db_stream     job_cfg_i[491]           110  350
-  u_db_stream     job_cfg_i[492]           100  390
-  u_db_stream     job_cfg_i[493:494]       110  380
-  u_db_stream     job_cfg_i[495]           110  340
-  u_db_stream     job_cfg_i[496]            90  330
-  u_db_stream     job_cfg_i[497]            90  340
-  u_db_stream     job_cfg_i[498:549]         -    -
-  u_db_stream     job_stop_i               160  560
-  u_db_stream     pass_start_i             150  500
-  u_db_stream     res_data_i[0]             90  330
-  u_db_stream     res_data_i[1]             90  280
-  u_db_stream     res_data_i[2:4]           90   70
-  u_db_stream     res_data_i[5]             90   90
-  u_db_stream     res_data_i[6:8]           90   70
-  u_db_stream     res_data_i[9]             90   90
-  u_db_stream     res_data_i[10:12]         90   70
-  u_db_stream     res_data_i[13]            90   90
-  u_db_stream     res_data_i[14:16]         90   70
-  u_db_stream     res_data_i[17]            90   90
-  u_db_stream     res_data_i[18:20]         90   70
-  u_db_stream     res_data_i[21]            90   90
-  u_db_stream     res_data_i[22:24]         90   70
-  u_db_stream     res_data_i[25]            90   90
-  u_db_stream     res_data_i[26:28]         90   70
-  u_db_stream     res_data_i[29]            90   90
-  u_db_stream     res_data_i[30:32]         90   70
-  u_db_stream     res_data_i[33]            90   90
-  u_db_stream     res_data_i[34:36]         90   70
-  u_db_stream     res_data_i[37]            90   90
-  u_db_stream     res_data_i[38:40]         90   70
-  u_db_stream     res_data_i[41]            90   90
-  u_db_stream     res_data_i[42:44]         90   70
-  u_db_stream     res_data_i[45]            90   90
-  u_db_stream     res_data_i[46:48]         90   70
-  u_db_stream     res_data_i[49]            90   90
-  u_db_stream     res_data_i[50:52]         90   70
-  u_db_stream     res_data_i[53]            90   90
-  u_db_stream     res_data_i[54:56]         90   70
-  u_db_stream     res_data_i[57]            90   90
-  u_db_stream     res_data_i[58:60]         90   70
-  u_db_stream     res_data_i[61]            90   90
-  u_db_stream     res_data_i[62:64]         90   70
-  u_db_stream     res_data_i[65]            90   90
-  u_db_stream     res_data_i[66:68]         90   70
-  u_db_stream     res_data_i[69]            90   90
-  u_db_stream     res_data_i[70:72]         90   70
-  u_db_stream     res_data_i[73]            90   90
-  u_db_stream     res_data_i[74:76]         90   70
-  u_db_stream     res_data_i[77]            90   90
-  u_db_stream     res_data_i[78:80]         90   70
-  u_db_stream     res_data_i[81]            90   90
-  u_db_stream     res_data_i[82:84]         90   70
-  u_db_stream     res_data_i[85]            90   90
-  u_db_stream     res_data_i[86:88]         90   70
-  u_db_stream     res_data_i[89]            90   90
-  u_db_stream     res_data_i[90:92]         90   70
-  u_db_stream     res_data_i[93]            90   90
-  u_db_stream     res_data_i[94:96]         90   70
-  u_db_stream     res_data_i[97]            90   90
-  u_db_stream     res_data_i[98:100]        90   70
-  u_db_stream     res_data_i[101]           90   90
-  u_db_stream     res_data_i[102:104]       90   70
-  u_db_stream     res_data_i[105]           90   90
-  u_db_stream     res_data_i[106:108]       90   70
-  u_db_stream     res_data_i[109]           90   90
-  u_db_stream     res_data_i[110:112]       90   70
-  u_db_stream     res_data_i[113]           90   90
-  u_db_stream     res_data_i[114:116]       90   70
-  u_db_stream     res_data_i[117]           90   90
-  u_db_stream     res_data_i[118:120]       90   70
-  u_db_stream     res_data_i[121]           90   90
-  u_db_stream     res_data_i[122:124]       90   70
-  u_db_stream     res_data_i[125]           90   90
-  u_db_stream     res_data_i[126:128]       90   70
-  u_db_stream     res_data_i[129]           90   90
-  u_db_stream     res_data_i[130]           80  350
-  u_db_stream     res_data_i[131]           90  280
-  u_db_stream     res_data_i[132:134]       90   70
-  u_db_stream     res_data_i[135]           90   90
-  u_db_stream     res_data_i[136:138]       90   70
-  u_db_stream     res_data_i[139]           90   90
-  u_db_stream     res_data_i[140:142]       90   70
-  u_db_stream     res_data_i[143]           90   90
-  u_db_stream     res_data_i[144:146]       90   70
-  u_db_stream     res_data_i[147]           90   90
-  u_db_stream     res_data_i[148:150]       90   70
-  u_db_stream     res_data_i[151]           90   90
-  u_db_stream     res_data_i[152:154]       90   70
-  u_db_stream     res_data_i[155]           90   90
-  u_db_stream     res_data_i[156:158]       90   70
-  u_db_stream     res_data_i[159]           90   90
-  u_db_stream     res_data_i[160:162]       90   70
-  u_db_stream     res_data_i[163]           90   90
-  u_db_stream     res_data_i[164:166]       90   70
-  u_db_stream     res_data_i[167]           90   90
-  u_db_stream     res_data_i[168:170]       90   70
-  u_db_stream     res_data_i[171]           90   90
-  u_db_stream     res_data_i[172:174]       90   70
-  u_db_stream     res_data_i[175]           90   90
-  u_db_stream     res_data_i[176:178]       90   70
-  u_db_stream     res_data_i[179]           90   90
-  u_db_stream     res_data_i[180:182]       90   70
-  u_db_stream     res_data_i[183]           90   90
-  u_db_stream     res_data_i[184:186]       90   70
-  u_db_stream     res_data_i[187]           90   90
-  u_db_stream     res_data_i[188:190]       90   70
-  u_db_stream     res_data_i[191]           90   90
-  u_db_stream     res_data_i[192:194]       90   70
-  u_db_stream     res_data_i[195]           90   90
-  u_db_stream     res_data_i[196:198]       90   70
-  u_db_stream     res_data_i[199]           90   90
-  u_db_stream     res_data_i[200:202]       90   70
-  u_db_stream     res_data_i[203]           90   90
-  u_db_stream     res_data_i[204:206]       90   70
-  u_db_stream     res_data_i[207]           90   90
-  u_db_stream     res_data_i[208:210]       90   70
-  u_db_stream     res_data_i[211]           90   90
-  u_db_stream     res_data_i[212:214]       90   70
-  u_db_stream     res_data_i[215]           90   90
-  u_db_stream     res_data_i[216:218]       90   70
-  u_db_stream     res_data_i[219]           90   90
-  u_db_stream     res_data_i[220:222]       90   70
-  u_db_stream     res_data_i[223]           90   90
-  u_db_stream     res_data_i[224:226]       90   70
-  u_db_stream     res_data_i[227]           90   90
-  u_db_stream     res_data_i[228:230]       90   70
-  u_db_stream     res_data_i[231]           90   90
-  u_db_stream     res_data_i[232:234]       90   70
-  u_db_stream     res_data_i[235]           90   90
-  u_db_stream     res_data_i[236:238]       90   70
-  u_db_stream     res_data_i[239]           90   90
-  u_db_stream     res_data_i[240:242]       90   70
-  u_db_stream     res_data_i[243]           90   90
-  u_db_stream     res_data_i[244:246]       90   70
-  u_db_stream     res_data_i[247]           90   90
-  u_db_stream     res_data_i[248:250]       90   70
-  u_db_stream     res_data_i[251]           90   90
-  u_db_stream     res_data_i[252:254]       90   70
-  u_db_stream     res_data_i[255]           90   90
-  u_db_stream     res_data_i[256:258]       90   70
-  u_db_stream     res_data_i[259]           90   90
-  u_db_stream     res_data_ready_o[0:1]    240  150
-  u_db_stream     res_data_valid_i[0]      160  370
-  u_db_stream     res_data_valid_i[1]      160  380
-  u_db_stream     res_o[0]                 390  520
-  u_db_stream     res_o[1]                 140  800
-  u_db_stream     res_o[2]                 550  110
-  u_db_stream     res_o[3]                 620  110
-  u_db_stream     res_o[4:6]               550  110
-  u_db_stream     res_o[7]                 410  490
-  u_db_stream     res_o[8]                 140  810
-  u_db_stream     res_o[9]                 570   80
-  u_db_stream     res_o[10]                550   80
-  u_db_stream     res_o[11]                530   90
-  u_db_stream     res_o[12]                520   80
-  u_db_stream     res_o[13]                530   90
-  u_db_stream     res_ready_i[0]           690  470
-  u_db_stream     res_ready_i[1]           680  370
-  u_db_stream     res_req_down_o[0]        520  150
-  u_db_stream     res_req_down_o[1]        550  140
-  u_db_stream     res_req_o[0]             500   40
-  u_db_stream     res_req_o[1]             570   30
-  u_db_stream     res_req_o[2]             600   30
-  u_db_stream     res_req_o[3]             610   30
-  u_db_stream     res_req_o[4:7]             -    -
-  u_db_stream     res_req_o[8]             580  100
-  u_db_stream     res_req_o[9]             650   90
-  u_db_stream     res_req_o[10]            700  140
-  u_db_stream     res_req_o[11]            730  130
-  u_db_stream     res_req_o[12]            770  140
-  u_db_stream     res_req_o[13]            770  130
-  u_db_stream     res_req_o[14]            790  130
-  u_db_stream     res_req_o[15]            780  140
-  u_db_stream     res_req_o[16]            160  140
-  u_db_stream     res_req_o[17]            150  140
-  u_db_stream     res_req_o[18:19]         140  120
-  u_db_stream     res_req_o[20]            130  140
-  u_db_stream     res_req_o[21]            120  150
-  u_db_stream     res_req_o[22]            130  140
-  u_db_stream     res_req_o[23]            140  150
-  u_db_stream     res_req_o[24:25]         140  140
-  u_db_stream     res_req_o[26:27]         140  150
-  u_db_stream     res_req_o[28]            140  140
-  u_db_stream     res_req_o[29]            140  130
-  u_db_stream     res_req_o[30]            140  150
-  u_db_stream     res_req_o[31]            140  140
-  u_db_stream     res_req_o[32]            140  150
-  u_db_stream     res_req_o[33:34]         140  140
-  u_db_stream     res_req_o[35]            140  130
-  u_db_stream     res_req_o[36]            140  150
-  u_db_stream     res_req_o[37]            150  150
-  u_db_stream     res_req_o[38]            140  130
-  u_db_stream     res_req_o[39]            140  150
-  u_db_stream     res_req_o[40]            150  140
-  u_db_stream     res_req_o[41]            140  140
-  u_db_stream     res_req_o[42]            150  140
-  u_db_stream     res_req_o[43]            140  130
-  u_db_stream     res_req_o[44]            150  140
-  u_db_stream     res_req_o[45:46]         140  120
-  u_db_stream     res_req_o[47]            140  140
-  u_db_stream     res_req_o[48:49]         150  140
-  u_db_stream     res_req_o[50]            140  120
-  u_db_stream     res_req_o[51]            130  140
-  u_db_stream     res_req_o[52]            470   40
-  u_db_stream     res_req_o[53]            570   30
-  u_db_stream     res_req_o[54]            610   30
-  u_db_stream     res_req_o[55]            620   30
-  u_db_stream     res_req_o[56:59]           -    -
-  u_db_stream     res_req_o[60]            600  140
-  u_db_stream     res_req_o[61]            660  140
-  u_db_stream     res_req_o[62]            690  100
-  u_db_stream     res_req_o[63]            730  100
-  u_db_stream     res_req_o[64:65]         770  100
-  u_db_stream     res_req_o[66:67]         780  100
-  u_db_stream     res_req_o[68]            160  100
-  u_db_stream     res_req_o[69:70]         140  100
-  u_db_stream     res_req_o[71]            130  100
-  u_db_stream     res_req_o[72:91]         140  100
-  u_db_stream     res_req_o[92]            150  100
-  u_db_stream     res_req_o[93]            140  100
-  u_db_stream     res_req_o[94]            190  110
-  u_db_stream     res_req_o[95:98]         140  100
-  u_db_stream     res_req_o[99]            150  100
-  u_db_stream     res_req_o[100:102]       140  100
-  u_db_stream     res_req_o[103]           130  100
-  u_db_stream     res_req_ready_i[0]       170  460
-  u_db_stream     res_req_ready_i[1]       170  530
-  u_db_stream     res_req_valid_o[0:1]     150   70
-  u_db_stream     res_valid_o[0]           180  720
-  u_db_stream     res_valid_o[1]           200  760
-  u_db_stream     rst_ni                     -    -
-  u_db_stream     seq_o[0:3]                 -    -
-  u_db_stream     seq_o[4:11]               90  200
-  u_db_stream     seq_o[12]                 90  740
-  u_db_stream     seq_o[13]                 90  750
-  u_db_stream     seq_o[14]                 90  740
-  u_db_stream     seq_o[15]                 90  690
-  u_db_stream     seq_o[16]                 90  730
-  u_db_stream     seq_o[17]                 90  700
-  u_db_stream     seq_o[18]                 90  690
-  u_db_stream     seq_o[19]                 90  680
-  u_db_stream     seq_o[20]                 90  720
-  u_db_stream     seq_o[21:22]              90  680
-  u_db_stream     seq_o[23:24]              90  560
-  u_db_stream     seq_o[25]                 90  520
-  u_db_stream     seq_o[26]                 90  540
-  u_db_stream     seq_o[27]                 90  490
-  u_db_stream     seq_o[28]                 90  480
-  u_db_stream     seq_o[29]                 90  410
-  u_db_stream     seq_o[30]                 90  380
-  u_db_stream     seq_o[31]                 90  310
-  u_db_stream     seq_o[32:51]               -    -
-  u_db_stream     seq_o[52]                110  150
-  u_db_stream     seq_o[53]                100  150
-  u_db_stream     seq_o[54:55]             100  160
-  u_db_stream     seq_o[56]                100  150
-  u_db_stream     seq_o[57]                110  160
-  u_db_stream     seq_o[58]                120  150
-  u_db_stream     seq_o[59:60]             110  150
-  u_db_stream     seq_o[61]                100  160
-  u_db_stream     seq_o[62]                 90  150
-  u_db_stream     seq_o[63:64]             100  150
-  u_db_stream     seq_o[65]                100  160
-  u_db_stream     seq_o[66]                110  150
-  u_db_stream     seq_o[67:68]             110  160
-  u_db_stream     seq_o[69]                100  150
-  u_db_stream     seq_o[70]                100  160
-  u_db_stream     seq_o[71:72]             100  150
-  u_db_stream     seq_o[73]                 90  150
-  u_db_stream     seq_o[74:75]             120  160
-  u_db_stream     seq_o[76:77]             130  160
-  u_db_stream     seq_o[78]                110  160
-  u_db_stream     seq_o[79:80]             110  150
-  u_db_stream     seq_o[81]                100  150
-  u_db_stream     seq_o[82]                100  160
-  u_db_stream     seq_o[83]                130  160
-  u_db_stream     seq_o[84]                120  160
-  u_db_stream     seq_o[85]                100  150
-  u_db_stream     seq_o[86:90]             110  160
-  u_db_stream     seq_o[91]                120  160
-  u_db_stream     seq_o[92:93]             110  160
-  u_db_stream     seq_o[94:95]             100  150
-  u_db_stream     seq_o[96]                380  210
-  u_db_stream     seq_o[97]                360  210
-  u_db_stream     seq_o[98]                400  210
-  u_db_stream     seq_o[99]                380  210
-  u_db_stream     seq_o[100]               400  210
-  u_db_stream     seq_o[101:103]           420  210
-  u_db_stream     seq_o[104]               360  210
-  u_db_stream     seq_o[105:110]           420  210
-  u_db_stream     seq_o[111]               340  210
-  u_db_stream     seq_o[112]                 -    -
-  u_db_stream     seq_o[113:144]            80  150
-  u_db_stream     seq_o[145:148]             -    -
-  u_db_stream     seq_o[149:156]            90  180
-  u_db_stream     seq_o[157]                90  780
-  u_db_stream     seq_o[158]                80  780
-  u_db_stream     seq_o[159]                80  770
-  u_db_stream     seq_o[160]                80  720
-  u_db_stream     seq_o[161:162]            80  750
-  u_db_stream     seq_o[163]                80  730
-  u_db_stream     seq_o[164]                80  720
-  u_db_stream     seq_o[165]                80  760
-  u_db_stream     seq_o[166]                80  730
-  u_db_stream     seq_o[167]                80  720
-  u_db_stream     seq_o[168]                80  610
-  u_db_stream     seq_o[169]                80  600
-  u_db_stream     seq_o[170]                80  570
-  u_db_stream     seq_o[171]                80  580
-  u_db_stream     seq_o[172]                80  540
-  u_db_stream     seq_o[173]                80  520
-  u_db_stream     seq_o[174]                80  440
-  u_db_stream     seq_o[175]                80  430
-  u_db_stream     seq_o[176]                90  280
-  u_db_stream     seq_o[177:196]             -    -
-  u_db_stream     seq_o[197:200]           100  140
-  u_db_stream     seq_o[201:202]           110  140
-  u_db_stream     seq_o[203]               120  140
-  u_db_stream     seq_o[204:205]           110  140
-  u_db_stream     seq_o[206:207]           100  140
-  u_db_stream     seq_o[208]               110  140
-  u_db_stream     seq_o[209]               100  140
-  u_db_stream     seq_o[210:211]           110  140
-  u_db_stream     seq_o[212:215]           100  140
-  u_db_stream     seq_o[216]               110  140
-  u_db_stream     seq_o[217]               100  140
-  u_db_stream     seq_o[218]                90  140
-  u_db_stream     seq_o[219]               120  150
-  u_db_stream     seq_o[220]               120  140
-  u_db_stream     seq_o[221:222]           130  150
-  u_db_stream     seq_o[223]               110  140
-  u_db_stream     seq_o[224]               120  150
-  u_db_stream     seq_o[225]               110  140
-  u_db_stream     seq_o[226]               100  140
-  u_db_stream     seq_o[227:229]           120  140
-  u_db_stream     seq_o[230:231]           110  140
-  u_db_stream     seq_o[232]               100  140
-  u_db_stream     seq_o[233:235]           110  140
-  u_db_stream     seq_o[236]               120  150
-  u_db_stream     seq_o[237:239]           110  140
-  u_db_stream     seq_o[240]               100  140
-  u_db_stream     seq_o[241]               330  190
-  u_db_stream     seq_o[242]               310  190
-  u_db_stream     seq_o[243:244]           330  190
-  u_db_stream     seq_o[245]               320  190
-  u_db_stream     seq_o[246]               310  190
-  u_db_stream     seq_o[247]               320  190
-  u_db_stream     seq_o[248:249]           330  190
-  u_db_stream     seq_o[250]               320  190
-  u_db_stream     seq_o[251:253]           330  190
-  u_db_stream     seq_o[254]               320  190
-  u_db_stream     seq_o[255]               330  190
-  u_db_stream     seq_o[256]               300  190
-  u_db_stream     seq_o[257]                 -    -
-  u_db_stream     seq_o[258:289]            80  140
-  u_db_stream     seq_ready_i[0]           380   90
-  u_db_stream     seq_ready_i[1]           960   80
-  u_db_stream     seq_valid_o[0]           200  550
-  u_db_stream     seq_valid_o[1]           200  950
-  u_db_stream     stream_end_o[0]          130  760
-  u_db_stream     stream_end_o[1]          140  780
-  u_regs          active_queue_i[0]        210  360
-  u_regs          active_queue_i[1]        240  400
-  u_regs          busy_i                   340  440
-  u_regs          enable_o                 110  410
-  u_regs          irq_o                     90    -
-  u_regs          job_end_i[0]             200  170
-  u_regs          job_end_i[1]             300   60
-  u_regs          job_end_i[2]             310   50
-  u_regs          job_end_i[3]             320   50
-  u_regs          job_end_i[4:5]           330   50
-  u_regs          job_end_i[6:8]           310   50
-  u_regs          job_end_i[9]             300   50
-  u_regs          job_end_i[10]            280   50
-  u_regs          job_end_i[11]            320   50
-  u_regs          job_end_i[12]            310   50
-  u_regs          job_end_i[13]            320   50
-  u_regs          job_end_i[14:15]         310   50
-  u_regs          job_end_i[16]            370   50
-  u_regs          job_end_i[17:20]         100   80
-  u_regs          job_end_i[21:22]         170  140
-  u_regs          job_end_i[23]            160  110
-  u_regs          job_end_i[24:28]           -    -
-  u_regs          job_end_i[29]            260  780
-  u_regs          job_end_i[30]            280  780
-  u_regs          job_end_valid_i          210  260
-  u_regs          paddr_i[0:1]               -  430
-  u_regs          paddr_i[2:3]               -  730
-  u_regs          paddr_i[4]                 -  710
-  u_regs          paddr_i[5]                 -  760
-  u_regs          paddr_i[6]                 -  720
-  u_regs          paddr_i[7:8]               -  710
-  u_regs          paddr_i[9]                 -  730
-  u_regs          paddr_i[10:11]             -  720
-  u_regs          penable_i                  -  440
-  u_regs          perf_i[0]                360   50
-  u_regs          perf_i[1:2]              100   40
-  u_regs          perf_i[3:12]             390   50
-  u_regs          perf_i[13:14]            100   40
-  u_regs          perf_i[15]               260   70
-  u_regs          perf_i[16]               140   70
-  u_regs          perf_i[17]                 -    -
-  u_regs          pprot_i[0:2]               -    -
-  u_regs          prdata_o[0:31]            90    -
-  u_regs          pready_o                 100    -
-  u_regs          psel_i                     -  440
-  u_regs          pslverr_o                 90    -
-  u_regs          pstrb_i[0]                 -  620
-  u_regs          pstrb_i[1]                 -  590
-  u_regs          pstrb_i[2:3]               -  280
-  u_regs          pwdata_i[0]                -  560
-  u_regs          pwdata_i[1]                -  540
-  u_regs          pwdata_i[2]                -  580
-  u_regs          pwdata_i[3]                -  550
-  u_regs          pwdata_i[4]                -  510
-  u_regs          pwdata_i[5]                -  480
-  u_regs          pwdata_i[6]                -  440
-  u_regs          pwdata_i[7]                -  450
-  u_regs          pwdata_i[8]                -  550
-  u_regs          pwdata_i[9]                -  540
-  u_regs          pwdata_i[10]               -  520
-  u_regs          pwdata_i[11]               -  510
-  u_regs          pwdata_i[12]               -  460
-  u_regs          pwdata_i[13]               -  490
-  u_regs          pwdata_i[14]               -  520
-  u_regs          pwdata_i[15]               -  480
-  u_regs          pwdata_i[16:21]            -  140
-  u_regs          pwdata_i[22:23]            -  150
-  u_regs          pwdata_i[24:28]            -  140
-  u_regs          pwdata_i[29:30]            -  150
-  u_regs          pwdata_i[31]               -  140
-  u_regs          pwrite_i                   -  370
-  u_regs          queue_abort_o[0]         100  560
-  u_regs          queue_abort_o[1:3]       100  550
-  u_regs          queue_busy_i[0]          430  300
-  u_regs          queue_busy_i[1]          420  330
-  u_regs          queue_busy_i[2]          410  300
-  u_regs          queue_busy_i[3]          430  300
-  u_regs          queue_cfg_o[0]           130  180
-  u_regs          queue_cfg_o[1]           130  210
-  u_regs          queue_cfg_o[2:3]         130  190
-  u_regs          queue_cfg_o[4]           140  180
-  u_regs          queue_cfg_o[5]           120  220
-  u_regs          queue_cfg_o[6:7]         140  180
-  u_regs          queue_cfg_o[8:12]        130  180
-  u_regs          queue_cfg_o[13:14]       130  190
-  u_regs          queue_cfg_o[15]          120  190
-  u_regs          queue_cfg_o[16]          110  520
-  u_regs          queue_cfg_o[17]          110  550
-  u_regs          queue_cfg_o[18]          110  500
-  u_regs          queue_cfg_o[19]          110  520
-  u_regs          queue_cfg_o[20:23]       110  500
-  u_regs          queue_cfg_o[24]          110  490
-  u_regs          queue_cfg_o[25]          100  490
-  u_regs          queue_cfg_o[26]          100  510
-  u_regs          queue_cfg_o[27]          110  490
-  u_regs          queue_cfg_o[28]          110  500
-  u_regs          queue_cfg_o[29:30]       110  490
-  u_regs          queue_cfg_o[31]          100  500
-  u_regs          queue_cfg_o[32:37]         -    -
-  u_regs          queue_cfg_o[38]          100  510
-  u_regs          queue_cfg_o[39]          100  550
-  u_regs          queue_cfg_o[40]          100  460
-  u_regs          queue_cfg_o[41:42]       100  480
-  u_regs          queue_cfg_o[43]          100  450
-  u_regs          queue_cfg_o[44]          100  480
-  u_regs          queue_cfg_o[45]          100  440
-  u_regs          queue_cfg_o[46]          100  410
-  u_regs          queue_cfg_o[47:48]       100  390
-  u_regs          queue_cfg_o[49]          100  350
-  u_regs          queue_cfg_o[50]          110  350
-  u_regs          queue_cfg_o[51]          100  290
-  u_regs          queue_cfg_o[52]          100  230
-  u_regs          queue_cfg_o[53]          100  210
-  u_regs          queue_cfg_o[54]          100  670
-  u_regs          queue_cfg_o[55]          100  650
-  u_regs          queue_cfg_o[56]          100  620
-  u_regs          queue_cfg_o[57]          100  610
-  u_regs          queue_cfg_o[58]          110  600
-  u_regs          queue_cfg_o[59:60]       100  520
-  u_regs          queue_cfg_o[61]          100  530
-  u_regs          queue_cfg_o[62]          100  520
-  u_regs          queue_cfg_o[63]          100  480
-  u_regs          queue_cfg_o[64]          100  440
-  u_regs          queue_cfg_o[65]          100  420
-  u_regs          queue_cfg_o[66:67]       100  380
-  u_regs          queue_cfg_o[68]          100  360
-  u_regs          queue_cfg_o[69]          100  400
-  u_regs          queue_cfg_o[70]          100  390
-  u_regs          queue_cfg_o[71]          100  380
-  u_regs          queue_cfg_o[72:75]       100  370
-  u_regs          queue_cfg_o[76]          100  360
-  u_regs          queue_cfg_o[77]          100  350
-  u_regs          queue_cfg_o[78]          100  280
-  u_regs          queue_cfg_o[79]          100  210
-  u_regs          queue_cfg_o[80]          130  190
-  u_regs          queue_cfg_o[81]          130  180
-  u_regs          queue_cfg_o[82]          130  190
-  u_regs          queue_cfg_o[83]          140  190
-  u_regs          queue_cfg_o[84:85]       130  180
-  u_regs          queue_cfg_o[86]          130  220
-  u_regs          queue_cfg_o[87:92]       130  180
-  u_regs          queue_cfg_o[93:94]       130  190
-  u_regs          queue_cfg_o[95]          120  220
-  u_regs          queue_cfg_o[96]          110  520
-  u_regs          queue_cfg_o[97]          100  550
-  u_regs          queue_cfg_o[98]          110  500
-  u_regs          queue_cfg_o[99]          100  520
-  u_regs          queue_cfg_o[100]         110  510
-  u_regs          queue_cfg_o[101]         110  500
-  u_regs          queue_cfg_o[102]         100  500
-  u_regs          queue_cfg_o[103]         110  500
-  u_regs          queue_cfg_o[104]         100  490
-  u_regs          queue_cfg_o[105:106]     110  500
-  u_regs          queue_cfg_o[107]         110  490
-  u_regs          queue_cfg_o[108]         110  500
-  u_regs          queue_cfg_o[109:110]     110  490
-  u_regs          queue_cfg_o[111]         110  500
-  u_regs          queue_cfg_o[112:117]       -    -
-  u_regs          queue_cfg_o[118]         100  510
-  u_regs          queue_cfg_o[119]         100  550
-  u_regs          queue_cfg_o[120]         100  460
-  u_regs          queue_cfg_o[121]         100  490
-  u_regs          queue_cfg_o[122]         100  480
-  u_regs          queue_cfg_o[123]         100  460
-  u_regs          queue_cfg_o[124]         100  480
-  u_regs          queue_cfg_o[125]         100  450
-  u_regs          queue_cfg_o[126]         100  410
-  u_regs          queue_cfg_o[127:128]     100  390
-  u_regs          queue_cfg_o[129:130]     100  350
-  u_regs          queue_cfg_o[131]         100  290
-  u_regs          queue_cfg_o[132]         110  230
-  u_regs          queue_cfg_o[133]         100  210
-  u_regs          queue_cfg_o[134]         100  670
-  u_regs          queue_cfg_o[135]         100  650
-  u_regs          queue_cfg_o[136]         100  620
-  u_regs          queue_cfg_o[137:138]     100  610
-  u_regs          queue_cfg_o[139:140]     100  530
-  u_regs          queue_cfg_o[141]         100  540
-  u_regs          queue_cfg_o[142]         100  520
-  u_regs          queue_cfg_o[143]         100  480
-  u_regs          queue_cfg_o[144]         100  440
-  u_regs          queue_cfg_o[145]         100  420
-  u_regs          queue_cfg_o[146:147]     100  390
-  u_regs          queue_cfg_o[148]         100  360
-  u_regs          queue_cfg_o[149]         100  400
-  u_regs          queue_cfg_o[150]         100  390
-  u_regs          queue_cfg_o[151]         110  380
-  u_regs          queue_cfg_o[152]         100  370
-  u_regs          queue_cfg_o[153]         100  380
-  u_regs          queue_cfg_o[154:155]     100  370
-  u_regs          queue_cfg_o[156]         100  360
-  u_regs          queue_cfg_o[157]         100  350
-  u_regs          queue_cfg_o[158]         100  280
-  u_regs          queue_cfg_o[159]         100  220
-  u_regs          queue_cfg_o[160]         130  180
-  u_regs          queue_cfg_o[161:162]     130  190
-  u_regs          queue_cfg_o[163]         120  220
-  u_regs          queue_cfg_o[164:165]     130  180
-  u_regs          queue_cfg_o[166]         130  190
-  u_regs          queue_cfg_o[167:173]     130  180
-  u_regs          queue_cfg_o[174:175]     130  190
-  u_regs          queue_cfg_o[176]         100  530
-  u_regs          queue_cfg_o[177]         110  510
-  u_regs          queue_cfg_o[178]         110  500
-  u_regs          queue_cfg_o[179]         110  520
-  u_regs          queue_cfg_o[180]         110  550
-  u_regs          queue_cfg_o[181:183]     110  540
-  u_regs          queue_cfg_o[184:185]     110  500
-  u_regs          queue_cfg_o[186]         110  530
-  u_regs          queue_cfg_o[187]         110  510
-  u_regs          queue_cfg_o[188:189]     110  500
-  u_regs          queue_cfg_o[190]         110  540
-  u_regs          queue_cfg_o[191]         110  490
-  u_regs          queue_cfg_o[192:197]       -    -
-  u_regs          queue_cfg_o[198]         100  510
-  u_regs          queue_cfg_o[199]         100  550
-  u_regs          queue_cfg_o[200:201]     100  500
-  u_regs          queue_cfg_o[202]         100  480
-  u_regs          queue_cfg_o[203]         100  500
-  u_regs          queue_cfg_o[204]         100  470
-  u_regs          queue_cfg_o[205]         100  490
-  u_regs          queue_cfg_o[206]         100  460
-  u_regs          queue_cfg_o[207:208]     100  440
-  u_regs          queue_cfg_o[209]         100  390
-  u_regs          queue_cfg_o[210]         100  380
-  u_regs          queue_cfg_o[211]         100  340
-  u_regs          queue_cfg_o[212:213]     100  250
-  u_regs          queue_cfg_o[214]         100  670
-  u_regs          queue_cfg_o[215:216]     100  650
-  u_regs          queue_cfg_o[217:218]     100  640
-  u_regs          queue_cfg_o[219]         100  550
-  u_regs          queue_cfg_o[220:221]     100  560
-  u_regs          queue_cfg_o[222]         100  550
-  u_regs          queue_cfg_o[223]         100  490
-  u_regs          queue_cfg_o[224]         100  480
-  u_regs          queue_cfg_o[225]         100  470
-  u_regs          queue_cfg_o[226]         100  430
-  u_regs          queue_cfg_o[227]         100  380
-  u_regs          queue_cfg_o[228:229]     100  400
-  u_regs          queue_cfg_o[230]         100  440
-  u_regs          queue_cfg_o[231]         100  430
-  u_regs          queue_cfg_o[232]         100  420
-  u_regs          queue_cfg_o[233]         100  410
-  u_regs          queue_cfg_o[234]         100  400
-  u_regs          queue_cfg_o[235]         100  370
-  u_regs          queue_cfg_o[236:237]     100  390
-  u_regs          queue_cfg_o[238]         100  280
-  u_regs          queue_cfg_o[239]         100  250
-  u_regs          queue_cfg_o[240:245]     130  190
-  u_regs          queue_cfg_o[246]         130  220
-  u_regs          queue_cfg_o[247]         130  190
-  u_regs          queue_cfg_o[248:252]     130  180
-  u_regs          queue_cfg_o[253]         130  210
-  u_regs          queue_cfg_o[254:255]     130  190
-  u_regs          queue_cfg_o[256]         110  530
-  u_regs          queue_cfg_o[257]         110  510
-  u_regs          queue_cfg_o[258]         110  500
-  u_regs          queue_cfg_o[259]         110  520
-  u_regs          queue_cfg_o[260]         110  550
-  u_regs          queue_cfg_o[261:263]     110  540
-  u_regs          queue_cfg_o[264:265]     110  500
-  u_regs          queue_cfg_o[266]         110  530
-  u_regs          queue_cfg_o[267]         110  510
-  u_regs          queue_cfg_o[268]         110  500
-  u_regs          queue_cfg_o[269]         110  490
-  u_regs          queue_cfg_o[270]         110  540
-  u_regs          queue_cfg_o[271]         110  490
-  u_regs          queue_cfg_o[272:277]       -    -
-  u_regs          queue_cfg_o[278]         100  510
-  u_regs          queue_cfg_o[279]         100  550
-  u_regs          queue_cfg_o[280:281]     100  500
-  u_regs          queue_cfg_o[282]         100  480
-  u_regs          queue_cfg_o[283]         100  500
-  u_regs          queue_cfg_o[284]         100  470
-  u_regs          queue_cfg_o[285]         100  490
-  u_regs          queue_cfg_o[286]         100  460
-  u_regs          queue_cfg_o[287:288]     100  440
-  u_regs          queue_cfg_o[289]         100  390
-  u_regs          queue_cfg_o[290]         100  380
-  u_regs          queue_cfg_o[291]         100  340
-  u_regs          queue_cfg_o[292:293]     100  250
-  u_regs          queue_cfg_o[294]         100  670
-  u_regs          queue_cfg_o[295]         100  640
-  u_regs          queue_cfg_o[296]         100  650
-  u_regs          queue_cfg_o[297:298]     100  640
-  u_regs          queue_cfg_o[299:300]     100  550
-  u_regs          queue_cfg_o[301]         100  560
-  u_regs          queue_cfg_o[302]         100  550
-  u_regs          queue_cfg_o[303]         100  490
-  u_regs          queue_cfg_o[304]         100  480
-  u_regs          queue_cfg_o[305]         100  470
-  u_regs          queue_cfg_o[306]         100  430
-  u_regs          queue_cfg_o[307]         100  380
-  u_regs          queue_cfg_o[308]         100  410
-  u_regs          queue_cfg_o[309]         100  400
-  u_regs          queue_cfg_o[310]         100  440
-  u_regs          queue_cfg_o[311]         100  430
-  u_regs          queue_cfg_o[312]         100  420
-  u_regs          queue_cfg_o[313:314]     100  400
-  u_regs          queue_cfg_o[315]         100  370
-  u_regs          queue_cfg_o[316]         100  390
-  u_regs          queue_cfg_o[317]         100  380
-  u_regs          queue_cfg_o[318]         100  280
-  u_regs          queue_cfg_o[319]         100  260
-  u_regs          queue_resume_o[0:3]      100   70
-  u_regs          queue_ring_reset_o[0:3]  220  440
-  u_regs          queue_state_i[0]         100  230
-  u_regs          queue_state_i[1]         100  280
-  u_regs          queue_state_i[2]         100  210
-  u_regs          queue_state_i[3]         100  270
-  u_regs          queue_state_i[4:5]       100  210
-  u_regs          queue_state_i[6]         100  260
-  u_regs          queue_state_i[7]         100  220
-  u_regs          queue_state_i[8]         100  200
-  u_regs          queue_state_i[9:10]      100  210
-  u_regs          queue_state_i[11]        100  240
-  u_regs          queue_state_i[12]        100  230
-  u_regs          queue_state_i[13]        100  220
-  u_regs          queue_state_i[14:15]     100  210
-  u_regs          queue_state_i[16]        100  390
-  u_regs          queue_state_i[17]        100  410
-  u_regs          queue_state_i[18]        100  380
-  u_regs          queue_state_i[19:23]       -    -
-  u_regs          queue_state_i[24]        120  410
-  u_regs          queue_state_i[25]        130  410
-  u_regs          queue_state_i[26]        120  410
-  u_regs          queue_state_i[27]        120  460
-  u_regs          queue_state_i[28]        120  440
-  u_regs          queue_state_i[29:30]     120  450
-  u_regs          queue_state_i[31]        120  430
-  u_regs          queue_state_i[32]        120  410
-  u_regs          queue_state_i[33:35]     120  450
-  u_regs          queue_state_i[36]        120  420
-  u_regs          queue_state_i[37:38]     120  460
-  u_regs          queue_state_i[39]        120  440
-  u_regs          queue_state_i[40]        120  460
-  u_regs          queue_state_i[41]        100  270
-  u_regs          queue_state_i[42]        100  280
-  u_regs          queue_state_i[43]        100  200
-  u_regs          queue_state_i[44]        100  210
-  u_regs          queue_state_i[45]        100  220
-  u_regs          queue_state_i[46]        100  240
-  u_regs          queue_state_i[47]        100  250
-  u_regs          queue_state_i[48]        100  210
-  u_regs          queue_state_i[49]        100  260
-  u_regs          queue_state_i[50]        100  200
-  u_regs          queue_state_i[51]        100  220
-  u_regs          queue_state_i[52]        100  260
-  u_regs          queue_state_i[53]        100  240
-  u_regs          queue_state_i[54]        100  220
-  u_regs          queue_state_i[55:56]     100  250
-  u_regs          queue_state_i[57]        100  350
-  u_regs          queue_state_i[58:59]     100  360
-  u_regs          queue_state_i[60:64]       -    -
-  u_regs          queue_state_i[65]        110  410
-  u_regs          queue_state_i[66]        120  510
-  u_regs          queue_state_i[67]        120  450
-  u_regs          queue_state_i[68]        120  490
-  u_regs          queue_state_i[69]        120  480
-  u_regs          queue_state_i[70]        120  460
-  u_regs          queue_state_i[71]        120  480
-  u_regs          queue_state_i[72]        110  450
-  u_regs          queue_state_i[73]        120  500
-  u_regs          queue_state_i[74:75]     120  510
-  u_regs          queue_state_i[76:77]     120  500
-  u_regs          queue_state_i[78]        120  510
-  u_regs          queue_state_i[79]        120  430
-  u_regs          queue_state_i[80]        120  500
-  u_regs          queue_state_i[81]        120  470
-  u_regs          queue_state_i[82:83]     100  210
-  u_regs          queue_state_i[84]        100  270
-  u_regs          queue_state_i[85]        100  250
-  u_regs          queue_state_i[86:87]     100  210
-  u_regs          queue_state_i[88]        100  200
-  u_regs          queue_state_i[89]        100  260
-  u_regs          queue_state_i[90:92]     100  210
-  u_regs          queue_state_i[93]        100  200
-  u_regs          queue_state_i[94]        100  210
-  u_regs          queue_state_i[95]        100  250
-  u_regs          queue_state_i[96:97]     100  260
-  u_regs          queue_state_i[98:99]     100  360
-  u_regs          queue_state_i[100]       100  370
-  u_regs          queue_state_i[101:105]     -    -
-  u_regs          queue_state_i[106:107]   120  430
-  u_regs          queue_state_i[108]       120  420
-  u_regs          queue_state_i[109]       120  440
-  u_regs          queue_state_i[110:111]   120  450
-  u_regs          queue_state_i[112]       120  430
-  u_regs          queue_state_i[113:114]   120  420
-  u_regs          queue_state_i[115]       120  480
-  u_regs          queue_state_i[116]       120  470
-  u_regs          queue_state_i[117]       120  420
-  u_regs          queue_state_i[118]       120  460
-  u_regs          queue_state_i[119]       120  430
-  u_regs          queue_state_i[120]       120  420
-  u_regs          queue_state_i[121]       120  440
-  u_regs          queue_state_i[122]       120  430
-  u_regs          queue_state_i[123]       100  230
-  u_regs          queue_state_i[124]       100  210
-  u_regs          queue_state_i[125]       100  270
-  u_regs          queue_state_i[126]       100  200
-  u_regs          queue_state_i[127]       100  220
-  u_regs          queue_state_i[128:130]   100  210
-  u_regs          queue_state_i[131]       100  200
-  u_regs          queue_state_i[132]       100  260
-  u_regs          queue_state_i[133]       100  220
-  u_regs          queue_state_i[134]       100  200
-  u_regs          queue_state_i[135]       100  210
-  u_regs          queue_state_i[136]       100  240
-  u_regs          queue_state_i[137]       100  250
-  u_regs          queue_state_i[138]       100  240
-  u_regs          queue_state_i[139]       100  370
-  u_regs          queue_state_i[140]       100  360
-  u_regs          queue_state_i[141]       100  370
-  u_regs          queue_state_i[142:146]     -    -
-  u_regs          queue_state_i[147]       110  370
-  u_regs          queue_state_i[148:149]   120  420
-  u_regs          queue_state_i[150]       120  460
-  u_regs          queue_state_i[151]       130  450
-  u_regs          queue_state_i[152]       120  460
-  u_regs          queue_state_i[153]       120  450
-  u_regs          queue_state_i[154]       120  440
-  u_regs          queue_state_i[155]       120  420
-  u_regs          queue_state_i[156]       120  460
-  u_regs          queue_state_i[157:158]   120  410
-  u_regs          queue_state_i[159]       110  450
-  u_regs          queue_state_i[160]       120  450
-  u_regs          queue_state_i[161:162]   120  410
-  u_regs          queue_state_i[163]       120  450
-  u_regs          rst_ni                     -    -
-  u_regs          scratch_base_o[0:11]       -    -
-  u_regs          scratch_base_o[12:47]    130   30
-  u_regs          scratch_size_o[0:11]       -    -
-  u_regs          scratch_size_o[12:31]    130   30
-  u_regs          scratch_size_o[32:47]      -    -
-  u_regs          spill_base_o[0:11]         -    -
-  u_regs          spill_base_o[12:47]      130   30
-  u_regs          spill_size_o[0:11]         -    -
-  u_regs          spill_size_o[12:31]      130   30
-  u_regs          spill_size_o[32:47]        -    -
-  u_cmd           active_queue_o[0]        210  360
-  u_cmd           active_queue_o[1]        240  400
-  u_cmd           busy_o                   340  440
-  u_cmd           cmpl_done_i              100  310
-  u_cmd           cmpl_err_i               100  310
-  u_cmd           cmpl_o[0:1]              130   80
-  u_cmd           cmpl_o[2]                120   80
-  u_cmd           cmpl_o[3:7]                -    -
-  u_cmd           cmpl_ready_i             530  500
-  u_cmd           cmpl_valid_o             270  630
-  u_cmd           enable_i                 110  410
-  u_cmd           job_cfg_o[0:11]            -    -
-  u_cmd           job_cfg_o[12]             90  460
-  u_cmd           job_cfg_o[13:14]          90  420
-  u_cmd           job_cfg_o[15]             90  510
-  u_cmd           job_cfg_o[16]            100  450
-  u_cmd           job_cfg_o[17]             90  470
-  u_cmd           job_cfg_o[18]             90  490
-  u_cmd           job_cfg_o[19]             90  510
-  u_cmd           job_cfg_o[20]             90  410
-  u_cmd           job_cfg_o[21]             90  400
-  u_cmd           job_cfg_o[22]             90  410
-  u_cmd           job_cfg_o[23]            100  410
-  u_cmd           job_cfg_o[24]             90  400
-  u_cmd           job_cfg_o[25]             90  440
-  u_cmd           job_cfg_o[26]            100  410
-  u_cmd           job_cfg_o[27:28]          90  410
-  u_cmd           job_cfg_o[29]            100  390
-  u_cmd           job_cfg_o[30:31]          80  460
-  u_cmd           job_cfg_o[32:59]           -    -
-  u_cmd           job_cfg_o[60]            100  860
-  u_cmd           job_cfg_o[61:62]         100  810
-  u_cmd           job_cfg_o[63]            100  730
-  u_cmd           job_cfg_o[64]             90  720
-  u_cmd           job_cfg_o[65]             90  710
-  u_cmd           job_cfg_o[66]            100  760
-  u_cmd           job_cfg_o[67:68]         100  730
-  u_cmd           job_cfg_o[69]            100  660
-  u_cmd           job_cfg_o[70]             90  690
-  u_cmd           job_cfg_o[71]             90  660
-  u_cmd           job_cfg_o[72]            100  640
-  u_cmd           job_cfg_o[73]             90  650
-  u_cmd           job_cfg_o[74]             90  550
-  u_cmd           job_cfg_o[75]            100  530
-  u_cmd           job_cfg_o[76]            100  450
-  u_cmd           job_cfg_o[77]            110  420
-  u_cmd           job_cfg_o[78]            100  450
-  u_cmd           job_cfg_o[79]            110  470
-  u_cmd           job_cfg_o[80]            100  420
-  u_cmd           job_cfg_o[81]             90  440
-  u_cmd           job_cfg_o[82]            100  390
-  u_cmd           job_cfg_o[83]             90  390
-  u_cmd           job_cfg_o[84]            100  380
-  u_cmd           job_cfg_o[85]            100  390
-  u_cmd           job_cfg_o[86:88]         100  350
-  u_cmd           job_cfg_o[89]            100  360
-  u_cmd           job_cfg_o[90]            100  310
-  u_cmd           job_cfg_o[91]            100  370
-  u_cmd           job_cfg_o[92]            100  360
-  u_cmd           job_cfg_o[93]            100  330
-  u_cmd           job_cfg_o[94]             90  320
-  u_cmd           job_cfg_o[95]             90  210
-  u_cmd           job_cfg_o[96:107]          -    -
-  u_cmd           job_cfg_o[108]            90  500
-  u_cmd           job_cfg_o[109]            90  550
-  u_cmd           job_cfg_o[110]            90  530
-  u_cmd           job_cfg_o[111]            90  560
-  u_cmd           job_cfg_o[112]            90  550
-  u_cmd           job_cfg_o[113]            90  530
-  u_cmd           job_cfg_o[114]            90  520
-  u_cmd           job_cfg_o[115]            90  500
-  u_cmd           job_cfg_o[116]            90  510
-  u_cmd           job_cfg_o[117]            90  480
-  u_cmd           job_cfg_o[118]            90  510
-  u_cmd           job_cfg_o[119]            90  440
-  u_cmd           job_cfg_o[120]            90  450
-  u_cmd           job_cfg_o[121]            90  460
-  u_cmd           job_cfg_o[122]            90  440
-  u_cmd           job_cfg_o[123]            90  490
-  u_cmd           job_cfg_o[124]            90  480
-  u_cmd           job_cfg_o[125]            90  460
-  u_cmd           job_cfg_o[126]            90  470
-  u_cmd           job_cfg_o[127]            90  210
-  u_cmd           job_cfg_o[128:155]         -    -
-  u_cmd           job_cfg_o[156]           100  970
-  u_cmd           job_cfg_o[157]           100 1010
-  u_cmd           job_cfg_o[158]           110  900
-  u_cmd           job_cfg_o[159]           100  910
-  u_cmd           job_cfg_o[160]           110  820
-  u_cmd           job_cfg_o[161]           100  840
-  u_cmd           job_cfg_o[162]           100  800
-  u_cmd           job_cfg_o[163]           100  840
-  u_cmd           job_cfg_o[164]           100  810
-  u_cmd           job_cfg_o[165]            90  830
-  u_cmd           job_cfg_o[166]            90  810
-  u_cmd           job_cfg_o[167]           100  790
-  u_cmd           job_cfg_o[168]            90  770
-  u_cmd           job_cfg_o[169]            90  660
-  u_cmd           job_cfg_o[170]           100  630
-  u_cmd           job_cfg_o[171]            90  610
-  u_cmd           job_cfg_o[172]            90  600
-  u_cmd           job_cfg_o[173:174]        90  610
-  u_cmd           job_cfg_o[175]            90  570
-  u_cmd           job_cfg_o[176]            90  420
-  u_cmd           job_cfg_o[177]           100  450
-  u_cmd           job_cfg_o[178]            90  460
-  u_cmd           job_cfg_o[179]            90  440
-  u_cmd           job_cfg_o[180]           100  360
-  u_cmd           job_cfg_o[181]           100  350
-  u_cmd           job_cfg_o[182]           100  370
-  u_cmd           job_cfg_o[183]           100  400
-  u_cmd           job_cfg_o[184]            90  400
-  u_cmd           job_cfg_o[185:186]       100  400
-  u_cmd           job_cfg_o[187]           100  390
-  u_cmd           job_cfg_o[188]           100  310
-  u_cmd           job_cfg_o[189]           100  240
-  u_cmd           job_cfg_o[190]            90  240
-  u_cmd           job_cfg_o[191]            80  180
-  u_cmd           job_cfg_o[192]           100  890
-  u_cmd           job_cfg_o[193]           110  900
-  u_cmd           job_cfg_o[194]           110  840
-  u_cmd           job_cfg_o[195:197]       100  840
-  u_cmd           job_cfg_o[198]           110  830
-  u_cmd           job_cfg_o[199]           100  860
-  u_cmd           job_cfg_o[200]           100  850
-  u_cmd           job_cfg_o[201]           120  820
-  u_cmd           job_cfg_o[202]           100  850
-  u_cmd           job_cfg_o[203]           110  850
-  u_cmd           job_cfg_o[204]            90  860
-  u_cmd           job_cfg_o[205]           110  830
-  u_cmd           job_cfg_o[206]           100  870
-  u_cmd           job_cfg_o[207]           110  870
-  u_cmd           job_cfg_o[208]           100  850
-  u_cmd           job_cfg_o[209]           110  850
-  u_cmd           job_cfg_o[210:211]       110  860
-  u_cmd           job_cfg_o[212]           100  860
-  u_cmd           job_cfg_o[213]           110  880
-  u_cmd           job_cfg_o[214]           100  860
-  u_cmd           job_cfg_o[215]           100  870
-  u_cmd           job_cfg_o[216:220]         -    -
-  u_cmd           job_cfg_o[221]           110  590
-  u_cmd           job_cfg_o[222]           120  590
-  u_cmd           job_cfg_o[223]           110  500
-  u_cmd           job_cfg_o[224]           110  540
-  u_cmd           job_cfg_o[225:226]       100  590
-  u_cmd           job_cfg_o[227]           110  560
-  u_cmd           job_cfg_o[228:229]       100  550
-  u_cmd           job_cfg_o[230]           110  550
-  u_cmd           job_cfg_o[231]           100  530
-  u_cmd           job_cfg_o[232]           100  560
-  u_cmd           job_cfg_o[233]           100  600
-  u_cmd           job_cfg_o[234]           100  610
-  u_cmd           job_cfg_o[235:236]       100  570
-  u_cmd           job_cfg_o[237]           100  580
-  u_cmd           job_cfg_o[238]           110  600
-  u_cmd           job_cfg_o[239]           110  580
-  u_cmd           job_cfg_o[240:241]       100  560
-  u_cmd           job_cfg_o[242]           110  560
-  u_cmd           job_cfg_o[243:244]       100  520
-  u_cmd           job_cfg_o[245]           100  320
-  u_cmd           job_cfg_o[246]           100  250
-  u_cmd           job_cfg_o[247]           100  360
-  u_cmd           job_cfg_o[248]           100  350
-  u_cmd           job_cfg_o[249:250]       100  380
-  u_cmd           job_cfg_o[251]           100  330
-  u_cmd           job_cfg_o[252]           100  290
-  u_cmd           job_cfg_o[253]           100  310
-  u_cmd           job_cfg_o[254]           100  300
-  u_cmd           job_cfg_o[255:256]       100  320
-  u_cmd           job_cfg_o[257:258]       100  280
-  u_cmd           job_cfg_o[259:260]       100  300
-  u_cmd           job_cfg_o[261]           100  210
-  u_cmd           job_cfg_o[262]           100  190
-  u_cmd           job_cfg_o[263]           100  110
-  u_cmd           job_cfg_o[264:267]         -    -
-  u_cmd           job_cfg_o[268]            90  620
-  u_cmd           job_cfg_o[269]            90  640
-  u_cmd           job_cfg_o[270]            90  590
-  u_cmd           job_cfg_o[271]            90  620
-  u_cmd           job_cfg_o[272:273]        90  640
-  u_cmd           job_cfg_o[274]            90  600
-  u_cmd           job_cfg_o[275]            90  560
-  u_cmd           job_cfg_o[276]            90  600
-  u_cmd           job_cfg_o[277:279]        90  500
-  u_cmd           job_cfg_o[280]            90  490
-  u_cmd           job_cfg_o[281]            90  470
-  u_cmd           job_cfg_o[282]            90  480
-  u_cmd           job_cfg_o[283]            90  470
-  u_cmd           job_cfg_o[284]            90  480
-  u_cmd           job_cfg_o[285]            90  510
-  u_cmd           job_cfg_o[286]            90  490
-  u_cmd           job_cfg_o[287]            90  470
-  u_cmd           job_cfg_o[288]            90  520
-  u_cmd           job_cfg_o[289]            90  500
-  u_cmd           job_cfg_o[290:291]        90  470
-  u_cmd           job_cfg_o[292:293]        90  460
-  u_cmd           job_cfg_o[294:295]        90  450
-  u_cmd           job_cfg_o[296:297]        90  410
-  u_cmd           job_cfg_o[298]            90  430
-  u_cmd           job_cfg_o[299]            90  440
-  u_cmd           job_cfg_o[300]            90  420
-  u_cmd           job_cfg_o[301:302]        90  410
-  u_cmd           job_cfg_o[303]            90  380
-  u_cmd           job_cfg_o[304]            90  360
-  u_cmd           job_cfg_o[305]            90  340
-  u_cmd           job_cfg_o[306:307]        90  370
-  u_cmd           job_cfg_o[308]            90  340
-  u_cmd           job_cfg_o[309]            90  310
-  u_cmd           job_cfg_o[310]            90  300
-  u_cmd           job_cfg_o[311]            90  190
-  u_cmd           job_cfg_o[312]           120  120
-  u_cmd           job_cfg_o[313:320]       120   90
-  u_cmd           job_cfg_o[321]           120  120
-  u_cmd           job_cfg_o[322]           120   90
-  u_cmd           job_cfg_o[323]           120  120
-  u_cmd           job_cfg_o[324]           120  110
-  u_cmd           job_cfg_o[325]           120   80
-  u_cmd           job_cfg_o[326:327]       120   90
-  u_cmd           job_cfg_o[328:331]         -    -
-  u_cmd           job_cfg_o[332:337]       110   90
-  u_cmd           job_cfg_o[338:339]       110  100
-  u_cmd           job_cfg_o[340:348]       110  130
-  u_cmd           job_cfg_o[349]           110  120
-  u_cmd           job_cfg_o[350]           110  130
-  u_cmd           job_cfg_o[351]           110  120
-  u_cmd           job_cfg_o[352:357]       110  130
-  u_cmd           job_cfg_o[358:364]       110  120
-  u_cmd           job_cfg_o[365]           110  130
-  u_cmd           job_cfg_o[366]           110  120
-  u_cmd           job_cfg_o[367:369]       110  130
-  u_cmd           job_cfg_o[370]           110  120
-  u_cmd           job_cfg_o[371:372]       110  130
-  u_cmd           job_cfg_o[373]           110  120
-  u_cmd           job_cfg_o[374]           110   90
-  u_cmd           job_cfg_o[375]           110  130
-  u_cmd           job_cfg_o[376:379]         -    -
-  u_cmd           job_cfg_o[380:381]       120 1020
-  u_cmd           job_cfg_o[382]           120 1060
-  u_cmd           job_cfg_o[383]           120 1000
-  u_cmd           job_cfg_o[384]           120 1020
-  u_cmd           job_cfg_o[385]           120  950
-  u_cmd           job_cfg_o[386]           120 1010
-  u_cmd           job_cfg_o[387:388]       120  900
-  u_cmd           job_cfg_o[389]           120  860
-  u_cmd           job_cfg_o[390]           110  840
-  u_cmd           job_cfg_o[391]           110  720
-  u_cmd           job_cfg_o[392]           120  720
-  u_cmd           job_cfg_o[393]           120  710
-  u_cmd           job_cfg_o[394]           120  680
-  u_cmd           job_cfg_o[395]           120  640
-  u_cmd           job_cfg_o[396]           110  650
-  u_cmd           job_cfg_o[397]           120  630
-  u_cmd           job_cfg_o[398:399]       120  680
-  u_cmd           job_cfg_o[400]           110  620
-  u_cmd           job_cfg_o[401]           120  550
-  u_cmd           job_cfg_o[402]           120  520
-  u_cmd           job_cfg_o[403:404]       120  600
-  u_cmd           job_cfg_o[405]           120  530
-  u_cmd           job_cfg_o[406]           120  540
-  u_cmd           job_cfg_o[407]           120  500
-  u_cmd           job_cfg_o[408:409]       120  460
-  u_cmd           job_cfg_o[410]           120  470
-  u_cmd           job_cfg_o[411]           120  490
-  u_cmd           job_cfg_o[412]           120  480
-  u_cmd           job_cfg_o[413:414]       120  460
-  u_cmd           job_cfg_o[415]           120  430
-  u_cmd           job_cfg_o[416]           120  410
-  u_cmd           job_cfg_o[417]           120  390
-  u_cmd           job_cfg_o[418]           120  420
-  u_cmd           job_cfg_o[419]           120  410
-  u_cmd           job_cfg_o[420]           110  390
-  u_cmd           job_cfg_o[421]           110  360
-  u_cmd           job_cfg_o[422]           120  360
-  u_cmd           job_cfg_o[423]           120  240
-  u_cmd           job_cfg_o[424]           120   40
-  u_cmd           job_cfg_o[425]            90   80
-  u_cmd           job_cfg_o[426]           120   40
-  u_cmd           job_cfg_o[427]            90   80
-  u_cmd           job_cfg_o[428]           120   40
-  u_cmd           job_cfg_o[429]            90   80
-  u_cmd           job_cfg_o[430]           120   40
-  u_cmd           job_cfg_o[431]            90   80
-  u_cmd           job_cfg_o[432]           120   40
-  u_cmd           job_cfg_o[433]            90   80
-  u_cmd           job_cfg_o[434]           120   40
-  u_cmd           job_cfg_o[435]            90   80
-  u_cmd           job_cfg_o[436]           120   40
-  u_cmd           job_cfg_o[437]            90   80
-  u_cmd           job_cfg_o[438]           120   40
-  u_cmd           job_cfg_o[439]            90   80
-  u_cmd           job_cfg_o[440]           120   40
-  u_cmd           job_cfg_o[441]            90   80
-  u_cmd           job_cfg_o[442]            90  860
-  u_cmd           job_cfg_o[443]            80  870
-  u_cmd           job_cfg_o[444]            80  850
-  u_cmd           job_cfg_o[445]            80  840
-  u_cmd           job_cfg_o[446]            90  850
-  u_cmd           job_cfg_o[447]            80  840
-  u_cmd           job_cfg_o[448]            80  860
-  u_cmd           job_cfg_o[449]            80  890
-  u_cmd           job_cfg_o[450]            80  850
-  u_cmd           job_cfg_o[451]            80  890
-  u_cmd           job_cfg_o[452]           130   40
-  u_cmd           job_cfg_o[453]           100   80
-  u_cmd           job_cfg_o[454]           140   40
-  u_cmd           job_cfg_o[455]           100   80
-  u_cmd           job_cfg_o[456]           130   40
-  u_cmd           job_cfg_o[457]           100   80
-  u_cmd           job_cfg_o[458]           140  740
-  u_cmd           job_cfg_o[459]           120  760
-  u_cmd           job_cfg_o[460]           130  750
-  u_cmd           job_cfg_o[461]           110  720
-  u_cmd           job_cfg_o[462]           140  670
-  u_cmd           job_cfg_o[463]           110  600
-  u_cmd           job_cfg_o[464]           110  440
-  u_cmd           job_cfg_o[465]           120  460
-  u_cmd           job_cfg_o[466]           120  430
-  u_cmd           job_cfg_o[467:468]       100  460
-  u_cmd           job_cfg_o[469]           110  410
-  u_cmd           job_cfg_o[470]           110  450
-  u_cmd           job_cfg_o[471:472]       100  300
-  u_cmd           job_cfg_o[473:477]       100  310
-  u_cmd           job_cfg_o[478]           110  530
-  u_cmd           job_cfg_o[479]           110  540
-  u_cmd           job_cfg_o[480]           110  550
-  u_cmd           job_cfg_o[481]           120  540
-  u_cmd           job_cfg_o[482]           110  480
-  u_cmd           job_cfg_o[483]           110  450
-  u_cmd           job_cfg_o[484]           130  390
-  u_cmd           job_cfg_o[485]           330  640
-  u_cmd           job_cfg_o[486]           290  660
-  u_cmd           job_cfg_o[487]           230  770
-  u_cmd           job_cfg_o[488]           220  760
-  u_cmd           job_cfg_o[489]           240 1060
-  u_cmd           job_cfg_o[490]           100  440
-  u_cmd           job_cfg_o[491]           110  450
-  u_cmd           job_cfg_o[492]           100  450
-  u_cmd           job_cfg_o[493]           110  470
-  u_cmd           job_cfg_o[494]           110  450
-  u_cmd           job_cfg_o[495]           110  510
-  u_cmd           job_cfg_o[496]            90  330
-  u_cmd           job_cfg_o[497]            90  340
-  u_cmd           job_cfg_o[498:499]       100  130
-  u_cmd           job_cfg_o[500:503]        90  160
-  u_cmd           job_cfg_o[504]            90  180
-  u_cmd           job_cfg_o[505:511]        90  160
-  u_cmd           job_cfg_o[512]            90  180
-  u_cmd           job_cfg_o[513]            90  160
-  u_cmd           job_cfg_o[514:515]        90  180
-  u_cmd           job_cfg_o[516:520]        90  160
-  u_cmd           job_cfg_o[521]            90  180
-  u_cmd           job_cfg_o[522:531]        90  160
-  u_cmd           job_cfg_o[532:549]         -    -
-  u_cmd           job_end_o[0]             200  170
-  u_cmd           job_end_o[1]             300  130
-  u_cmd           job_end_o[2]             310  130
-  u_cmd           job_end_o[3]             320  130
-  u_cmd           job_end_o[4]             330  150
-  u_cmd           job_end_o[5]             330  130
-  u_cmd           job_end_o[6:7]           310  130
-  u_cmd           job_end_o[8]             310  140
-  u_cmd           job_end_o[9]             300  130
-  u_cmd           job_end_o[10]            280  130
-  u_cmd           job_end_o[11]            320  130
-  u_cmd           job_end_o[12]            310  130
-  u_cmd           job_end_o[13]            320  130
-  u_cmd           job_end_o[14:15]         310  130
-  u_cmd           job_end_o[16]            370  130
-  u_cmd           job_end_o[17:20]         100   80
-  u_cmd           job_end_o[21:22]         170  140
-  u_cmd           job_end_o[23]            160  110
-  u_cmd           job_end_o[24:28]           -    -
-  u_cmd           job_end_o[29]            260  780
-  u_cmd           job_end_o[30]            280  780
-  u_cmd           job_end_valid_o          210  260
-  u_cmd           job_start_o              130  770
-  u_cmd           job_stop_o               160 1430
-  u_cmd           list_done_i              100  280
-  u_cmd           list_start_o             100  110
-  u_cmd           pass_done_i              100  400
-  u_cmd           pass_start_o             150  980
-  u_cmd           pass_strip_o[0]          120  550
-  u_cmd           pass_strip_o[1]          130  520
-  u_cmd           pass_strip_o[2]          130  390
-  u_cmd           pass_strip_o[3]          140  340
-  u_cmd           pass_strip_o[4]          140  370
-  u_cmd           pass_strip_o[5]          140  350
-  u_cmd           pass_strip_o[6]          130  360
-  u_cmd           prof_done_i              100  270
-  u_cmd           prof_start_o             100  520
-  u_cmd           prof_strip_o[0]          160  580
-  u_cmd           prof_strip_o[1]          170  590
-  u_cmd           prof_strip_o[2]          170  550
-  u_cmd           prof_strip_o[3]          170  490
-  u_cmd           prof_strip_o[4]          180  520
-  u_cmd           prof_strip_o[5]          170  470
-  u_cmd           prof_strip_o[6]          170  420
-  u_cmd           queue_abort_i[0]         100  560
-  u_cmd           queue_abort_i[1:3]       100  550
-  u_cmd           queue_busy_o[0]          430  300
-  u_cmd           queue_busy_o[1]          420  330
-  u_cmd           queue_busy_o[2]          410  300
-  u_cmd           queue_busy_o[3]          430  300
-  u_cmd           queue_cfg_i[0]           130  180
-  u_cmd           queue_cfg_i[1]           130  210
-  u_cmd           queue_cfg_i[2:3]         130  190
-  u_cmd           queue_cfg_i[4]           140  180
-  u_cmd           queue_cfg_i[5]           120  220
-  u_cmd           queue_cfg_i[6:7]         140  180
-  u_cmd           queue_cfg_i[8:12]        130  180
-  u_cmd           queue_cfg_i[13:14]       130  190
-  u_cmd           queue_cfg_i[15]          120  190
-  u_cmd           queue_cfg_i[16]          110  520
-  u_cmd           queue_cfg_i[17]          110  550
-  u_cmd           queue_cfg_i[18]          110  500
-  u_cmd           queue_cfg_i[19]          110  520
-  u_cmd           queue_cfg_i[20:23]       110  500
-  u_cmd           queue_cfg_i[24]          110  490
-  u_cmd           queue_cfg_i[25]          100  490
-  u_cmd           queue_cfg_i[26]          100  510
-  u_cmd           queue_cfg_i[27]          110  490
-  u_cmd           queue_cfg_i[28]          110  500
-  u_cmd           queue_cfg_i[29:30]       110  490
-  u_cmd           queue_cfg_i[31]          100  500
-  u_cmd           queue_cfg_i[32:37]         -    -
-  u_cmd           queue_cfg_i[38]          100  510
-  u_cmd           queue_cfg_i[39]          100  550
-  u_cmd           queue_cfg_i[40]          100  460
-  u_cmd           queue_cfg_i[41:42]       100  480
-  u_cmd           queue_cfg_i[43]          100  450
-  u_cmd           queue_cfg_i[44]          100  480
-  u_cmd           queue_cfg_i[45]          100  440
-  u_cmd           queue_cfg_i[46]          100  410
-  u_cmd           queue_cfg_i[47:48]       100  390
-  u_cmd           queue_cfg_i[49]          100  350
-  u_cmd           queue_cfg_i[50]          110  350
-  u_cmd           queue_cfg_i[51]          100  290
-  u_cmd           queue_cfg_i[52]          100  230
-  u_cmd           queue_cfg_i[53]          100  210
-  u_cmd           queue_cfg_i[54]          100  670
-  u_cmd           queue_cfg_i[55]          100  650
-  u_cmd           queue_cfg_i[56]          100  620
-  u_cmd           queue_cfg_i[57]          100  610
-  u_cmd           queue_cfg_i[58]          110  600
-  u_cmd           queue_cfg_i[59:60]       100  520
-  u_cmd           queue_cfg_i[61]          100  530
-  u_cmd           queue_cfg_i[62]          100  520
-  u_cmd           queue_cfg_i[63]          100  480
-  u_cmd           queue_cfg_i[64]          100  440
-  u_cmd           queue_cfg_i[65]          100  420
-  u_cmd           queue_cfg_i[66:67]       100  380
-  u_cmd           queue_cfg_i[68]          100  360
-  u_cmd           queue_cfg_i[69]          100  400
-  u_cmd           queue_cfg_i[70]          100  390
-  u_cmd           queue_cfg_i[71]          100  380
-  u_cmd           queue_cfg_i[72:75]       100  370
-  u_cmd           queue_cfg_i[76]          100  360
-  u_cmd           queue_cfg_i[77]          100  350
-  u_cmd           queue_cfg_i[78]          100  280
-  u_cmd           queue_cfg_i[79]          100  210
-  u_cmd           queue_cfg_i[80]          130  190
-  u_cmd           queue_cfg_i[81]          130  180
-  u_cmd           queue_cfg_i[82]          130  190
-  u_cmd           queue_cfg_i[83]          140  190
-  u_cmd           queue_cfg_i[84:85]       130  180
-  u_cmd           queue_cfg_i[86]          130  220
-  u_cmd           queue_cfg_i[87:92]       130  180
-  u_cmd           queue_cfg_i[93:94]       130  190
-  u_cmd           queue_cfg_i[95]          120  220
-  u_cmd           queue_cfg_i[96]          110  520
-  u_cmd           queue_cfg_i[97]          100  550
-  u_cmd           queue_cfg_i[98]          110  500
-  u_cmd           queue_cfg_i[99]          100  520
-  u_cmd           queue_cfg_i[100]         110  510
-  u_cmd           queue_cfg_i[101]         110  500
-  u_cmd           queue_cfg_i[102]         100  500
-  u_cmd           queue_cfg_i[103]         110  500
-  u_cmd           queue_cfg_i[104]         100  490
-  u_cmd           queue_cfg_i[105:106]     110  500
-  u_cmd           queue_cfg_i[107]         110  490
-  u_cmd           queue_cfg_i[108]         110  500
-  u_cmd           queue_cfg_i[109:110]     110  490
-  u_cmd           queue_cfg_i[111]         110  500
-  u_cmd           queue_cfg_i[112:117]       -    -
-  u_cmd           queue_cfg_i[118]         100  510
-  u_cmd           queue_cfg_i[119]         100  550
-  u_cmd           queue_cfg_i[120]         100  460
-  u_cmd           queue_cfg_i[121]         100  490
-  u_cmd           queue_cfg_i[122]         100  480
-  u_cmd           queue_cfg_i[123]         100  460
-  u_cmd           queue_cfg_i[124]         100  480
-  u_cmd           queue_cfg_i[125]         100  450
-  u_cmd           queue_cfg_i[126]         100  410
-  u_cmd           queue_cfg_i[127:128]     100  390
-  u_cmd           queue_cfg_i[129:130]     100  350
-  u_cmd           queue_cfg_i[131]         100  290
-  u_cmd           queue_cfg_i[132]         110  230
-  u_cmd           queue_cfg_i[133]         100  210
-  u_cmd           queue_cfg_i[134]         100  670
-  u_cmd           queue_cfg_i[135]         100  650
-  u_cmd           queue_cfg_i[136]         100  620
-  u_cmd           queue_cfg_i[137:138]     100  610
-  u_cmd           queue_cfg_i[139:140]     100  530
-  u_cmd           queue_cfg_i[141]         100  540
-  u_cmd           queue_cfg_i[142]         100  520
-  u_cmd           queue_cfg_i[143]         100  480
-  u_cmd           queue_cfg_i[144]         100  440
-  u_cmd           queue_cfg_i[145]         100  420
-  u_cmd           queue_cfg_i[146:147]     100  390
-  u_cmd           queue_cfg_i[148]         100  360
-  u_cmd           queue_cfg_i[149]         100  400
-  u_cmd           queue_cfg_i[150]         100  390
-  u_cmd           queue_cfg_i[151]         110  380
-  u_cmd           queue_cfg_i[152]         100  370
-  u_cmd           queue_cfg_i[153]         100  380
-  u_cmd           queue_cfg_i[154:155]     100  370
-  u_cmd           queue_cfg_i[156]         100  360
-  u_cmd           queue_cfg_i[157]         100  350
-  u_cmd           queue_cfg_i[158]         100  280
-  u_cmd           queue_cfg_i[159]         100  220
-  u_cmd           queue_cfg_i[160]         130  180
-  u_cmd           queue_cfg_i[161:162]     130  190
-  u_cmd           queue_cfg_i[163]         120  220
-  u_cmd           queue_cfg_i[164:165]     130  180
-  u_cmd           queue_cfg_i[166]         130  190
-  u_cmd           queue_cfg_i[167:173]     130  180
-  u_cmd           queue_cfg_i[174:175]     130  190
-  u_cmd           queue_cfg_i[176]         100  530
-  u_cmd           queue_cfg_i[177]         110  510
-  u_cmd           queue_cfg_i[178]         110  500
-  u_cmd           queue_cfg_i[179]         110  520
-  u_cmd           queue_cfg_i[180]         110  550
-  u_cmd           queue_cfg_i[181:183]     110  540
-  u_cmd           queue_cfg_i[184:185]     110  500
-  u_cmd           queue_cfg_i[186]         110  530
-  u_cmd           queue_cfg_i[187]         110  510
-  u_cmd           queue_cfg_i[188:189]     110  500
-  u_cmd           queue_cfg_i[190]         110  540
-  u_cmd           queue_cfg_i[191]         110  490
-  u_cmd           queue_cfg_i[192:197]       -    -
-  u_cmd           queue_cfg_i[198]         100  510
-  u_cmd           queue_cfg_i[199]         100  550
-  u_cmd           queue_cfg_i[200:201]     100  500
-  u_cmd           queue_cfg_i[202]         100  480
-  u_cmd           queue_cfg_i[203]         100  500
-  u_cmd           queue_cfg_i[204]         100  470
-  u_cmd           queue_cfg_i[205]         100  490
-  u_cmd           queue_cfg_i[206]         100  460
-  u_cmd           queue_cfg_i[207:208]     100  440
-  u_cmd           queue_cfg_i[209]         100  390
-  u_cmd           queue_cfg_i[210]         100  380
-  u_cmd           queue_cfg_i[211]         100  340
-  u_cmd           queue_cfg_i[212:213]     100  250
-  u_cmd           queue_cfg_i[214]         100  670
-  u_cmd           queue_cfg_i[215:216]     100  650
-  u_cmd           queue_cfg_i[217:218]     100  640
-  u_cmd           queue_cfg_i[219]         100  550
-  u_cmd           queue_cfg_i[220:221]     100  560
-  u_cmd           queue_cfg_i[222]         100  550
-  u_cmd           queue_cfg_i[223]         100  490
-  u_cmd           queue_cfg_i[224]         100  480
-  u_cmd           queue_cfg_i[225]         100  470
-  u_cmd           queue_cfg_i[226]         100  430
-  u_cmd           queue_cfg_i[227]         100  380
-  u_cmd           queue_cfg_i[228:229]     100  400
-  u_cmd           queue_cfg_i[230]         100  440
-  u_cmd           queue_cfg_i[231]         100  430
-  u_cmd           queue_cfg_i[232]         100  420
-  u_cmd           queue_cfg_i[233]         100  410
-  u_cmd           queue_cfg_i[234]         100  400
-  u_cmd           queue_cfg_i[235]         100  370
-  u_cmd           queue_cfg_i[236:237]     100  390
-  u_cmd           queue_cfg_i[238]         100  280
-  u_cmd           queue_cfg_i[239]         100  250
-  u_cmd           queue_cfg_i[240:245]     130  190
-  u_cmd           queue_cfg_i[246]         130  220
-  u_cmd           queue_cfg_i[247]         130  190
-  u_cmd           queue_cfg_i[248:252]     130  180
-  u_cmd           queue_cfg_i[253]         130  210
-  u_cmd           queue_cfg_i[254:255]     130  190
-  u_cmd           queue_cfg_i[256]         110  530
-  u_cmd           queue_cfg_i[257]         110  510
-  u_cmd           queue_cfg_i[258]         110  500
-  u_cmd           queue_cfg_i[259]         110  520
-  u_cmd           queue_cfg_i[260]         110  550
-  u_cmd           queue_cfg_i[261:263]     110  540
-  u_cmd           queue_cfg_i[264:265]     110  500
-  u_cmd           queue_cfg_i[266]         110  530
-  u_cmd           queue_cfg_i[267]         110  510
-  u_cmd           queue_cfg_i[268]         110  500
-  u_cmd           queue_cfg_i[269]         110  490
-  u_cmd           queue_cfg_i[270]         110  540
-  u_cmd           queue_cfg_i[271]         110  490
-  u_cmd           queue_cfg_i[272:277]       -    -
-  u_cmd           queue_cfg_i[278]         100  510
-  u_cmd           queue_cfg_i[279]         100  550
-  u_cmd           queue_cfg_i[280:281]     100  500
-  u_cmd           queue_cfg_i[282]         100  480
-  u_cmd           queue_cfg_i[283]         100  500
-  u_cmd           queue_cfg_i[284]         100  470
-  u_cmd           queue_cfg_i[285]         100  490
-  u_cmd           queue_cfg_i[286]         100  460
-  u_cmd           queue_cfg_i[287:288]     100  440
-  u_cmd           queue_cfg_i[289]         100  390
-  u_cmd           queue_cfg_i[290]         100  380
-  u_cmd           queue_cfg_i[291]         100  340
-  u_cmd           queue_cfg_i[292:293]     100  250
-  u_cmd           queue_cfg_i[294]         100  670
-  u_cmd           queue_cfg_i[295]         100  640
-  u_cmd           queue_cfg_i[296]         100  650
-  u_cmd           queue_cfg_i[297:298]     100  640
-  u_cmd           queue_cfg_i[299:300]     100  550
-  u_cmd           queue_cfg_i[301]         100  560
-  u_cmd           queue_cfg_i[302]         100  550
-  u_cmd           queue_cfg_i[303]         100  490
-  u_cmd           queue_cfg_i[304]         100  480
-  u_cmd           queue_cfg_i[305]         100  470
-  u_cmd           queue_cfg_i[306]         100  430
-  u_cmd           queue_cfg_i[307]         100  380
-  u_cmd           queue_cfg_i[308]         100  410
-  u_cmd           queue_cfg_i[309]         100  400
-  u_cmd           queue_cfg_i[310]         100  440
-  u_cmd           queue_cfg_i[311]         100  430
-  u_cmd           queue_cfg_i[312]         100  420
-  u_cmd           queue_cfg_i[313:314]     100  400
-  u_cmd           queue_cfg_i[315]         100  370
-  u_cmd           queue_cfg_i[316]         100  390
-  u_cmd           queue_cfg_i[317]         100  380
-  u_cmd           queue_cfg_i[318]         100  280
-  u_cmd           queue_cfg_i[319]         100  260
-  u_cmd           queue_resume_i[0:3]      100   70
-  u_cmd           queue_ring_reset_i[0:3]  220  440
-  u_cmd           queue_state_o[0]         100  230
-  u_cmd           queue_state_o[1]         100  280
-  u_cmd           queue_state_o[2]         100  210
-  u_cmd           queue_state_o[3]         100  270
-  u_cmd           queue_state_o[4:5]       100  210
-  u_cmd           queue_state_o[6]         100  260
-  u_cmd           queue_state_o[7]         100  220
-  u_cmd           queue_state_o[8]         100  200
-  u_cmd           queue_state_o[9:10]      100  210
-  u_cmd           queue_state_o[11]        100  240
-  u_cmd           queue_state_o[12]        100  230
-  u_cmd           queue_state_o[13]        100  220
-  u_cmd           queue_state_o[14:15]     100  210
-  u_cmd           queue_state_o[16]        100  390
-  u_cmd           queue_state_o[17]        100  410
-  u_cmd           queue_state_o[18]        100  380
-  u_cmd           queue_state_o[19:23]       -    -
-  u_cmd           queue_state_o[24]        120  410
-  u_cmd           queue_state_o[25]        130  410
-  u_cmd           queue_state_o[26]        120  410
-  u_cmd           queue_state_o[27]        120  460
-  u_cmd           queue_state_o[28]        120  440
-  u_cmd           queue_state_o[29:30]     120  450
-  u_cmd           queue_state_o[31]        120  430
-  u_cmd           queue_state_o[32]        120  410
-  u_cmd           queue_state_o[33:35]     120  450
-  u_cmd           queue_state_o[36]        120  420
-  u_cmd           queue_state_o[37:38]     120  460
-  u_cmd           queue_state_o[39]        120  440
-  u_cmd           queue_state_o[40]        120  460
-  u_cmd           queue_state_o[41]        100  270
-  u_cmd           queue_state_o[42]        100  280
-  u_cmd           queue_state_o[43]        100  200
-  u_cmd           queue_state_o[44]        100  210
-  u_cmd           queue_state_o[45]        100  220
-  u_cmd           queue_state_o[46]        100  240
-  u_cmd           queue_state_o[47]        100  250
-  u_cmd           queue_state_o[48]        100  210
-  u_cmd           queue_state_o[49]        100  260
-  u_cmd           queue_state_o[50]        100  200
-  u_cmd           queue_state_o[51]        100  220
-  u_cmd           queue_state_o[52]        100  260
-  u_cmd           queue_state_o[53]        100  240
-  u_cmd           queue_state_o[54]        100  220
-  u_cmd           queue_state_o[55:56]     100  250
-  u_cmd           queue_state_o[57]        100  350
-  u_cmd           queue_state_o[58:59]     100  360
-  u_cmd           queue_state_o[60:64]       -    -
-  u_cmd           queue_state_o[65]        110  410
-  u_cmd           queue_state_o[66]        120  510
-  u_cmd           queue_state_o[67]        120  450
-  u_cmd           queue_state_o[68]        120  490
-  u_cmd           queue_state_o[69]        120  480
-  u_cmd           queue_state_o[70]        120  460
-  u_cmd           queue_state_o[71]        120  480
-  u_cmd           queue_state_o[72]        110  450
-  u_cmd           queue_state_o[73]        120  500
-  u_cmd           queue_state_o[74:75]     120  510
-  u_cmd           queue_state_o[76:77]     120  500
-  u_cmd           queue_state_o[78]        120  510
-  u_cmd           queue_state_o[79]        120  430
-  u_cmd           queue_state_o[80]        120  500
-  u_cmd           queue_state_o[81]        120  470
-  u_cmd           queue_state_o[82:83]     100  210
-  u_cmd           queue_state_o[84]        100  270
-  u_cmd           queue_state_o[85]        100  250
-  u_cmd           queue_state_o[86:87]     100  210
-  u_cmd           queue_state_o[88]        100  200
-  u_cmd           queue_state_o[89]        100  260
-  u_cmd           queue_state_o[90:92]     100  210
-  u_cmd           queue_state_o[93]        100  200
-  u_cmd           queue_state_o[94]        100  210
-  u_cmd           queue_state_o[95]        100  250
-  u_cmd           queue_state_o[96:97]     100  260
-  u_cmd           queue_state_o[98:99]     100  360
-  u_cmd           queue_state_o[100]       100  370
-  u_cmd           queue_state_o[101:105]     -    -
-  u_cmd           queue_state_o[106:107]   120  430
-  u_cmd           queue_state_o[108]       120  420
-  u_cmd           queue_state_o[109]       120  440
-  u_cmd           queue_state_o[110:111]   120  450
-  u_cmd           queue_state_o[112]       120  430
-  u_cmd           queue_state_o[113:114]   120  420
-  u_cmd           queue_state_o[115]       120  480
-  u_cmd           queue_state_o[116]       120  470
-  u_cmd           queue_state_o[117]       120  420
-  u_cmd           queue_state_o[118]       120  460
-  u_cmd           queue_state_o[119]       120  430
-  u_cmd           queue_state_o[120]       120  420
-  u_cmd           queue_state_o[121]       120  440
-  u_cmd           queue_state_o[122]       120  430
-  u_cmd           queue_state_o[123]       100  230
-  u_cmd           queue_state_o[124]       100  210
-  u_cmd           queue_state_o[125]       100  270
-  u_cmd           queue_state_o[126]       100  200
-  u_cmd           queue_state_o[127]       100  220
-  u_cmd           queue_state_o[128:130]   100  210
-  u_cmd           queue_state_o[131]       100  200
-  u_cmd           queue_state_o[132]       100  260
-  u_cmd           queue_state_o[133]       100  220
-  u_cmd           queue_state_o[134]       100  200
-  u_cmd           queue_state_o[135]       100  210
-  u_cmd           queue_state_o[136]       100  240
-  u_cmd           queue_state_o[137]       100  250
-  u_cmd           queue_state_o[138]       100  240
-  u_cmd           queue_state_o[139]       100  370
-  u_cmd           queue_state_o[140]       100  360
-  u_cmd           queue_state_o[141]       100  370
-  u_cmd           queue_state_o[142:146]     -    -
-  u_cmd           queue_state_o[147]       110  370
-  u_cmd           queue_state_o[148:149]   120  420
-  u_cmd           queue_state_o[150]       120  460
-  u_cmd           queue_state_o[151]       130  450
-  u_cmd           queue_state_o[152]       120  460
-  u_cmd           queue_state_o[153]       120  450
-  u_cmd           queue_state_o[154]       120  440
-  u_cmd           queue_state_o[155]       120  420
-  u_cmd           queue_state_o[156]       120  460
-  u_cmd           queue_state_o[157:158]   120  410
-  u_cmd           queue_state_o[159]       110  450
-  u_cmd           queue_state_o[160]       120  450
-  u_cmd           queue_state_o[161:162]   120  410
-  u_cmd           queue_state_o[163]       120  450
-  u_cmd           rd_data_i[0]             120   90
-  u_cmd           rd_data_i[1]               -    -
-  u_cmd           rd_data_i[2]             560  180
-  u_cmd           rd_data_i[3]             560  170
-  u_cmd           rd_data_i[4]             560  200
-  u_cmd           rd_data_i[5]             560  190
-  u_cmd           rd_data_i[6]             580   90
-  u_cmd           rd_data_i[7:8]           570   90
-  u_cmd           rd_data_i[9]             440   70
-  u_cmd           rd_data_i[10]            580   90
-  u_cmd           rd_data_i[11]            570   90
-  u_cmd           rd_data_i[12]            580   90
-  u_cmd           rd_data_i[13:16]         570   90
-  u_cmd           rd_data_i[17]            440   70
-  u_cmd           rd_data_i[18:19]         570   90
-  u_cmd           rd_data_i[20]            580   90
-  u_cmd           rd_data_i[21]            570   90
-  u_cmd           rd_data_i[22]            580   90
-  u_cmd           rd_data_i[23:24]         570   90
-  u_cmd           rd_data_i[25]            450   70
-  u_cmd           rd_data_i[26:31]         570   90
-  u_cmd           rd_data_i[32]            560   90
-  u_cmd           rd_data_i[33]            440   70
-  u_cmd           rd_data_i[34:39]         570   90
-  u_cmd           rd_data_i[40]            560   90
-  u_cmd           rd_data_i[41]            440   70
-  u_cmd           rd_data_i[42:47]         570   90
-  u_cmd           rd_data_i[48]            560   90
-  u_cmd           rd_data_i[49]            430   70
-  u_cmd           rd_data_i[50:53]         550   90
-  u_cmd           rd_data_i[54:56]         540   90
-  u_cmd           rd_data_i[57]            420   70
-  u_cmd           rd_data_i[58:59]         540   90
-  u_cmd           rd_data_i[60:65]           -    -
-  u_cmd           rd_data_i[66]            570  130
-  u_cmd           rd_data_i[67]            560  190
-  u_cmd           rd_data_i[68]            560  200
-  u_cmd           rd_data_i[69]            570  130
-  u_cmd           rd_data_i[70]            570  140
-  u_cmd           rd_data_i[71]            570   90
-  u_cmd           rd_data_i[72]            560   90
-  u_cmd           rd_data_i[73]            430   70
-  u_cmd           rd_data_i[74:79]         570   90
-  u_cmd           rd_data_i[80]            560   90
-  u_cmd           rd_data_i[81]            430   70
-  u_cmd           rd_data_i[82:88]         560   90
-  u_cmd           rd_data_i[89]            430   70
-  u_cmd           rd_data_i[90:96]         560   90
-  u_cmd           rd_data_i[97]            430   70
-  u_cmd           rd_data_i[98:104]        560   90
-  u_cmd           rd_data_i[105]           430   70
-  u_cmd           rd_data_i[106:112]       560   90
-  u_cmd           rd_data_i[113]           430   70
-  u_cmd           rd_data_i[114:120]       550   90
-  u_cmd           rd_data_i[121]           420   70
-  u_cmd           rd_data_i[122:128]       550   90
-  u_cmd           rd_data_i[129]           420   70
-  u_cmd           rd_data_ready_o            -    -
-  u_cmd           rd_data_valid_i          210  280
-  u_cmd           rd_req_o[0:9]              -    -
-  u_cmd           rd_req_o[10:15]          110  130
-  u_cmd           rd_req_o[16]             110   80
-  u_cmd           rd_req_o[17:20]          110  130
-  u_cmd           rd_req_o[21]             110   80
-  u_cmd           rd_req_o[22]             110  130
-  u_cmd           rd_req_o[23]             110   80
-  u_cmd           rd_req_o[24:25]          110  130
-  u_cmd           rd_req_o[26]             420  130
-  u_cmd           rd_req_o[27]             430  130
-  u_cmd           rd_req_o[28]             470  140
-  u_cmd           rd_req_o[29]             490  130
-  u_cmd           rd_req_o[30]             510  130
-  u_cmd           rd_req_o[31]             530  140
-  u_cmd           rd_req_o[32]             580   90
-  u_cmd           rd_req_o[33]             590  140
-  u_cmd           rd_req_o[34]             670  130
-  u_cmd           rd_req_o[35]             630  140
-  u_cmd           rd_req_o[36]             670  130
-  u_cmd           rd_req_o[37]             720  130
-  u_cmd           rd_req_o[38]             730  130
-  u_cmd           rd_req_o[39]             730   90
-  u_cmd           rd_req_o[40]             770  130
-  u_cmd           rd_req_o[41]             790  130
-  u_cmd           rd_req_o[42]             790  140
-  u_cmd           rd_req_o[43:44]          710  140
-  u_cmd           rd_req_o[45]             750  140
-  u_cmd           rd_req_o[46]             730  140
-  u_cmd           rd_req_o[47]             760  130
-  u_cmd           rd_req_o[48]             730   90
-  u_cmd           rd_req_o[49]             730  140
-  u_cmd           rd_req_o[50]             800  130
-  u_cmd           rd_req_o[51]             780  140
-  u_cmd           rd_req_ready_i           120  300
-  u_cmd           rd_req_valid_o           250   80
-  u_cmd           rst_ni                     -    -
-  u_cmd           scratch_base_i[0:11]       -    -
-  u_cmd           scratch_base_i[12:47]    130   30
-  u_cmd           scratch_size_i[0:11]       -    -
-  u_cmd           scratch_size_i[12:31]    130   30
-  u_cmd           scratch_size_i[32:47]      -    -
-  u_cmd           spill_base_i[0:11]         -    -
-  u_cmd           spill_base_i[12:47]      130   30
-  u_cmd           spill_size_i[0:11]         -    -
-  u_cmd           spill_size_i[12:31]      130   30
-  u_cmd           spill_size_i[32:47]        -    -
-  u_cmd           tb_done_i                200  280
-  u_cmd           tb_start_o               100  440
-  u_cmd           unit_err_i[0:3]            -    -
-  u_cmd           unit_err_i[4]            100  140
-  u_cmd           unit_err_i[5:6]          110  130
-  u_cmd           unit_err_i[7:11]           -    -
-  u_cmd           unit_err_i[12]           140  520
-  u_cmd           unit_err_i[13]           100  100
-  u_cmd           unit_err_i[14]           100  130
-  u_cmd           unit_err_i[15]           100  140
-  u_cmd           unit_err_i[16]             -    -
-  u_cmd           unit_err_i[17:19]        110  140
-  u_cmd           unit_err_i[20:24]          -    -
-  u_cmd           unit_err_i[25]           120  520
-  u_cmd           unit_err_i[26]           110  130
-  u_cmd           unit_err_i[27]             -    -
-  u_cmd           unit_err_i[28]           140  160
-  u_cmd           unit_err_i[29]           100  140
-  u_cmd           unit_err_i[30:31]          -    -
-  u_cmd           unit_err_i[32]           100  140
-  u_cmd           unit_err_i[33:37]          -    -
-  u_cmd           unit_err_i[38]           110  510
-  u_cmd           unit_err_i[39:56]          -    -
-  u_cmd           unit_err_i[57]           120  140
-  u_cmd           unit_err_i[58:63]          -    -
-  u_cmd           unit_err_i[64]           140  510
-  u_cmd           unit_err_i[65:77]          -    -
-  u_cmd           unit_err_i[78]           120  130
-  u_cmd           unit_err_i[79]           120  140
-  u_cmd           unit_err_i[80:81]        150  130
-  u_cmd           unit_err_i[82]           110  140
-  u_cmd           unit_err_i[83]             -    -
-  u_cmd           unit_err_i[84]           110  140
-  u_cmd           unit_err_i[85:89]          -    -
-  u_cmd           unit_err_i[90]           110  510
-  u_cmd           unit_idle_i[0]           460  330
-  u_cmd           unit_idle_i[1]           250  340
-  u_cmd           unit_idle_i[2]           410  340
-  u_cmd           unit_idle_i[3]           270  340
-  u_cmd           unit_idle_i[4]           320  340
-  u_cmd           unit_idle_i[5]           360  340
-  u_cmd           unit_idle_i[6]           680  330
-  u_profile       done_o                   100  270
-  u_profile       err_o[0:3]                 -    -
-  u_profile       err_o[4]                 100  140
-  u_profile       err_o[5:6]               110  130
-  u_profile       err_o[7:11]                -    -
-  u_profile       err_o[12]                140  520
-  u_profile       group_cfg_o[0]           110   40
-  u_profile       group_cfg_o[1]           100   40
-  u_profile       group_cfg_o[2:4]         110   40
-  u_profile       group_cfg_o[5]             -    -
-  u_profile       group_cfg_o[6:29]        110   40
-  u_profile       group_cfg_o[30]          100   40
-  u_profile       group_cfg_o[31:34]       110   40
-  u_profile       group_cfg_o[35]          100   40
-  u_profile       group_cfg_o[36:41]       110   40
-  u_profile       group_cfg_o[42:44]       100   40
-  u_profile       group_cfg_o[45]            -    -
-  u_profile       group_cfg_o[46:47]       100   40
-  u_profile       idle_o                   460  330
-  u_profile       job_cfg_i[0:267]           -    -
-  u_profile       job_cfg_i[268]            90  620
-  u_profile       job_cfg_i[269]            90  640
-  u_profile       job_cfg_i[270]            90  590
-  u_profile       job_cfg_i[271]            90  620
-  u_profile       job_cfg_i[272:273]        90  640
-  u_profile       job_cfg_i[274]            90  600
-  u_profile       job_cfg_i[275]            90  560
-  u_profile       job_cfg_i[276]            90  600
-  u_profile       job_cfg_i[277:279]        90  500
-  u_profile       job_cfg_i[280]            90  490
-  u_profile       job_cfg_i[281]            90  470
-  u_profile       job_cfg_i[282]            90  480
-  u_profile       job_cfg_i[283]            90  470
-  u_profile       job_cfg_i[284]            90  480
-  u_profile       job_cfg_i[285]            90  510
-  u_profile       job_cfg_i[286]            90  490
-  u_profile       job_cfg_i[287]            90  470
-  u_profile       job_cfg_i[288]            90  520
-  u_profile       job_cfg_i[289]            90  500
-  u_profile       job_cfg_i[290:291]        90  470
-  u_profile       job_cfg_i[292:293]        90  460
-  u_profile       job_cfg_i[294:295]        90  450
-  u_profile       job_cfg_i[296:297]        90  410
-  u_profile       job_cfg_i[298]            90  430
-  u_profile       job_cfg_i[299]            90  440
-  u_profile       job_cfg_i[300]            90  420
-  u_profile       job_cfg_i[301:302]        90  410
-  u_profile       job_cfg_i[303]            90  380
-  u_profile       job_cfg_i[304]            90  360
-  u_profile       job_cfg_i[305]            90  340
-  u_profile       job_cfg_i[306:307]        90  370
-  u_profile       job_cfg_i[308]            90  340
-  u_profile       job_cfg_i[309]            90  310
-  u_profile       job_cfg_i[310]            90  300
-  u_profile       job_cfg_i[311]            90  190
-  u_profile       job_cfg_i[312:379]         -    -
-  u_profile       job_cfg_i[380]           120  650
-  u_profile       job_cfg_i[381]           120  660
-  u_profile       job_cfg_i[382]           120  630
-  u_profile       job_cfg_i[383]           120  660
-  u_profile       job_cfg_i[384:385]       120  670
-  u_profile       job_cfg_i[386]           120  640
-  u_profile       job_cfg_i[387]           120  600
-  u_profile       job_cfg_i[388]           120  640
-  u_profile       job_cfg_i[389]           120  550
-  u_profile       job_cfg_i[390]           110  540
-  u_profile       job_cfg_i[391]           110  550
-  u_profile       job_cfg_i[392]           120  540
-  u_profile       job_cfg_i[393]           120  510
-  u_profile       job_cfg_i[394]           120  530
-  u_profile       job_cfg_i[395]           120  520
-  u_profile       job_cfg_i[396]           110  530
-  u_profile       job_cfg_i[397]           120  550
-  u_profile       job_cfg_i[398:399]       120  530
-  u_profile       job_cfg_i[400]           110  560
-  u_profile       job_cfg_i[401]           120  550
-  u_profile       job_cfg_i[402:403]       120  520
-  u_profile       job_cfg_i[404:407]       120  500
-  u_profile       job_cfg_i[408:409]       120  460
-  u_profile       job_cfg_i[410]           120  470
-  u_profile       job_cfg_i[411]           120  490
-  u_profile       job_cfg_i[412]           120  480
-  u_profile       job_cfg_i[413:414]       120  460
-  u_profile       job_cfg_i[415]           120  430
-  u_profile       job_cfg_i[416]           120  410
-  u_profile       job_cfg_i[417]           120  390
-  u_profile       job_cfg_i[418]           120  420
-  u_profile       job_cfg_i[419]           120  410
-  u_profile       job_cfg_i[420]           110  390
-  u_profile       job_cfg_i[421]           110  360
-  u_profile       job_cfg_i[422]           120  360
-  u_profile       job_cfg_i[423]           120  240
-  u_profile       job_cfg_i[424:470]         -    -
-  u_profile       job_cfg_i[471:473]       100  240
-  u_profile       job_cfg_i[474:477]       100  250
-  u_profile       job_cfg_i[478]           110  530
-  u_profile       job_cfg_i[479]           110  540
-  u_profile       job_cfg_i[480]           110  550
-  u_profile       job_cfg_i[481]           120  540
-  u_profile       job_cfg_i[482]           110  480
-  u_profile       job_cfg_i[483]           110  450
-  u_profile       job_cfg_i[484]           130  390
-  u_profile       job_cfg_i[485]           330  640
-  u_profile       job_cfg_i[486]           290  630
-  u_profile       job_cfg_i[487]           230  600
-  u_profile       job_cfg_i[488]           220  600
-  u_profile       job_cfg_i[489]           240  750
-  u_profile       job_cfg_i[490]           100  440
-  u_profile       job_cfg_i[491]           110  450
-  u_profile       job_cfg_i[492]           100  450
-  u_profile       job_cfg_i[493]           110  470
-  u_profile       job_cfg_i[494]           110  450
-  u_profile       job_cfg_i[495]           110  510
-  u_profile       job_cfg_i[496:549]         -    -
-  u_profile       job_stop_i               160  580
-  u_profile       packed_rows_o[0]         110   80
-  u_profile       packed_rows_o[1]         120   80
-  u_profile       packed_rows_o[2:3]       130   80
-  u_profile       packed_rows_o[4]         130   90
-  u_profile       packed_rows_o[5]         130   80
-  u_profile       packed_rows_o[6]         120   80
-  u_profile       packed_rows_o[7]         110   90
-  u_profile       packed_rows_o[8:9]       120   80
-  u_profile       rd_data_i[0]             100  520
-  u_profile       rd_data_i[1]               -    -
-  u_profile       rd_data_i[2]             150  580
-  u_profile       rd_data_i[3]             160  550
-  u_profile       rd_data_i[4]             150  560
-  u_profile       rd_data_i[5]             150  570
-  u_profile       rd_data_i[6:7]           150  600
-  u_profile       rd_data_i[8:9]            90  560
-  u_profile       rd_data_i[10]            150  580
-  u_profile       rd_data_i[11]            150  550
-  u_profile       rd_data_i[12]            150  560
-  u_profile       rd_data_i[13]            150  570
-  u_profile       rd_data_i[14]            150  600
-  u_profile       rd_data_i[15]            150  590
-  u_profile       rd_data_i[16:17]          90  560
-  u_profile       rd_data_i[18]            150  520
-  u_profile       rd_data_i[19]            150  590
-  u_profile       rd_data_i[20:21]         150  570
-  u_profile       rd_data_i[22:23]         150  600
-  u_profile       rd_data_i[24:25]          90  560
-  u_profile       rd_data_i[26]            150  530
-  u_profile       rd_data_i[27]            150  580
-  u_profile       rd_data_i[28:29]         150  570
-  u_profile       rd_data_i[30]            150  600
-  u_profile       rd_data_i[31]            150  590
-  u_profile       rd_data_i[32:33]          90  560
-  u_profile       rd_data_i[34]            150  570
-  u_profile       rd_data_i[35:37]         150  560
-  u_profile       rd_data_i[38:39]         150  590
-  u_profile       rd_data_i[40:41]          90  550
-  u_profile       rd_data_i[42]            150  570
-  u_profile       rd_data_i[43]            150  580
-  u_profile       rd_data_i[44:45]         150  560
-  u_profile       rd_data_i[46]            150  590
-  u_profile       rd_data_i[47]            150  600
-  u_profile       rd_data_i[48:49]          90  540
-  u_profile       rd_data_i[50]            150  580
-  u_profile       rd_data_i[51]            150  590
-  u_profile       rd_data_i[52:53]         150  560
-  u_profile       rd_data_i[54]            150  590
-  u_profile       rd_data_i[55]            150  600
-  u_profile       rd_data_i[56:57]          90  560
-  u_profile       rd_data_i[58]            150  570
-  u_profile       rd_data_i[59]            150  580
-  u_profile       rd_data_i[60:61]         150  560
-  u_profile       rd_data_i[62]            150  590
-  u_profile       rd_data_i[63]            150  600
-  u_profile       rd_data_i[64]             80  550
-  u_profile       rd_data_i[65]             90  550
-  u_profile       rd_data_i[66:69]         160  710
-  u_profile       rd_data_i[70]            180  660
-  u_profile       rd_data_i[71]            160  680
-  u_profile       rd_data_i[72]            110  630
-  u_profile       rd_data_i[73]            100  620
-  u_profile       rd_data_i[74]            150  580
-  u_profile       rd_data_i[75]            150  560
-  u_profile       rd_data_i[76]            150  570
-  u_profile       rd_data_i[77]            150  530
-  u_profile       rd_data_i[78:79]         150  600
-  u_profile       rd_data_i[80:81]          90  560
-  u_profile       rd_data_i[82]            150  560
-  u_profile       rd_data_i[83]            150  570
-  u_profile       rd_data_i[84]            150  560
-  u_profile       rd_data_i[85]            150  550
-  u_profile       rd_data_i[86:87]         150  600
-  u_profile       rd_data_i[88]             80  550
-  u_profile       rd_data_i[89]             90  540
-  u_profile       rd_data_i[90:92]         150  560
-  u_profile       rd_data_i[93]            150  570
-  u_profile       rd_data_i[94:95]         150  600
-  u_profile       rd_data_i[96]             80  550
-  u_profile       rd_data_i[97]             90  550
-  u_profile       rd_data_i[98]            150  580
-  u_profile       rd_data_i[99]            150  570
-  u_profile       rd_data_i[100:101]       150  560
-  u_profile       rd_data_i[102]           150  620
-  u_profile       rd_data_i[103]           150  600
-  u_profile       rd_data_i[104:105]        90  560
-  u_profile       rd_data_i[106]           150  580
-  u_profile       rd_data_i[107]           150  560
-  u_profile       rd_data_i[108]           150  580
-  u_profile       rd_data_i[109]           150  530
-  u_profile       rd_data_i[110]           150  620
-  u_profile       rd_data_i[111]           150  580
-  u_profile       rd_data_i[112]            90  560
-  u_profile       rd_data_i[113]            80  560
-  u_profile       rd_data_i[114]           150  570
-  u_profile       rd_data_i[115]           150  550
-  u_profile       rd_data_i[116]           150  570
-  u_profile       rd_data_i[117]           150  540
-  u_profile       rd_data_i[118:119]       150  600
-  u_profile       rd_data_i[120:121]        90  560
-  u_profile       rd_data_i[122]           150  530
-  u_profile       rd_data_i[123]           150  560
-  u_profile       rd_data_i[124]           120  550
-  u_profile       rd_data_i[125]           120  530
-  u_profile       rd_data_i[126]           120  590
-  u_profile       rd_data_i[127]           120  570
-  u_profile       rd_data_i[128]            80  560
-  u_profile       rd_data_i[129]            90  560
-  u_profile       rd_data_ready_o          720  150
-  u_profile       rd_data_valid_i          170  740
-  u_profile       rd_req_o[0]              130   40
-  u_profile       rd_req_o[1]              180   40
-  u_profile       rd_req_o[2]              200   30
-  u_profile       rd_req_o[3]              220   30
-  u_profile       rd_req_o[4:7]              -    -
-  u_profile       rd_req_o[8]              570   80
-  u_profile       rd_req_o[9]              510   90
-  u_profile       rd_req_o[10]             560  120
-  u_profile       rd_req_o[11]             580   90
-  u_profile       rd_req_o[12]             620  120
-  u_profile       rd_req_o[13]             600  100
-  u_profile       rd_req_o[14]             650   90
-  u_profile       rd_req_o[15]             620  140
-  u_profile       rd_req_o[16]             690  130
-  u_profile       rd_req_o[17]             710  120
-  u_profile       rd_req_o[18]             740   90
-  u_profile       rd_req_o[19]             760   90
-  u_profile       rd_req_o[20]             750  120
-  u_profile       rd_req_o[21]             750  130
-  u_profile       rd_req_o[22]             770  130
-  u_profile       rd_req_o[23]             810  120
-  u_profile       rd_req_o[24]             830  130
-  u_profile       rd_req_o[25]             800  120
-  u_profile       rd_req_o[26]             780  120
-  u_profile       rd_req_o[27]             820  120
-  u_profile       rd_req_o[28]             830  130
-  u_profile       rd_req_o[29]             840   90
-  u_profile       rd_req_o[30]             850  120
-  u_profile       rd_req_o[31]             820  120
-  u_profile       rd_req_o[32]             860  130
-  u_profile       rd_req_o[33]             800  120
-  u_profile       rd_req_o[34]             790  120
-  u_profile       rd_req_o[35]             810   90
-  u_profile       rd_req_o[36]             880  120
-  u_profile       rd_req_o[37]             810  120
-  u_profile       rd_req_o[38]             850   90
-  u_profile       rd_req_o[39]             880  120
-  u_profile       rd_req_o[40]             820  130
-  u_profile       rd_req_o[41]             810  120
-  u_profile       rd_req_o[42]             860  120
-  u_profile       rd_req_o[43]             870   90
-  u_profile       rd_req_o[44]             830  120
-  u_profile       rd_req_o[45]             820   90
-  u_profile       rd_req_o[46]             850   90
-  u_profile       rd_req_o[47]             850  130
-  u_profile       rd_req_o[48]             840  130
-  u_profile       rd_req_o[49]             820  130
-  u_profile       rd_req_o[50]             840   90
-  u_profile       rd_req_o[51]             810  120
-  u_profile       rd_req_ready_i           150  350
-  u_profile       rd_req_valid_o           360   70
-  u_profile       row_o[0:2]               220   70
-  u_profile       row_o[3]                 220   50
-  u_profile       row_o[4]                 220   30
-  u_profile       row_o[5]                 220   40
-  u_profile       row_o[6]                 220   30
-  u_profile       row_o[7]                 220   40
-  u_profile       row_o[8]                 220   30
-  u_profile       row_o[9]                 220   40
-  u_profile       row_o[10]                220   30
-  u_profile       row_o[11]                220   40
-  u_profile       row_o[12]                220   30
-  u_profile       row_o[13]                220   40
-  u_profile       row_o[14]                220   30
-  u_profile       row_o[15]                220   40
-  u_profile       row_o[16]                220   30
-  u_profile       row_o[17]                220   40
-  u_profile       row_o[18]                220   30
-  u_profile       row_o[19]                220   40
-  u_profile       row_o[20]                220   30
-  u_profile       row_o[21]                220   40
-  u_profile       row_o[22]                220   30
-  u_profile       row_o[23]                220   40
-  u_profile       row_o[24]                220   30
-  u_profile       row_o[25]                220   40
-  u_profile       row_o[26]                220   30
-  u_profile       row_o[27]                220   40
-  u_profile       row_o[28]                220   30
-  u_profile       row_o[29]                220   40
-  u_profile       row_o[30]                220   30
-  u_profile       row_o[31]                220   40
-  u_profile       row_o[32]                220   30
-  u_profile       row_o[33]                220   40
-  u_profile       row_o[34]                220   30
-  u_profile       row_o[35]                220   40
-  u_profile       row_o[36]                220   30
-  u_profile       row_o[37]                220   40
-  u_profile       row_o[38]                220   30
-  u_profile       row_o[39]                220   40
-  u_profile       row_o[40]                220   30
-  u_profile       row_o[41]                220   40
-  u_profile       row_o[42]                220   30
-  u_profile       row_o[43]                220   40
-  u_profile       row_o[44]                220   30
-  u_profile       row_o[45]                220   40
-  u_profile       row_o[46]                220   30
-  u_profile       row_o[47]                220   40
-  u_profile       row_o[48]                220   30
-  u_profile       row_o[49]                220   40
-  u_profile       row_o[50]                220   30
-  u_profile       row_o[51]                220   40
-  u_profile       row_o[52]                220   30
-  u_profile       row_o[53]                220   40
-  u_profile       row_o[54]                220   30
-  u_profile       row_o[55]                220   40
-  u_profile       row_o[56]                220   30
-  u_profile       row_o[57]                220   40
-  u_profile       row_o[58]                220   30
-  u_profile       row_o[59]                220   40
-  u_profile       row_o[60]                220   30
-  u_profile       row_o[61]                220   40
-  u_profile       row_o[62]                220   30
-  u_profile       row_o[63]                220   40
-  u_profile       row_o[64]                220   30
-  u_profile       row_o[65]                220   40
-  u_profile       row_o[66]                220   30
-  u_profile       row_o[67]                220   40
-  u_profile       row_o[68]                220   30
-  u_profile       row_o[69]                220   40
-  u_profile       row_o[70]                220   30
-  u_profile       row_o[71]                220   40
-  u_profile       row_o[72]                220   30
-  u_profile       row_o[73]                220   40
-  u_profile       row_o[74]                220   30
-  u_profile       row_o[75]                220   40
-  u_profile       row_o[76]                220   30
-  u_profile       row_o[77]                220   40
-  u_profile       row_o[78]                220   30
-  u_profile       row_o[79]                220   40
-  u_profile       row_o[80]                220   30
-  u_profile       row_o[81]                220   40
-  u_profile       row_o[82]                220   30
-  u_profile       row_o[83]                220   40
-  u_profile       row_o[84]                220   30
-  u_profile       row_o[85]                220   40
-  u_profile       row_o[86]                220   30
-  u_profile       row_o[87]                220   40
-  u_profile       row_o[88]                220   30
-  u_profile       row_o[89]                220   40
-  u_profile       row_o[90]                220   30
-  u_profile       row_o[91]                220   40
-  u_profile       row_o[92]                220   30
-  u_profile       row_o[93]                220   40
-  u_profile       row_o[94]                220   30
-  u_profile       row_o[95]                220   40
-  u_profile       row_o[96]                220   30
-  u_profile       row_o[97]                220   40
-  u_profile       row_o[98]                220   30
-  u_profile       row_o[99]                220   40
-  u_profile       row_o[100]               220   30
-  u_profile       row_o[101]               220   40
-  u_profile       row_o[102]               220   30
-  u_profile       row_o[103]               220   40
-  u_profile       row_o[104]               220   30
-  u_profile       row_o[105]               220   40
-  u_profile       row_o[106]               220   30
-  u_profile       row_o[107]               220   40
-  u_profile       row_o[108]               220   30
-  u_profile       row_o[109]               220   40
-  u_profile       row_o[110]               220   30
-  u_profile       row_o[111]               220   40
-  u_profile       row_o[112]               220   30
-  u_profile       row_o[113]               220   40
-  u_profile       row_o[114]               220   30
-  u_profile       row_o[115]               220   40
-  u_profile       row_o[116]               220   30
-  u_profile       row_o[117]               220   40
-  u_profile       row_o[118]               220   30
-  u_profile       row_o[119]               220   40
-  u_profile       row_o[120]               220   30
-  u_profile       row_o[121]               220   40
-  u_profile       row_o[122]               220   30
-  u_profile       row_o[123]               220   40
-  u_profile       row_o[124]               220   30
-  u_profile       row_o[125]               220   40
-  u_profile       row_o[126]               220   30
-  u_profile       row_o[127]               220   40
-  u_profile       row_o[128]               220   30
-  u_profile       row_o[129]               220   40
-  u_profile       row_o[130]               220   30
-  u_profile       row_o[131]               220   40
-  u_profile       row_o[132]               220   30
-  u_profile       row_o[133]               220   40
-  u_profile       row_o[134]               220   30
-  u_profile       row_o[135]               220   40
-  u_profile       row_o[136]               220   30
-  u_profile       row_o[137]               220   40
-  u_profile       row_o[138]               220   30
-  u_profile       row_o[139]               220   40
-  u_profile       row_o[140]               220   30
-  u_profile       row_o[141]               220   40
-  u_profile       row_o[142]               220   30
-  u_profile       row_o[143]               220   40
-  u_profile       row_o[144]               220   30
-  u_profile       row_o[145]               220   40
-  u_profile       row_o[146]               220   30
-  u_profile       row_o[147]               220   40
-  u_profile       row_o[148]               220   30
-  u_profile       row_o[149]               220   40
-  u_profile       row_o[150]               220   30
-  u_profile       row_o[151]               220   40
-  u_profile       row_o[152]               220   30
-  u_profile       row_o[153]               220   40
-  u_profile       row_o[154]               220   30
-  u_profile       row_o[155]               220   40
-  u_profile       row_o[156]               220   30
-  u_profile       row_o[157]               220   40
-  u_profile       row_o[158]               220   30
-  u_profile       row_o[159]               220   40
-  u_profile       row_o[160]               220   30
-  u_profile       row_o[161]               220   40
-  u_profile       row_o[162]               220   30
-  u_profile       row_o[163]               220   40
-  u_profile       row_o[164]               220   30
-  u_profile       row_o[165]               220   40
-  u_profile       row_o[166]               220   30
-  u_profile       row_o[167]               220   40
-  u_profile       row_o[168]               220   30
-  u_profile       row_o[169]               220   40
-  u_profile       row_o[170]               220   30
-  u_profile       row_o[171]               220   40
-  u_profile       row_o[172]               220   30
-  u_profile       row_o[173]               220   40
-  u_profile       row_o[174]               220   30
-  u_profile       row_o[175]               220   40
-  u_profile       row_o[176]               220   30
-  u_profile       row_o[177]               220   40
-  u_profile       row_o[178]               220   30
-  u_profile       row_o[179]               220   40
-  u_profile       row_o[180]               220   30
-  u_profile       row_o[181]               220   40
-  u_profile       row_o[182]               220   30
-  u_profile       row_o[183]               220   40
-  u_profile       row_o[184]               220   30
-  u_profile       row_o[185]               220   40
-  u_profile       row_o[186]               220   30
-  u_profile       row_o[187]               220   40
-  u_profile       row_o[188]               220   30
-  u_profile       row_o[189]               220   40
-  u_profile       row_o[190]               220   30
-  u_profile       row_o[191]               220   40
-  u_profile       row_o[192]               120   30
-  u_profile       row_shift_o              280   70
-  u_profile       rst_ni                     -    -
-  u_profile       start_i                  100  520
-  u_profile       strip_i[0]               160  580
-  u_profile       strip_i[1]               170  590
-  u_profile       strip_i[2]               170  550
-  u_profile       strip_i[3]               170  490
-  u_profile       strip_i[4]               180  520
-  u_profile       strip_i[5]               170  470
-  u_profile       strip_i[6]               170  420
-  u_profile       tb_row_active_i          560  100
-  u_profile       tb_row_code_i[0:4]       620  300
-  u_profile       tb_row_ready_o           120  550
-  u_profile       tb_row_shifted_o         280  250
-  u_profile       tb_row_valid_i           620  450
-  u_profile       threshold_query_o[0]     120  150
-  u_profile       threshold_query_o[1]     130  150
-  u_profile       threshold_query_o[2]     110  160
-  u_profile       threshold_valid_o        100  140
-  u_profile       threshold_value_o[0:8]   130   40
-  u_profile       threshold_value_o[9]     140   40
-  u_hit_filter    idle_o                   270  340
-  u_hit_filter    job_cfg_i[0:441]           -    -
-  u_hit_filter    job_cfg_i[442]            90  860
-  u_hit_filter    job_cfg_i[443]            80  870
-  u_hit_filter    job_cfg_i[444]            80  850
-  u_hit_filter    job_cfg_i[445]            80  840
-  u_hit_filter    job_cfg_i[446]            90  850
-  u_hit_filter    job_cfg_i[447]            80  840
-  u_hit_filter    job_cfg_i[448]            80  860
-  u_hit_filter    job_cfg_i[449]            80  890
-  u_hit_filter    job_cfg_i[450]            80  850
-  u_hit_filter    job_cfg_i[451]            80  890
-  u_hit_filter    job_cfg_i[452:484]         -    -
-  u_hit_filter    job_cfg_i[485]           330  410
-  u_hit_filter    job_cfg_i[486]           290  360
-  u_hit_filter    job_cfg_i[487]           230  390
-  u_hit_filter    job_cfg_i[488]             -    -
-  u_hit_filter    job_cfg_i[489]           240 1060
-  u_hit_filter    job_cfg_i[490:499]         -    -
-  u_hit_filter    job_cfg_i[500:503]        90  140
-  u_hit_filter    job_cfg_i[504]            90  180
-  u_hit_filter    job_cfg_i[505:511]        90  140
-  u_hit_filter    job_cfg_i[512]            90  180
-  u_hit_filter    job_cfg_i[513]            90  140
-  u_hit_filter    job_cfg_i[514:515]        90  180
-  u_hit_filter    job_cfg_i[516:520]        90  140
-  u_hit_filter    job_cfg_i[521]            90  180
-  u_hit_filter    job_cfg_i[522:531]        90  140
-  u_hit_filter    job_cfg_i[532:549]         -    -
-  u_hit_filter    job_start_i              130  410
-  u_hit_filter    job_stop_i               160  710
-  u_hit_filter    list_done_o              100  280
-  u_hit_filter    list_start_i             100  110
-  u_hit_filter    perf_hit_o               100   40
-  u_hit_filter    rec_o[0]                  90  350
-  u_hit_filter    rec_o[1]                 310  330
-  u_hit_filter    rec_o[2:7]                 -    -
-  u_hit_filter    rec_o[8]                 320  120
-  u_hit_filter    rec_o[9]                 400  120
-  u_hit_filter    rec_o[10:11]               -    -
-  u_hit_filter    rec_o[12:13]             330  120
-  u_hit_filter    rec_o[14]                310  120
-  u_hit_filter    rec_o[15]                  -    -
-  u_hit_filter    rec_o[16:17]             340  120
-  u_hit_filter    rec_o[18]                230  120
-  u_hit_filter    rec_o[19]                340  120
-  u_hit_filter    rec_o[20:21]             320  120
-  u_hit_filter    rec_o[22:24]             340  120
-  u_hit_filter    rec_o[25]                320  120
-  u_hit_filter    rec_o[26:31]               -    -
-  u_hit_filter    rec_o[32:33]             320  120
-  u_hit_filter    rec_o[34]                310  120
-  u_hit_filter    rec_o[35:43]             320  120
-  u_hit_filter    rec_o[44]                310  120
-  u_hit_filter    rec_o[45:49]             320  120
-  u_hit_filter    rec_o[50]                310  120
-  u_hit_filter    rec_o[51:60]             320  120
-  u_hit_filter    rec_o[61:63]             330  120
-  u_hit_filter    rec_o[64]                320  120
-  u_hit_filter    rec_o[65]                320  130
-  u_hit_filter    rec_o[66]                320  120
-  u_hit_filter    rec_o[67]                320  130
-  u_hit_filter    rec_o[68]                320  160
-  u_hit_filter    rec_o[69:70]             320  120
-  u_hit_filter    rec_o[71]                320  130
-  u_hit_filter    rec_o[72]                320  120
-  u_hit_filter    rec_o[73:74]             320  130
-  u_hit_filter    rec_o[75]                320  120
-  u_hit_filter    rec_o[76]                320  160
-  u_hit_filter    rec_o[77]                320  120
-  u_hit_filter    rec_o[78:79]             320  160
-  u_hit_filter    rec_o[80:83]             320  120
-  u_hit_filter    rec_o[84]                320  130
-  u_hit_filter    rec_o[85]                320  160
-  u_hit_filter    rec_o[86]                320  120
-  u_hit_filter    rec_o[87]                320  130
-  u_hit_filter    rec_o[88:95]             320  120
-  u_hit_filter    rec_o[96]                670  130
-  u_hit_filter    rec_o[97:98]             610  130
-  u_hit_filter    rec_o[99:100]            620  130
-  u_hit_filter    rec_o[101]               640  130
-  u_hit_filter    rec_o[102]               600  130
-  u_hit_filter    rec_o[103:131]             -    -
-  u_hit_filter    rec_o[132:134]           320  130
-  u_hit_filter    rec_o[135]               330  130
-  u_hit_filter    rec_o[136:137]           320  120
-  u_hit_filter    rec_o[138]               320  130
-  u_hit_filter    rec_o[139:175]           320  120
-  u_hit_filter    rec_o[176:191]             -    -
-  u_hit_filter    rec_o[192]               120  110
-  u_hit_filter    rec_o[193]               120  120
-  u_hit_filter    rec_o[194]               120  110
-  u_hit_filter    rec_o[195]               120  120
-  u_hit_filter    rec_o[196]               120  150
-  u_hit_filter    rec_o[197:198]           120  110
-  u_hit_filter    rec_o[199]               120  120
-  u_hit_filter    rec_o[200]               120  110
-  u_hit_filter    rec_o[201:202]           120  120
-  u_hit_filter    rec_o[203]               120  110
-  u_hit_filter    rec_o[204]               120  150
-  u_hit_filter    rec_o[205]               120  110
-  u_hit_filter    rec_o[206:207]           120  150
-  u_hit_filter    rec_o[208]               120  110
-  u_hit_filter    rec_o[209]               120  120
-  u_hit_filter    rec_o[210:211]           120  110
-  u_hit_filter    rec_o[212]               120  120
-  u_hit_filter    rec_o[213]               120  150
-  u_hit_filter    rec_o[214]               120  110
-  u_hit_filter    rec_o[215]               120  120
-  u_hit_filter    rec_o[216:223]           120  110
-  u_hit_filter    rec_o[224:255]             -    -
-  u_hit_filter    rec_ready_i              820  110
-  u_hit_filter    rec_valid_o              140  840
-  u_hit_filter    result_i[0:3]              -    -
-  u_hit_filter    result_i[4:79]           220   70
-  u_hit_filter    result_i[80]               -    -
-  u_hit_filter    result_i[81]             220  820
-  u_hit_filter    result_i[82]             220  810
-  u_hit_filter    result_i[83:84]          220  820
-  u_hit_filter    result_i[85]             220  850
-  u_hit_filter    result_i[86]             220  820
-  u_hit_filter    result_i[87]             220  840
-  u_hit_filter    result_i[88]             220  830
-  u_hit_filter    result_i[89]             220  840
-  u_hit_filter    result_i[90]             220  860
-  u_hit_filter    result_i[91:123]         220   70
-  u_hit_filter    result_i[124]            220 1010
-  u_hit_filter    result_i[125]            220  990
-  u_hit_filter    result_i[126]            220  950
-  u_hit_filter    result_ready_o           700  630
-  u_hit_filter    result_valid_i           610  690
-  u_hit_filter    rst_ni                     -    -
-  u_hit_filter    threshold_query_i[0]     120  150
-  u_hit_filter    threshold_query_i[1]     130  150
-  u_hit_filter    threshold_query_i[2]     110  160
-  u_hit_filter    threshold_valid_i        100  140
-  u_hit_filter    threshold_value_i[0:8]   130   40
-  u_hit_filter    threshold_value_i[9]     140   40
-  u_result_writer cmpl_done_o              100  310
-  u_result_writer cmpl_err_o               100  310
-  u_result_writer cmpl_i[0:1]              130   80
-  u_result_writer cmpl_i[2]                120   80
-  u_result_writer cmpl_i[3:7]                -    -
-  u_result_writer cmpl_ready_o             530  500
-  u_result_writer cmpl_valid_i             270  630
-  u_result_writer err_o[0:4]                 -    -
-  u_result_writer err_o[5]                 120  140
-  u_result_writer err_o[6:11]                -    -
-  u_result_writer err_o[12]                140  510
-  u_result_writer flush_i                  100   90
-  u_result_writer idle_o                   320  340
-  u_result_writer job_cfg_i[0:191]           -    -
-  u_result_writer job_cfg_i[192]           100  890
-  u_result_writer job_cfg_i[193]           110  900
-  u_result_writer job_cfg_i[194]           110  840
-  u_result_writer job_cfg_i[195:197]       100  840
-  u_result_writer job_cfg_i[198]           110  830
-  u_result_writer job_cfg_i[199]           100  860
-  u_result_writer job_cfg_i[200]           100  850
-  u_result_writer job_cfg_i[201]           120  820
-  u_result_writer job_cfg_i[202]           100  850
-  u_result_writer job_cfg_i[203]           110  850
-  u_result_writer job_cfg_i[204]            90  860
-  u_result_writer job_cfg_i[205]           110  830
-  u_result_writer job_cfg_i[206]           100  870
-  u_result_writer job_cfg_i[207]           110  870
-  u_result_writer job_cfg_i[208]           100  850
-  u_result_writer job_cfg_i[209]           110  850
-  u_result_writer job_cfg_i[210:211]       110  860
-  u_result_writer job_cfg_i[212]           100  860
-  u_result_writer job_cfg_i[213]           110  880
-  u_result_writer job_cfg_i[214]           100  860
-  u_result_writer job_cfg_i[215]           100  870
-  u_result_writer job_cfg_i[216:220]         -    -
-  u_result_writer job_cfg_i[221]           110  590
-  u_result_writer job_cfg_i[222]           120  590
-  u_result_writer job_cfg_i[223]           110  500
-  u_result_writer job_cfg_i[224]           110  540
-  u_result_writer job_cfg_i[225:226]       100  590
-  u_result_writer job_cfg_i[227]           110  560
-  u_result_writer job_cfg_i[228:229]       100  550
-  u_result_writer job_cfg_i[230]           110  550
-  u_result_writer job_cfg_i[231]           100  530
-  u_result_writer job_cfg_i[232]           100  560
-  u_result_writer job_cfg_i[233]           100  600
-  u_result_writer job_cfg_i[234]           100  610
-  u_result_writer job_cfg_i[235:236]       100  570
-  u_result_writer job_cfg_i[237]           100  580
-  u_result_writer job_cfg_i[238]           110  600
-  u_result_writer job_cfg_i[239]           110  580
-  u_result_writer job_cfg_i[240:241]       100  560
-  u_result_writer job_cfg_i[242]           110  560
-  u_result_writer job_cfg_i[243:244]       100  520
-  u_result_writer job_cfg_i[245]           100  320
-  u_result_writer job_cfg_i[246]           100  250
-  u_result_writer job_cfg_i[247]           100  360
-  u_result_writer job_cfg_i[248]           100  350
-  u_result_writer job_cfg_i[249:250]       100  380
-  u_result_writer job_cfg_i[251]           100  330
-  u_result_writer job_cfg_i[252]           100  290
-  u_result_writer job_cfg_i[253]           100  310
-  u_result_writer job_cfg_i[254]           100  300
-  u_result_writer job_cfg_i[255:256]       100  320
-  u_result_writer job_cfg_i[257:258]       100  280
-  u_result_writer job_cfg_i[259:260]       100  300
-  u_result_writer job_cfg_i[261]           100  210
-  u_result_writer job_cfg_i[262]           100  190
-  u_result_writer job_cfg_i[263]           100  110
-  u_result_writer job_cfg_i[264:499]         -    -
-  u_result_writer job_cfg_i[500:531]        90  120
-  u_result_writer job_cfg_i[532]           300  130
-  u_result_writer job_cfg_i[533]           310  130
-  u_result_writer job_cfg_i[534]           320  130
-  u_result_writer job_cfg_i[535]           330  150
-  u_result_writer job_cfg_i[536]           330  130
-  u_result_writer job_cfg_i[537:538]       310  130
-  u_result_writer job_cfg_i[539]           310  140
-  u_result_writer job_cfg_i[540]           300  130
-  u_result_writer job_cfg_i[541]           280  130
-  u_result_writer job_cfg_i[542]           320  130
-  u_result_writer job_cfg_i[543]           310  130
-  u_result_writer job_cfg_i[544]           320  130
-  u_result_writer job_cfg_i[545:546]       310  130
-  u_result_writer job_cfg_i[547]           370  130
-  u_result_writer job_cfg_i[548]           260  120
-  u_result_writer job_cfg_i[549]           280  120
-  u_result_writer job_start_i              130  770
-  u_result_writer job_stop_i               160  800
-  u_result_writer rec_count_o[0]           160  180
-  u_result_writer rec_count_o[1]           140  110
-  u_result_writer rec_count_o[2]           130  170
-  u_result_writer rec_count_o[3]           130  150
-  u_result_writer rec_count_o[4:6]         130  110
-  u_result_writer rec_count_o[7]           130  160
-  u_result_writer rec_count_o[8]           140  120
-  u_result_writer rec_count_o[9]           130  160
-  u_result_writer rec_count_o[10]          140  110
-  u_result_writer rec_count_o[11]          120  160
-  u_result_writer rec_count_o[12]          130  110
-  u_result_writer rec_count_o[13]          120  110
-  u_result_writer rec_count_o[14]          130  110
-  u_result_writer rec_count_o[15]          140  140
-  u_result_writer rec_count_o[16]          140  170
-  u_result_writer rec_count_o[17]          130  130
-  u_result_writer rec_count_o[18]          140  130
-  u_result_writer rec_count_o[19:20]       130  130
-  u_result_writer rec_count_o[21]          130  160
-  u_result_writer rec_count_o[22]          130  150
-  u_result_writer rec_count_o[23]          130  180
-  u_result_writer rec_i[0]                  90  350
-  u_result_writer rec_i[1]                 310  330
-  u_result_writer rec_i[2:7]                 -    -
-  u_result_writer rec_i[8]                 320  120
-  u_result_writer rec_i[9]                 400  120
-  u_result_writer rec_i[10:11]               -    -
-  u_result_writer rec_i[12:13]             330  120
-  u_result_writer rec_i[14]                310  120
-  u_result_writer rec_i[15]                  -    -
-  u_result_writer rec_i[16:17]             340  120
-  u_result_writer rec_i[18]                230  120
-  u_result_writer rec_i[19]                340  120
-  u_result_writer rec_i[20:21]             320  120
-  u_result_writer rec_i[22:24]             340  120
-  u_result_writer rec_i[25]                320  120
-  u_result_writer rec_i[26:31]               -    -
-  u_result_writer rec_i[32:33]             320  120
-  u_result_writer rec_i[34]                310  120
-  u_result_writer rec_i[35:43]             320  120
-  u_result_writer rec_i[44]                310  120
-  u_result_writer rec_i[45:49]             320  120
-  u_result_writer rec_i[50]                310  120
-  u_result_writer rec_i[51:60]             320  120
-  u_result_writer rec_i[61:63]             330  120
-  u_result_writer rec_i[64]                320  120
-  u_result_writer rec_i[65]                320  130
-  u_result_writer rec_i[66]                320  120
-  u_result_writer rec_i[67]                320  130
-  u_result_writer rec_i[68]                320  160
-  u_result_writer rec_i[69:70]             320  120
-  u_result_writer rec_i[71]                320  130
-  u_result_writer rec_i[72]                320  120
-  u_result_writer rec_i[73:74]             320  130
-  u_result_writer rec_i[75]                320  120
-  u_result_writer rec_i[76]                320  160
-  u_result_writer rec_i[77]                320  120
-  u_result_writer rec_i[78:79]             320  160
-  u_result_writer rec_i[80:83]             320  120
-  u_result_writer rec_i[84]                320  130
-  u_result_writer rec_i[85]                320  160
-  u_result_writer rec_i[86]                320  120
-  u_result_writer rec_i[87]                320  130
-  u_result_writer rec_i[88:95]             320  120
-  u_result_writer rec_i[96]                670  130
-  u_result_writer rec_i[97:98]             610  130
-  u_result_writer rec_i[99:100]            620  130
-  u_result_writer rec_i[101]               640  130
-  u_result_writer rec_i[102]               600  130
-  u_result_writer rec_i[103:131]             -    -
-  u_result_writer rec_i[132:134]           320  130
-  u_result_writer rec_i[135]               330  130
-  u_result_writer rec_i[136:137]           320  120
-  u_result_writer rec_i[138]               320  130
-  u_result_writer rec_i[139:175]           320  120
-  u_result_writer rec_i[176:191]             -    -
-  u_result_writer rec_i[192]               120  110
-  u_result_writer rec_i[193]               120  120
-  u_result_writer rec_i[194]               120  110
-  u_result_writer rec_i[195]               120  120
-  u_result_writer rec_i[196]               120  150
-  u_result_writer rec_i[197:198]           120  110
-  u_result_writer rec_i[199]               120  120
-  u_result_writer rec_i[200]               120  110
-  u_result_writer rec_i[201:202]           120  120
-  u_result_writer rec_i[203]               120  110
-  u_result_writer rec_i[204]               120  150
-  u_result_writer rec_i[205]               120  110
-  u_result_writer rec_i[206:207]           120  150
-  u_result_writer rec_i[208]               120  110
-  u_result_writer rec_i[209]               120  120
-  u_result_writer rec_i[210:211]           120  110
-  u_result_writer rec_i[212]               120  120
-  u_result_writer rec_i[213]               120  150
-  u_result_writer rec_i[214]               120  110
-  u_result_writer rec_i[215]               120  120
-  u_result_writer rec_i[216:223]           120  110
-  u_result_writer rec_i[224:255]             -    -
-  u_result_writer rec_idle_o               280  370
-  u_result_writer rec_ready_o              820  110
-  u_result_writer rec_valid_i              140  840
-  u_result_writer rst_ni                     -    -
-  u_result_writer tb_fill_i                180  830
-  u_result_writer tb_rec_i[0]              110  360
-  u_result_writer tb_rec_i[1]              160  330
-  u_result_writer tb_rec_i[2]              430  330
-  u_result_writer tb_rec_i[3:7]              -    -
-  u_result_writer tb_rec_i[8]              400  130
-  u_result_writer tb_rec_i[9]              340  130
-  u_result_writer tb_rec_i[10]             390  130
-  u_result_writer tb_rec_i[11]             350  120
-  u_result_writer tb_rec_i[12:14]          410  120
-  u_result_writer tb_rec_i[15]               -    -
-  u_result_writer tb_rec_i[16]             400  130
-  u_result_writer tb_rec_i[17:19]          400  120
-  u_result_writer tb_rec_i[20:21]          400  130
-  u_result_writer tb_rec_i[22]             400  120
-  u_result_writer tb_rec_i[23]             400  130
-  u_result_writer tb_rec_i[24:25]          420  120
-  u_result_writer tb_rec_i[26]             400  130
-  u_result_writer tb_rec_i[27]             420  120
-  u_result_writer tb_rec_i[28:30]          400  130
-  u_result_writer tb_rec_i[31]             360  120
-  u_result_writer tb_rec_i[32:47]          370  120
-  u_result_writer tb_rec_i[48:57]          340  120
-  u_result_writer tb_rec_i[58]             360  120
-  u_result_writer tb_rec_i[59:63]          410  120
-  u_result_writer tb_rec_i[64]             550  120
-  u_result_writer tb_rec_i[65]             630  110
-  u_result_writer tb_rec_i[66]             630  120
-  u_result_writer tb_rec_i[67]             630  110
-  u_result_writer tb_rec_i[68]             630  120
-  u_result_writer tb_rec_i[69]             620  120
-  u_result_writer tb_rec_i[70]             640  130
-  u_result_writer tb_rec_i[71]             680  120
-  u_result_writer tb_rec_i[72]             720  130
-  u_result_writer tb_rec_i[73]             740  110
-  u_result_writer tb_rec_i[74]             810  120
-  u_result_writer tb_rec_i[75]             770  120
-  u_result_writer tb_rec_i[76]             900  120
-  u_result_writer tb_rec_i[77]             980  120
-  u_result_writer tb_rec_i[78:79]         1000  130
-  u_result_writer tb_rec_i[80]             590  130
-  u_result_writer tb_rec_i[81]             590  120
-  u_result_writer tb_rec_i[82:83]          590  130
-  u_result_writer tb_rec_i[84]             590  120
-  u_result_writer tb_rec_i[85]             600  130
-  u_result_writer tb_rec_i[86]             590  130
-  u_result_writer tb_rec_i[87:95]          590  120
-  u_result_writer tb_rec_i[96:97]          630  130
-  u_result_writer tb_rec_i[98]             630  120
-  u_result_writer tb_rec_i[99:101]         630  130
-  u_result_writer tb_rec_i[102]            710  130
-  u_result_writer tb_rec_i[103]            760  120
-  u_result_writer tb_rec_i[104]            790  130
-  u_result_writer tb_rec_i[105]            780  130
-  u_result_writer tb_rec_i[106]            860  120
-  u_result_writer tb_rec_i[107]            930  120
-  u_result_writer tb_rec_i[108]            950  130
-  u_result_writer tb_rec_i[109]            930  130
-  u_result_writer tb_rec_i[110:111]        360  130
-  u_result_writer tb_rec_i[112:119]        590  130
-  u_result_writer tb_rec_i[120:125]        590  110
-  u_result_writer tb_rec_i[126:127]        360  110
-  u_result_writer tb_rec_i[128:130]        460  130
-  u_result_writer tb_rec_i[131]            460  140
-  u_result_writer tb_rec_i[132:134]        460  130
-  u_result_writer tb_rec_i[135]            550  120
-  u_result_writer tb_rec_i[136:138]        550  130
-  u_result_writer tb_rec_i[139]            550  120
-  u_result_writer tb_rec_i[140]            550  130
-  u_result_writer tb_rec_i[141]            550  120
-  u_result_writer tb_rec_i[142:143]        550  130
-  u_result_writer tb_rec_i[144]            550  120
-  u_result_writer tb_rec_i[145:166]        350  120
-  u_result_writer tb_rec_i[167:172]        420  120
-  u_result_writer tb_rec_i[173]            350  120
-  u_result_writer tb_rec_i[174]            420  120
-  u_result_writer tb_rec_i[175]            350  120
-  u_result_writer tb_rec_i[176:188]        420  120
-  u_result_writer tb_rec_i[189]            350  120
-  u_result_writer tb_rec_i[190]            420  120
-  u_result_writer tb_rec_i[191]            350  120
-  u_result_writer tb_rec_i[192:195]        370  120
-  u_result_writer tb_rec_i[196]            370  130
-  u_result_writer tb_rec_i[197:203]        370  120
-  u_result_writer tb_rec_i[204]            370  130
-  u_result_writer tb_rec_i[205]            370  120
-  u_result_writer tb_rec_i[206:207]        370  130
-  u_result_writer tb_rec_i[208:212]        370  120
-  u_result_writer tb_rec_i[213]            370  130
-  u_result_writer tb_rec_i[214:218]        370  120
-  u_result_writer tb_rec_i[219:223]        360  120
-  u_result_writer tb_rec_i[224:230]        420  130
-  u_result_writer tb_rec_i[231:233]        420  120
-  u_result_writer tb_rec_i[234:236]        420  130
-  u_result_writer tb_rec_i[237]            350  120
-  u_result_writer tb_rec_i[238]            420  120
-  u_result_writer tb_rec_i[239]            350  120
-  u_result_writer tb_rec_i[240:247]        420  120
-  u_result_writer tb_rec_i[248:254]        420  110
-  u_result_writer tb_rec_i[255]            350  110
-  u_result_writer tb_rec_ready_o           830  460
-  u_result_writer tb_rec_valid_i           390  900
-  u_result_writer tb_reserve_i             260  670
-  u_result_writer wr_data_o[0]               -    -
-  u_result_writer wr_data_o[1:2]           770   80
-  u_result_writer wr_data_o[3]             710   80
-  u_result_writer wr_data_o[4]             670   70
-  u_result_writer wr_data_o[5:10]          730   80
-  u_result_writer wr_data_o[11]            660   80
-  u_result_writer wr_data_o[12]            720   80
-  u_result_writer wr_data_o[13:15]         730   80
-  u_result_writer wr_data_o[16]            680   80
-  u_result_writer wr_data_o[17:18]         730   80
-  u_result_writer wr_data_o[19]            770   80
-  u_result_writer wr_data_o[20]            720   80
-  u_result_writer wr_data_o[21]            770   80
-  u_result_writer wr_data_o[22]            730   80
-  u_result_writer wr_data_o[23]            770   80
-  u_result_writer wr_data_o[24:25]         730   80
-  u_result_writer wr_data_o[26]            770   80
-  u_result_writer wr_data_o[27]            720   80
-  u_result_writer wr_data_o[28:30]         730   80
-  u_result_writer wr_data_o[31]            720   80
-  u_result_writer wr_data_o[32:48]         730   80
-  u_result_writer wr_data_o[49:52]         770   80
-  u_result_writer wr_data_o[53:62]         690   80
-  u_result_writer wr_data_o[63:64]         770   80
-  u_result_writer wr_data_o[65]            730   80
-  u_result_writer wr_data_o[66]            700   80
-  u_result_writer wr_data_o[67]            720   80
-  u_result_writer wr_data_o[68]            700   80
-  u_result_writer wr_data_o[69:72]         720   80
-  u_result_writer wr_data_o[73]            770   80
-  u_result_writer wr_data_o[74]            780   80
-  u_result_writer wr_data_o[75]            860   80
-  u_result_writer wr_data_o[76]            820   80
-  u_result_writer wr_data_o[77]            940   80
-  u_result_writer wr_data_o[78]           1020   80
-  u_result_writer wr_data_o[79:80]        1050   80
-  u_result_writer wr_data_o[81]            730   80
-  u_result_writer wr_data_o[82]            700   80
-  u_result_writer wr_data_o[83:84]         720   80
-  u_result_writer wr_data_o[85]            700   80
-  u_result_writer wr_data_o[86:87]         720   80
-  u_result_writer wr_data_o[88]            730   80
-  u_result_writer wr_data_o[89:96]         770   80
-  u_result_writer wr_data_o[97]            730   90
-  u_result_writer wr_data_o[98:99]         690   90
-  u_result_writer wr_data_o[100:102]       700   90
-  u_result_writer wr_data_o[103]           760   90
-  u_result_writer wr_data_o[104]           810   80
-  u_result_writer wr_data_o[105]           840   80
-  u_result_writer wr_data_o[106]           820   80
-  u_result_writer wr_data_o[107]           910   80
-  u_result_writer wr_data_o[108]           970   80
-  u_result_writer wr_data_o[109]          1000   80
-  u_result_writer wr_data_o[110]           980   80
-  u_result_writer wr_data_o[111:120]       710   80
-  u_result_writer wr_data_o[121:128]       710   70
-  u_result_writer wr_data_ready_i          110  670
-  u_result_writer wr_data_valid_o          860  440
-  u_result_writer wr_req_o[0]                -    -
-  u_result_writer wr_req_o[1:3]            320   30
-  u_result_writer wr_req_o[4:8]              -    -
-  u_result_writer wr_req_o[9]              310   80
-  u_result_writer wr_req_o[10]             340   80
-  u_result_writer wr_req_o[11]             360   70
-  u_result_writer wr_req_o[12]             310   70
-  u_result_writer wr_req_o[13]             360   70
-  u_result_writer wr_req_o[14:15]          370   70
-  u_result_writer wr_req_o[16]             380   70
-  u_result_writer wr_req_o[17]             430   70
-  u_result_writer wr_req_o[18:19]          470   70
-  u_result_writer wr_req_o[20:21]          510   70
-  u_result_writer wr_req_o[22]             560   70
-  u_result_writer wr_req_o[23]             540   70
-  u_result_writer wr_req_o[24]             480   70
-  u_result_writer wr_req_o[25]             490   80
-  u_result_writer wr_req_o[26]             530   70
-  u_result_writer wr_req_o[27]             500   70
-  u_result_writer wr_req_o[28]             590   70
-  u_result_writer wr_req_o[29]             550   70
-  u_result_writer wr_req_o[30]             610   70
-  u_result_writer wr_req_o[31]             570   80
-  u_result_writer wr_req_o[32]             490   80
-  u_result_writer wr_req_o[33]             510   70
-  u_result_writer wr_req_o[34]             590   70
-  u_result_writer wr_req_o[35]             610   70
-  u_result_writer wr_req_o[36]             600   80
-  u_result_writer wr_req_o[37]             610   70
-  u_result_writer wr_req_o[38]             640   70
-  u_result_writer wr_req_o[39]             630   70
-  u_result_writer wr_req_o[40]             530   70
-  u_result_writer wr_req_o[41]             640   70
-  u_result_writer wr_req_o[42]             580   70
-  u_result_writer wr_req_o[43]             610   70
-  u_result_writer wr_req_o[44]             630   70
-  u_result_writer wr_req_o[45]             650   80
-  u_result_writer wr_req_o[46]             600   70
-  u_result_writer wr_req_o[47]             640   70
-  u_result_writer wr_req_o[48]             630   70
-  u_result_writer wr_req_o[49]             550   70
-  u_result_writer wr_req_o[50]             630   70
-  u_result_writer wr_req_o[51]             610   80
-  u_result_writer wr_req_ready_i           150  410
-  u_result_writer wr_req_valid_o           120   70
-  u_result_writer wr_resp_i                290  120
-  u_result_writer wr_resp_ready_o            -    -
-  u_result_writer wr_resp_valid_i          330  330
-  u_sweep         best_col_o[0]            120  740
-  u_sweep         best_col_o[1]            130  760
-  u_sweep         best_col_o[2]            130  680
-  u_sweep         best_col_o[3]            140  670
-  u_sweep         best_col_o[4]            130  710
-  u_sweep         best_col_o[5]            120  690
-  u_sweep         best_col_o[6]            120  700
-  u_sweep         best_col_o[7:8]          120  720
-  u_sweep         best_col_o[9]            120  730
-  u_sweep         best_col_o[10]           120  740
-  u_sweep         best_col_o[11]           130  740
-  u_sweep         best_col_o[12]           120  720
-  u_sweep         best_col_o[13]           130  680
-  u_sweep         best_col_o[14]           130  540
-  u_sweep         best_col_o[15]           130  550
-  u_sweep         best_o[0]                130  390
-  u_sweep         best_o[1]                120  390
-  u_sweep         best_o[2]                130  390
-  u_sweep         best_o[3:4]              120  400
-  u_sweep         best_o[5]                130  390
-  u_sweep         best_o[6]                130  420
-  u_sweep         best_o[7]                140  410
-  u_sweep         best_o[8:9]              140  370
-  u_sweep         best_o[10]               140  340
-  u_sweep         best_o[11]               130  370
-  u_sweep         best_o[12:14]            130  360
-  u_sweep         best_o[15]               120  410
-  u_sweep         best_row_o[0]            110  750
-  u_sweep         best_row_o[1:2]          120  720
-  u_sweep         best_row_o[3]            120  640
-  u_sweep         best_row_o[4:5]          110  700
-  u_sweep         best_row_o[6]            110  690
-  u_sweep         best_row_o[7]            120  710
-  u_sweep         best_row_o[8]            110  700
-  u_sweep         best_row_o[9]            110  720
-  u_sweep         best_row_o[10]           110  730
-  u_sweep         best_row_o[11]           120  720
-  u_sweep         best_row_o[12]           110  750
-  u_sweep         best_row_o[13]           110  670
-  u_sweep         ckpt_base_i[0:11]          -    -
-  u_sweep         ckpt_base_i[12]           90 1070
-  u_sweep         ckpt_base_i[13]          100 1130
-  u_sweep         ckpt_base_i[14]          100  990
-  u_sweep         ckpt_base_i[15]          100 1090
-  u_sweep         ckpt_base_i[16]          100 1040
-  u_sweep         ckpt_base_i[17]          100 1030
-  u_sweep         ckpt_base_i[18]          100 1060
-  u_sweep         ckpt_base_i[19:20]        90 1020
-  u_sweep         ckpt_base_i[21]           90 1070
-  u_sweep         ckpt_base_i[22]           90 1060
-  u_sweep         ckpt_base_i[23]           90  940
-  u_sweep         ckpt_base_i[24]           90  960
-  u_sweep         ckpt_base_i[25]           90  950
-  u_sweep         ckpt_base_i[26]           90  960
-  u_sweep         ckpt_base_i[27]           90  950
-  u_sweep         ckpt_base_i[28]           90  940
-  u_sweep         ckpt_base_i[29]           80  780
-  u_sweep         ckpt_base_i[30]          100  700
-  u_sweep         ckpt_base_i[31]           90  690
-  u_sweep         ckpt_base_i[32]          100  660
-  u_sweep         ckpt_base_i[33]           90  710
-  u_sweep         ckpt_base_i[34:35]        90  700
-  u_sweep         ckpt_base_i[36:37]        90  660
-  u_sweep         ckpt_base_i[38:39]        90  570
-  u_sweep         ckpt_base_i[40]          100  530
-  u_sweep         ckpt_base_i[41]          100  520
-  u_sweep         ckpt_base_i[42]           90  540
-  u_sweep         ckpt_base_i[43]          100  450
-  u_sweep         ckpt_base_i[44]          100  480
-  u_sweep         ckpt_base_i[45]           90  420
-  u_sweep         ckpt_base_i[46]           90  370
-  u_sweep         ckpt_base_i[47]          100  250
-  u_sweep         ckpt_pages_i[0]          100 1050
-  u_sweep         ckpt_pages_i[1]          110 1100
-  u_sweep         ckpt_pages_i[2]          100 1100
-  u_sweep         ckpt_pages_i[3]          130 1110
-  u_sweep         ckpt_pages_i[4]          100 1040
-  u_sweep         ckpt_pages_i[5]          110 1110
-  u_sweep         ckpt_pages_i[6]          110 1100
-  u_sweep         dir_addr_o[0:1]           80  460
-  u_sweep         dir_addr_o[2:7]           80  440
-  u_sweep         dir_addr_o[8:9]           80  290
-  u_sweep         dir_addr_o[10]            80  310
-  u_sweep         dir_data_o[0:127]        340   50
-  u_sweep         dir_we_o                 360  720
-  u_sweep         done_o                   110  360
-  u_sweep         flush_i                  360 1340
-  u_sweep         idle_o                   450  610
-  u_sweep         job_cfg_i[0:51]            -    -
-  u_sweep         job_cfg_i[52]              -  410
-  u_sweep         job_cfg_i[53:54]           -  420
-  u_sweep         job_cfg_i[55]              -  430
-  u_sweep         job_cfg_i[56]              -  470
-  u_sweep         job_cfg_i[57]              -  430
-  u_sweep         job_cfg_i[58]              -  440
-  u_sweep         job_cfg_i[59]              -  400
-  u_sweep         job_cfg_i[60]            100  420
-  u_sweep         job_cfg_i[61]            100  390
-  u_sweep         job_cfg_i[62:63]         100  420
-  u_sweep         job_cfg_i[64]             90  390
-  u_sweep         job_cfg_i[65]             90  410
-  u_sweep         job_cfg_i[66]            100  810
-  u_sweep         job_cfg_i[67]            100  760
-  u_sweep         job_cfg_i[68]            100  740
-  u_sweep         job_cfg_i[69]            100  730
-  u_sweep         job_cfg_i[70]             90  690
-  u_sweep         job_cfg_i[71]             90  660
-  u_sweep         job_cfg_i[72]            100  630
-  u_sweep         job_cfg_i[73]             90  610
-  u_sweep         job_cfg_i[74]             90  570
-  u_sweep         job_cfg_i[75]            100  520
-  u_sweep         job_cfg_i[76]            100  510
-  u_sweep         job_cfg_i[77]            110  500
-  u_sweep         job_cfg_i[78]            100  490
-  u_sweep         job_cfg_i[79]            110  470
-  u_sweep         job_cfg_i[80]            100  470
-  u_sweep         job_cfg_i[81]             90  450
-  u_sweep         job_cfg_i[82]            100  460
-  u_sweep         job_cfg_i[83]             90  480
-  u_sweep         job_cfg_i[84]            100  460
-  u_sweep         job_cfg_i[85]            100  390
-  u_sweep         job_cfg_i[86]            100  430
-  u_sweep         job_cfg_i[87]            100  420
-  u_sweep         job_cfg_i[88]            100  370
-  u_sweep         job_cfg_i[89]            100  310
-  u_sweep         job_cfg_i[90]            100  330
-  u_sweep         job_cfg_i[91]            100  310
-  u_sweep         job_cfg_i[92]            100  300
-  u_sweep         job_cfg_i[93]            100  260
-  u_sweep         job_cfg_i[94]             90  260
-  u_sweep         job_cfg_i[95]             90  200
-  u_sweep         job_cfg_i[96:379]          -    -
-  u_sweep         job_cfg_i[380]           580 1080
-  u_sweep         job_cfg_i[381]           570 1120
-  u_sweep         job_cfg_i[382:383]       550 1100
-  u_sweep         job_cfg_i[384]           550 1020
-  u_sweep         job_cfg_i[385]           500 1080
-  u_sweep         job_cfg_i[386]           510 1010
-  u_sweep         job_cfg_i[387]           500 1030
-  u_sweep         job_cfg_i[388]           510  970
-  u_sweep         job_cfg_i[389]           510  880
-  u_sweep         job_cfg_i[390]           500  880
-  u_sweep         job_cfg_i[391]           510  790
-  u_sweep         job_cfg_i[392:393]       510  780
-  u_sweep         job_cfg_i[394]           510  800
-  u_sweep         job_cfg_i[395]           520  680
-  u_sweep         job_cfg_i[396]           520  670
-  u_sweep         job_cfg_i[397]           520  660
-  u_sweep         job_cfg_i[398]           510  650
-  u_sweep         job_cfg_i[399]           510  660
-  u_sweep         job_cfg_i[400]           540  600
-  u_sweep         job_cfg_i[401]           530  560
-  u_sweep         job_cfg_i[402]           590  550
-  u_sweep         job_cfg_i[403]           600  480
-  u_sweep         job_cfg_i[404]           600  580
-  u_sweep         job_cfg_i[405]           590  590
-  u_sweep         job_cfg_i[406]           590  470
-  u_sweep         job_cfg_i[407]           600  430
-  u_sweep         job_cfg_i[408]           590  440
-  u_sweep         job_cfg_i[409:410]       580  450
-  u_sweep         job_cfg_i[411:412]       600  440
-  u_sweep         job_cfg_i[413]           600  420
-  u_sweep         job_cfg_i[414]           600  370
-  u_sweep         job_cfg_i[415]           600  310
-  u_sweep         job_cfg_i[416]           580  330
-  u_sweep         job_cfg_i[417]           600  310
-  u_sweep         job_cfg_i[418]           600  320
-  u_sweep         job_cfg_i[419]           600  230
-  u_sweep         job_cfg_i[420]           590  220
-  u_sweep         job_cfg_i[421]           590  230
-  u_sweep         job_cfg_i[422]           600  220
-  u_sweep         job_cfg_i[423]           580  110
-  u_sweep         job_cfg_i[424]           120   30
-  u_sweep         job_cfg_i[425]            90   70
-  u_sweep         job_cfg_i[426]           120   30
-  u_sweep         job_cfg_i[427]            90   70
-  u_sweep         job_cfg_i[428]           120   30
-  u_sweep         job_cfg_i[429]            90   70
-  u_sweep         job_cfg_i[430]           120   30
-  u_sweep         job_cfg_i[431]            90   70
-  u_sweep         job_cfg_i[432]           120   30
-  u_sweep         job_cfg_i[433]            90   70
-  u_sweep         job_cfg_i[434]           120   30
-  u_sweep         job_cfg_i[435]            90   70
-  u_sweep         job_cfg_i[436]           120   30
-  u_sweep         job_cfg_i[437]            90   70
-  u_sweep         job_cfg_i[438]           120   30
-  u_sweep         job_cfg_i[439]            90   70
-  u_sweep         job_cfg_i[440]           120   30
-  u_sweep         job_cfg_i[441]            90   70
-  u_sweep         job_cfg_i[442:451]         -    -
-  u_sweep         job_cfg_i[452]           130   30
-  u_sweep         job_cfg_i[453]           100   70
-  u_sweep         job_cfg_i[454]           140   30
-  u_sweep         job_cfg_i[455]           100   70
-  u_sweep         job_cfg_i[456]           130   30
-  u_sweep         job_cfg_i[457]           100   70
-  u_sweep         job_cfg_i[458]           140   30
-  u_sweep         job_cfg_i[459]           120   70
-  u_sweep         job_cfg_i[460]           130   30
-  u_sweep         job_cfg_i[461]           110   70
-  u_sweep         job_cfg_i[462]           140   30
-  u_sweep         job_cfg_i[463]           110   70
-  u_sweep         job_cfg_i[464:549]         -    -
-  u_sweep         land_data_i[0:3]         560   50
-  u_sweep         land_data_i[4]           580   50
-  u_sweep         land_data_i[5:6]         570   50
-  u_sweep         land_data_i[7]           440   50
-  u_sweep         land_data_i[8]           580   50
-  u_sweep         land_data_i[9]           570   50
-  u_sweep         land_data_i[10]          580   50
-  u_sweep         land_data_i[11:14]       570   50
-  u_sweep         land_data_i[15]          440   50
-  u_sweep         land_data_i[16:17]       570   50
-  u_sweep         land_data_i[18]          580   50
-  u_sweep         land_data_i[19]          570   50
-  u_sweep         land_data_i[20]          580   50
-  u_sweep         land_data_i[21:22]       570   50
-  u_sweep         land_data_i[23]          450   50
-  u_sweep         land_data_i[24:29]       570   50
-  u_sweep         land_data_i[30]          560   50
-  u_sweep         land_data_i[31]          440   50
-  u_sweep         land_data_i[32:37]       570   50
-  u_sweep         land_data_i[38]          560   50
-  u_sweep         land_data_i[39]          440   50
-  u_sweep         land_data_i[40:45]       570   50
-  u_sweep         land_data_i[46]          560   50
-  u_sweep         land_data_i[47]          430   50
-  u_sweep         land_data_i[48:51]       550   50
-  u_sweep         land_data_i[52:54]       540   50
-  u_sweep         land_data_i[55]          420   50
-  u_sweep         land_data_i[56:62]       540   50
-  u_sweep         land_data_i[63]          410   50
-  u_sweep         land_data_i[64]          570   50
-  u_sweep         land_data_i[65:66]       560   50
-  u_sweep         land_data_i[67:69]       570   50
-  u_sweep         land_data_i[70]          560   50
-  u_sweep         land_data_i[71]          430   50
-  u_sweep         land_data_i[72:77]       570   50
-  u_sweep         land_data_i[78]          560   50
-  u_sweep         land_data_i[79]          430   50
-  u_sweep         land_data_i[80:86]       560   50
-  u_sweep         land_data_i[87]          430   50
-  u_sweep         land_data_i[88:94]       560   50
-  u_sweep         land_data_i[95]          430   50
-  u_sweep         land_data_i[96:102]      560   50
-  u_sweep         land_data_i[103]         430   50
-  u_sweep         land_data_i[104:110]     560   50
-  u_sweep         land_data_i[111]         430   50
-  u_sweep         land_data_i[112:118]     550   50
-  u_sweep         land_data_i[119]         420   50
-  u_sweep         land_data_i[120:126]     550   50
-  u_sweep         land_data_i[127]         420   50
-  u_sweep         land_valid_i[0]          720  670
-  u_sweep         land_valid_i[1]          730  670
-  u_sweep         land_valid_i[2]          620  690
-  u_sweep         pass_i[0]                260 1090
-  u_sweep         pass_i[1]                260 1100
-  u_sweep         pass_i[2]                260 1090
-  u_sweep         pass_i[3]                250 1080
-  u_sweep         pass_i[4]                260 1070
-  u_sweep         pass_i[5]                260 1010
-  u_sweep         pass_i[6]                260  990
-  u_sweep         pass_i[7]                250  960
-  u_sweep         pass_i[8]                260  930
-  u_sweep         pass_i[9]                260  820
-  u_sweep         pass_i[10]               260  130
-  u_sweep         pass_i[11]               260  150
-  u_sweep         pass_i[12]               260  120
-  u_sweep         pass_i[13]               260  130
-  u_sweep         pass_i[14:20]            260  120
-  u_sweep         pass_i[21:27]            250  120
-  u_sweep         pass_i[28:29]            260  120
-  u_sweep         pass_i[30:34]            250  120
-  u_sweep         pass_i[35]               260 1100
-  u_sweep         pass_i[36]               260 1150
-  u_sweep         pass_i[37]               260 1120
-  u_sweep         pass_i[38:39]            260 1090
-  u_sweep         pass_i[40:41]            260 1100
-  u_sweep         pass_i[42:44]            260 1080
-  u_sweep         pass_i[45]               230  750
-  u_sweep         pass_i[46]               230  820
-  u_sweep         pass_i[47]               240  820
-  u_sweep         pass_i[48]               240  830
-  u_sweep         pass_i[49]               230  760
-  u_sweep         pass_i[50]               240  720
-  u_sweep         pass_i[51]               330  710
-  u_sweep         pass_i[52:53]            320  710
-  u_sweep         pass_i[54]               330  720
-  u_sweep         pass_i[55]               320  750
-  u_sweep         pass_i[56]               330  800
-  u_sweep         pass_i[57]               340  740
-  u_sweep         pass_i[58]               330  750
-  u_sweep         pass_i[59]               330  780
-  u_sweep         pass_i[60]               330  740
-  u_sweep         pass_i[61]               350  780
-  u_sweep         pass_i[62]               390  750
-  u_sweep         pass_i[63]               420  780
-  u_sweep         pass_i[64]               450  760
-  u_sweep         pass_i[65]               480  760
-  u_sweep         pass_i[66]               540  750
-  u_sweep         pass_i[67]               560  760
-  u_sweep         pass_i[68]               570  750
-  u_sweep         pass_i[69]               560  750
-  u_sweep         pass_i[70:71]            250  350
-  u_sweep         pass_i[72]               250  320
-  u_sweep         pass_i[73]               260  260
-  u_sweep         pass_i[74]               260  220
-  u_sweep         pass_i[75]               260  290
-  u_sweep         pass_i[76:77]            260  260
-  u_sweep         pass_i[78]               260  210
-  u_sweep         pass_i[79]               260  280
-  u_sweep         pass_i[80]               260  220
-  u_sweep         pass_i[81:82]            260  490
-  u_sweep         pass_i[83]               260  480
-  u_sweep         pass_i[84]               260  520
-  u_sweep         pass_i[85:86]            340  530
-  u_sweep         pass_i[87]               340  460
-  u_sweep         pass_i[88:89]            340  510
-  u_sweep         pass_i[90]               340  520
-  u_sweep         pass_i[91]               340  480
-  u_sweep         pass_i[92]               340  490
-  u_sweep         pass_i[93]               340  470
-  u_sweep         pass_i[94]               340  450
-  u_sweep         pass_i[95]               160  790
-  u_sweep         pass_i[96:99]              -    -
-  u_sweep         pass_i[100]              120 1110
-  u_sweep         pass_i[101]              170 1140
-  u_sweep         pass_i[102]              220 1060
-  u_sweep         pass_i[103]              230 1060
-  u_sweep         pass_i[104]              290 1070
-  u_sweep         pass_i[105]              300 1080
-  u_sweep         pass_i[106]              340  970
-  u_sweep         pass_i[107]              360 1030
-  u_sweep         pass_i[108]              390 1030
-  u_sweep         pass_i[109]              400 1030
-  u_sweep         pass_i[110]              410  920
-  u_sweep         pass_i[111]              470  910
-  u_sweep         pass_i[112]              400  840
-  u_sweep         pass_i[113]              350  810
-  u_sweep         pass_i[114]              530  690
-  u_sweep         pass_i[115]              470  680
-  u_sweep         pass_i[116]              610  600
-  u_sweep         pass_i[117]              610  650
-  u_sweep         pass_i[118]              630  650
-  u_sweep         pass_i[119]              600  640
-  u_sweep         pass_i[120]              640  580
-  u_sweep         pass_i[121]              660  510
-  u_sweep         pass_i[122]              730  500
-  u_sweep         pass_i[123]              740  450
-  u_sweep         pass_i[124]              760  540
-  u_sweep         pass_i[125]              710  530
-  u_sweep         pass_i[126]              580  380
-  u_sweep         pass_i[127]              560  430
-  u_sweep         pass_i[128]              630  410
-  u_sweep         pass_i[129]              750  410
-  u_sweep         pass_i[130]              620  410
-  u_sweep         pass_i[131]              630  380
-  u_sweep         pass_i[132]              710  380
-  u_sweep         pass_i[133]              530  310
-  u_sweep         pass_i[134]              580  310
-  u_sweep         pass_i[135]              630  280
-  u_sweep         pass_i[136]              740  260
-  u_sweep         pass_i[137]              520  310
-  u_sweep         pass_i[138]              670  290
-  u_sweep         pass_i[139]              640  240
-  u_sweep         pass_i[140]              780  240
-  u_sweep         pass_i[141]              510  200
-  u_sweep         pass_i[142]              650  170
-  u_sweep         pass_i[143]              700  120
-  u_sweep         pass_i[144]              140   30
-  u_sweep         pass_i[145]              400 1050
-  u_sweep         pass_i[146]              370  910
-  u_sweep         pass_i[147]              360  900
-  u_sweep         pass_i[148]              360  820
-  u_sweep         pass_i[149]              430  830
-  u_sweep         pass_i[150]              480  690
-  u_sweep         pass_i[151]              530  630
-  u_sweep         pass_i[152]              520  680
-  u_sweep         pass_i[153]              570  660
-  u_sweep         pass_i[154]              540  630
-  u_sweep         pass_i[155]              620  600
-  u_sweep         pass_i[156]              580  520
-  u_sweep         pass_i[157]              680  450
-  u_sweep         pass_i[158]              670  430
-  u_sweep         pass_i[159]              730  410
-  u_sweep         pass_i[160]              760  340
-  u_sweep         pass_i[161]              770  280
-  u_sweep         pass_i[162]              250 1050
-  u_sweep         pass_i[163]              280  930
-  u_sweep         pass_i[164]              240  990
-  u_sweep         pass_i[165]              300 1010
-  u_sweep         pass_i[166]              290  970
-  u_sweep         pass_i[167]              350  890
-  u_sweep         pass_i[168]              400  890
-  u_sweep         pass_i[169]              470  830
-  u_sweep         pass_i[170]              500  760
-  u_sweep         pass_i[171]              550  650
-  u_sweep         pass_i[172]              570  660
-  u_sweep         pass_i[173]              610  590
-  u_sweep         pass_i[174]              680  520
-  u_sweep         pass_i[175]              750  450
-  u_sweep         pass_i[176]              760  340
-  u_sweep         pass_i[177]              110 1130
-  u_sweep         pass_i[178]              120 1140
-  u_sweep         pass_i[179]              110 1070
-  u_sweep         pass_i[180]              110 1010
-  u_sweep         pass_i[181]              120  980
-  u_sweep         pass_i[182]              110  990
-  u_sweep         pass_i[183]              120  930
-  u_sweep         pass_i[184]              140  850
-  u_sweep         pass_i[185]              110  850
-  u_sweep         pass_i[186]              110  880
-  u_sweep         pass_i[187]              130  830
-  u_sweep         pass_i[188]              110  820
-  u_sweep         pass_i[189]              120  800
-  u_sweep         pass_i[190]              120  690
-  u_sweep         pass_i[191]              120  700
-  u_sweep         pass_i[192]              120  560
-  u_sweep         pass_i[193]              110  590
-  u_sweep         pass_i[194]              120 1130
-  u_sweep         pass_i[195]              130 1140
-  u_sweep         pass_i[196]              120 1080
-  u_sweep         pass_i[197]              130 1020
-  u_sweep         pass_i[198]              140  970
-  u_sweep         pass_i[199]              120 1130
-  u_sweep         pass_i[200]              140 1130
-  u_sweep         pass_i[201]              140 1140
-  u_sweep         pass_i[202]              140 1070
-  u_sweep         pass_i[203]              150 1040
-  u_sweep         pass_i[204]              140 1000
-  u_sweep         pass_i[205]              120  930
-  u_sweep         pass_i[206]              120  950
-  u_sweep         pass_i[207]              110  930
-  u_sweep         pass_i[208]              120  840
-  u_sweep         pass_i[209]              110  730
-  u_sweep         pass_i[210]              110  670
-  u_sweep         pass_i[211]                -    -
-  u_sweep         pass_i[212]              120  670
-  u_sweep         pass_i[213]              130  630
-  u_sweep         pass_i[214]              130  600
-  u_sweep         pass_i[215:216]          140  630
-  u_sweep         pass_i[217]              150  610
-  u_sweep         pass_i[218]              140  610
-  u_sweep         pass_i[219]              120  610
-  u_sweep         pass_i[220]              150  520
-  u_sweep         pass_i[221]              130  480
-  u_sweep         pass_i[222]              140  440
-  u_sweep         pass_i[223]              130  460
-  u_sweep         pass_i[224]              150  460
-  u_sweep         pass_i[225]              130  410
-  u_sweep         pass_i[226]              130  450
-  u_sweep         pass_i[227]              140  410
-  u_sweep         pass_i[228]              120  900
-  u_sweep         pass_i[229]              140  890
-  u_sweep         pass_i[230]              140  860
-  u_sweep         pass_i[231]              140  870
-  u_sweep         pass_i[232]              140  830
-  u_sweep         pass_i[233]              140 1130
-  u_sweep         pass_i[234]              150 1140
-  u_sweep         pass_i[235]              160 1140
-  u_sweep         pass_i[236]              160 1080
-  u_sweep         pass_i[237]              140 1110
-  u_sweep         pass_i[238]              160 1140
-  u_sweep         pass_i[239]              150 1130
-  u_sweep         pass_i[240]              150 1160
-  u_sweep         pass_i[241]              140 1100
-  u_sweep         pass_i[242]              250 1050
-  u_sweep         rd_req_held_i[0:1]       240 1160
-  u_sweep         rd_req_held_i[2]         240 1180
-  u_sweep         rd_req_o[0:3]            110  260
-  u_sweep         rd_req_o[4:7]              -    -
-  u_sweep         rd_req_o[8:9]             90  340
-  u_sweep         rd_req_o[10:15]           90  330
-  u_sweep         rd_req_o[16]             100  330
-  u_sweep         rd_req_o[17:18]          110  330
-  u_sweep         rd_req_o[19]             100  330
-  u_sweep         rd_req_o[20]             110  330
-  u_sweep         rd_req_o[21]             100  330
-  u_sweep         rd_req_o[22]             110  340
-  u_sweep         rd_req_o[23]             110  330
-  u_sweep         rd_req_o[24]             100  330
-  u_sweep         rd_req_o[25:26]          110  330
-  u_sweep         rd_req_o[27]             120  330
-  u_sweep         rd_req_o[28]             110  330
-  u_sweep         rd_req_o[29]             120  330
-  u_sweep         rd_req_o[30]             110  330
-  u_sweep         rd_req_o[31]             120  340
-  u_sweep         rd_req_o[32]             110  330
-  u_sweep         rd_req_o[33]             120  330
-  u_sweep         rd_req_o[34:36]          110  330
-  u_sweep         rd_req_o[37]             120  330
-  u_sweep         rd_req_o[38]             110  330
-  u_sweep         rd_req_o[39]             120  330
-  u_sweep         rd_req_o[40]             110  330
-  u_sweep         rd_req_o[41]             120  330
-  u_sweep         rd_req_o[42]             110  330
-  u_sweep         rd_req_o[43]             120  330
-  u_sweep         rd_req_o[44]             110  330
-  u_sweep         rd_req_o[45]             110  340
-  u_sweep         rd_req_o[46:50]          110  330
-  u_sweep         rd_req_o[51]             100  330
-  u_sweep         rd_req_o[52:55]          110  260
-  u_sweep         rd_req_o[56:59]            -    -
-  u_sweep         rd_req_o[60:61]           90  340
-  u_sweep         rd_req_o[62:67]           90  330
-  u_sweep         rd_req_o[68:76]          110  330
-  u_sweep         rd_req_o[77]             120  330
-  u_sweep         rd_req_o[78]             100  330
-  u_sweep         rd_req_o[79]             110  340
-  u_sweep         rd_req_o[80]             110  330
-  u_sweep         rd_req_o[81]             120  330
-  u_sweep         rd_req_o[82]             110  330
-  u_sweep         rd_req_o[83]             120  330
-  u_sweep         rd_req_o[84]             110  330
-  u_sweep         rd_req_o[85]             120  330
-  u_sweep         rd_req_o[86]             110  330
-  u_sweep         rd_req_o[87]             120  330
-  u_sweep         rd_req_o[88]             110  330
-  u_sweep         rd_req_o[89]             120  330
-  u_sweep         rd_req_o[90]             110  330
-  u_sweep         rd_req_o[91]             120  330
-  u_sweep         rd_req_o[92]             110  330
-  u_sweep         rd_req_o[93]             120  330
-  u_sweep         rd_req_o[94]             110  330
-  u_sweep         rd_req_o[95]             120  340
-  u_sweep         rd_req_o[96]             110  330
-  u_sweep         rd_req_o[97]             120  330
-  u_sweep         rd_req_o[98:102]         110  330
-  u_sweep         rd_req_o[103]            100  330
-  u_sweep         rd_req_o[104:105]        130  240
-  u_sweep         rd_req_o[106]            130  230
-  u_sweep         rd_req_o[107]            130  240
-  u_sweep         rd_req_o[108:111]          -    -
-  u_sweep         rd_req_o[112:113]         90  340
-  u_sweep         rd_req_o[114:119]         90  330
-  u_sweep         rd_req_o[120]            150  330
-  u_sweep         rd_req_o[121]            110  340
-  u_sweep         rd_req_o[122:123]        110  330
-  u_sweep         rd_req_o[124]            110  340
-  u_sweep         rd_req_o[125]            110  330
-  u_sweep         rd_req_o[126]            110  340
-  u_sweep         rd_req_o[127]            120  340
-  u_sweep         rd_req_o[128:135]        110  340
-  u_sweep         rd_req_o[136:137]        110  330
-  u_sweep         rd_req_o[138]            110  340
-  u_sweep         rd_req_o[139]            100  340
-  u_sweep         rd_req_o[140]            110  340
-  u_sweep         rd_req_o[141]            120  340
-  u_sweep         rd_req_o[142:150]        110  340
-  u_sweep         rd_req_o[151:152]        110  330
-  u_sweep         rd_req_o[153]            100  340
-  u_sweep         rd_req_o[154]            110  340
-  u_sweep         rd_req_o[155]            100  330
-  u_sweep         rd_req_ready_i[0]        950  660
-  u_sweep         rd_req_ready_i[1]        960  750
-  u_sweep         rd_req_ready_i[2]        970  690
-  u_sweep         rd_req_valid_o[0]        620 1070
-  u_sweep         rd_req_valid_o[1]        630 1070
-  u_sweep         rd_req_valid_o[2]        620 1080
-  u_sweep         rst_ni                    80    -
-  u_sweep         start_i                  570 1170
-  u_sweep         tb_row_active_o          500  100
-  u_sweep         tb_row_code_o[0:4]       550  300
-  u_sweep         tb_row_ready_i           120  620
-  u_sweep         tb_row_shifted_i         280  300
-  u_sweep         tb_row_valid_o           580  450
-  u_sweep         tb_sel_code_o[0]         140  990
-  u_sweep         tb_sel_code_o[1:2]       140 1090
-  u_sweep         tb_sel_code_o[3]         120 1070
-  u_sweep         tb_sel_code_o[4]         120  890
-  u_sweep         tb_sel_code_o[5]          80 1040
-  u_sweep         tb_sel_code_o[6]          80 1080
-  u_sweep         tb_sel_code_o[7]          80 1060
-  u_sweep         tb_sel_code_o[8]          70  960
-  u_sweep         tb_sel_code_o[9]          70  900
-  u_sweep         tb_sel_code_o[10]         80 1010
-  u_sweep         tb_sel_code_o[11]         80 1070
-  u_sweep         tb_sel_code_o[12]         80 1050
-  u_sweep         tb_sel_code_o[13]         70 1000
-  u_sweep         tb_sel_code_o[14]         70  880
-  u_sweep         tb_sel_code_o[15]         80 1050
-  u_sweep         tb_sel_code_o[16]         80 1090
-  u_sweep         tb_sel_code_o[17]         80 1010
-  u_sweep         tb_sel_code_o[18]         70  960
-  u_sweep         tb_sel_code_o[19]         70  860
-  u_sweep         tb_sel_code_o[20]         80 1010
-  u_sweep         tb_sel_code_o[21:22]      80 1070
-  u_sweep         tb_sel_code_o[23]         70  950
-  u_sweep         tb_sel_code_o[24]         70  880
-  u_sweep         tb_sel_code_o[25:26]      80 1070
-  u_sweep         tb_sel_code_o[27]         80 1050
-  u_sweep         tb_sel_code_o[28]         70 1050
-  u_sweep         tb_sel_code_o[29]         70  890
-  u_sweep         tb_sel_code_o[30]         80 1040
-  u_sweep         tb_sel_code_o[31]         80 1090
-  u_sweep         tb_sel_code_o[32]         80 1060
-  u_sweep         tb_sel_code_o[33]         70  950
-  u_sweep         tb_sel_code_o[34]         70  890
-  u_sweep         tb_sel_code_o[35]         80 1040
-  u_sweep         tb_sel_code_o[36:37]      80 1080
-  u_sweep         tb_sel_code_o[38]         70  970
-  u_sweep         tb_sel_code_o[39]         70  890
-  u_sweep         tb_sel_code_o[40]         80 1050
-  u_sweep         tb_sel_code_o[41]         80 1100
-  u_sweep         tb_sel_code_o[42]         80  990
-  u_sweep         tb_sel_code_o[43]         70  990
-  u_sweep         tb_sel_code_o[44]         70  870
-  u_sweep         tb_sel_code_o[45]         80 1040
-  u_sweep         tb_sel_code_o[46]         80 1110
-  u_sweep         tb_sel_code_o[47]         80 1030
-  u_sweep         tb_sel_code_o[48]         70  950
-  u_sweep         tb_sel_code_o[49]         70  890
-  u_sweep         tb_sel_code_o[50]         80 1000
-  u_sweep         tb_sel_code_o[51]         80 1080
-  u_sweep         tb_sel_code_o[52]         80 1070
-  u_sweep         tb_sel_code_o[53]         70  960
-  u_sweep         tb_sel_code_o[54]         70  940
-  u_sweep         tb_sel_code_o[55]         80 1050
-  u_sweep         tb_sel_code_o[56]         80 1100
-  u_sweep         tb_sel_code_o[57]         80 1080
-  u_sweep         tb_sel_code_o[58]         70  990
-  u_sweep         tb_sel_code_o[59]         70  880
-  u_sweep         tb_sel_code_o[60]         80 1000
-  u_sweep         tb_sel_code_o[61]         80 1110
-  u_sweep         tb_sel_code_o[62]         80 1050
-  u_sweep         tb_sel_code_o[63]         70  930
-  u_sweep         tb_sel_code_o[64]         70  890
-  u_sweep         tb_sel_code_o[65:66]      80 1060
-  u_sweep         tb_sel_code_o[67]         80 1010
-  u_sweep         tb_sel_code_o[68]         70  970
-  u_sweep         tb_sel_code_o[69]         70  880
-  u_sweep         tb_sel_code_o[70]         80 1030
-  u_sweep         tb_sel_code_o[71]         80 1100
-  u_sweep         tb_sel_code_o[72]         80 1110
-  u_sweep         tb_sel_code_o[73]         70  980
-  u_sweep         tb_sel_code_o[74]         70  900
-  u_sweep         tb_sel_code_o[75]         80 1060
-  u_sweep         tb_sel_code_o[76]         80 1080
-  u_sweep         tb_sel_code_o[77]         80 1040
-  u_sweep         tb_sel_code_o[78]         70  960
-  u_sweep         tb_sel_code_o[79]         70  880
-  u_sweep         tb_sel_code_o[80]         80 1020
-  u_sweep         tb_sel_code_o[81]         80 1100
-  u_sweep         tb_sel_code_o[82]         80 1050
-  u_sweep         tb_sel_code_o[83]         70  960
-  u_sweep         tb_sel_code_o[84]         70  890
-  u_sweep         tb_sel_code_o[85]         80 1060
-  u_sweep         tb_sel_code_o[86]         80 1100
-  u_sweep         tb_sel_code_o[87]         80 1030
-  u_sweep         tb_sel_code_o[88]         70  970
-  u_sweep         tb_sel_code_o[89]         70  880
-  u_sweep         tb_sel_code_o[90]         80 1000
-  u_sweep         tb_sel_code_o[91]         80 1080
-  u_sweep         tb_sel_code_o[92]         80 1000
-  u_sweep         tb_sel_code_o[93]         70  960
-  u_sweep         tb_sel_code_o[94]         70  890
-  u_sweep         tb_sel_code_o[95]         80 1070
-  u_sweep         tb_sel_code_o[96]         80 1110
-  u_sweep         tb_sel_code_o[97]         80 1090
-  u_sweep         tb_sel_code_o[98]         70  940
-  u_sweep         tb_sel_code_o[99]         70  900
-  u_sweep         tb_sel_code_o[100]        80 1020
-  u_sweep         tb_sel_code_o[101]        80 1100
-  u_sweep         tb_sel_code_o[102]        80 1050
-  u_sweep         tb_sel_code_o[103:104]    70  930
-  u_sweep         tb_sel_code_o[105]        80 1050
-  u_sweep         tb_sel_code_o[106]        80 1090
-  u_sweep         tb_sel_code_o[107]        80 1040
-  u_sweep         tb_sel_code_o[108]        70  980
-  u_sweep         tb_sel_code_o[109]        70  920
-  u_sweep         tb_sel_code_o[110]        80 1020
-  u_sweep         tb_sel_code_o[111:112]    80 1080
-  u_sweep         tb_sel_code_o[113]        70 1010
-  u_sweep         tb_sel_code_o[114]        70  890
-  u_sweep         tb_sel_code_o[115]        80 1020
-  u_sweep         tb_sel_code_o[116]        80 1100
-  u_sweep         tb_sel_code_o[117]        80 1030
-  u_sweep         tb_sel_code_o[118]        70  960
-  u_sweep         tb_sel_code_o[119]        70  870
-  u_sweep         tb_sel_code_o[120]        80 1010
-  u_sweep         tb_sel_code_o[121]        80 1080
-  u_sweep         tb_sel_code_o[122]        80 1070
-  u_sweep         tb_sel_code_o[123]        70  950
-  u_sweep         tb_sel_code_o[124]        70  880
-  u_sweep         tb_sel_code_o[125]        80 1060
-  u_sweep         tb_sel_code_o[126]        80 1080
-  u_sweep         tb_sel_code_o[127]        80 1020
-  u_sweep         tb_sel_code_o[128]        70  970
-  u_sweep         tb_sel_code_o[129]        70  890
-  u_sweep         tb_sel_code_o[130]        80 1010
-  u_sweep         tb_sel_code_o[131]        80 1090
-  u_sweep         tb_sel_code_o[132]        80 1010
-  u_sweep         tb_sel_code_o[133]        70  980
-  u_sweep         tb_sel_code_o[134]        70  880
-  u_sweep         tb_sel_code_o[135]        80 1010
-  u_sweep         tb_sel_code_o[136]        80 1120
-  u_sweep         tb_sel_code_o[137]        80 1090
-  u_sweep         tb_sel_code_o[138]        70 1000
-  u_sweep         tb_sel_code_o[139]        70  900
-  u_sweep         tb_sel_code_o[140]        80 1040
-  u_sweep         tb_sel_code_o[141]        80 1090
-  u_sweep         tb_sel_code_o[142]        80 1080
-  u_sweep         tb_sel_code_o[143]        70  960
-  u_sweep         tb_sel_code_o[144]        70  900
-  u_sweep         tb_sel_code_o[145]        80 1010
-  u_sweep         tb_sel_code_o[146]        80 1080
-  u_sweep         tb_sel_code_o[147]        80 1060
-  u_sweep         tb_sel_code_o[148]        70 1000
-  u_sweep         tb_sel_code_o[149]        70  880
-  u_sweep         tb_sel_code_o[150]        80 1010
-  u_sweep         tb_sel_code_o[151]        80 1090
-  u_sweep         tb_sel_code_o[152]        80 1000
-  u_sweep         tb_sel_code_o[153]        70  960
-  u_sweep         tb_sel_code_o[154]        70  880
-  u_sweep         tb_sel_code_o[155]        80 1050
-  u_sweep         tb_sel_code_o[156]        80 1060
-  u_sweep         tb_sel_code_o[157]        80 1040
-  u_sweep         tb_sel_code_o[158]        60  960
-  u_sweep         tb_sel_code_o[159]        60  860
-  u_sweep         tb_sel_o                 210 1190
-  u_sweep         tb_sub_i[0]              840   40
-  u_sweep         tb_sub_i[1]              830   30
-  u_sweep         tb_sub_i[2]              840   40
-  u_sweep         tb_sub_i[3]              820   30
-  u_sweep         tb_sub_i[4]              840   40
-  u_sweep         tb_sub_i[5]              800   30
-  u_sweep         tb_sub_i[6]              840   40
-  u_sweep         tb_sub_i[7]              810   30
-  u_sweep         tb_sub_i[8]              840   40
-  u_sweep         tb_sub_i[9]              830   30
-  u_sweep         tb_sub_i[10]             840   40
-  u_sweep         tb_sub_i[11]             780   30
-  u_sweep         tb_sub_i[12]             810   40
-  u_sweep         tb_sub_i[13]             830   30
-  u_sweep         tb_sub_i[14]             800   40
-  u_sweep         tb_sub_i[15]             840   30
-  u_sweep         tb_sub_i[16]             800   40
-  u_sweep         tb_sub_i[17]             810   30
-  u_sweep         tb_sub_i[18]             830   40
-  u_sweep         tb_sub_i[19]             800   30
-  u_sweep         tb_sub_i[20]             830   40
-  u_sweep         tb_sub_i[21]             810   30
-  u_sweep         tb_sub_i[22]             830   40
-  u_sweep         tb_sub_i[23]             780   30
-  u_sweep         tb_sub_i[24]             800   40
-  u_sweep         tb_sub_i[25]             830   30
-  u_sweep         tb_sub_i[26]             800   40
-  u_sweep         tb_sub_i[27]             810   30
-  u_sweep         tb_sub_i[28]             800   40
-  u_sweep         tb_sub_i[29]             800   30
-  u_sweep         tb_sub_i[30]             840   40
-  u_sweep         tb_sub_i[31]             820   30
-  u_sweep         tb_sub_i[32]             840   40
-  u_sweep         tb_sub_i[33]             840   30
-  u_sweep         tb_sub_i[34]             830   40
-  u_sweep         tb_sub_i[35]             800   30
-  u_sweep         tb_sub_i[36]             830   40
-  u_sweep         tb_sub_i[37]             810   30
-  u_sweep         tb_sub_i[38]             830   40
-  u_sweep         tb_sub_i[39]             820   30
-  u_sweep         tb_sub_i[40]             830   40
-  u_sweep         tb_sub_i[41]             800   30
-  u_sweep         tb_sub_i[42]             820   40
-  u_sweep         tb_sub_i[43]             830   30
-  u_sweep         tb_sub_i[44]             820   40
-  u_sweep         tb_sub_i[45]             820   30
-  u_sweep         tb_sub_i[46]             810   40
-  u_sweep         tb_sub_i[47]             800   30
-  u_sweep         tb_sub_i[48]             830   40
-  u_sweep         tb_sub_i[49]             830   30
-  u_sweep         tb_sub_i[50]             830   40
-  u_sweep         tb_sub_i[51]             830   30
-  u_sweep         tb_sub_i[52]             830   40
-  u_sweep         tb_sub_i[53]             800   30
-  u_sweep         tb_sub_i[54]             810   40
-  u_sweep         tb_sub_i[55]             830   30
-  u_sweep         tb_sub_i[56]             820   40
-  u_sweep         tb_sub_i[57]             830   30
-  u_sweep         tb_sub_i[58]             820   40
-  u_sweep         tb_sub_i[59]             810   30
-  u_sweep         tb_sub_i[60]             800   40
-  u_sweep         tb_sub_i[61]             810   30
-  u_sweep         tb_sub_i[62]             790   40
-  u_sweep         tb_sub_i[63]             820   30
-  u_sweep         tb_sub_i[64]             800   40
-  u_sweep         tb_sub_i[65]             800   30
-  u_sweep         tb_sub_i[66]             810   40
-  u_sweep         tb_sub_i[67]             820   30
-  u_sweep         tb_sub_i[68]             800   40
-  u_sweep         tb_sub_i[69]             810   30
-  u_sweep         tb_sub_i[70]             810   40
-  u_sweep         tb_sub_i[71]             800   30
-  u_sweep         tb_sub_i[72]             820   40
-  u_sweep         tb_sub_i[73]             810   30
-  u_sweep         tb_sub_i[74]             820   40
-  u_sweep         tb_sub_i[75]             830   30
-  u_sweep         tb_sub_i[76]             820   40
-  u_sweep         tb_sub_i[77]             810   30
-  u_sweep         tb_sub_i[78]             820   40
-  u_sweep         tb_sub_i[79]             810   30
-  u_sweep         tb_sub_i[80]             820   40
-  u_sweep         tb_sub_i[81]             810   30
-  u_sweep         tb_sub_i[82]             820   40
-  u_sweep         tb_sub_i[83]             790   30
-  u_sweep         tb_sub_i[84]             820   40
-  u_sweep         tb_sub_i[85]             810   30
-  u_sweep         tb_sub_i[86]             820   40
-  u_sweep         tb_sub_i[87]             820   30
-  u_sweep         tb_sub_i[88]             820   40
-  u_sweep         tb_sub_i[89]             810   30
-  u_sweep         tb_sub_i[90]             810   40
-  u_sweep         tb_sub_i[91]             810   30
-  u_sweep         tb_sub_i[92]             810   40
-  u_sweep         tb_sub_i[93]             810   30
-  u_sweep         tb_sub_i[94]             810   40
-  u_sweep         tb_sub_i[95]             790   30
-  u_sweep         tb_sub_i[96]             830   40
-  u_sweep         tb_sub_i[97]             800   30
-  u_sweep         tb_sub_i[98]             820   40
-  u_sweep         tb_sub_i[99]             810   30
-  u_sweep         tb_sub_i[100]            820   40
-  u_sweep         tb_sub_i[101]            780   30
-  u_sweep         tb_sub_i[102]            830   40
-  u_sweep         tb_sub_i[103]            860   30
-  u_sweep         tb_sub_i[104]            830   40
-  u_sweep         tb_sub_i[105]            840   30
-  u_sweep         tb_sub_i[106]            830   40
-  u_sweep         tb_sub_i[107]            810   30
-  u_sweep         tb_sub_i[108]            790   40
-  u_sweep         tb_sub_i[109]            810   30
-  u_sweep         tb_sub_i[110]            790   40
-  u_sweep         tb_sub_i[111]            820   30
-  u_sweep         tb_sub_i[112]            800   40
-  u_sweep         tb_sub_i[113]            800   30
-  u_sweep         tb_sub_i[114]            830   40
-  u_sweep         tb_sub_i[115]            830   30
-  u_sweep         tb_sub_i[116]            830   40
-  u_sweep         tb_sub_i[117]            810   30
-  u_sweep         tb_sub_i[118]            830   40
-  u_sweep         tb_sub_i[119]            810   30
-  u_sweep         tb_sub_i[120]            820   40
-  u_sweep         tb_sub_i[121]            830   30
-  u_sweep         tb_sub_i[122]            820   40
-  u_sweep         tb_sub_i[123]            820   30
-  u_sweep         tb_sub_i[124]            820   40
-  u_sweep         tb_sub_i[125]            810   30
-  u_sweep         tb_sub_i[126]            820   40
-  u_sweep         tb_sub_i[127]            830   30
-  u_sweep         tb_sub_i[128]            820   40
-  u_sweep         tb_sub_i[129]            830   30
-  u_sweep         tb_sub_i[130]            820   40
-  u_sweep         tb_sub_i[131]            790   30
-  u_sweep         tb_sub_i[132]            820   40
-  u_sweep         tb_sub_i[133]            820   30
-  u_sweep         tb_sub_i[134]            820   40
-  u_sweep         tb_sub_i[135]            820   30
-  u_sweep         tb_sub_i[136]            820   40
-  u_sweep         tb_sub_i[137]            810   30
-  u_sweep         tb_sub_i[138]            800   40
-  u_sweep         tb_sub_i[139]            820   30
-  u_sweep         tb_sub_i[140]            800   40
-  u_sweep         tb_sub_i[141]            820   30
-  u_sweep         tb_sub_i[142]            800   40
-  u_sweep         tb_sub_i[143]            820   30
-  u_sweep         tb_sub_i[144]            820   40
-  u_sweep         tb_sub_i[145]            830   30
-  u_sweep         tb_sub_i[146]            830   40
-  u_sweep         tb_sub_i[147]            830   30
-  u_sweep         tb_sub_i[148]            820   40
-  u_sweep         tb_sub_i[149]            810   30
-  u_sweep         tb_sub_i[150]            820   40
-  u_sweep         tb_sub_i[151]            840   30
-  u_sweep         tb_sub_i[152]            830   40
-  u_sweep         tb_sub_i[153]            830   30
-  u_sweep         tb_sub_i[154]            820   40
-  u_sweep         tb_sub_i[155]            810   30
-  u_sweep         tb_sub_i[156]            830   40
-  u_sweep         tb_sub_i[157]            830   30
-  u_sweep         tb_sub_i[158]            830   40
-  u_sweep         tb_sub_i[159]            830   30
-  u_sweep         tb_sub_i[160]            830   40
-  u_sweep         tb_sub_i[161]            810   30
-  u_sweep         tb_sub_i[162]            820   40
-  u_sweep         tb_sub_i[163]            820   30
-  u_sweep         tb_sub_i[164]            820   40
-  u_sweep         tb_sub_i[165]            820   30
-  u_sweep         tb_sub_i[166]            820   40
-  u_sweep         tb_sub_i[167]            790   30
-  u_sweep         tb_sub_i[168]            820   40
-  u_sweep         tb_sub_i[169]            800   30
-  u_sweep         tb_sub_i[170]            820   40
-  u_sweep         tb_sub_i[171]            790   30
-  u_sweep         tb_sub_i[172]            820   40
-  u_sweep         tb_sub_i[173]            810   30
-  u_sweep         tb_sub_i[174]            800   40
-  u_sweep         tb_sub_i[175]            830   30
-  u_sweep         tb_sub_i[176]            810   40
-  u_sweep         tb_sub_i[177]            830   30
-  u_sweep         tb_sub_i[178]            810   40
-  u_sweep         tb_sub_i[179]            800   30
-  u_sweep         tb_sub_i[180]            810   40
-  u_sweep         tb_sub_i[181]            810   30
-  u_sweep         tb_sub_i[182]            820   40
-  u_sweep         tb_sub_i[183]            810   30
-  u_sweep         tb_sub_i[184]            810   40
-  u_sweep         tb_sub_i[185]            790   30
-  u_sweep         tb_sub_i[186]            830   40
-  u_sweep         tb_sub_i[187]            840   30
-  u_sweep         tb_sub_i[188]            830   40
-  u_sweep         tb_sub_i[189]            840   30
-  u_sweep         tb_sub_i[190]            830   40
-  u_sweep         tb_sub_i[191]            800   30
-  u_sweep         words_o[0:1]             140  370
-  u_sweep         words_o[2]               140  380
-  u_sweep         words_o[3]               150  380
-  u_sweep         words_o[4]               140  420
-  u_sweep         words_o[5]               140  430
-  u_sweep         words_o[6:7]             130  430
-  u_sweep         words_o[8]               120  380
-  u_sweep         words_o[9]               130  380
-  u_sweep         words_o[10]              130  370
-  u_sweep         words_o[11]              140  480
-  u_sweep         words_o[12]              120  540
-  u_sweep         words_o[13]              120  550
-  u_sweep         words_o[14:15]           120  540
-  u_sweep         words_o[16]              130  480
-  u_sweep         words_o[17]              120  470
-  u_sweep         words_o[18]              150  450
-  u_sweep         words_o[19]              160  450
-  u_sweep         words_o[20]              150  470
-  u_sweep         words_o[21]              140  460
-  u_sweep         words_o[22]              150  460
-  u_sweep         words_o[23]              130  450
-  u_sweep         words_o[24]              120  370
-  u_sweep         wr_data_o[0]             220    -
-  u_sweep         wr_data_o[1:10]          220   80
-  u_sweep         wr_data_o[11:16]         220   70
-  u_sweep         wr_data_o[17:42]         220   80
-  u_sweep         wr_data_o[43:48]         220   70
-  u_sweep         wr_data_o[49:58]         220   80
-  u_sweep         wr_data_o[59:64]         220   70
-  u_sweep         wr_data_o[65:74]         220   80
-  u_sweep         wr_data_o[75:80]         220   70
-  u_sweep         wr_data_o[81:90]         220   80
-  u_sweep         wr_data_o[91:96]         220   70
-  u_sweep         wr_data_o[97:106]        220   80
-  u_sweep         wr_data_o[107:112]       220   70
-  u_sweep         wr_data_o[113:122]       220   80
-  u_sweep         wr_data_o[123:128]       220   70
-  u_sweep         wr_data_ready_i          110  650
-  u_sweep         wr_data_valid_o          630  500
-  u_sweep         wr_err_o                 100  270
-  u_sweep         wr_req_o[0]              410   30
-  u_sweep         wr_req_o[1]              370   30
-  u_sweep         wr_req_o[2]              410   30
-  u_sweep         wr_req_o[3]              390   30
-  u_sweep         wr_req_o[4:7]              -    -
-  u_sweep         wr_req_o[8]              400   80
-  u_sweep         wr_req_o[9]              420   80
-  u_sweep         wr_req_o[10]             390   80
-  u_sweep         wr_req_o[11]             340   80
-  u_sweep         wr_req_o[12]             490   80
-  u_sweep         wr_req_o[13]             470   80
-  u_sweep         wr_req_o[14]             510   80
-  u_sweep         wr_req_o[15]             430   80
-  u_sweep         wr_req_o[16]             570   80
-  u_sweep         wr_req_o[17]             590   80
-  u_sweep         wr_req_o[18]             630   80
-  u_sweep         wr_req_o[19]             680   80
-  u_sweep         wr_req_o[20]             720   80
-  u_sweep         wr_req_o[21]             770   80
-  u_sweep         wr_req_o[22]             870   90
-  u_sweep         wr_req_o[23:26]          860   90
-  u_sweep         wr_req_o[27:28]          870   90
-  u_sweep         wr_req_o[29]             860   90
-  u_sweep         wr_req_o[30]             870   90
-  u_sweep         wr_req_o[31]             860   90
-  u_sweep         wr_req_o[32]             870   90
-  u_sweep         wr_req_o[33:40]          860   90
-  u_sweep         wr_req_o[41:42]          870   90
-  u_sweep         wr_req_o[43]             860   90
-  u_sweep         wr_req_o[44:45]          870   90
-  u_sweep         wr_req_o[46]             860   90
-  u_sweep         wr_req_o[47:48]          870   90
-  u_sweep         wr_req_o[49]             860   90
-  u_sweep         wr_req_o[50]             870   90
-  u_sweep         wr_req_o[51]             860   90
-  u_sweep         wr_req_ready_i           150  520
-  u_sweep         wr_req_valid_o           540   80
-  u_sweep         wr_resp_i                310   60
-  u_sweep         wr_resp_ready_o            -    -
-  u_sweep         wr_resp_valid_i          330  410
+  u_array         advance_i[0]             150  310    -    -
+  u_array         advance_i[1]             150  320    -    -
+  u_array         advance_i[2]             150  300    -    -
+  u_array         advance_i[3]             150  380    -    -
+  u_array         advance_i[4]             150  290    -    -
+  u_array         advance_i[5]             150  310    -    -
+  u_array         advance_i[6]             150  320    -    -
+  u_array         advance_i[7]             150  330    -    -
+  u_array         advance_i[8:10]          140   70    -    -
+  u_array         advance_i[11]            150  350    -    -
+  u_array         advance_i[12:14]         140   70    -    -
+  u_array         advance_i[15]            150  300    -    -
+  u_array         advance_i[16:18]         140   70    -    -
+  u_array         advance_i[19]            150  350    -    -
+  u_array         advance_i[20:22]         140   70    -    -
+  u_array         advance_i[23]            150  350    -    -
+  u_array         advance_i[24:26]         140   70    -    -
+  u_array         advance_i[27]            150  350    -    -
+  u_array         advance_i[28:30]         140   70    -    -
+  u_array         advance_i[31]            150  370    -    -
+  u_array         gap_ext_i[0]             130   40    -    -
+  u_array         gap_ext_i[1]             100   60    -    -
+  u_array         gap_ext_i[2]             140   40    -    -
+  u_array         gap_ext_i[3]             100   60    -    -
+  u_array         gap_ext_i[4]             130   40    -    -
+  u_array         gap_ext_i[5]             100   60    -    -
+  u_array         gap_open_i[0]            140  740    -    -
+  u_array         gap_open_i[1]            120  760    -    -
+  u_array         gap_open_i[2]            130  750    -    -
+  u_array         gap_open_i[3]            110  720    -    -
+  u_array         gap_open_i[4]            140  670    -    -
+  u_array         gap_open_i[5]            110  600    -    -
+  u_array         group_cfg_i[0]           110   40    -    -
+  u_array         group_cfg_i[1]           100   40    -    -
+  u_array         group_cfg_i[2:4]         110   40    -    -
+  u_array         group_cfg_i[5]             -    -    -    -
+  u_array         group_cfg_i[6:29]        110   40    -    -
+  u_array         group_cfg_i[30]          100   40    -    -
+  u_array         group_cfg_i[31:34]       110   40    -    -
+  u_array         group_cfg_i[35]          100   40    -    -
+  u_array         group_cfg_i[36:41]       110   40    -    -
+  u_array         group_cfg_i[42:44]       100   40    -    -
+  u_array         group_cfg_i[45]            -    -    -    -
+  u_array         group_cfg_i[46:47]       100   40    -    -
+  u_array         match_i[0]               120   40    -    -
+  u_array         match_i[1]                90   60    -    -
+  u_array         match_i[2]               120   40    -    -
+  u_array         match_i[3]                90   60    -    -
+  u_array         match_i[4]               120   40    -    -
+  u_array         match_i[5]                90   60    -    -
+  u_array         mismatch_i[0]            120   40    -    -
+  u_array         mismatch_i[1]             90   60    -    -
+  u_array         mismatch_i[2]            120   40    -    -
+  u_array         mismatch_i[3]             90   60    -    -
+  u_array         mismatch_i[4]            120   40    -    -
+  u_array         mismatch_i[5]             90   60    -    -
+  u_array         n_score_i[0]             120   40    -    -
+  u_array         n_score_i[1]              90   60    -    -
+  u_array         n_score_i[2]             120   40    -    -
+  u_array         n_score_i[3]              90   60    -    -
+  u_array         n_score_i[4]             120   40    -    -
+  u_array         n_score_i[5]              90   60    -    -
+  u_array         row_i[0:2]               220   70    -    -
+  u_array         row_i[3]                 220   50    -    -
+  u_array         row_i[4]                 220   30    -    -
+  u_array         row_i[5]                 220   40    -    -
+  u_array         row_i[6]                 220   30    -    -
+  u_array         row_i[7]                 220   40    -    -
+  u_array         row_i[8]                 220   30    -    -
+  u_array         row_i[9]                 220   40    -    -
+  u_array         row_i[10]                220   30    -    -
+  u_array         row_i[11]                220   40    -    -
+  u_array         row_i[12]                220   30    -    -
+  u_array         row_i[13]                220   40    -    -
+  u_array         row_i[14]                220   30    -    -
+  u_array         row_i[15]                220   40    -    -
+  u_array         row_i[16]                220   30    -    -
+  u_array         row_i[17]                220   40    -    -
+  u_array         row_i[18]                220   30    -    -
+  u_array         row_i[19]                220   40    -    -
+  u_array         row_i[20]                220   30    -    -
+  u_array         row_i[21]                220   40    -    -
+  u_array         row_i[22]                220   30    -    -
+  u_array         row_i[23]                220   40    -    -
+  u_array         row_i[24]                220   30    -    -
+  u_array         row_i[25]                220   40    -    -
+  u_array         row_i[26]                220   30    -    -
+  u_array         row_i[27]                220   40    -    -
+  u_array         row_i[28]                220   30    -    -
+  u_array         row_i[29]                220   40    -    -
+  u_array         row_i[30]                220   30    -    -
+  u_array         row_i[31]                220   40    -    -
+  u_array         row_i[32]                220   30    -    -
+  u_array         row_i[33]                220   40    -    -
+  u_array         row_i[34]                220   30    -    -
+  u_array         row_i[35]                220   40    -    -
+  u_array         row_i[36]                220   30    -    -
+  u_array         row_i[37]                220   40    -    -
+  u_array         row_i[38]                220   30    -    -
+  u_array         row_i[39]                220   40    -    -
+  u_array         row_i[40]                220   30    -    -
+  u_array         row_i[41]                220   40    -    -
+  u_array         row_i[42]                220   30    -    -
+  u_array         row_i[43]                220   40    -    -
+  u_array         row_i[44]                220   30    -    -
+  u_array         row_i[45]                220   40    -    -
+  u_array         row_i[46]                220   30    -    -
+  u_array         row_i[47]                220   40    -    -
+  u_array         row_i[48]                220   30    -    -
+  u_array         row_i[49]                220   40    -    -
+  u_array         row_i[50]                220   30    -    -
+  u_array         row_i[51]                220   40    -    -
+  u_array         row_i[52]                220   30    -    -
+  u_array         row_i[53]                220   40    -    -
+  u_array         row_i[54]                220   30    -    -
+  u_array         row_i[55]                220   40    -    -
+  u_array         row_i[56]                220   30    -    -
+  u_array         row_i[57]                220   40    -    -
+  u_array         row_i[58]                220   30    -    -
+  u_array         row_i[59]                220   40    -    -
+  u_array         row_i[60]                220   30    -    -
+  u_array         row_i[61]                220   40    -    -
+  u_array         row_i[62]                220   30    -    -
+  u_array         row_i[63]                220   40    -    -
+  u_array         row_i[64]                220   30    -    -
+  u_array         row_i[65]                220   40    -    -
+  u_array         row_i[66]                220   30    -    -
+  u_array         row_i[67]                220   40    -    -
+  u_array         row_i[68]                220   30    -    -
+  u_array         row_i[69]                220   40    -    -
+  u_array         row_i[70]                220   30    -    -
+  u_array         row_i[71]                220   40    -    -
+  u_array         row_i[72]                220   30    -    -
+  u_array         row_i[73]                220   40    -    -
+  u_array         row_i[74]                220   30    -    -
+  u_array         row_i[75]                220   40    -    -
+  u_array         row_i[76]                220   30    -    -
+  u_array         row_i[77]                220   40    -    -
+  u_array         row_i[78]                220   30    -    -
+  u_array         row_i[79]                220   40    -    -
+  u_array         row_i[80]                220   30    -    -
+  u_array         row_i[81]                220   40    -    -
+  u_array         row_i[82]                220   30    -    -
+  u_array         row_i[83]                220   40    -    -
+  u_array         row_i[84]                220   30    -    -
+  u_array         row_i[85]                220   40    -    -
+  u_array         row_i[86]                220   30    -    -
+  u_array         row_i[87]                220   40    -    -
+  u_array         row_i[88]                220   30    -    -
+  u_array         row_i[89]                220   40    -    -
+  u_array         row_i[90]                220   30    -    -
+  u_array         row_i[91]                220   40    -    -
+  u_array         row_i[92]                220   30    -    -
+  u_array         row_i[93]                220   40    -    -
+  u_array         row_i[94]                220   30    -    -
+  u_array         row_i[95]                220   40    -    -
+  u_array         row_i[96]                220   30    -    -
+  u_array         row_i[97]                220   40    -    -
+  u_array         row_i[98]                220   30    -    -
+  u_array         row_i[99]                220   40    -    -
+  u_array         row_i[100]               220   30    -    -
+  u_array         row_i[101]               220   40    -    -
+  u_array         row_i[102]               220   30    -    -
+  u_array         row_i[103]               220   40    -    -
+  u_array         row_i[104]               220   30    -    -
+  u_array         row_i[105]               220   40    -    -
+  u_array         row_i[106]               220   30    -    -
+  u_array         row_i[107]               220   40    -    -
+  u_array         row_i[108]               220   30    -    -
+  u_array         row_i[109]               220   40    -    -
+  u_array         row_i[110]               220   30    -    -
+  u_array         row_i[111]               220   40    -    -
+  u_array         row_i[112]               220   30    -    -
+  u_array         row_i[113]               220   40    -    -
+  u_array         row_i[114]               220   30    -    -
+  u_array         row_i[115]               220   40    -    -
+  u_array         row_i[116]               220   30    -    -
+  u_array         row_i[117]               220   40    -    -
+  u_array         row_i[118]               220   30    -    -
+  u_array         row_i[119]               220   40    -    -
+  u_array         row_i[120]               220   30    -    -
+  u_array         row_i[121]               220   40    -    -
+  u_array         row_i[122]               220   30    -    -
+  u_array         row_i[123]               220   40    -    -
+  u_array         row_i[124]               220   30    -    -
+  u_array         row_i[125]               220   40    -    -
+  u_array         row_i[126]               220   30    -    -
+  u_array         row_i[127]               220   40    -    -
+  u_array         row_i[128]               220   30    -    -
+  u_array         row_i[129]               220   40    -    -
+  u_array         row_i[130]               220   30    -    -
+  u_array         row_i[131]               220   40    -    -
+  u_array         row_i[132]               220   30    -    -
+  u_array         row_i[133]               220   40    -    -
+  u_array         row_i[134]               220   30    -    -
+  u_array         row_i[135]               220   40    -    -
+  u_array         row_i[136]               220   30    -    -
+  u_array         row_i[137]               220   40    -    -
+  u_array         row_i[138]               220   30    -    -
+  u_array         row_i[139]               220   40    -    -
+  u_array         row_i[140]               220   30    -    -
+  u_array         row_i[141]               220   40    -    -
+  u_array         row_i[142]               220   30    -    -
+  u_array         row_i[143]               220   40    -    -
+  u_array         row_i[144]               220   30    -    -
+  u_array         row_i[145]               220   40    -    -
+  u_array         row_i[146]               220   30    -    -
+  u_array         row_i[147]               220   40    -    -
+  u_array         row_i[148]               220   30    -    -
+  u_array         row_i[149]               220   40    -    -
+  u_array         row_i[150]               220   30    -    -
+  u_array         row_i[151]               220   40    -    -
+  u_array         row_i[152]               220   30    -    -
+  u_array         row_i[153]               220   40    -    -
+  u_array         row_i[154]               220   30    -    -
+  u_array         row_i[155]               220   40    -    -
+  u_array         row_i[156]               220   30    -    -
+  u_array         row_i[157]               220   40    -    -
+  u_array         row_i[158]               220   30    -    -
+  u_array         row_i[159]               220   40    -    -
+  u_array         row_i[160]               220   30    -    -
+  u_array         row_i[161]               220   40    -    -
+  u_array         row_i[162]               220   30    -    -
+  u_array         row_i[163]               220   40    -    -
+  u_array         row_i[164]               220   30    -    -
+  u_array         row_i[165]               220   40    -    -
+  u_array         row_i[166]               220   30    -    -
+  u_array         row_i[167]               220   40    -    -
+  u_array         row_i[168]               220   30    -    -
+  u_array         row_i[169]               220   40    -    -
+  u_array         row_i[170]               220   30    -    -
+  u_array         row_i[171]               220   40    -    -
+  u_array         row_i[172]               220   30    -    -
+  u_array         row_i[173]               220   40    -    -
+  u_array         row_i[174]               220   30    -    -
+  u_array         row_i[175]               220   40    -    -
+  u_array         row_i[176]               220   30    -    -
+  u_array         row_i[177]               220   40    -    -
+  u_array         row_i[178]               220   30    -    -
+  u_array         row_i[179]               220   40    -    -
+  u_array         row_i[180]               220   30    -    -
+  u_array         row_i[181]               220   40    -    -
+  u_array         row_i[182]               220   30    -    -
+  u_array         row_i[183]               220   40    -    -
+  u_array         row_i[184]               220   30    -    -
+  u_array         row_i[185]               220   40    -    -
+  u_array         row_i[186]               220   30    -    -
+  u_array         row_i[187]               220   40    -    -
+  u_array         row_i[188]               220   30    -    -
+  u_array         row_i[189]               220   40    -    -
+  u_array         row_i[190]               220   30    -    -
+  u_array         row_i[191]               220   40    -    -
+  u_array         row_i[192]               120   30    -    -
+  u_array         row_shift_i              280   70    -    -
+  u_array         rst_ni                    80    -   30    -
+  u_array         slot_i[0]                 90  930    -    -
+  u_array         slot_i[1]                100  870    -    -
+  u_array         slot_i[2]                 90  810    -    -
+  u_array         slot_i[3]                100  710    -    -
+  u_array         slot_i[4]                 90  650    -    -
+  u_array         slot_i[5]                100  560    -    -
+  u_array         slot_i[6]                 90  510    -    -
+  u_array         slot_i[7]                100  460    -    -
+  u_array         slot_i[8]                 90  430    -    -
+  u_array         slot_i[9]                100  390    -    -
+  u_array         slot_i[10:11]            110  740    -    -
+  u_array         slot_i[12]               100  740    -    -
+  u_array         slot_i[13]               100  730    -    -
+  u_array         slot_i[14]               100  660    -    -
+  u_array         slot_i[15]               100  580    -    -
+  u_array         slot_i[16]               100  490    -    -
+  u_array         slot_i[17]               100  460    -    -
+  u_array         slot_i[18:19]            100  400    -    -
+  u_array         slot_i[20]               100 1040    -    -
+  u_array         slot_i[21]               100 1070    -    -
+  u_array         slot_i[22]               100 1060    -    -
+  u_array         slot_i[23]               100  920    -    -
+  u_array         slot_i[24]               100  860    -    -
+  u_array         slot_i[25]               140  720    -    -
+  u_array         slot_i[26]               150  920    -    -
+  u_array         slot_o[0]                120   80    -    -
+  u_array         slot_o[1]                130   80    -    -
+  u_array         slot_o[2]                120   80    -    -
+  u_array         slot_o[3]                140   80    -    -
+  u_array         slot_o[4]                120   80    -    -
+  u_array         slot_o[5]                140   80    -    -
+  u_array         slot_o[6]                110   80    -    -
+  u_array         slot_o[7]                140   80    -    -
+  u_array         slot_o[8]                120   80    -    -
+  u_array         slot_o[9]                130   80    -    -
+  u_array         slot_o[10]               110   80    -    -
+  u_array         slot_o[11]               100   80    -    -
+  u_array         slot_o[12]               110   80    -    -
+  u_array         slot_o[13]               100   80    -    -
+  u_array         slot_o[14]               110   80    -    -
+  u_array         slot_o[15]               100   80    -    -
+  u_array         slot_o[16]               110   80    -    -
+  u_array         slot_o[17]               100   80    -    -
+  u_array         slot_o[18]               110   80    -    -
+  u_array         slot_o[19]               100   80    -    -
+  u_array         slot_o[20:26]            130   80    -    -
+  u_array         slot_o[27]                80   90    -    -
+  u_array         slot_o[28]               130   80    -    -
+  u_array         slot_o[29]                80   90    -    -
+  u_array         slot_o[30]                 -    -    -    -
+  u_array         slot_o[31]               240   80    -    -
+  u_array         tap_o[0:3]               290  100    -    -
+  u_array         tap_o[4:20]              340  100    -    -
+  u_array         tap_o[21]                340  120    -    -
+  u_array         tap_o[22:25]             340  100    -    -
+  u_array         tap_o[26:29]             340  270    -    -
+  u_array         tap_o[30]                330  280    -    -
+  u_array         tap_o[31]                330  270    -    -
+  u_array         tap_o[32:33]             340  100    -    -
+  u_array         tap_o[34]                280  100    -    -
+  u_array         tap_o[35]                290  110    -    -
+  u_array         tap_o[36:38]             290  100    -    -
+  u_array         tap_o[39]                330  100    -    -
+  u_array         tap_o[40]                330  120    -    -
+  u_array         tap_o[41:44]             330  100    -    -
+  u_array         tap_o[45]                330  120    -    -
+  u_array         tap_o[46:51]             330  100    -    -
+  u_array         tap_o[52]                330  120    -    -
+  u_array         tap_o[53]                330  100    -    -
+  u_array         tap_o[54]                330  120    -    -
+  u_array         tap_o[55:56]             330  100    -    -
+  u_array         tap_o[57]                330  120    -    -
+  u_array         tap_o[58:60]             330  100    -    -
+  u_array         tap_o[61:66]             330  280    -    -
+  u_array         tap_o[67:68]             330  100    -    -
+  u_array         tap_o[69]                280  100    -    -
+  u_array         tap_o[70]                300  140    -    -
+  u_array         tap_o[71:73]             300  130    -    -
+  u_array         tap_o[74]                370  130    -    -
+  u_array         tap_o[75]                370  150    -    -
+  u_array         tap_o[76:79]             370  130    -    -
+  u_array         tap_o[80]                370  150    -    -
+  u_array         tap_o[81:86]             370  130    -    -
+  u_array         tap_o[87]                370  150    -    -
+  u_array         tap_o[88]                370  130    -    -
+  u_array         tap_o[89]                370  150    -    -
+  u_array         tap_o[90]                370  130    -    -
+  u_array         tap_o[91:92]             370  150    -    -
+  u_array         tap_o[93:95]             370  130    -    -
+  u_array         tap_o[96:99]             380  300    -    -
+  u_array         tap_o[100]               380  290    -    -
+  u_array         tap_o[101]               370  300    -    -
+  u_array         tap_o[102:103]           370  130    -    -
+  u_array         tap_o[104]               300  130    -    -
+  u_array         tap_o[105]               300  150    -    -
+  u_array         tap_o[106:108]           300  130    -    -
+  u_array         tap_o[109]               370  130    -    -
+  u_array         tap_o[110]               370  150    -    -
+  u_array         tap_o[111:114]           370  130    -    -
+  u_array         tap_o[115]               370  150    -    -
+  u_array         tap_o[116:121]           370  130    -    -
+  u_array         tap_o[122]               370  150    -    -
+  u_array         tap_o[123]               370  130    -    -
+  u_array         tap_o[124]               370  150    -    -
+  u_array         tap_o[125]               370  130    -    -
+  u_array         tap_o[126:127]           370  150    -    -
+  u_array         tap_o[128:130]           370  130    -    -
+  u_array         tap_o[131:134]           370  280    -    -
+  u_array         tap_o[135]               380  300    -    -
+  u_array         tap_o[136]               380  290    -    -
+  u_array         tap_o[137:138]           370  130    -    -
+  u_array         tap_o[139]               300  130    -    -
+  u_array         tap_o[140]               300  110    -    -
+  u_array         tap_o[141:143]           300  120    -    -
+  u_array         tap_o[144]               370  120    -    -
+  u_array         tap_o[145]               380  120    -    -
+  u_array         tap_o[146:149]           370  120    -    -
+  u_array         tap_o[150]               380  120    -    -
+  u_array         tap_o[151:156]           370  120    -    -
+  u_array         tap_o[157:159]           380  120    -    -
+  u_array         tap_o[160]               370  120    -    -
+  u_array         tap_o[161:162]           380  120    -    -
+  u_array         tap_o[163]               370  120    -    -
+  u_array         tap_o[164]               380  120    -    -
+  u_array         tap_o[165]               370  120    -    -
+  u_array         tap_o[166:168]           380  280    -    -
+  u_array         tap_o[169]               370  270    -    -
+  u_array         tap_o[170:171]           370  280    -    -
+  u_array         tap_o[172]               380  110    -    -
+  u_array         tap_o[173]               380  120    -    -
+  u_array         tap_o[174:178]           300  120    -    -
+  u_array         tap_o[179]               370  120    -    -
+  u_array         tap_o[180]               380  120    -    -
+  u_array         tap_o[181:184]           370  120    -    -
+  u_array         tap_o[185]               380  120    -    -
+  u_array         tap_o[186:191]           370  120    -    -
+  u_array         tap_o[192:194]           380  120    -    -
+  u_array         tap_o[195]               370  120    -    -
+  u_array         tap_o[196:197]           380  120    -    -
+  u_array         tap_o[198]               370  120    -    -
+  u_array         tap_o[199]               380  120    -    -
+  u_array         tap_o[200]               370  120    -    -
+  u_array         tap_o[201:203]           370  270    -    -
+  u_array         tap_o[204]               380  280    -    -
+  u_array         tap_o[205]               370  270    -    -
+  u_array         tap_o[206]               370  280    -    -
+  u_array         tap_o[207]               380  110    -    -
+  u_array         tap_o[208]               380  120    -    -
+  u_array         tap_o[209]               300  120    -    -
+  u_array         tap_o[210:213]           290  120    -    -
+  u_array         tap_o[214]               330  120    -    -
+  u_array         tap_o[215:217]           330  130    -    -
+  u_array         tap_o[218:219]           330  120    -    -
+  u_array         tap_o[220]               330  130    -    -
+  u_array         tap_o[221]               330  120    -    -
+  u_array         tap_o[222]               330  130    -    -
+  u_array         tap_o[223]               330  120    -    -
+  u_array         tap_o[224]               330  130    -    -
+  u_array         tap_o[225]               330  120    -    -
+  u_array         tap_o[226:227]           330  130    -    -
+  u_array         tap_o[228]               330  150    -    -
+  u_array         tap_o[229]               330  130    -    -
+  u_array         tap_o[230]               330  120    -    -
+  u_array         tap_o[231:232]           330  130    -    -
+  u_array         tap_o[233]               330  120    -    -
+  u_array         tap_o[234]               330  130    -    -
+  u_array         tap_o[235]               330  120    -    -
+  u_array         tap_o[236]               330  280    -    -
+  u_array         tap_o[237]               330  300    -    -
+  u_array         tap_o[238:241]           330  280    -    -
+  u_array         tap_o[242:243]           330  130    -    -
+  u_array         tap_o[244]               280  120    -    -
+  u_array         tap_o[245]               330  130    -    -
+  u_array         tap_o[246:248]           330  120    -    -
+  u_array         tap_o[249]               370  120    -    -
+  u_array         tap_o[250:252]           370  130    -    -
+  u_array         tap_o[253:254]           370  120    -    -
+  u_array         tap_o[255]               370  130    -    -
+  u_array         tap_o[256]               370  120    -    -
+  u_array         tap_o[257]               370  130    -    -
+  u_array         tap_o[258]               370  120    -    -
+  u_array         tap_o[259]               370  130    -    -
+  u_array         tap_o[260]               370  120    -    -
+  u_array         tap_o[261:262]           370  130    -    -
+  u_array         tap_o[263]               370  150    -    -
+  u_array         tap_o[264]               370  130    -    -
+  u_array         tap_o[265]               370  120    -    -
+  u_array         tap_o[266:267]           370  130    -    -
+  u_array         tap_o[268]               370  120    -    -
+  u_array         tap_o[269]               370  130    -    -
+  u_array         tap_o[270]               370  120    -    -
+  u_array         tap_o[271]               380  310    -    -
+  u_array         tap_o[272]               380  290    -    -
+  u_array         tap_o[273]               380  310    -    -
+  u_array         tap_o[274]               380  300    -    -
+  u_array         tap_o[275]               370  280    -    -
+  u_array         tap_o[276]               370  300    -    -
+  u_array         tap_o[277:278]           370  130    -    -
+  u_array         tap_o[279]               300  120    -    -
+  u_array         tap_on_i                 280 1300    -    -
+  u_array         tap_ready_i[0]          1170  250    -    -
+  u_array         tap_ready_i[1]          1330  250    -    -
+  u_array         tap_ready_i[2]          1330  260    -    -
+  u_array         tap_ready_i[3]          1320  250    -    -
+  u_array         tap_ready_i[4:5]        1210  250    -    -
+  u_array         tap_ready_i[6]          1210  260    -    -
+  u_array         tap_ready_i[7]          1210  250    -    -
+  u_array         tap_room_o               170  700    -    -
+  u_array         tap_stream_i             440   70    -    -
+  u_array         tap_valid_o[0]           570  970    -    -
+  u_array         tap_valid_o[1]           560  970    -    -
+  u_array         tap_valid_o[2]           550  970    -    -
+  u_array         tap_valid_o[3]           560  970    -    -
+  u_array         tap_valid_o[4]           550  980    -    -
+  u_array         tap_valid_o[5]           570  980    -    -
+  u_array         tap_valid_o[6]           560  990    -    -
+  u_array         tap_valid_o[7]           600  980    -    -
+  u_array         tb_sel_code_i[0]         120  990    -    -
+  u_array         tb_sel_code_i[1:2]       120 1090    -    -
+  u_array         tb_sel_code_i[3]         120  960    -    -
+  u_array         tb_sel_code_i[4]         120  890    -    -
+  u_array         tb_sel_code_i[5]          80 1040    -    -
+  u_array         tb_sel_code_i[6]          70 1080    -    -
+  u_array         tb_sel_code_i[7]          70 1060    -    -
+  u_array         tb_sel_code_i[8]          70  960    -    -
+  u_array         tb_sel_code_i[9]          70  900    -    -
+  u_array         tb_sel_code_i[10]         80 1010    -    -
+  u_array         tb_sel_code_i[11]         70 1070    -    -
+  u_array         tb_sel_code_i[12]         70 1050    -    -
+  u_array         tb_sel_code_i[13]         70 1000    -    -
+  u_array         tb_sel_code_i[14]         70  880    -    -
+  u_array         tb_sel_code_i[15]         80 1050    -    -
+  u_array         tb_sel_code_i[16]         70 1090    -    -
+  u_array         tb_sel_code_i[17]         70 1010    -    -
+  u_array         tb_sel_code_i[18]         70  960    -    -
+  u_array         tb_sel_code_i[19]         70  860    -    -
+  u_array         tb_sel_code_i[20]         80 1010    -    -
+  u_array         tb_sel_code_i[21:22]      70 1070    -    -
+  u_array         tb_sel_code_i[23]         70  950    -    -
+  u_array         tb_sel_code_i[24]         70  880    -    -
+  u_array         tb_sel_code_i[25]         80 1070    -    -
+  u_array         tb_sel_code_i[26]         70 1070    -    -
+  u_array         tb_sel_code_i[27:28]      70 1050    -    -
+  u_array         tb_sel_code_i[29]         70  890    -    -
+  u_array         tb_sel_code_i[30]         80 1040    -    -
+  u_array         tb_sel_code_i[31]         70 1090    -    -
+  u_array         tb_sel_code_i[32]         70 1060    -    -
+  u_array         tb_sel_code_i[33]         70  950    -    -
+  u_array         tb_sel_code_i[34]         70  890    -    -
+  u_array         tb_sel_code_i[35]         80 1040    -    -
+  u_array         tb_sel_code_i[36:37]      70 1080    -    -
+  u_array         tb_sel_code_i[38]         70  970    -    -
+  u_array         tb_sel_code_i[39]         70  890    -    -
+  u_array         tb_sel_code_i[40]         80 1050    -    -
+  u_array         tb_sel_code_i[41]         70 1100    -    -
+  u_array         tb_sel_code_i[42:43]      70  990    -    -
+  u_array         tb_sel_code_i[44]         70  870    -    -
+  u_array         tb_sel_code_i[45]         80 1040    -    -
+  u_array         tb_sel_code_i[46]         70 1110    -    -
+  u_array         tb_sel_code_i[47]         70 1030    -    -
+  u_array         tb_sel_code_i[48]         70  950    -    -
+  u_array         tb_sel_code_i[49]         70  890    -    -
+  u_array         tb_sel_code_i[50]         80 1000    -    -
+  u_array         tb_sel_code_i[51]         70 1080    -    -
+  u_array         tb_sel_code_i[52]         70 1070    -    -
+  u_array         tb_sel_code_i[53]         70  960    -    -
+  u_array         tb_sel_code_i[54]         70  940    -    -
+  u_array         tb_sel_code_i[55]         80 1050    -    -
+  u_array         tb_sel_code_i[56]         70 1100    -    -
+  u_array         tb_sel_code_i[57]         70 1080    -    -
+  u_array         tb_sel_code_i[58]         70  990    -    -
+  u_array         tb_sel_code_i[59]         70  880    -    -
+  u_array         tb_sel_code_i[60]         80 1000    -    -
+  u_array         tb_sel_code_i[61]         70 1110    -    -
+  u_array         tb_sel_code_i[62]         70 1050    -    -
+  u_array         tb_sel_code_i[63]         70  930    -    -
+  u_array         tb_sel_code_i[64]         70  890    -    -
+  u_array         tb_sel_code_i[65]         80 1060    -    -
+  u_array         tb_sel_code_i[66]         70 1060    -    -
+  u_array         tb_sel_code_i[67]         70 1010    -    -
+  u_array         tb_sel_code_i[68]         70  970    -    -
+  u_array         tb_sel_code_i[69]         70  880    -    -
+  u_array         tb_sel_code_i[70]         80 1030    -    -
+  u_array         tb_sel_code_i[71]         70 1100    -    -
+  u_array         tb_sel_code_i[72]         70 1110    -    -
+  u_array         tb_sel_code_i[73]         70  980    -    -
+  u_array         tb_sel_code_i[74]         70  900    -    -
+  u_array         tb_sel_code_i[75]         80 1060    -    -
+  u_array         tb_sel_code_i[76]         70 1080    -    -
+  u_array         tb_sel_code_i[77]         70 1040    -    -
+  u_array         tb_sel_code_i[78]         70  960    -    -
+  u_array         tb_sel_code_i[79]         70  880    -    -
+  u_array         tb_sel_code_i[80]         80 1020    -    -
+  u_array         tb_sel_code_i[81]         70 1100    -    -
+  u_array         tb_sel_code_i[82]         70 1050    -    -
+  u_array         tb_sel_code_i[83]         70  960    -    -
+  u_array         tb_sel_code_i[84]         70  890    -    -
+  u_array         tb_sel_code_i[85]         80 1060    -    -
+  u_array         tb_sel_code_i[86]         70 1100    -    -
+  u_array         tb_sel_code_i[87]         70 1030    -    -
+  u_array         tb_sel_code_i[88]         70  970    -    -
+  u_array         tb_sel_code_i[89]         70  880    -    -
+  u_array         tb_sel_code_i[90]         80 1000    -    -
+  u_array         tb_sel_code_i[91]         70 1080    -    -
+  u_array         tb_sel_code_i[92]         70 1000    -    -
+  u_array         tb_sel_code_i[93]         70  960    -    -
+  u_array         tb_sel_code_i[94]         70  890    -    -
+  u_array         tb_sel_code_i[95]         80 1070    -    -
+  u_array         tb_sel_code_i[96]         70 1110    -    -
+  u_array         tb_sel_code_i[97]         70 1090    -    -
+  u_array         tb_sel_code_i[98]         70  940    -    -
+  u_array         tb_sel_code_i[99]         70  900    -    -
+  u_array         tb_sel_code_i[100]        80 1020    -    -
+  u_array         tb_sel_code_i[101]        70 1100    -    -
+  u_array         tb_sel_code_i[102]        70 1050    -    -
+  u_array         tb_sel_code_i[103:104]    70  930    -    -
+  u_array         tb_sel_code_i[105]        80 1050    -    -
+  u_array         tb_sel_code_i[106]        70 1090    -    -
+  u_array         tb_sel_code_i[107]        70 1040    -    -
+  u_array         tb_sel_code_i[108]        70  980    -    -
+  u_array         tb_sel_code_i[109]        70  920    -    -
+  u_array         tb_sel_code_i[110]        80 1020    -    -
+  u_array         tb_sel_code_i[111:112]    70 1080    -    -
+  u_array         tb_sel_code_i[113]        70 1010    -    -
+  u_array         tb_sel_code_i[114]        70  890    -    -
+  u_array         tb_sel_code_i[115]        80 1020    -    -
+  u_array         tb_sel_code_i[116]        70 1100    -    -
+  u_array         tb_sel_code_i[117]        70 1030    -    -
+  u_array         tb_sel_code_i[118]        70  960    -    -
+  u_array         tb_sel_code_i[119]        70  870    -    -
+  u_array         tb_sel_code_i[120]        80 1010    -    -
+  u_array         tb_sel_code_i[121]        70 1080    -    -
+  u_array         tb_sel_code_i[122]        70 1070    -    -
+  u_array         tb_sel_code_i[123]        70  950    -    -
+  u_array         tb_sel_code_i[124]        70  880    -    -
+  u_array         tb_sel_code_i[125]        80 1060    -    -
+  u_array         tb_sel_code_i[126]        70 1080    -    -
+  u_array         tb_sel_code_i[127]        70 1020    -    -
+  u_array         tb_sel_code_i[128]        70  970    -    -
+  u_array         tb_sel_code_i[129]        70  890    -    -
+  u_array         tb_sel_code_i[130]        80 1010    -    -
+  u_array         tb_sel_code_i[131]        70 1090    -    -
+  u_array         tb_sel_code_i[132]        70 1010    -    -
+  u_array         tb_sel_code_i[133]        70  980    -    -
+  u_array         tb_sel_code_i[134]        70  880    -    -
+  u_array         tb_sel_code_i[135]        80 1010    -    -
+  u_array         tb_sel_code_i[136]        70 1120    -    -
+  u_array         tb_sel_code_i[137]        70 1090    -    -
+  u_array         tb_sel_code_i[138]        70 1000    -    -
+  u_array         tb_sel_code_i[139]        70  900    -    -
+  u_array         tb_sel_code_i[140]        80 1040    -    -
+  u_array         tb_sel_code_i[141]        70 1090    -    -
+  u_array         tb_sel_code_i[142]        70 1080    -    -
+  u_array         tb_sel_code_i[143]        70  960    -    -
+  u_array         tb_sel_code_i[144]        70  900    -    -
+  u_array         tb_sel_code_i[145]        80 1010    -    -
+  u_array         tb_sel_code_i[146]        70 1080    -    -
+  u_array         tb_sel_code_i[147]        70 1060    -    -
+  u_array         tb_sel_code_i[148]        70 1000    -    -
+  u_array         tb_sel_code_i[149]        70  880    -    -
+  u_array         tb_sel_code_i[150]        80 1010    -    -
+  u_array         tb_sel_code_i[151]        70 1090    -    -
+  u_array         tb_sel_code_i[152]        70 1000    -    -
+  u_array         tb_sel_code_i[153]        70  960    -    -
+  u_array         tb_sel_code_i[154]        70  880    -    -
+  u_array         tb_sel_code_i[155]        70 1050    -    -
+  u_array         tb_sel_code_i[156]        70 1060    -    -
+  u_array         tb_sel_code_i[157]        70 1040    -    -
+  u_array         tb_sel_code_i[158]        70  960    -    -
+  u_array         tb_sel_code_i[159]        70  860    -    -
+  u_array         tb_sel_i                 320 1190    -    -
+  u_array         tb_sub_o[0]              840   50    -    -
+  u_array         tb_sub_o[1]              830   30    -    -
+  u_array         tb_sub_o[2]              840   50    -    -
+  u_array         tb_sub_o[3]              820   30    -    -
+  u_array         tb_sub_o[4]              840   50    -    -
+  u_array         tb_sub_o[5]              800   30    -    -
+  u_array         tb_sub_o[6]              840   50    -    -
+  u_array         tb_sub_o[7]              810   30    -    -
+  u_array         tb_sub_o[8]              840   50    -    -
+  u_array         tb_sub_o[9]              830   30    -    -
+  u_array         tb_sub_o[10]             840   50    -    -
+  u_array         tb_sub_o[11]             780   30    -    -
+  u_array         tb_sub_o[12]             810   50    -    -
+  u_array         tb_sub_o[13]             830   30    -    -
+  u_array         tb_sub_o[14]             800   50    -    -
+  u_array         tb_sub_o[15]             840   30    -    -
+  u_array         tb_sub_o[16]             800   50    -    -
+  u_array         tb_sub_o[17]             810   30    -    -
+  u_array         tb_sub_o[18]             830   50    -    -
+  u_array         tb_sub_o[19]             800   30    -    -
+  u_array         tb_sub_o[20]             830   50    -    -
+  u_array         tb_sub_o[21]             810   30    -    -
+  u_array         tb_sub_o[22]             830   50    -    -
+  u_array         tb_sub_o[23]             780   30    -    -
+  u_array         tb_sub_o[24]             800   50    -    -
+  u_array         tb_sub_o[25]             830   30    -    -
+  u_array         tb_sub_o[26]             800   50    -    -
+  u_array         tb_sub_o[27]             810   30    -    -
+  u_array         tb_sub_o[28]             800   50    -    -
+  u_array         tb_sub_o[29]             800   30    -    -
+  u_array         tb_sub_o[30]             840   50    -    -
+  u_array         tb_sub_o[31]             820   30    -    -
+  u_array         tb_sub_o[32]             840   50    -    -
+  u_array         tb_sub_o[33]             840   30    -    -
+  u_array         tb_sub_o[34]             830   50    -    -
+  u_array         tb_sub_o[35]             800   30    -    -
+  u_array         tb_sub_o[36]             830   50    -    -
+  u_array         tb_sub_o[37]             810   30    -    -
+  u_array         tb_sub_o[38]             830   50    -    -
+  u_array         tb_sub_o[39]             820   30    -    -
+  u_array         tb_sub_o[40]             830   50    -    -
+  u_array         tb_sub_o[41]             800   30    -    -
+  u_array         tb_sub_o[42]             820   50    -    -
+  u_array         tb_sub_o[43]             830   30    -    -
+  u_array         tb_sub_o[44]             820   50    -    -
+  u_array         tb_sub_o[45]             820   30    -    -
+  u_array         tb_sub_o[46]             810   50    -    -
+  u_array         tb_sub_o[47]             800   30    -    -
+  u_array         tb_sub_o[48]             830   50    -    -
+  u_array         tb_sub_o[49]             830   30    -    -
+  u_array         tb_sub_o[50]             830   50    -    -
+  u_array         tb_sub_o[51]             830   30    -    -
+  u_array         tb_sub_o[52]             830   50    -    -
+  u_array         tb_sub_o[53]             800   30    -    -
+  u_array         tb_sub_o[54]             810   50    -    -
+  u_array         tb_sub_o[55]             830   30    -    -
+  u_array         tb_sub_o[56]             820   50    -    -
+  u_array         tb_sub_o[57]             830   30    -    -
+  u_array         tb_sub_o[58]             820   50    -    -
+  u_array         tb_sub_o[59]             810   30    -    -
+  u_array         tb_sub_o[60]             800   50    -    -
+  u_array         tb_sub_o[61]             810   30    -    -
+  u_array         tb_sub_o[62]             790   50    -    -
+  u_array         tb_sub_o[63]             820   30    -    -
+  u_array         tb_sub_o[64]             800   50    -    -
+  u_array         tb_sub_o[65]             800   30    -    -
+  u_array         tb_sub_o[66]             810   50    -    -
+  u_array         tb_sub_o[67]             820   30    -    -
+  u_array         tb_sub_o[68]             800   50    -    -
+  u_array         tb_sub_o[69]             810   30    -    -
+  u_array         tb_sub_o[70]             810   50    -    -
+  u_array         tb_sub_o[71]             800   30    -    -
+  u_array         tb_sub_o[72]             820   50    -    -
+  u_array         tb_sub_o[73]             810   30    -    -
+  u_array         tb_sub_o[74]             820   50    -    -
+  u_array         tb_sub_o[75]             830   30    -    -
+  u_array         tb_sub_o[76]             820   50    -    -
+  u_array         tb_sub_o[77]             810   30    -    -
+  u_array         tb_sub_o[78]             820   50    -    -
+  u_array         tb_sub_o[79]             810   30    -    -
+  u_array         tb_sub_o[80]             820   50    -    -
+  u_array         tb_sub_o[81]             810   30    -    -
+  u_array         tb_sub_o[82]             820   50    -    -
+  u_array         tb_sub_o[83]             790   30    -    -
+  u_array         tb_sub_o[84]             820   50    -    -
+  u_array         tb_sub_o[85]             810   30    -    -
+  u_array         tb_sub_o[86]             820   50    -    -
+  u_array         tb_sub_o[87]             820   30    -    -
+  u_array         tb_sub_o[88]             820   50    -    -
+  u_array         tb_sub_o[89]             810   30    -    -
+  u_array         tb_sub_o[90]             810   50    -    -
+  u_array         tb_sub_o[91]             810   30    -    -
+  u_array         tb_sub_o[92]             810   50    -    -
+  u_array         tb_sub_o[93]             810   30    -    -
+  u_array         tb_sub_o[94]             810   50    -    -
+  u_array         tb_sub_o[95]             790   30    -    -
+  u_array         tb_sub_o[96]             830   50    -    -
+  u_array         tb_sub_o[97]             800   30    -    -
+  u_array         tb_sub_o[98]             820   50    -    -
+  u_array         tb_sub_o[99]             810   30    -    -
+  u_array         tb_sub_o[100]            820   50    -    -
+  u_array         tb_sub_o[101]            780   30    -    -
+  u_array         tb_sub_o[102]            830   50    -    -
+  u_array         tb_sub_o[103]            860   30    -    -
+  u_array         tb_sub_o[104]            830   50    -    -
+  u_array         tb_sub_o[105]            840   30    -    -
+  u_array         tb_sub_o[106]            830   50    -    -
+  u_array         tb_sub_o[107]            810   30    -    -
+  u_array         tb_sub_o[108]            790   50    -    -
+  u_array         tb_sub_o[109]            810   30    -    -
+  u_array         tb_sub_o[110]            790   50    -    -
+  u_array         tb_sub_o[111]            820   30    -    -
+  u_array         tb_sub_o[112]            800   50    -    -
+  u_array         tb_sub_o[113]            800   30    -    -
+  u_array         tb_sub_o[114]            830   50    -    -
+  u_array         tb_sub_o[115]            830   30    -    -
+  u_array         tb_sub_o[116]            830   50    -    -
+  u_array         tb_sub_o[117]            810   30    -    -
+  u_array         tb_sub_o[118]            830   50    -    -
+  u_array         tb_sub_o[119]            810   30    -    -
+  u_array         tb_sub_o[120]            820   50    -    -
+  u_array         tb_sub_o[121]            830   30    -    -
+  u_array         tb_sub_o[122]            820   50    -    -
+  u_array         tb_sub_o[123]            820   30    -    -
+  u_array         tb_sub_o[124]            820   50    -    -
+  u_array         tb_sub_o[125]            810   30    -    -
+  u_array         tb_sub_o[126]            820   50    -    -
+  u_array         tb_sub_o[127]            830   30    -    -
+  u_array         tb_sub_o[128]            820   50    -    -
+  u_array         tb_sub_o[129]            830   30    -    -
+  u_array         tb_sub_o[130]            820   50    -    -
+  u_array         tb_sub_o[131]            790   30    -    -
+  u_array         tb_sub_o[132]            820   50    -    -
+  u_array         tb_sub_o[133]            820   30    -    -
+  u_array         tb_sub_o[134]            820   50    -    -
+  u_array         tb_sub_o[135]            820   30    -    -
+  u_array         tb_sub_o[136]            820   50    -    -
+  u_array         tb_sub_o[137]            810   30    -    -
+  u_array         tb_sub_o[138]            800   50    -    -
+  u_array         tb_sub_o[139]            820   30    -    -
+  u_array         tb_sub_o[140]            800   50    -    -
+  u_array         tb_sub_o[141]            820   30    -    -
+  u_array         tb_sub_o[142]            800   50    -    -
+  u_array         tb_sub_o[143]            820   30    -    -
+  u_array         tb_sub_o[144]            820   50    -    -
+  u_array         tb_sub_o[145]            830   30    -    -
+  u_array         tb_sub_o[146]            830   50    -    -
+  u_array         tb_sub_o[147]            830   30    -    -
+  u_array         tb_sub_o[148]            820   50    -    -
+  u_array         tb_sub_o[149]            810   30    -    -
+  u_array         tb_sub_o[150]            820   50    -    -
+  u_array         tb_sub_o[151]            840   30    -    -
+  u_array         tb_sub_o[152]            830   50    -    -
+  u_array         tb_sub_o[153]            830   30    -    -
+  u_array         tb_sub_o[154]            820   50    -    -
+  u_array         tb_sub_o[155]            810   30    -    -
+  u_array         tb_sub_o[156]            830   50    -    -
+  u_array         tb_sub_o[157]            830   30    -    -
+  u_array         tb_sub_o[158]            830   50    -    -
+  u_array         tb_sub_o[159]            830   30    -    -
+  u_array         tb_sub_o[160]            830   50    -    -
+  u_array         tb_sub_o[161]            810   30    -    -
+  u_array         tb_sub_o[162]            820   50    -    -
+  u_array         tb_sub_o[163]            820   30    -    -
+  u_array         tb_sub_o[164]            820   50    -    -
+  u_array         tb_sub_o[165]            820   30    -    -
+  u_array         tb_sub_o[166]            820   50    -    -
+  u_array         tb_sub_o[167]            790   30    -    -
+  u_array         tb_sub_o[168]            820   50    -    -
+  u_array         tb_sub_o[169]            800   30    -    -
+  u_array         tb_sub_o[170]            820   50    -    -
+  u_array         tb_sub_o[171]            790   30    -    -
+  u_array         tb_sub_o[172]            820   50    -    -
+  u_array         tb_sub_o[173]            810   30    -    -
+  u_array         tb_sub_o[174]            800   50    -    -
+  u_array         tb_sub_o[175]            830   30    -    -
+  u_array         tb_sub_o[176]            810   50    -    -
+  u_array         tb_sub_o[177]            830   30    -    -
+  u_array         tb_sub_o[178]            810   50    -    -
+  u_array         tb_sub_o[179]            800   30    -    -
+  u_array         tb_sub_o[180]            810   50    -    -
+  u_array         tb_sub_o[181]            810   30    -    -
+  u_array         tb_sub_o[182]            820   50    -    -
+  u_array         tb_sub_o[183]            810   30    -    -
+  u_array         tb_sub_o[184]            810   50    -    -
+  u_array         tb_sub_o[185]            790   30    -    -
+  u_array         tb_sub_o[186]            830   50    -    -
+  u_array         tb_sub_o[187]            840   30    -    -
+  u_array         tb_sub_o[188]            830   50    -    -
+  u_array         tb_sub_o[189]            840   30    -    -
+  u_array         tb_sub_o[190]            830   50    -    -
+  u_array         tb_sub_o[191]            800   30    -    -
+  u_traceback     busy_o                   360   50    -    -
+  u_traceback     done_o                   200  280    -    -
+  u_traceback     err_o[0]                 120  130    -    -
+  u_traceback     err_o[1]                 120  140    -    -
+  u_traceback     err_o[2:3]               150  130    -    -
+  u_traceback     err_o[4]                 110  140    -    -
+  u_traceback     err_o[5]                   -    -    -    -
+  u_traceback     err_o[6]                 110  140    -    -
+  u_traceback     err_o[7:11]                -    -    -    -
+  u_traceback     err_o[12]                110  510    -    -
+  u_traceback     idle_o                   680  330    -    -
+  u_traceback     job_cfg_i[0:11]            -    -    -    -
+  u_traceback     job_cfg_i[12]             90  460    -    -
+  u_traceback     job_cfg_i[13:14]          90  420    -    -
+  u_traceback     job_cfg_i[15]             90  510    -    -
+  u_traceback     job_cfg_i[16]            100  450    -    -
+  u_traceback     job_cfg_i[17]             90  470    -    -
+  u_traceback     job_cfg_i[18]             90  490    -    -
+  u_traceback     job_cfg_i[19]             90  510    -    -
+  u_traceback     job_cfg_i[20]             90  410    -    -
+  u_traceback     job_cfg_i[21]             90  400    -    -
+  u_traceback     job_cfg_i[22]             90  410    -    -
+  u_traceback     job_cfg_i[23]            100  410    -    -
+  u_traceback     job_cfg_i[24]             90  400    -    -
+  u_traceback     job_cfg_i[25]             90  440    -    -
+  u_traceback     job_cfg_i[26]            100  410    -    -
+  u_traceback     job_cfg_i[27:28]          90  410    -    -
+  u_traceback     job_cfg_i[29]            100  390    -    -
+  u_traceback     job_cfg_i[30:31]          80  460    -    -
+  u_traceback     job_cfg_i[32:59]           -    -    -    -
+  u_traceback     job_cfg_i[60]            100  860    -    -
+  u_traceback     job_cfg_i[61:62]         100  810    -    -
+  u_traceback     job_cfg_i[63]            100  730    -    -
+  u_traceback     job_cfg_i[64]             90  720    -    -
+  u_traceback     job_cfg_i[65]             90  710    -    -
+  u_traceback     job_cfg_i[66]            100  760    -    -
+  u_traceback     job_cfg_i[67:68]         100  730    -    -
+  u_traceback     job_cfg_i[69]            100  660    -    -
+  u_traceback     job_cfg_i[70]             90  690    -    -
+  u_traceback     job_cfg_i[71]             90  660    -    -
+  u_traceback     job_cfg_i[72]            100  640    -    -
+  u_traceback     job_cfg_i[73]             90  650    -    -
+  u_traceback     job_cfg_i[74]             90  550    -    -
+  u_traceback     job_cfg_i[75]            100  530    -    -
+  u_traceback     job_cfg_i[76]            100  450    -    -
+  u_traceback     job_cfg_i[77]            110  420    -    -
+  u_traceback     job_cfg_i[78]            100  450    -    -
+  u_traceback     job_cfg_i[79]            110  470    -    -
+  u_traceback     job_cfg_i[80]            100  420    -    -
+  u_traceback     job_cfg_i[81]             90  440    -    -
+  u_traceback     job_cfg_i[82]            100  390    -    -
+  u_traceback     job_cfg_i[83]             90  390    -    -
+  u_traceback     job_cfg_i[84]            100  380    -    -
+  u_traceback     job_cfg_i[85]            100  390    -    -
+  u_traceback     job_cfg_i[86:88]         100  350    -    -
+  u_traceback     job_cfg_i[89]            100  360    -    -
+  u_traceback     job_cfg_i[90]            100  310    -    -
+  u_traceback     job_cfg_i[91]            100  370    -    -
+  u_traceback     job_cfg_i[92]            100  360    -    -
+  u_traceback     job_cfg_i[93]            100  330    -    -
+  u_traceback     job_cfg_i[94]             90  320    -    -
+  u_traceback     job_cfg_i[95]             90  210    -    -
+  u_traceback     job_cfg_i[96:220]          -    -    -    -
+  u_traceback     job_cfg_i[221]           110  100    -    -
+  u_traceback     job_cfg_i[222]           120   90    -    -
+  u_traceback     job_cfg_i[223]           110  100    -    -
+  u_traceback     job_cfg_i[224]           110   90    -    -
+  u_traceback     job_cfg_i[225:226]       100  100    -    -
+  u_traceback     job_cfg_i[227]           110  100    -    -
+  u_traceback     job_cfg_i[228:229]       100  100    -    -
+  u_traceback     job_cfg_i[230]           110  100    -    -
+  u_traceback     job_cfg_i[231]           100  100    -    -
+  u_traceback     job_cfg_i[232]           100   90    -    -
+  u_traceback     job_cfg_i[233]           100  100    -    -
+  u_traceback     job_cfg_i[234:235]       100   90    -    -
+  u_traceback     job_cfg_i[236]           100  100    -    -
+  u_traceback     job_cfg_i[237]           100   90    -    -
+  u_traceback     job_cfg_i[238:239]       110  100    -    -
+  u_traceback     job_cfg_i[240:241]       100  100    -    -
+  u_traceback     job_cfg_i[242]           110  100    -    -
+  u_traceback     job_cfg_i[243:248]       100  100    -    -
+  u_traceback     job_cfg_i[249]           100   90    -    -
+  u_traceback     job_cfg_i[250:251]       100  100    -    -
+  u_traceback     job_cfg_i[252]           100   90    -    -
+  u_traceback     job_cfg_i[253:262]       100  100    -    -
+  u_traceback     job_cfg_i[263]           100   90    -    -
+  u_traceback     job_cfg_i[264:379]         -    -    -    -
+  u_traceback     job_cfg_i[380:381]       120 1020    -    -
+  u_traceback     job_cfg_i[382]           120 1060    -    -
+  u_traceback     job_cfg_i[383]           120 1000    -    -
+  u_traceback     job_cfg_i[384]           120 1020    -    -
+  u_traceback     job_cfg_i[385]           120  950    -    -
+  u_traceback     job_cfg_i[386]           120 1010    -    -
+  u_traceback     job_cfg_i[387:388]       120  900    -    -
+  u_traceback     job_cfg_i[389]           120  860    -    -
+  u_traceback     job_cfg_i[390]           110  840    -    -
+  u_traceback     job_cfg_i[391]           110  720    -    -
+  u_traceback     job_cfg_i[392]           120  720    -    -
+  u_traceback     job_cfg_i[393]           120  710    -    -
+  u_traceback     job_cfg_i[394]           120  680    -    -
+  u_traceback     job_cfg_i[395]           120  640    -    -
+  u_traceback     job_cfg_i[396]           110  650    -    -
+  u_traceback     job_cfg_i[397]           120  630    -    -
+  u_traceback     job_cfg_i[398:399]       120  680    -    -
+  u_traceback     job_cfg_i[400]           110  620    -    -
+  u_traceback     job_cfg_i[401]           120  540    -    -
+  u_traceback     job_cfg_i[402]           120  500    -    -
+  u_traceback     job_cfg_i[403:404]       120  600    -    -
+  u_traceback     job_cfg_i[405]           120  530    -    -
+  u_traceback     job_cfg_i[406]           120  540    -    -
+  u_traceback     job_cfg_i[407:408]       120  450    -    -
+  u_traceback     job_cfg_i[409]           120  430    -    -
+  u_traceback     job_cfg_i[410]           120  420    -    -
+  u_traceback     job_cfg_i[411]           120  360    -    -
+  u_traceback     job_cfg_i[412:413]       120  390    -    -
+  u_traceback     job_cfg_i[414]           120  340    -    -
+  u_traceback     job_cfg_i[415]           120  390    -    -
+  u_traceback     job_cfg_i[416:417]       120  380    -    -
+  u_traceback     job_cfg_i[418]           120  360    -    -
+  u_traceback     job_cfg_i[419]           120  310    -    -
+  u_traceback     job_cfg_i[420]           110  320    -    -
+  u_traceback     job_cfg_i[421]           110  260    -    -
+  u_traceback     job_cfg_i[422]           120  190    -    -
+  u_traceback     job_cfg_i[423]           120  150    -    -
+  u_traceback     job_cfg_i[424]           120   40    -    -
+  u_traceback     job_cfg_i[425]            90   80    -    -
+  u_traceback     job_cfg_i[426]           120   40    -    -
+  u_traceback     job_cfg_i[427]            90   80    -    -
+  u_traceback     job_cfg_i[428]           120   40    -    -
+  u_traceback     job_cfg_i[429]            90   80    -    -
+  u_traceback     job_cfg_i[430]           120   40    -    -
+  u_traceback     job_cfg_i[431]            90   80    -    -
+  u_traceback     job_cfg_i[432]           120   40    -    -
+  u_traceback     job_cfg_i[433]            90   80    -    -
+  u_traceback     job_cfg_i[434]           120   40    -    -
+  u_traceback     job_cfg_i[435]            90   80    -    -
+  u_traceback     job_cfg_i[436]           120   40    -    -
+  u_traceback     job_cfg_i[437]            90   80    -    -
+  u_traceback     job_cfg_i[438]           120   40    -    -
+  u_traceback     job_cfg_i[439]            90   80    -    -
+  u_traceback     job_cfg_i[440]           120   40    -    -
+  u_traceback     job_cfg_i[441]            90   80    -    -
+  u_traceback     job_cfg_i[442:451]         -    -    -    -
+  u_traceback     job_cfg_i[452]           130   40    -    -
+  u_traceback     job_cfg_i[453]           100   80    -    -
+  u_traceback     job_cfg_i[454]           140   40    -    -
+  u_traceback     job_cfg_i[455]           100   80    -    -
+  u_traceback     job_cfg_i[456]           130   40    -    -
+  u_traceback     job_cfg_i[457]           100   80    -    -
+  u_traceback     job_cfg_i[458]           140   40    -    -
+  u_traceback     job_cfg_i[459]           120   80    -    -
+  u_traceback     job_cfg_i[460]           130   40    -    -
+  u_traceback     job_cfg_i[461]           110   80    -    -
+  u_traceback     job_cfg_i[462]           140   40    -    -
+  u_traceback     job_cfg_i[463]           110   80    -    -
+  u_traceback     job_cfg_i[464:470]         -    -    -    -
+  u_traceback     job_cfg_i[471]           100  140    -    -
+  u_traceback     job_cfg_i[472]           100  120    -    -
+  u_traceback     job_cfg_i[473:475]       100  140    -    -
+  u_traceback     job_cfg_i[476]           100   90    -    -
+  u_traceback     job_cfg_i[477]           100  120    -    -
+  u_traceback     job_cfg_i[478:480]       110  140    -    -
+  u_traceback     job_cfg_i[481]           120  140    -    -
+  u_traceback     job_cfg_i[482]           110  130    -    -
+  u_traceback     job_cfg_i[483]           110  140    -    -
+  u_traceback     job_cfg_i[484]           130  130    -    -
+  u_traceback     job_cfg_i[485:488]         -    -    -    -
+  u_traceback     job_cfg_i[489]           240 1060    -    -
+  u_traceback     job_cfg_i[490:497]         -    -    -    -
+  u_traceback     job_cfg_i[498:499]       100  130    -    -
+  u_traceback     job_cfg_i[500:503]        90  160    -    -
+  u_traceback     job_cfg_i[504]            90  170    -    -
+  u_traceback     job_cfg_i[505:511]        90  160    -    -
+  u_traceback     job_cfg_i[512]            90  170    -    -
+  u_traceback     job_cfg_i[513]            90  160    -    -
+  u_traceback     job_cfg_i[514:515]        90  170    -    -
+  u_traceback     job_cfg_i[516:520]        90  160    -    -
+  u_traceback     job_cfg_i[521]            90  170    -    -
+  u_traceback     job_cfg_i[522:531]        90  160    -    -
+  u_traceback     job_cfg_i[532:549]         -    -    -    -
+  u_traceback     job_stop_i               160  320    -    -
+  u_traceback     rd_data_i[0]             120  320    -    -
+  u_traceback     rd_data_i[1]             110  530    -    -
+  u_traceback     rd_data_i[2:5]           560   50    -    -
+  u_traceback     rd_data_i[6]             580  150    -    -
+  u_traceback     rd_data_i[7]             570  150    -    -
+  u_traceback     rd_data_i[8]             570  170    -    -
+  u_traceback     rd_data_i[9]             440  120    -    -
+  u_traceback     rd_data_i[10]            580  170    -    -
+  u_traceback     rd_data_i[11]            570  190    -    -
+  u_traceback     rd_data_i[12]            580  170    -    -
+  u_traceback     rd_data_i[13]            570  180    -    -
+  u_traceback     rd_data_i[14:16]         570  170    -    -
+  u_traceback     rd_data_i[17]            440  140    -    -
+  u_traceback     rd_data_i[18]            570  200    -    -
+  u_traceback     rd_data_i[19]            570  180    -    -
+  u_traceback     rd_data_i[20]            580  170    -    -
+  u_traceback     rd_data_i[21]            570  200    -    -
+  u_traceback     rd_data_i[22]            580  170    -    -
+  u_traceback     rd_data_i[23:24]         570  180    -    -
+  u_traceback     rd_data_i[25]            450  150    -    -
+  u_traceback     rd_data_i[26:28]         570  190    -    -
+  u_traceback     rd_data_i[29:30]         570  210    -    -
+  u_traceback     rd_data_i[31]            570  180    -    -
+  u_traceback     rd_data_i[32]            560  170    -    -
+  u_traceback     rd_data_i[33]            440  170    -    -
+  u_traceback     rd_data_i[34]            570  170    -    -
+  u_traceback     rd_data_i[35]            570  180    -    -
+  u_traceback     rd_data_i[36]            570  190    -    -
+  u_traceback     rd_data_i[37]            570  150    -    -
+  u_traceback     rd_data_i[38:39]         570  170    -    -
+  u_traceback     rd_data_i[40]            560  180    -    -
+  u_traceback     rd_data_i[41]            440  170    -    -
+  u_traceback     rd_data_i[42]            570  170    -    -
+  u_traceback     rd_data_i[43]            570  180    -    -
+  u_traceback     rd_data_i[44]            570  170    -    -
+  u_traceback     rd_data_i[45]            570  150    -    -
+  u_traceback     rd_data_i[46]            570  170    -    -
+  u_traceback     rd_data_i[47]            570  180    -    -
+  u_traceback     rd_data_i[48]            560  180    -    -
+  u_traceback     rd_data_i[49]            430  170    -    -
+  u_traceback     rd_data_i[50:53]         550   50    -    -
+  u_traceback     rd_data_i[54:56]         540   50    -    -
+  u_traceback     rd_data_i[57]            420   50    -    -
+  u_traceback     rd_data_i[58:64]         540   50    -    -
+  u_traceback     rd_data_i[65]            410   50    -    -
+  u_traceback     rd_data_i[66]            570  200    -    -
+  u_traceback     rd_data_i[67:68]         560  200    -    -
+  u_traceback     rd_data_i[69]            570  160    -    -
+  u_traceback     rd_data_i[70:71]         570  200    -    -
+  u_traceback     rd_data_i[72]            560  200    -    -
+  u_traceback     rd_data_i[73]            430  160    -    -
+  u_traceback     rd_data_i[74:76]         570  200    -    -
+  u_traceback     rd_data_i[77]            570  160    -    -
+  u_traceback     rd_data_i[78:79]         570  200    -    -
+  u_traceback     rd_data_i[80]            560   50    -    -
+  u_traceback     rd_data_i[81]            430   50    -    -
+  u_traceback     rd_data_i[82:88]         560   50    -    -
+  u_traceback     rd_data_i[89]            430   50    -    -
+  u_traceback     rd_data_i[90:96]         560   50    -    -
+  u_traceback     rd_data_i[97]            430   50    -    -
+  u_traceback     rd_data_i[98:104]        560   50    -    -
+  u_traceback     rd_data_i[105]           430   50    -    -
+  u_traceback     rd_data_i[106:112]       560   50    -    -
+  u_traceback     rd_data_i[113]           430   50    -    -
+  u_traceback     rd_data_i[114:120]       550   50    -    -
+  u_traceback     rd_data_i[121]           420   50    -    -
+  u_traceback     rd_data_i[122:128]       550   50    -    -
+  u_traceback     rd_data_i[129]           420   50    -    -
+  u_traceback     rd_data_ready_o            -    -    -    -
+  u_traceback     rd_data_valid_i          210  920    -    -
+  u_traceback     rd_req_o[0:3]            710   30    -    -
+  u_traceback     rd_req_o[4:7]              -    -    -    -
+  u_traceback     rd_req_o[8:9]            770  100    -    -
+  u_traceback     rd_req_o[10]             770   90    -    -
+  u_traceback     rd_req_o[11:22]          840   90    -    -
+  u_traceback     rd_req_o[23]             850   90    -    -
+  u_traceback     rd_req_o[24:48]          840   90    -    -
+  u_traceback     rd_req_o[49:50]          850   90    -    -
+  u_traceback     rd_req_o[51]             770   90    -    -
+  u_traceback     rd_req_ready_i           140  680    -    -
+  u_traceback     rd_req_valid_o           360   70    -    -
+  u_traceback     rec_count_i[0]           160  180    -    -
+  u_traceback     rec_count_i[1]           140  110    -    -
+  u_traceback     rec_count_i[2]           130  170    -    -
+  u_traceback     rec_count_i[3]           130  150    -    -
+  u_traceback     rec_count_i[4:6]         130  110    -    -
+  u_traceback     rec_count_i[7]           130  160    -    -
+  u_traceback     rec_count_i[8]           140  120    -    -
+  u_traceback     rec_count_i[9]           130  160    -    -
+  u_traceback     rec_count_i[10]          140  110    -    -
+  u_traceback     rec_count_i[11]          120  160    -    -
+  u_traceback     rec_count_i[12]          130  110    -    -
+  u_traceback     rec_count_i[13]          120  110    -    -
+  u_traceback     rec_count_i[14]          130  110    -    -
+  u_traceback     rec_count_i[15]          140  140    -    -
+  u_traceback     rec_count_i[16]          140  170    -    -
+  u_traceback     rec_count_i[17]          130  130    -    -
+  u_traceback     rec_count_i[18]          140  130    -    -
+  u_traceback     rec_count_i[19:20]       130  130    -    -
+  u_traceback     rec_count_i[21]          130  160    -    -
+  u_traceback     rec_count_i[22]          130  150    -    -
+  u_traceback     rec_count_i[23]          130  180    -    -
+  u_traceback     rec_fill_o               180  830    -    -
+  u_traceback     rec_idle_i               280  370    -    -
+  u_traceback     rec_o[0]                 110  360    -    -
+  u_traceback     rec_o[1]                 160  330    -    -
+  u_traceback     rec_o[2]                 430  330    -    -
+  u_traceback     rec_o[3:7]                 -    -    -    -
+  u_traceback     rec_o[8]                 400  130    -    -
+  u_traceback     rec_o[9]                 340  130    -    -
+  u_traceback     rec_o[10]                390  130    -    -
+  u_traceback     rec_o[11]                350  120    -    -
+  u_traceback     rec_o[12:14]             410  120    -    -
+  u_traceback     rec_o[15]                  -    -    -    -
+  u_traceback     rec_o[16]                400  130    -    -
+  u_traceback     rec_o[17:19]             400  120    -    -
+  u_traceback     rec_o[20:21]             400  130    -    -
+  u_traceback     rec_o[22]                400  120    -    -
+  u_traceback     rec_o[23]                400  130    -    -
+  u_traceback     rec_o[24:25]             420  120    -    -
+  u_traceback     rec_o[26]                400  130    -    -
+  u_traceback     rec_o[27]                420  120    -    -
+  u_traceback     rec_o[28:30]             400  130    -    -
+  u_traceback     rec_o[31]                360  120    -    -
+  u_traceback     rec_o[32:47]             370  120    -    -
+  u_traceback     rec_o[48:57]             340  120    -    -
+  u_traceback     rec_o[58]                360  120    -    -
+  u_traceback     rec_o[59:63]             410  120    -    -
+  u_traceback     rec_o[64]                550  120    -    -
+  u_traceback     rec_o[65]                630  110    -    -
+  u_traceback     rec_o[66]                630  120    -    -
+  u_traceback     rec_o[67]                630  110    -    -
+  u_traceback     rec_o[68]                630  120    -    -
+  u_traceback     rec_o[69]                620  120    -    -
+  u_traceback     rec_o[70]                640  130    -    -
+  u_traceback     rec_o[71]                680  120    -    -
+  u_traceback     rec_o[72]                720  130    -    -
+  u_traceback     rec_o[73]                740  110    -    -
+  u_traceback     rec_o[74]                810  120    -    -
+  u_traceback     rec_o[75]                770  120    -    -
+  u_traceback     rec_o[76]                900  120    -    -
+  u_traceback     rec_o[77]                980  120    -    -
+  u_traceback     rec_o[78:79]            1000  130    -    -
+  u_traceback     rec_o[80]                590  130    -    -
+  u_traceback     rec_o[81]                590  120    -    -
+  u_traceback     rec_o[82:83]             590  130    -    -
+  u_traceback     rec_o[84]                590  120    -    -
+  u_traceback     rec_o[85]                600  130    -    -
+  u_traceback     rec_o[86]                590  130    -    -
+  u_traceback     rec_o[87:95]             590  120    -    -
+  u_traceback     rec_o[96:97]             630  130    -    -
+  u_traceback     rec_o[98]                630  120    -    -
+  u_traceback     rec_o[99:101]            630  130    -    -
+  u_traceback     rec_o[102]               710  130    -    -
+  u_traceback     rec_o[103]               760  120    -    -
+  u_traceback     rec_o[104]               790  130    -    -
+  u_traceback     rec_o[105]               780  130    -    -
+  u_traceback     rec_o[106]               860  120    -    -
+  u_traceback     rec_o[107]               930  120    -    -
+  u_traceback     rec_o[108]               950  130    -    -
+  u_traceback     rec_o[109]               930  130    -    -
+  u_traceback     rec_o[110:111]           360  130    -    -
+  u_traceback     rec_o[112:119]           590  130    -    -
+  u_traceback     rec_o[120:125]           590  110    -    -
+  u_traceback     rec_o[126:127]           360  110    -    -
+  u_traceback     rec_o[128:130]           460  130    -    -
+  u_traceback     rec_o[131]               460  140    -    -
+  u_traceback     rec_o[132:134]           460  130    -    -
+  u_traceback     rec_o[135]               550  120    -    -
+  u_traceback     rec_o[136:138]           550  130    -    -
+  u_traceback     rec_o[139]               550  120    -    -
+  u_traceback     rec_o[140]               550  130    -    -
+  u_traceback     rec_o[141]               550  120    -    -
+  u_traceback     rec_o[142:143]           550  130    -    -
+  u_traceback     rec_o[144]               550  120    -    -
+  u_traceback     rec_o[145:166]           350  120    -    -
+  u_traceback     rec_o[167:172]           420  120    -    -
+  u_traceback     rec_o[173]               350  120    -    -
+  u_traceback     rec_o[174]               420  120    -    -
+  u_traceback     rec_o[175]               350  120    -    -
+  u_traceback     rec_o[176:188]           420  120    -    -
+  u_traceback     rec_o[189]               350  120    -    -
+  u_traceback     rec_o[190]               420  120    -    -
+  u_traceback     rec_o[191]               350  120    -    -
+  u_traceback     rec_o[192:195]           370  120    -    -
+  u_traceback     rec_o[196]               370  130    -    -
+  u_traceback     rec_o[197:203]           370  120    -    -
+  u_traceback     rec_o[204]               370  130    -    -
+  u_traceback     rec_o[205]               370  120    -    -
+  u_traceback     rec_o[206:207]           370  130    -    -
+  u_traceback     rec_o[208:212]           370  120    -    -
+  u_traceback     rec_o[213]               370  130    -    -
+  u_traceback     rec_o[214:218]           370  120    -    -
+  u_traceback     rec_o[219:223]           360  120    -    -
+  u_traceback     rec_o[224:230]           420  130    -    -
+  u_traceback     rec_o[231:233]           420  120    -    -
+  u_traceback     rec_o[234:236]           420  130    -    -
+  u_traceback     rec_o[237]               350  120    -    -
+  u_traceback     rec_o[238]               420  120    -    -
+  u_traceback     rec_o[239]               350  120    -    -
+  u_traceback     rec_o[240:247]           420  120    -    -
+  u_traceback     rec_o[248:254]           420  110    -    -
+  u_traceback     rec_o[255]               350  110    -    -
+  u_traceback     rec_ready_i              830  460    -    -
+  u_traceback     rec_reserve_o            260  670    -    -
+  u_traceback     rec_valid_o              390  900    -    -
+  u_traceback     rst_ni                    80    -   30    -
+  u_traceback     start_i                  100  440    -    -
+  u_traceback     tb_row_active_o          560  100    -    -
+  u_traceback     tb_row_code_o[0:4]       620  300    -    -
+  u_traceback     tb_row_ready_i           120  550    -    -
+  u_traceback     tb_row_shifted_i         280  250    -    -
+  u_traceback     tb_row_valid_o           620  450    -    -
+  u_traceback     tb_sel_code_o[0]         120  990    -    -
+  u_traceback     tb_sel_code_o[1:2]       120 1090    -    -
+  u_traceback     tb_sel_code_o[3]         120  960    -    -
+  u_traceback     tb_sel_code_o[4]         120  890    -    -
+  u_traceback     tb_sel_code_o[5]          80 1040    -    -
+  u_traceback     tb_sel_code_o[6]          70 1080    -    -
+  u_traceback     tb_sel_code_o[7]          70 1060    -    -
+  u_traceback     tb_sel_code_o[8]          70  960    -    -
+  u_traceback     tb_sel_code_o[9]          70  900    -    -
+  u_traceback     tb_sel_code_o[10]         80 1010    -    -
+  u_traceback     tb_sel_code_o[11]         70 1070    -    -
+  u_traceback     tb_sel_code_o[12]         70 1050    -    -
+  u_traceback     tb_sel_code_o[13]         70 1000    -    -
+  u_traceback     tb_sel_code_o[14]         70  880    -    -
+  u_traceback     tb_sel_code_o[15]         80 1050    -    -
+  u_traceback     tb_sel_code_o[16]         70 1090    -    -
+  u_traceback     tb_sel_code_o[17]         70 1010    -    -
+  u_traceback     tb_sel_code_o[18]         70  960    -    -
+  u_traceback     tb_sel_code_o[19]         70  860    -    -
+  u_traceback     tb_sel_code_o[20]         80 1010    -    -
+  u_traceback     tb_sel_code_o[21:22]      70 1070    -    -
+  u_traceback     tb_sel_code_o[23]         70  950    -    -
+  u_traceback     tb_sel_code_o[24]         70  880    -    -
+  u_traceback     tb_sel_code_o[25]         80 1070    -    -
+  u_traceback     tb_sel_code_o[26]         70 1070    -    -
+  u_traceback     tb_sel_code_o[27:28]      70 1050    -    -
+  u_traceback     tb_sel_code_o[29]         70  890    -    -
+  u_traceback     tb_sel_code_o[30]         80 1040    -    -
+  u_traceback     tb_sel_code_o[31]         70 1090    -    -
+  u_traceback     tb_sel_code_o[32]         70 1060    -    -
+  u_traceback     tb_sel_code_o[33]         70  950    -    -
+  u_traceback     tb_sel_code_o[34]         70  890    -    -
+  u_traceback     tb_sel_code_o[35]         80 1040    -    -
+  u_traceback     tb_sel_code_o[36:37]      70 1080    -    -
+  u_traceback     tb_sel_code_o[38]         70  970    -    -
+  u_traceback     tb_sel_code_o[39]         70  890    -    -
+  u_traceback     tb_sel_code_o[40]         80 1050    -    -
+  u_traceback     tb_sel_code_o[41]         70 1100    -    -
+  u_traceback     tb_sel_code_o[42:43]      70  990    -    -
+  u_traceback     tb_sel_code_o[44]         70  870    -    -
+  u_traceback     tb_sel_code_o[45]         80 1040    -    -
+  u_traceback     tb_sel_code_o[46]         70 1110    -    -
+  u_traceback     tb_sel_code_o[47]         70 1030    -    -
+  u_traceback     tb_sel_code_o[48]         70  950    -    -
+  u_traceback     tb_sel_code_o[49]         70  890    -    -
+  u_traceback     tb_sel_code_o[50]         80 1000    -    -
+  u_traceback     tb_sel_code_o[51]         70 1080    -    -
+  u_traceback     tb_sel_code_o[52]         70 1070    -    -
+  u_traceback     tb_sel_code_o[53]         70  960    -    -
+  u_traceback     tb_sel_code_o[54]         70  940    -    -
+  u_traceback     tb_sel_code_o[55]         80 1050    -    -
+  u_traceback     tb_sel_code_o[56]         70 1100    -    -
+  u_traceback     tb_sel_code_o[57]         70 1080    -    -
+  u_traceback     tb_sel_code_o[58]         70  990    -    -
+  u_traceback     tb_sel_code_o[59]         70  880    -    -
+  u_traceback     tb_sel_code_o[60]         80 1000    -    -
+  u_traceback     tb_sel_code_o[61]         70 1110    -    -
+  u_traceback     tb_sel_code_o[62]         70 1050    -    -
+  u_traceback     tb_sel_code_o[63]         70  930    -    -
+  u_traceback     tb_sel_code_o[64]         70  890    -    -
+  u_traceback     tb_sel_code_o[65]         80 1060    -    -
+  u_traceback     tb_sel_code_o[66]         70 1060    -    -
+  u_traceback     tb_sel_code_o[67]         70 1010    -    -
+  u_traceback     tb_sel_code_o[68]         70  970    -    -
+  u_traceback     tb_sel_code_o[69]         70  880    -    -
+  u_traceback     tb_sel_code_o[70]         80 1030    -    -
+  u_traceback     tb_sel_code_o[71]         70 1100    -    -
+  u_traceback     tb_sel_code_o[72]         70 1110    -    -
+  u_traceback     tb_sel_code_o[73]         70  980    -    -
+  u_traceback     tb_sel_code_o[74]         70  900    -    -
+  u_traceback     tb_sel_code_o[75]         80 1060    -    -
+  u_traceback     tb_sel_code_o[76]         70 1080    -    -
+  u_traceback     tb_sel_code_o[77]         70 1040    -    -
+  u_traceback     tb_sel_code_o[78]         70  960    -    -
+  u_traceback     tb_sel_code_o[79]         70  880    -    -
+  u_traceback     tb_sel_code_o[80]         80 1020    -    -
+  u_traceback     tb_sel_code_o[81]         70 1100    -    -
+  u_traceback     tb_sel_code_o[82]         70 1050    -    -
+  u_traceback     tb_sel_code_o[83]         70  960    -    -
+  u_traceback     tb_sel_code_o[84]         70  890    -    -
+  u_traceback     tb_sel_code_o[85]         80 1060    -    -
+  u_traceback     tb_sel_code_o[86]         70 1100    -    -
+  u_traceback     tb_sel_code_o[87]         70 1030    -    -
+  u_traceback     tb_sel_code_o[88]         70  970    -    -
+  u_traceback     tb_sel_code_o[89]         70  880    -    -
+  u_traceback     tb_sel_code_o[90]         80 1000    -    -
+  u_traceback     tb_sel_code_o[91]         70 1080    -    -
+  u_traceback     tb_sel_code_o[92]         70 1000    -    -
+  u_traceback     tb_sel_code_o[93]         70  960    -    -
+  u_traceback     tb_sel_code_o[94]         70  890    -    -
+  u_traceback     tb_sel_code_o[95]         80 1070    -    -
+  u_traceback     tb_sel_code_o[96]         70 1110    -    -
+  u_traceback     tb_sel_code_o[97]         70 1090    -    -
+  u_traceback     tb_sel_code_o[98]         70  940    -    -
+  u_traceback     tb_sel_code_o[99]         70  900    -    -
+  u_traceback     tb_sel_code_o[100]        80 1020    -    -
+  u_traceback     tb_sel_code_o[101]        70 1100    -    -
+  u_traceback     tb_sel_code_o[102]        70 1050    -    -
+  u_traceback     tb_sel_code_o[103:104]    70  930    -    -
+  u_traceback     tb_sel_code_o[105]        80 1050    -    -
+  u_traceback     tb_sel_code_o[106]        70 1090    -    -
+  u_traceback     tb_sel_code_o[107]        70 1040    -    -
+  u_traceback     tb_sel_code_o[108]        70  980    -    -
+  u_traceback     tb_sel_code_o[109]        70  920    -    -
+  u_traceback     tb_sel_code_o[110]        80 1020    -    -
+  u_traceback     tb_sel_code_o[111:112]    70 1080    -    -
+  u_traceback     tb_sel_code_o[113]        70 1010    -    -
+  u_traceback     tb_sel_code_o[114]        70  890    -    -
+  u_traceback     tb_sel_code_o[115]        80 1020    -    -
+  u_traceback     tb_sel_code_o[116]        70 1100    -    -
+  u_traceback     tb_sel_code_o[117]        70 1030    -    -
+  u_traceback     tb_sel_code_o[118]        70  960    -    -
+  u_traceback     tb_sel_code_o[119]        70  870    -    -
+  u_traceback     tb_sel_code_o[120]        80 1010    -    -
+  u_traceback     tb_sel_code_o[121]        70 1080    -    -
+  u_traceback     tb_sel_code_o[122]        70 1070    -    -
+  u_traceback     tb_sel_code_o[123]        70  950    -    -
+  u_traceback     tb_sel_code_o[124]        70  880    -    -
+  u_traceback     tb_sel_code_o[125]        80 1060    -    -
+  u_traceback     tb_sel_code_o[126]        70 1080    -    -
+  u_traceback     tb_sel_code_o[127]        70 1020    -    -
+  u_traceback     tb_sel_code_o[128]        70  970    -    -
+  u_traceback     tb_sel_code_o[129]        70  890    -    -
+  u_traceback     tb_sel_code_o[130]        80 1010    -    -
+  u_traceback     tb_sel_code_o[131]        70 1090    -    -
+  u_traceback     tb_sel_code_o[132]        70 1010    -    -
+  u_traceback     tb_sel_code_o[133]        70  980    -    -
+  u_traceback     tb_sel_code_o[134]        70  880    -    -
+  u_traceback     tb_sel_code_o[135]        80 1010    -    -
+  u_traceback     tb_sel_code_o[136]        70 1120    -    -
+  u_traceback     tb_sel_code_o[137]        70 1090    -    -
+  u_traceback     tb_sel_code_o[138]        70 1000    -    -
+  u_traceback     tb_sel_code_o[139]        70  900    -    -
+  u_traceback     tb_sel_code_o[140]        80 1040    -    -
+  u_traceback     tb_sel_code_o[141]        70 1090    -    -
+  u_traceback     tb_sel_code_o[142]        70 1080    -    -
+  u_traceback     tb_sel_code_o[143]        70  960    -    -
+  u_traceback     tb_sel_code_o[144]        70  900    -    -
+  u_traceback     tb_sel_code_o[145]        80 1010    -    -
+  u_traceback     tb_sel_code_o[146]        70 1080    -    -
+  u_traceback     tb_sel_code_o[147]        70 1060    -    -
+  u_traceback     tb_sel_code_o[148]        70 1000    -    -
+  u_traceback     tb_sel_code_o[149]        70  880    -    -
+  u_traceback     tb_sel_code_o[150]        80 1010    -    -
+  u_traceback     tb_sel_code_o[151]        70 1090    -    -
+  u_traceback     tb_sel_code_o[152]        70 1000    -    -
+  u_traceback     tb_sel_code_o[153]        70  960    -    -
+  u_traceback     tb_sel_code_o[154]        70  880    -    -
+  u_traceback     tb_sel_code_o[155]        70 1050    -    -
+  u_traceback     tb_sel_code_o[156]        70 1060    -    -
+  u_traceback     tb_sel_code_o[157]        70 1040    -    -
+  u_traceback     tb_sel_code_o[158]        70  960    -    -
+  u_traceback     tb_sel_code_o[159]        70  860    -    -
+  u_traceback     tb_sel_o                 320 1190    -    -
+  u_traceback     tb_sub_i[0]              840   50    -    -
+  u_traceback     tb_sub_i[1]              830   30    -    -
+  u_traceback     tb_sub_i[2]              840   50    -    -
+  u_traceback     tb_sub_i[3]              820   30    -    -
+  u_traceback     tb_sub_i[4]              840   50    -    -
+  u_traceback     tb_sub_i[5]              800   30    -    -
+  u_traceback     tb_sub_i[6]              840   50    -    -
+  u_traceback     tb_sub_i[7]              810   30    -    -
+  u_traceback     tb_sub_i[8]              840   50    -    -
+  u_traceback     tb_sub_i[9]              830   30    -    -
+  u_traceback     tb_sub_i[10]             840   50    -    -
+  u_traceback     tb_sub_i[11]             780   30    -    -
+  u_traceback     tb_sub_i[12]             810   50    -    -
+  u_traceback     tb_sub_i[13]             830   30    -    -
+  u_traceback     tb_sub_i[14]             800   50    -    -
+  u_traceback     tb_sub_i[15]             840   30    -    -
+  u_traceback     tb_sub_i[16]             800   50    -    -
+  u_traceback     tb_sub_i[17]             810   30    -    -
+  u_traceback     tb_sub_i[18]             830   50    -    -
+  u_traceback     tb_sub_i[19]             800   30    -    -
+  u_traceback     tb_sub_i[20]             830   50    -    -
+  u_traceback     tb_sub_i[21]             810   30    -    -
+  u_traceback     tb_sub_i[22]             830   50    -    -
+  u_traceback     tb_sub_i[23]             780   30    -    -
+  u_traceback     tb_sub_i[24]             800   50    -    -
+  u_traceback     tb_sub_i[25]             830   30    -    -
+  u_traceback     tb_sub_i[26]             800   50    -    -
+  u_traceback     tb_sub_i[27]             810   30    -    -
+  u_traceback     tb_sub_i[28]             800   50    -    -
+  u_traceback     tb_sub_i[29]             800   30    -    -
+  u_traceback     tb_sub_i[30]             840   50    -    -
+  u_traceback     tb_sub_i[31]             820   30    -    -
+  u_traceback     tb_sub_i[32]             840   50    -    -
+  u_traceback     tb_sub_i[33]             840   30    -    -
+  u_traceback     tb_sub_i[34]             830   50    -    -
+  u_traceback     tb_sub_i[35]             800   30    -    -
+  u_traceback     tb_sub_i[36]             830   50    -    -
+  u_traceback     tb_sub_i[37]             810   30    -    -
+  u_traceback     tb_sub_i[38]             830   50    -    -
+  u_traceback     tb_sub_i[39]             820   30    -    -
+  u_traceback     tb_sub_i[40]             830   50    -    -
+  u_traceback     tb_sub_i[41]             800   30    -    -
+  u_traceback     tb_sub_i[42]             820   50    -    -
+  u_traceback     tb_sub_i[43]             830   30    -    -
+  u_traceback     tb_sub_i[44]             820   50    -    -
+  u_traceback     tb_sub_i[45]             820   30    -    -
+  u_traceback     tb_sub_i[46]             810   50    -    -
+  u_traceback     tb_sub_i[47]             800   30    -    -
+  u_traceback     tb_sub_i[48]             830   50    -    -
+  u_traceback     tb_sub_i[49]             830   30    -    -
+  u_traceback     tb_sub_i[50]             830   50    -    -
+  u_traceback     tb_sub_i[51]             830   30    -    -
+  u_traceback     tb_sub_i[52]             830   50    -    -
+  u_traceback     tb_sub_i[53]             800   30    -    -
+  u_traceback     tb_sub_i[54]             810   50    -    -
+  u_traceback     tb_sub_i[55]             830   30    -    -
+  u_traceback     tb_sub_i[56]             820   50    -    -
+  u_traceback     tb_sub_i[57]             830   30    -    -
+  u_traceback     tb_sub_i[58]             820   50    -    -
+  u_traceback     tb_sub_i[59]             810   30    -    -
+  u_traceback     tb_sub_i[60]             800   50    -    -
+  u_traceback     tb_sub_i[61]             810   30    -    -
+  u_traceback     tb_sub_i[62]             790   50    -    -
+  u_traceback     tb_sub_i[63]             820   30    -    -
+  u_traceback     tb_sub_i[64]             800   50    -    -
+  u_traceback     tb_sub_i[65]             800   30    -    -
+  u_traceback     tb_sub_i[66]             810   50    -    -
+  u_traceback     tb_sub_i[67]             820   30    -    -
+  u_traceback     tb_sub_i[68]             800   50    -    -
+  u_traceback     tb_sub_i[69]             810   30    -    -
+  u_traceback     tb_sub_i[70]             810   50    -    -
+  u_traceback     tb_sub_i[71]             800   30    -    -
+  u_traceback     tb_sub_i[72]             820   50    -    -
+  u_traceback     tb_sub_i[73]             810   30    -    -
+  u_traceback     tb_sub_i[74]             820   50    -    -
+  u_traceback     tb_sub_i[75]             830   30    -    -
+  u_traceback     tb_sub_i[76]             820   50    -    -
+  u_traceback     tb_sub_i[77]             810   30    -    -
+  u_traceback     tb_sub_i[78]             820   50    -    -
+  u_traceback     tb_sub_i[79]             810   30    -    -
+  u_traceback     tb_sub_i[80]             820   50    -    -
+  u_traceback     tb_sub_i[81]             810   30    -    -
+  u_traceback     tb_sub_i[82]             820   50    -    -
+  u_traceback     tb_sub_i[83]             790   30    -    -
+  u_traceback     tb_sub_i[84]             820   50    -    -
+  u_traceback     tb_sub_i[85]             810   30    -    -
+  u_traceback     tb_sub_i[86]             820   50    -    -
+  u_traceback     tb_sub_i[87]             820   30    -    -
+  u_traceback     tb_sub_i[88]             820   50    -    -
+  u_traceback     tb_sub_i[89]             810   30    -    -
+  u_traceback     tb_sub_i[90]             810   50    -    -
+  u_traceback     tb_sub_i[91]             810   30    -    -
+  u_traceback     tb_sub_i[92]             810   50    -    -
+  u_traceback     tb_sub_i[93]             810   30    -    -
+  u_traceback     tb_sub_i[94]             810   50    -    -
+  u_traceback     tb_sub_i[95]             790   30    -    -
+  u_traceback     tb_sub_i[96]             830   50    -    -
+  u_traceback     tb_sub_i[97]             800   30    -    -
+  u_traceback     tb_sub_i[98]             820   50    -    -
+  u_traceback     tb_sub_i[99]             810   30    -    -
+  u_traceback     tb_sub_i[100]            820   50    -    -
+  u_traceback     tb_sub_i[101]            780   30    -    -
+  u_traceback     tb_sub_i[102]            830   50    -    -
+  u_traceback     tb_sub_i[103]            860   30    -    -
+  u_traceback     tb_sub_i[104]            830   50    -    -
+  u_traceback     tb_sub_i[105]            840   30    -    -
+  u_traceback     tb_sub_i[106]            830   50    -    -
+  u_traceback     tb_sub_i[107]            810   30    -    -
+  u_traceback     tb_sub_i[108]            790   50    -    -
+  u_traceback     tb_sub_i[109]            810   30    -    -
+  u_traceback     tb_sub_i[110]            790   50    -    -
+  u_traceback     tb_sub_i[111]            820   30    -    -
+  u_traceback     tb_sub_i[112]            800   50    -    -
+  u_traceback     tb_sub_i[113]            800   30    -    -
+  u_traceback     tb_sub_i[114]            830   50    -    -
+  u_traceback     tb_sub_i[115]            830   30    -    -
+  u_traceback     tb_sub_i[116]            830   50    -    -
+  u_traceback     tb_sub_i[117]            810   30    -    -
+  u_traceback     tb_sub_i[118]            830   50    -    -
+  u_traceback     tb_sub_i[119]            810   30    -    -
+  u_traceback     tb_sub_i[120]            820   50    -    -
+  u_traceback     tb_sub_i[121]            830   30    -    -
+  u_traceback     tb_sub_i[122]            820   50    -    -
+  u_traceback     tb_sub_i[123]            820   30    -    -
+  u_traceback     tb_sub_i[124]            820   50    -    -
+  u_traceback     tb_sub_i[125]            810   30    -    -
+  u_traceback     tb_sub_i[126]            820   50    -    -
+  u_traceback     tb_sub_i[127]            830   30    -    -
+  u_traceback     tb_sub_i[128]            820   50    -    -
+  u_traceback     tb_sub_i[129]            830   30    -    -
+  u_traceback     tb_sub_i[130]            820   50    -    -
+  u_traceback     tb_sub_i[131]            790   30    -    -
+  u_traceback     tb_sub_i[132]            820   50    -    -
+  u_traceback     tb_sub_i[133]            820   30    -    -
+  u_traceback     tb_sub_i[134]            820   50    -    -
+  u_traceback     tb_sub_i[135]            820   30    -    -
+  u_traceback     tb_sub_i[136]            820   50    -    -
+  u_traceback     tb_sub_i[137]            810   30    -    -
+  u_traceback     tb_sub_i[138]            800   50    -    -
+  u_traceback     tb_sub_i[139]            820   30    -    -
+  u_traceback     tb_sub_i[140]            800   50    -    -
+  u_traceback     tb_sub_i[141]            820   30    -    -
+  u_traceback     tb_sub_i[142]            800   50    -    -
+  u_traceback     tb_sub_i[143]            820   30    -    -
+  u_traceback     tb_sub_i[144]            820   50    -    -
+  u_traceback     tb_sub_i[145]            830   30    -    -
+  u_traceback     tb_sub_i[146]            830   50    -    -
+  u_traceback     tb_sub_i[147]            830   30    -    -
+  u_traceback     tb_sub_i[148]            820   50    -    -
+  u_traceback     tb_sub_i[149]            810   30    -    -
+  u_traceback     tb_sub_i[150]            820   50    -    -
+  u_traceback     tb_sub_i[151]            840   30    -    -
+  u_traceback     tb_sub_i[152]            830   50    -    -
+  u_traceback     tb_sub_i[153]            830   30    -    -
+  u_traceback     tb_sub_i[154]            820   50    -    -
+  u_traceback     tb_sub_i[155]            810   30    -    -
+  u_traceback     tb_sub_i[156]            830   50    -    -
+  u_traceback     tb_sub_i[157]            830   30    -    -
+  u_traceback     tb_sub_i[158]            830   50    -    -
+  u_traceback     tb_sub_i[159]            830   30    -    -
+  u_traceback     tb_sub_i[160]            830   50    -    -
+  u_traceback     tb_sub_i[161]            810   30    -    -
+  u_traceback     tb_sub_i[162]            820   50    -    -
+  u_traceback     tb_sub_i[163]            820   30    -    -
+  u_traceback     tb_sub_i[164]            820   50    -    -
+  u_traceback     tb_sub_i[165]            820   30    -    -
+  u_traceback     tb_sub_i[166]            820   50    -    -
+  u_traceback     tb_sub_i[167]            790   30    -    -
+  u_traceback     tb_sub_i[168]            820   50    -    -
+  u_traceback     tb_sub_i[169]            800   30    -    -
+  u_traceback     tb_sub_i[170]            820   50    -    -
+  u_traceback     tb_sub_i[171]            790   30    -    -
+  u_traceback     tb_sub_i[172]            820   50    -    -
+  u_traceback     tb_sub_i[173]            810   30    -    -
+  u_traceback     tb_sub_i[174]            800   50    -    -
+  u_traceback     tb_sub_i[175]            830   30    -    -
+  u_traceback     tb_sub_i[176]            810   50    -    -
+  u_traceback     tb_sub_i[177]            830   30    -    -
+  u_traceback     tb_sub_i[178]            810   50    -    -
+  u_traceback     tb_sub_i[179]            800   30    -    -
+  u_traceback     tb_sub_i[180]            810   50    -    -
+  u_traceback     tb_sub_i[181]            810   30    -    -
+  u_traceback     tb_sub_i[182]            820   50    -    -
+  u_traceback     tb_sub_i[183]            810   30    -    -
+  u_traceback     tb_sub_i[184]            810   50    -    -
+  u_traceback     tb_sub_i[185]            790   30    -    -
+  u_traceback     tb_sub_i[186]            830   50    -    -
+  u_traceback     tb_sub_i[187]            840   30    -    -
+  u_traceback     tb_sub_i[188]            830   50    -    -
+  u_traceback     tb_sub_i[189]            840   30    -    -
+  u_traceback     tb_sub_i[190]            830   50    -    -
+  u_traceback     tb_sub_i[191]            800   30    -    -
+  u_traceback     wr_data_o[0]               -    -    -    -
+  u_traceback     wr_data_o[1:10]          220   80    -    -
+  u_traceback     wr_data_o[11:16]         220   70    -    -
+  u_traceback     wr_data_o[17:42]         220   80    -    -
+  u_traceback     wr_data_o[43:48]         220   70    -    -
+  u_traceback     wr_data_o[49:58]         220   80    -    -
+  u_traceback     wr_data_o[59:64]         220   70    -    -
+  u_traceback     wr_data_o[65:74]         220   80    -    -
+  u_traceback     wr_data_o[75:80]         220   70    -    -
+  u_traceback     wr_data_o[81:90]         220   80    -    -
+  u_traceback     wr_data_o[91:96]         220   70    -    -
+  u_traceback     wr_data_o[97:106]        220   80    -    -
+  u_traceback     wr_data_o[107:112]       220   70    -    -
+  u_traceback     wr_data_o[113:122]       220   80    -    -
+  u_traceback     wr_data_o[123:128]       220   70    -    -
+  u_traceback     wr_data_ready_i          110  640    -    -
+  u_traceback     wr_data_valid_o          460  500    -    -
+  u_traceback     wr_req_o[0]              380   30    -    -
+  u_traceback     wr_req_o[1]              340   30    -    -
+  u_traceback     wr_req_o[2]              390   30    -    -
+  u_traceback     wr_req_o[3]              410   30    -    -
+  u_traceback     wr_req_o[4:7]              -    -    -    -
+  u_traceback     wr_req_o[8]              370   80    -    -
+  u_traceback     wr_req_o[9]              330   80    -    -
+  u_traceback     wr_req_o[10:11]          390   80    -    -
+  u_traceback     wr_req_o[12:13]          460   80    -    -
+  u_traceback     wr_req_o[14]             490   80    -    -
+  u_traceback     wr_req_o[15]             480   80    -    -
+  u_traceback     wr_req_o[16]             570   80    -    -
+  u_traceback     wr_req_o[17]             580   80    -    -
+  u_traceback     wr_req_o[18]             620   80    -    -
+  u_traceback     wr_req_o[19]             670   80    -    -
+  u_traceback     wr_req_o[20]             710   80    -    -
+  u_traceback     wr_req_o[21]             760   80    -    -
+  u_traceback     wr_req_o[22:44]          860   90    -    -
+  u_traceback     wr_req_o[45]             850   90    -    -
+  u_traceback     wr_req_o[46]             860   90    -    -
+  u_traceback     wr_req_o[47]             850   90    -    -
+  u_traceback     wr_req_o[48]             860   90    -    -
+  u_traceback     wr_req_o[49]             850   90    -    -
+  u_traceback     wr_req_o[50:51]          860   90    -    -
+  u_traceback     wr_req_ready_i           150  530    -    -
+  u_traceback     wr_req_valid_o           310   80    -    -
+  u_traceback     wr_resp_i                310   60    -    -
+  u_traceback     wr_resp_ready_o            -    -    -    -
+  u_traceback     wr_resp_valid_i          330  390    -    -
+  u_reset_sync    rst_ni                     -    -    -    -
+  u_reset_sync    rst_no                    80    -   30    -
+  u_dma           axi_araddr_o[0]           90    -    -    -
+  u_dma           axi_araddr_o[1:3]        120    -    -    -
+  u_dma           axi_araddr_o[4:47]        80    -    -    -
+  u_dma           axi_arburst_o[0:1]         -    -    -    -
+  u_dma           axi_arcache_o[0:3]         -    -    -    -
+  u_dma           axi_arid_o[0:2]          100    -    -    -
+  u_dma           axi_arid_o[3]              -    -    -    -
+  u_dma           axi_arlen_o[0:3]         100    -    -    -
+  u_dma           axi_arlen_o[4:7]           -    -    -    -
+  u_dma           axi_arlock_o               -    -    -    -
+  u_dma           axi_arprot_o[0:2]          -    -    -    -
+  u_dma           axi_arqos_o[0:3]           -    -    -    -
+  u_dma           axi_arready_i              -  330    -    -
+  u_dma           axi_arsize_o[0:2]          -    -    -    -
+  u_dma           axi_arvalid_o            110    -    -    -
+  u_dma           axi_awaddr_o[0]           90    -    -    -
+  u_dma           axi_awaddr_o[1:3]        120    -    -    -
+  u_dma           axi_awaddr_o[4:47]        80    -    -    -
+  u_dma           axi_awburst_o[0:1]         -    -    -    -
+  u_dma           axi_awcache_o[0:3]         -    -    -    -
+  u_dma           axi_awid_o[0:1]          140    -    -    -
+  u_dma           axi_awid_o[2:3]            -    -    -    -
+  u_dma           axi_awlen_o[0]           140    -    -    -
+  u_dma           axi_awlen_o[1]           130    -    -    -
+  u_dma           axi_awlen_o[2]           140    -    -    -
+  u_dma           axi_awlen_o[3]           130    -    -    -
+  u_dma           axi_awlen_o[4:7]           -    -    -    -
+  u_dma           axi_awlock_o               -    -    -    -
+  u_dma           axi_awprot_o[0:2]          -    -    -    -
+  u_dma           axi_awqos_o[0:3]           -    -    -    -
+  u_dma           axi_awready_i              -  400    -    -
+  u_dma           axi_awsize_o[0:2]          -    -    -    -
+  u_dma           axi_awvalid_o            110    -    -    -
+  u_dma           axi_bid_i[0:3]             -   70    -    -
+  u_dma           axi_bready_o             110  470    -    -
+  u_dma           axi_bresp_i[0:1]           -   70    -    -
+  u_dma           axi_bvalid_i               -  150    -    -
+  u_dma           axi_rdata_i[0:127]         -   50    -    -
+  u_dma           axi_rid_i[0]               -  830    -    -
+  u_dma           axi_rid_i[1]               -  840    -    -
+  u_dma           axi_rid_i[2:3]             -  860    -    -
+  u_dma           axi_rlast_i                -  490    -    -
+  u_dma           axi_rready_o               -    -    -    -
+  u_dma           axi_rresp_i[0:1]           -   70    -    -
+  u_dma           axi_rvalid_i               -  850    -    -
+  u_dma           axi_wdata_o[0:127]       220    -    -    -
+  u_dma           axi_wlast_o              100    -    -    -
+  u_dma           axi_wready_i               -  600    -    -
+  u_dma           axi_wstrb_o[0:15]          -    -    -    -
+  u_dma           axi_wvalid_o             110    -    -    -
+  u_dma           idle_o                   360  340    -    -
+  u_dma           rd_data_o[0]             120  320    -    -
+  u_dma           rd_data_o[1]             110  530    -    -
+  u_dma           rd_data_o[2]             560  180    -    -
+  u_dma           rd_data_o[3]             560  170    -    -
+  u_dma           rd_data_o[4]             560  200    -    -
+  u_dma           rd_data_o[5]             560  190    -    -
+  u_dma           rd_data_o[6]             580  150    -    -
+  u_dma           rd_data_o[7]             570  150    -    -
+  u_dma           rd_data_o[8]             570  170    -    -
+  u_dma           rd_data_o[9]             440  120    -    -
+  u_dma           rd_data_o[10]            580  170    -    -
+  u_dma           rd_data_o[11]            570  190    -    -
+  u_dma           rd_data_o[12]            580  170    -    -
+  u_dma           rd_data_o[13]            570  180    -    -
+  u_dma           rd_data_o[14:16]         570  170    -    -
+  u_dma           rd_data_o[17]            440  140    -    -
+  u_dma           rd_data_o[18]            570  200    -    -
+  u_dma           rd_data_o[19]            570  180    -    -
+  u_dma           rd_data_o[20]            580  170    -    -
+  u_dma           rd_data_o[21]            570  200    -    -
+  u_dma           rd_data_o[22]            580  170    -    -
+  u_dma           rd_data_o[23:24]         570  180    -    -
+  u_dma           rd_data_o[25]            450  150    -    -
+  u_dma           rd_data_o[26:28]         570  190    -    -
+  u_dma           rd_data_o[29:30]         570  210    -    -
+  u_dma           rd_data_o[31]            570  180    -    -
+  u_dma           rd_data_o[32]            560  170    -    -
+  u_dma           rd_data_o[33]            440  170    -    -
+  u_dma           rd_data_o[34]            570  170    -    -
+  u_dma           rd_data_o[35]            570  180    -    -
+  u_dma           rd_data_o[36]            570  190    -    -
+  u_dma           rd_data_o[37]            570  150    -    -
+  u_dma           rd_data_o[38:39]         570  170    -    -
+  u_dma           rd_data_o[40]            560  180    -    -
+  u_dma           rd_data_o[41]            440  170    -    -
+  u_dma           rd_data_o[42]            570  170    -    -
+  u_dma           rd_data_o[43]            570  180    -    -
+  u_dma           rd_data_o[44]            570  170    -    -
+  u_dma           rd_data_o[45]            570  150    -    -
+  u_dma           rd_data_o[46]            570  170    -    -
+  u_dma           rd_data_o[47]            570  180    -    -
+  u_dma           rd_data_o[48]            560  180    -    -
+  u_dma           rd_data_o[49]            430  170    -    -
+  u_dma           rd_data_o[50:53]         550   90    -    -
+  u_dma           rd_data_o[54:56]         540   90    -    -
+  u_dma           rd_data_o[57]            420   70    -    -
+  u_dma           rd_data_o[58:59]         540   90    -    -
+  u_dma           rd_data_o[60:64]         540   50    -    -
+  u_dma           rd_data_o[65]            410   50    -    -
+  u_dma           rd_data_o[66]            570  200    -    -
+  u_dma           rd_data_o[67:68]         560  200    -    -
+  u_dma           rd_data_o[69]            570  160    -    -
+  u_dma           rd_data_o[70:71]         570  200    -    -
+  u_dma           rd_data_o[72]            560  200    -    -
+  u_dma           rd_data_o[73]            430  160    -    -
+  u_dma           rd_data_o[74:76]         570  200    -    -
+  u_dma           rd_data_o[77]            570  160    -    -
+  u_dma           rd_data_o[78:79]         570  200    -    -
+  u_dma           rd_data_o[80]            560   90    -    -
+  u_dma           rd_data_o[81]            430   70    -    -
+  u_dma           rd_data_o[82:88]         560   90    -    -
+  u_dma           rd_data_o[89]            430   70    -    -
+  u_dma           rd_data_o[90:96]         560   90    -    -
+  u_dma           rd_data_o[97]            430   70    -    -
+  u_dma           rd_data_o[98:104]        560   90    -    -
+  u_dma           rd_data_o[105]           430   70    -    -
+  u_dma           rd_data_o[106:112]       560   90    -    -
+  u_dma           rd_data_o[113]           430   70    -    -
+  u_dma           rd_data_o[114:120]       550   90    -    -
+  u_dma           rd_data_o[121]           420   70    -    -
+  u_dma           rd_data_o[122:128]       550   90    -    -
+  u_dma           rd_data_o[129]           420   70    -    -
+  u_dma           rd_data_o[130]           100  520    -    -
+  u_dma           rd_data_o[131]             -    -    -    -
+  u_dma           rd_data_o[132]           150  580    -    -
+  u_dma           rd_data_o[133]           160  550    -    -
+  u_dma           rd_data_o[134]           150  560    -    -
+  u_dma           rd_data_o[135]           150  570    -    -
+  u_dma           rd_data_o[136:137]       150  600    -    -
+  u_dma           rd_data_o[138:139]        90  560    -    -
+  u_dma           rd_data_o[140]           150  580    -    -
+  u_dma           rd_data_o[141]           150  550    -    -
+  u_dma           rd_data_o[142]           150  560    -    -
+  u_dma           rd_data_o[143]           150  570    -    -
+  u_dma           rd_data_o[144]           150  600    -    -
+  u_dma           rd_data_o[145]           150  590    -    -
+  u_dma           rd_data_o[146:147]        90  560    -    -
+  u_dma           rd_data_o[148]           150  520    -    -
+  u_dma           rd_data_o[149]           150  590    -    -
+  u_dma           rd_data_o[150:151]       150  570    -    -
+  u_dma           rd_data_o[152:153]       150  600    -    -
+  u_dma           rd_data_o[154:155]        90  560    -    -
+  u_dma           rd_data_o[156]           150  530    -    -
+  u_dma           rd_data_o[157]           150  580    -    -
+  u_dma           rd_data_o[158:159]       150  570    -    -
+  u_dma           rd_data_o[160]           150  600    -    -
+  u_dma           rd_data_o[161]           150  590    -    -
+  u_dma           rd_data_o[162:163]        90  560    -    -
+  u_dma           rd_data_o[164]           150  570    -    -
+  u_dma           rd_data_o[165:167]       150  560    -    -
+  u_dma           rd_data_o[168:169]       150  590    -    -
+  u_dma           rd_data_o[170:171]        90  550    -    -
+  u_dma           rd_data_o[172]           150  570    -    -
+  u_dma           rd_data_o[173]           150  580    -    -
+  u_dma           rd_data_o[174:175]       150  560    -    -
+  u_dma           rd_data_o[176]           150  590    -    -
+  u_dma           rd_data_o[177]           150  600    -    -
+  u_dma           rd_data_o[178:179]        90  540    -    -
+  u_dma           rd_data_o[180]           150  580    -    -
+  u_dma           rd_data_o[181]           150  590    -    -
+  u_dma           rd_data_o[182:183]       150  560    -    -
+  u_dma           rd_data_o[184]           150  590    -    -
+  u_dma           rd_data_o[185]           150  600    -    -
+  u_dma           rd_data_o[186:187]        90  560    -    -
+  u_dma           rd_data_o[188]           150  570    -    -
+  u_dma           rd_data_o[189]           150  580    -    -
+  u_dma           rd_data_o[190:191]       150  560    -    -
+  u_dma           rd_data_o[192]           150  590    -    -
+  u_dma           rd_data_o[193]           150  600    -    -
+  u_dma           rd_data_o[194]            80  550    -    -
+  u_dma           rd_data_o[195]            90  550    -    -
+  u_dma           rd_data_o[196:199]       160  710    -    -
+  u_dma           rd_data_o[200]           180  660    -    -
+  u_dma           rd_data_o[201]           160  680    -    -
+  u_dma           rd_data_o[202]           110  630    -    -
+  u_dma           rd_data_o[203]           100  620    -    -
+  u_dma           rd_data_o[204]           150  580    -    -
+  u_dma           rd_data_o[205]           150  560    -    -
+  u_dma           rd_data_o[206]           150  570    -    -
+  u_dma           rd_data_o[207]           150  530    -    -
+  u_dma           rd_data_o[208:209]       150  600    -    -
+  u_dma           rd_data_o[210:211]        90  560    -    -
+  u_dma           rd_data_o[212]           150  560    -    -
+  u_dma           rd_data_o[213]           150  570    -    -
+  u_dma           rd_data_o[214]           150  560    -    -
+  u_dma           rd_data_o[215]           150  550    -    -
+  u_dma           rd_data_o[216:217]       150  600    -    -
+  u_dma           rd_data_o[218]            80  550    -    -
+  u_dma           rd_data_o[219]            90  540    -    -
+  u_dma           rd_data_o[220:222]       150  560    -    -
+  u_dma           rd_data_o[223]           150  570    -    -
+  u_dma           rd_data_o[224:225]       150  600    -    -
+  u_dma           rd_data_o[226]            80  550    -    -
+  u_dma           rd_data_o[227]            90  550    -    -
+  u_dma           rd_data_o[228]           150  580    -    -
+  u_dma           rd_data_o[229]           150  570    -    -
+  u_dma           rd_data_o[230:231]       150  560    -    -
+  u_dma           rd_data_o[232]           150  620    -    -
+  u_dma           rd_data_o[233]           150  600    -    -
+  u_dma           rd_data_o[234:235]        90  560    -    -
+  u_dma           rd_data_o[236]           150  580    -    -
+  u_dma           rd_data_o[237]           150  560    -    -
+  u_dma           rd_data_o[238]           150  580    -    -
+  u_dma           rd_data_o[239]           150  530    -    -
+  u_dma           rd_data_o[240]           150  620    -    -
+  u_dma           rd_data_o[241]           150  580    -    -
+  u_dma           rd_data_o[242]            90  560    -    -
+  u_dma           rd_data_o[243]            80  560    -    -
+  u_dma           rd_data_o[244]           150  570    -    -
+  u_dma           rd_data_o[245]           150  550    -    -
+  u_dma           rd_data_o[246]           150  570    -    -
+  u_dma           rd_data_o[247]           150  540    -    -
+  u_dma           rd_data_o[248:249]       150  600    -    -
+  u_dma           rd_data_o[250:251]        90  560    -    -
+  u_dma           rd_data_o[252]           150  530    -    -
+  u_dma           rd_data_o[253]           150  560    -    -
+  u_dma           rd_data_o[254]           120  550    -    -
+  u_dma           rd_data_o[255]           120  530    -    -
+  u_dma           rd_data_o[256]           120  590    -    -
+  u_dma           rd_data_o[257]           120  570    -    -
+  u_dma           rd_data_o[258]            80  560    -    -
+  u_dma           rd_data_o[259]            90  560    -    -
+  u_dma           rd_data_o[260]            90  300    -    -
+  u_dma           rd_data_o[261]            80  290    -    -
+  u_dma           rd_data_o[262:265]        90  580    -    -
+  u_dma           rd_data_o[266:267]       100  510    -    -
+  u_dma           rd_data_o[268]           100  460    -    -
+  u_dma           rd_data_o[269]           100  420    -    -
+  u_dma           rd_data_o[270]           110  380    -    -
+  u_dma           rd_data_o[271]           100  330    -    -
+  u_dma           rd_data_o[272]           100  290    -    -
+  u_dma           rd_data_o[273]           100  260    -    -
+  u_dma           rd_data_o[274]           100  200    -    -
+  u_dma           rd_data_o[275]           100  170    -    -
+  u_dma           rd_data_o[276]           110  120    -    -
+  u_dma           rd_data_o[277]           100   90    -    -
+  u_dma           rd_data_o[278:309]        90   30    -    -
+  u_dma           rd_data_o[310:325]         -    -    -    -
+  u_dma           rd_data_o[326:329]        90  380    -    -
+  u_dma           rd_data_o[330:331]        90  360    -    -
+  u_dma           rd_data_o[332:333]        90  350    -    -
+  u_dma           rd_data_o[334:335]        90  380    -    -
+  u_dma           rd_data_o[336]            90  370    -    -
+  u_dma           rd_data_o[337]            90  380    -    -
+  u_dma           rd_data_o[338:339]        90  430    -    -
+  u_dma           rd_data_o[340]            90  420    -    -
+  u_dma           rd_data_o[341]            90  430    -    -
+  u_dma           rd_data_o[342:343]        90  380    -    -
+  u_dma           rd_data_o[344]            90  370    -    -
+  u_dma           rd_data_o[345:347]        90  380    -    -
+  u_dma           rd_data_o[348]            90  370    -    -
+  u_dma           rd_data_o[349:351]        90  380    -    -
+  u_dma           rd_data_o[352]            90  370    -    -
+  u_dma           rd_data_o[353:355]        90  380    -    -
+  u_dma           rd_data_o[356]            90  370    -    -
+  u_dma           rd_data_o[357]            90  380    -    -
+  u_dma           rd_data_o[358:389]         -    -    -    -
+  u_dma           rd_data_o[390]            90  330    -    -
+  u_dma           rd_data_o[391]            90  280    -    -
+  u_dma           rd_data_o[392:394]        90   70    -    -
+  u_dma           rd_data_o[395]            90   90    -    -
+  u_dma           rd_data_o[396:398]        90   70    -    -
+  u_dma           rd_data_o[399]            90   90    -    -
+  u_dma           rd_data_o[400:402]        90   70    -    -
+  u_dma           rd_data_o[403]            90   90    -    -
+  u_dma           rd_data_o[404:406]        90   70    -    -
+  u_dma           rd_data_o[407]            90   90    -    -
+  u_dma           rd_data_o[408:410]        90   70    -    -
+  u_dma           rd_data_o[411]            90   90    -    -
+  u_dma           rd_data_o[412:414]        90   70    -    -
+  u_dma           rd_data_o[415]            90   90    -    -
+  u_dma           rd_data_o[416:418]        90   70    -    -
+  u_dma           rd_data_o[419]            90   90    -    -
+  u_dma           rd_data_o[420:422]        90   70    -    -
+  u_dma           rd_data_o[423]            90   90    -    -
+  u_dma           rd_data_o[424:426]        90   70    -    -
+  u_dma           rd_data_o[427]            90   90    -    -
+  u_dma           rd_data_o[428:430]        90   70    -    -
+  u_dma           rd_data_o[431]            90   90    -    -
+  u_dma           rd_data_o[432:434]        90   70    -    -
+  u_dma           rd_data_o[435]            90   90    -    -
+  u_dma           rd_data_o[436:438]        90   70    -    -
+  u_dma           rd_data_o[439]            90   90    -    -
+  u_dma           rd_data_o[440:442]        90   70    -    -
+  u_dma           rd_data_o[443]            90   90    -    -
+  u_dma           rd_data_o[444:446]        90   70    -    -
+  u_dma           rd_data_o[447]            90   90    -    -
+  u_dma           rd_data_o[448:450]        90   70    -    -
+  u_dma           rd_data_o[451]            90   90    -    -
+  u_dma           rd_data_o[452:454]        90   70    -    -
+  u_dma           rd_data_o[455]            90   90    -    -
+  u_dma           rd_data_o[456:458]        90   70    -    -
+  u_dma           rd_data_o[459]            90   90    -    -
+  u_dma           rd_data_o[460:462]        90   70    -    -
+  u_dma           rd_data_o[463]            90   90    -    -
+  u_dma           rd_data_o[464:466]        90   70    -    -
+  u_dma           rd_data_o[467]            90   90    -    -
+  u_dma           rd_data_o[468:470]        90   70    -    -
+  u_dma           rd_data_o[471]            90   90    -    -
+  u_dma           rd_data_o[472:474]        90   70    -    -
+  u_dma           rd_data_o[475]            90   90    -    -
+  u_dma           rd_data_o[476:478]        90   70    -    -
+  u_dma           rd_data_o[479]            90   90    -    -
+  u_dma           rd_data_o[480:482]        90   70    -    -
+  u_dma           rd_data_o[483]            90   90    -    -
+  u_dma           rd_data_o[484:486]        90   70    -    -
+  u_dma           rd_data_o[487]            90   90    -    -
+  u_dma           rd_data_o[488:490]        90   70    -    -
+  u_dma           rd_data_o[491]            90   90    -    -
+  u_dma           rd_data_o[492:494]        90   70    -    -
+  u_dma           rd_data_o[495]            90   90    -    -
+  u_dma           rd_data_o[496:498]        90   70    -    -
+  u_dma           rd_data_o[499]            90   90    -    -
+  u_dma           rd_data_o[500:502]        90   70    -    -
+  u_dma           rd_data_o[503]            90   90    -    -
+  u_dma           rd_data_o[504:506]        90   70    -    -
+  u_dma           rd_data_o[507]            90   90    -    -
+  u_dma           rd_data_o[508:510]        90   70    -    -
+  u_dma           rd_data_o[511]            90   90    -    -
+  u_dma           rd_data_o[512:514]        90   70    -    -
+  u_dma           rd_data_o[515]            90   90    -    -
+  u_dma           rd_data_o[516:518]        90   70    -    -
+  u_dma           rd_data_o[519]            90   90    -    -
+  u_dma           rd_data_o[520]            80  350    -    -
+  u_dma           rd_data_o[521]            90  280    -    -
+  u_dma           rd_data_o[522:524]        90   70    -    -
+  u_dma           rd_data_o[525]            90   90    -    -
+  u_dma           rd_data_o[526:528]        90   70    -    -
+  u_dma           rd_data_o[529]            90   90    -    -
+  u_dma           rd_data_o[530:532]        90   70    -    -
+  u_dma           rd_data_o[533]            90   90    -    -
+  u_dma           rd_data_o[534:536]        90   70    -    -
+  u_dma           rd_data_o[537]            90   90    -    -
+  u_dma           rd_data_o[538:540]        90   70    -    -
+  u_dma           rd_data_o[541]            90   90    -    -
+  u_dma           rd_data_o[542:544]        90   70    -    -
+  u_dma           rd_data_o[545]            90   90    -    -
+  u_dma           rd_data_o[546:548]        90   70    -    -
+  u_dma           rd_data_o[549]            90   90    -    -
+  u_dma           rd_data_o[550:552]        90   70    -    -
+  u_dma           rd_data_o[553]            90   90    -    -
+  u_dma           rd_data_o[554:556]        90   70    -    -
+  u_dma           rd_data_o[557]            90   90    -    -
+  u_dma           rd_data_o[558:560]        90   70    -    -
+  u_dma           rd_data_o[561]            90   90    -    -
+  u_dma           rd_data_o[562:564]        90   70    -    -
+  u_dma           rd_data_o[565]            90   90    -    -
+  u_dma           rd_data_o[566:568]        90   70    -    -
+  u_dma           rd_data_o[569]            90   90    -    -
+  u_dma           rd_data_o[570:572]        90   70    -    -
+  u_dma           rd_data_o[573]            90   90    -    -
+  u_dma           rd_data_o[574:576]        90   70    -    -
+  u_dma           rd_data_o[577]            90   90    -    -
+  u_dma           rd_data_o[578:580]        90   70    -    -
+  u_dma           rd_data_o[581]            90   90    -    -
+  u_dma           rd_data_o[582:584]        90   70    -    -
+  u_dma           rd_data_o[585]            90   90    -    -
+  u_dma           rd_data_o[586:588]        90   70    -    -
+  u_dma           rd_data_o[589]            90   90    -    -
+  u_dma           rd_data_o[590:592]        90   70    -    -
+  u_dma           rd_data_o[593]            90   90    -    -
+  u_dma           rd_data_o[594:596]        90   70    -    -
+  u_dma           rd_data_o[597]            90   90    -    -
+  u_dma           rd_data_o[598:600]        90   70    -    -
+  u_dma           rd_data_o[601]            90   90    -    -
+  u_dma           rd_data_o[602:604]        90   70    -    -
+  u_dma           rd_data_o[605]            90   90    -    -
+  u_dma           rd_data_o[606:608]        90   70    -    -
+  u_dma           rd_data_o[609]            90   90    -    -
+  u_dma           rd_data_o[610:612]        90   70    -    -
+  u_dma           rd_data_o[613]            90   90    -    -
+  u_dma           rd_data_o[614:616]        90   70    -    -
+  u_dma           rd_data_o[617]            90   90    -    -
+  u_dma           rd_data_o[618:620]        90   70    -    -
+  u_dma           rd_data_o[621]            90   90    -    -
+  u_dma           rd_data_o[622:624]        90   70    -    -
+  u_dma           rd_data_o[625]            90   90    -    -
+  u_dma           rd_data_o[626:628]        90   70    -    -
+  u_dma           rd_data_o[629]            90   90    -    -
+  u_dma           rd_data_o[630:632]        90   70    -    -
+  u_dma           rd_data_o[633]            90   90    -    -
+  u_dma           rd_data_o[634:636]        90   70    -    -
+  u_dma           rd_data_o[637]            90   90    -    -
+  u_dma           rd_data_o[638:640]        90   70    -    -
+  u_dma           rd_data_o[641]            90   90    -    -
+  u_dma           rd_data_o[642:644]        90   70    -    -
+  u_dma           rd_data_o[645]            90   90    -    -
+  u_dma           rd_data_o[646:648]        90   70    -    -
+  u_dma           rd_data_o[649]            90   90    -    -
+  u_dma           rd_data_o[650]            80  210    -    -
+  u_dma           rd_data_o[651]            80  420    -    -
+  u_dma           rd_data_o[652:661]       180   50    -    -
+  u_dma           rd_data_o[662:667]       150   50    -    -
+  u_dma           rd_data_o[668:683]       180   50    -    -
+  u_dma           rd_data_o[684:779]       150   50    -    -
+  u_dma           rd_data_o[780:909]         -    -    -    -
+  u_dma           rd_data_ready_i[0]         -    -    -    -
+  u_dma           rd_data_ready_i[1]       720  150    -    -
+  u_dma           rd_data_ready_i[2]       470  140    -    -
+  u_dma           rd_data_ready_i[3:4]     240  150    -    -
+  u_dma           rd_data_ready_i[5:6]       -    -    -    -
+  u_dma           rd_data_valid_o[0]       210  280    -    -
+  u_dma           rd_data_valid_o[1]       170  740    -    -
+  u_dma           rd_data_valid_o[2]       160  430    -    -
+  u_dma           rd_data_valid_o[3]       160  370    -    -
+  u_dma           rd_data_valid_o[4]       160  380    -    -
+  u_dma           rd_data_valid_o[5]       150  780    -    -
+  u_dma           rd_data_valid_o[6]       210  920    -    -
+  u_dma           rd_req_down_i[0:2]         -    -    -    -
+  u_dma           rd_req_down_i[3]         520   90    -    -
+  u_dma           rd_req_down_i[4]         550   90    -    -
+  u_dma           rd_req_down_i[5:6]         -    -    -    -
+  u_dma           rd_req_i[0:9]              -    -    -    -
+  u_dma           rd_req_i[10:15]          110  130    -    -
+  u_dma           rd_req_i[16]             110   80    -    -
+  u_dma           rd_req_i[17:20]          110  130    -    -
+  u_dma           rd_req_i[21]             110   80    -    -
+  u_dma           rd_req_i[22]             110  130    -    -
+  u_dma           rd_req_i[23]             110   80    -    -
+  u_dma           rd_req_i[24:25]          110  130    -    -
+  u_dma           rd_req_i[26]             420  130    -    -
+  u_dma           rd_req_i[27]             430  130    -    -
+  u_dma           rd_req_i[28]             470  140    -    -
+  u_dma           rd_req_i[29]             490  130    -    -
+  u_dma           rd_req_i[30]             510  130    -    -
+  u_dma           rd_req_i[31]             530  140    -    -
+  u_dma           rd_req_i[32]             580   90    -    -
+  u_dma           rd_req_i[33]             590  140    -    -
+  u_dma           rd_req_i[34]             670  130    -    -
+  u_dma           rd_req_i[35]             630  140    -    -
+  u_dma           rd_req_i[36]             670  130    -    -
+  u_dma           rd_req_i[37]             720  130    -    -
+  u_dma           rd_req_i[38]             730  130    -    -
+  u_dma           rd_req_i[39]             730   90    -    -
+  u_dma           rd_req_i[40]             770  130    -    -
+  u_dma           rd_req_i[41]             790  130    -    -
+  u_dma           rd_req_i[42]             790  140    -    -
+  u_dma           rd_req_i[43:44]          710  140    -    -
+  u_dma           rd_req_i[45]             750  140    -    -
+  u_dma           rd_req_i[46]             730  140    -    -
+  u_dma           rd_req_i[47]             760  130    -    -
+  u_dma           rd_req_i[48]             730   90    -    -
+  u_dma           rd_req_i[49]             730  140    -    -
+  u_dma           rd_req_i[50]             800  130    -    -
+  u_dma           rd_req_i[51]             780  140    -    -
+  u_dma           rd_req_i[52]             130   40    -    -
+  u_dma           rd_req_i[53]             180   40    -    -
+  u_dma           rd_req_i[54]             200   30    -    -
+  u_dma           rd_req_i[55]             220   30    -    -
+  u_dma           rd_req_i[56:59]            -    -    -    -
+  u_dma           rd_req_i[60]             570   80    -    -
+  u_dma           rd_req_i[61]             510   90    -    -
+  u_dma           rd_req_i[62]             560  120    -    -
+  u_dma           rd_req_i[63]             580   90    -    -
+  u_dma           rd_req_i[64]             620  120    -    -
+  u_dma           rd_req_i[65]             600  100    -    -
+  u_dma           rd_req_i[66]             650   90    -    -
+  u_dma           rd_req_i[67]             620  140    -    -
+  u_dma           rd_req_i[68]             690  130    -    -
+  u_dma           rd_req_i[69]             710  120    -    -
+  u_dma           rd_req_i[70]             740   90    -    -
+  u_dma           rd_req_i[71]             760   90    -    -
+  u_dma           rd_req_i[72]             750  120    -    -
+  u_dma           rd_req_i[73]             750  130    -    -
+  u_dma           rd_req_i[74]             770  130    -    -
+  u_dma           rd_req_i[75]             810  120    -    -
+  u_dma           rd_req_i[76]             830  130    -    -
+  u_dma           rd_req_i[77]             800  120    -    -
+  u_dma           rd_req_i[78]             780  120    -    -
+  u_dma           rd_req_i[79]             820  120    -    -
+  u_dma           rd_req_i[80]             830  130    -    -
+  u_dma           rd_req_i[81]             840   90    -    -
+  u_dma           rd_req_i[82]             850  120    -    -
+  u_dma           rd_req_i[83]             820  120    -    -
+  u_dma           rd_req_i[84]             860  130    -    -
+  u_dma           rd_req_i[85]             800  120    -    -
+  u_dma           rd_req_i[86]             790  120    -    -
+  u_dma           rd_req_i[87]             810   90    -    -
+  u_dma           rd_req_i[88]             880  120    -    -
+  u_dma           rd_req_i[89]             810  120    -    -
+  u_dma           rd_req_i[90]             850   90    -    -
+  u_dma           rd_req_i[91]             880  120    -    -
+  u_dma           rd_req_i[92]             820  130    -    -
+  u_dma           rd_req_i[93]             810  120    -    -
+  u_dma           rd_req_i[94]             860  120    -    -
+  u_dma           rd_req_i[95]             870   90    -    -
+  u_dma           rd_req_i[96]             830  120    -    -
+  u_dma           rd_req_i[97]             820   90    -    -
+  u_dma           rd_req_i[98]             850   90    -    -
+  u_dma           rd_req_i[99]             850  130    -    -
+  u_dma           rd_req_i[100]            840  130    -    -
+  u_dma           rd_req_i[101]            820  130    -    -
+  u_dma           rd_req_i[102]            840   90    -    -
+  u_dma           rd_req_i[103]            810  120    -    -
+  u_dma           rd_req_i[104:107]         90   30    -    -
+  u_dma           rd_req_i[108:111]          -    -    -    -
+  u_dma           rd_req_i[112:113]         80   90    -    -
+  u_dma           rd_req_i[114:119]         90  140    -    -
+  u_dma           rd_req_i[120]             80  130    -    -
+  u_dma           rd_req_i[121:124]         90  140    -    -
+  u_dma           rd_req_i[125]             80  130    -    -
+  u_dma           rd_req_i[126]             90  140    -    -
+  u_dma           rd_req_i[127]             80  130    -    -
+  u_dma           rd_req_i[128:135]         90  140    -    -
+  u_dma           rd_req_i[136]             80  130    -    -
+  u_dma           rd_req_i[137:142]         90  140    -    -
+  u_dma           rd_req_i[143]             80  130    -    -
+  u_dma           rd_req_i[144:151]         90  140    -    -
+  u_dma           rd_req_i[152]             80  130    -    -
+  u_dma           rd_req_i[153:155]         90  140    -    -
+  u_dma           rd_req_i[156]            500   40    -    -
+  u_dma           rd_req_i[157]            570   30    -    -
+  u_dma           rd_req_i[158]            600   30    -    -
+  u_dma           rd_req_i[159]            610   30    -    -
+  u_dma           rd_req_i[160:163]          -    -    -    -
+  u_dma           rd_req_i[164]            580  100    -    -
+  u_dma           rd_req_i[165]            650   90    -    -
+  u_dma           rd_req_i[166]            700  140    -    -
+  u_dma           rd_req_i[167]            730  130    -    -
+  u_dma           rd_req_i[168]            770  140    -    -
+  u_dma           rd_req_i[169]            770  130    -    -
+  u_dma           rd_req_i[170]            790  130    -    -
+  u_dma           rd_req_i[171]            780  140    -    -
+  u_dma           rd_req_i[172]            160  140    -    -
+  u_dma           rd_req_i[173]            150  140    -    -
+  u_dma           rd_req_i[174:175]        140  120    -    -
+  u_dma           rd_req_i[176]            130  140    -    -
+  u_dma           rd_req_i[177]            120  150    -    -
+  u_dma           rd_req_i[178]            130  140    -    -
+  u_dma           rd_req_i[179]            140  150    -    -
+  u_dma           rd_req_i[180:181]        140  140    -    -
+  u_dma           rd_req_i[182:183]        140  150    -    -
+  u_dma           rd_req_i[184]            140  140    -    -
+  u_dma           rd_req_i[185]            140  130    -    -
+  u_dma           rd_req_i[186]            140  150    -    -
+  u_dma           rd_req_i[187]            140  140    -    -
+  u_dma           rd_req_i[188]            140  150    -    -
+  u_dma           rd_req_i[189:190]        140  140    -    -
+  u_dma           rd_req_i[191]            140  130    -    -
+  u_dma           rd_req_i[192]            140  150    -    -
+  u_dma           rd_req_i[193]            150  150    -    -
+  u_dma           rd_req_i[194]            140  130    -    -
+  u_dma           rd_req_i[195]            140  150    -    -
+  u_dma           rd_req_i[196]            150  140    -    -
+  u_dma           rd_req_i[197]            140  140    -    -
+  u_dma           rd_req_i[198]            150  140    -    -
+  u_dma           rd_req_i[199]            140  130    -    -
+  u_dma           rd_req_i[200]            150  140    -    -
+  u_dma           rd_req_i[201:202]        140  120    -    -
+  u_dma           rd_req_i[203]            140  140    -    -
+  u_dma           rd_req_i[204:205]        150  140    -    -
+  u_dma           rd_req_i[206]            140  120    -    -
+  u_dma           rd_req_i[207]            130  140    -    -
+  u_dma           rd_req_i[208]            470   40    -    -
+  u_dma           rd_req_i[209]            570   30    -    -
+  u_dma           rd_req_i[210]            610   30    -    -
+  u_dma           rd_req_i[211]            620   30    -    -
+  u_dma           rd_req_i[212:215]          -    -    -    -
+  u_dma           rd_req_i[216]            600  140    -    -
+  u_dma           rd_req_i[217]            660  140    -    -
+  u_dma           rd_req_i[218]            690  100    -    -
+  u_dma           rd_req_i[219]            730  100    -    -
+  u_dma           rd_req_i[220:221]        770  100    -    -
+  u_dma           rd_req_i[222:223]        780  100    -    -
+  u_dma           rd_req_i[224]            160  100    -    -
+  u_dma           rd_req_i[225:226]        140  100    -    -
+  u_dma           rd_req_i[227]            130  100    -    -
+  u_dma           rd_req_i[228:247]        140  100    -    -
+  u_dma           rd_req_i[248]            150  100    -    -
+  u_dma           rd_req_i[249]            140  100    -    -
+  u_dma           rd_req_i[250]            190  110    -    -
+  u_dma           rd_req_i[251:254]        140  100    -    -
+  u_dma           rd_req_i[255]            150  100    -    -
+  u_dma           rd_req_i[256:258]        140  100    -    -
+  u_dma           rd_req_i[259]            130  100    -    -
+  u_dma           rd_req_i[260:263]         90   30    -    -
+  u_dma           rd_req_i[264:267]          -    -    -    -
+  u_dma           rd_req_i[268:269]        120  140    -    -
+  u_dma           rd_req_i[270:275]        120   90    -    -
+  u_dma           rd_req_i[276]            200  100    -    -
+  u_dma           rd_req_i[277]            210  100    -    -
+  u_dma           rd_req_i[278]            240  100    -    -
+  u_dma           rd_req_i[279]            280  100    -    -
+  u_dma           rd_req_i[280]            320  100    -    -
+  u_dma           rd_req_i[281]            360  100    -    -
+  u_dma           rd_req_i[282]            400  100    -    -
+  u_dma           rd_req_i[283]            480  100    -    -
+  u_dma           rd_req_i[284]            520  100    -    -
+  u_dma           rd_req_i[285]            550  100    -    -
+  u_dma           rd_req_i[286]            590  100    -    -
+  u_dma           rd_req_i[287]            620  100    -    -
+  u_dma           rd_req_i[288]            640  100    -    -
+  u_dma           rd_req_i[289]            690  100    -    -
+  u_dma           rd_req_i[290]            680  100    -    -
+  u_dma           rd_req_i[291:292]        760  100    -    -
+  u_dma           rd_req_i[293]            820  100    -    -
+  u_dma           rd_req_i[294]            800  100    -    -
+  u_dma           rd_req_i[295:296]        850  100    -    -
+  u_dma           rd_req_i[297]            970  100    -    -
+  u_dma           rd_req_i[298]            980  100    -    -
+  u_dma           rd_req_i[299]           1000  100    -    -
+  u_dma           rd_req_i[300]            980  100    -    -
+  u_dma           rd_req_i[301:302]        970  100    -    -
+  u_dma           rd_req_i[303]            990  100    -    -
+  u_dma           rd_req_i[304]            960  100    -    -
+  u_dma           rd_req_i[305]            990  100    -    -
+  u_dma           rd_req_i[306]            950  100    -    -
+  u_dma           rd_req_i[307]           1020  100    -    -
+  u_dma           rd_req_i[308]            970  100    -    -
+  u_dma           rd_req_i[309]           1000  100    -    -
+  u_dma           rd_req_i[310]            970  100    -    -
+  u_dma           rd_req_i[311]            940  100    -    -
+  u_dma           rd_req_i[312:315]        710   30    -    -
+  u_dma           rd_req_i[316:319]          -    -    -    -
+  u_dma           rd_req_i[320:321]        770  100    -    -
+  u_dma           rd_req_i[322]            770   90    -    -
+  u_dma           rd_req_i[323:334]        840   90    -    -
+  u_dma           rd_req_i[335]            850   90    -    -
+  u_dma           rd_req_i[336:360]        840   90    -    -
+  u_dma           rd_req_i[361:362]        850   90    -    -
+  u_dma           rd_req_i[363]            770   90    -    -
+  u_dma           rd_req_ready_o[0]        120  300    -    -
+  u_dma           rd_req_ready_o[1]        150  350    -    -
+  u_dma           rd_req_ready_o[2]        140  540    -    -
+  u_dma           rd_req_ready_o[3]        170  460    -    -
+  u_dma           rd_req_ready_o[4]        170  530    -    -
+  u_dma           rd_req_ready_o[5]        130  540    -    -
+  u_dma           rd_req_ready_o[6]        140  680    -    -
+  u_dma           rd_req_valid_i[0]        250   80    -    -
+  u_dma           rd_req_valid_i[1]        360   70    -    -
+  u_dma           rd_req_valid_i[2]        110   70    -    -
+  u_dma           rd_req_valid_i[3:4]      150   70    -    -
+  u_dma           rd_req_valid_i[5]        110   70    -    -
+  u_dma           rd_req_valid_i[6]        360   70    -    -
+  u_dma           rst_ni                     -    -    -    -
+  u_dma           wr_data_i[0]               -    -    -    -
+  u_dma           wr_data_i[1:10]          260   90    -    -
+  u_dma           wr_data_i[11:16]           -    -    -    -
+  u_dma           wr_data_i[17:42]         260   90    -    -
+  u_dma           wr_data_i[43:48]           -    -    -    -
+  u_dma           wr_data_i[49:58]         260   90    -    -
+  u_dma           wr_data_i[59:64]           -    -    -    -
+  u_dma           wr_data_i[65:74]         260   90    -    -
+  u_dma           wr_data_i[75:80]           -    -    -    -
+  u_dma           wr_data_i[81:90]         260   90    -    -
+  u_dma           wr_data_i[91:96]           -    -    -    -
+  u_dma           wr_data_i[97:106]        260   90    -    -
+  u_dma           wr_data_i[107:112]         -    -    -    -
+  u_dma           wr_data_i[113:122]       260   90    -    -
+  u_dma           wr_data_i[123:129]         -    -    -    -
+  u_dma           wr_data_i[130:139]       220   80    -    -
+  u_dma           wr_data_i[140:145]       220   70    -    -
+  u_dma           wr_data_i[146:171]       220   80    -    -
+  u_dma           wr_data_i[172:177]       220   70    -    -
+  u_dma           wr_data_i[178:187]       220   80    -    -
+  u_dma           wr_data_i[188:193]       220   70    -    -
+  u_dma           wr_data_i[194:203]       220   80    -    -
+  u_dma           wr_data_i[204:209]       220   70    -    -
+  u_dma           wr_data_i[210:219]       220   80    -    -
+  u_dma           wr_data_i[220:225]       220   70    -    -
+  u_dma           wr_data_i[226:235]       220   80    -    -
+  u_dma           wr_data_i[236:241]       220   70    -    -
+  u_dma           wr_data_i[242:251]       220   80    -    -
+  u_dma           wr_data_i[252:257]       220   70    -    -
+  u_dma           wr_data_i[258]             -    -    -    -
+  u_dma           wr_data_i[259:260]       770   80    -    -
+  u_dma           wr_data_i[261]           710   80    -    -
+  u_dma           wr_data_i[262]           670   70    -    -
+  u_dma           wr_data_i[263:268]       730   80    -    -
+  u_dma           wr_data_i[269]           660   80    -    -
+  u_dma           wr_data_i[270]           720   80    -    -
+  u_dma           wr_data_i[271:273]       730   80    -    -
+  u_dma           wr_data_i[274]           680   80    -    -
+  u_dma           wr_data_i[275:276]       730   80    -    -
+  u_dma           wr_data_i[277]           770   80    -    -
+  u_dma           wr_data_i[278]           720   80    -    -
+  u_dma           wr_data_i[279]           770   80    -    -
+  u_dma           wr_data_i[280]           730   80    -    -
+  u_dma           wr_data_i[281]           770   80    -    -
+  u_dma           wr_data_i[282:283]       730   80    -    -
+  u_dma           wr_data_i[284]           770   80    -    -
+  u_dma           wr_data_i[285]           720   80    -    -
+  u_dma           wr_data_i[286:288]       730   80    -    -
+  u_dma           wr_data_i[289]           720   80    -    -
+  u_dma           wr_data_i[290:306]       730   80    -    -
+  u_dma           wr_data_i[307:310]       770   80    -    -
+  u_dma           wr_data_i[311:320]       690   80    -    -
+  u_dma           wr_data_i[321:322]       770   80    -    -
+  u_dma           wr_data_i[323]           730   80    -    -
+  u_dma           wr_data_i[324]           700   80    -    -
+  u_dma           wr_data_i[325]           720   80    -    -
+  u_dma           wr_data_i[326]           700   80    -    -
+  u_dma           wr_data_i[327:330]       720   80    -    -
+  u_dma           wr_data_i[331]           770   80    -    -
+  u_dma           wr_data_i[332]           780   80    -    -
+  u_dma           wr_data_i[333]           860   80    -    -
+  u_dma           wr_data_i[334]           820   80    -    -
+  u_dma           wr_data_i[335]           940   80    -    -
+  u_dma           wr_data_i[336]          1020   80    -    -
+  u_dma           wr_data_i[337:338]      1050   80    -    -
+  u_dma           wr_data_i[339]           730   80    -    -
+  u_dma           wr_data_i[340]           700   80    -    -
+  u_dma           wr_data_i[341:342]       720   80    -    -
+  u_dma           wr_data_i[343]           700   80    -    -
+  u_dma           wr_data_i[344:345]       720   80    -    -
+  u_dma           wr_data_i[346]           730   80    -    -
+  u_dma           wr_data_i[347:354]       770   80    -    -
+  u_dma           wr_data_i[355]           730   90    -    -
+  u_dma           wr_data_i[356:357]       690   90    -    -
+  u_dma           wr_data_i[358:360]       700   90    -    -
+  u_dma           wr_data_i[361]           760   90    -    -
+  u_dma           wr_data_i[362]           810   80    -    -
+  u_dma           wr_data_i[363]           840   80    -    -
+  u_dma           wr_data_i[364]           820   80    -    -
+  u_dma           wr_data_i[365]           910   80    -    -
+  u_dma           wr_data_i[366]           970   80    -    -
+  u_dma           wr_data_i[367]          1000   80    -    -
+  u_dma           wr_data_i[368]           980   80    -    -
+  u_dma           wr_data_i[369:378]       710   80    -    -
+  u_dma           wr_data_i[379:386]       710   70    -    -
+  u_dma           wr_data_ready_o[0]       110  820    -    -
+  u_dma           wr_data_ready_o[1]       110  640    -    -
+  u_dma           wr_data_ready_o[2]       110  670    -    -
+  u_dma           wr_data_valid_i[0]       120  540    -    -
+  u_dma           wr_data_valid_i[1]       460  500    -    -
+  u_dma           wr_data_valid_i[2]       860  440    -    -
+  u_dma           wr_req_i[0:1]            470   30    -    -
+  u_dma           wr_req_i[2]              490   30    -    -
+  u_dma           wr_req_i[3]              540   30    -    -
+  u_dma           wr_req_i[4:7]              -    -    -    -
+  u_dma           wr_req_i[8]              530   70    -    -
+  u_dma           wr_req_i[9:15]           530   80    -    -
+  u_dma           wr_req_i[16]             440   80    -    -
+  u_dma           wr_req_i[17:18]          460   80    -    -
+  u_dma           wr_req_i[19]             490   80    -    -
+  u_dma           wr_req_i[20]             540   80    -    -
+  u_dma           wr_req_i[21]             560   80    -    -
+  u_dma           wr_req_i[22]             580   80    -    -
+  u_dma           wr_req_i[23]             620   90    -    -
+  u_dma           wr_req_i[24]             670   80    -    -
+  u_dma           wr_req_i[25]             630   80    -    -
+  u_dma           wr_req_i[26]             730   80    -    -
+  u_dma           wr_req_i[27]             680   80    -    -
+  u_dma           wr_req_i[28]             790   80    -    -
+  u_dma           wr_req_i[29]             720   80    -    -
+  u_dma           wr_req_i[30]             860   80    -    -
+  u_dma           wr_req_i[31]             770   80    -    -
+  u_dma           wr_req_i[32]             910   80    -    -
+  u_dma           wr_req_i[33]             830   80    -    -
+  u_dma           wr_req_i[34]             950   80    -    -
+  u_dma           wr_req_i[35]             820   80    -    -
+  u_dma           wr_req_i[36]             980   80    -    -
+  u_dma           wr_req_i[37]             950   80    -    -
+  u_dma           wr_req_i[38]            1000   80    -    -
+  u_dma           wr_req_i[39]            1010   90    -    -
+  u_dma           wr_req_i[40]            1000   90    -    -
+  u_dma           wr_req_i[41]            1010   90    -    -
+  u_dma           wr_req_i[42]            1000   80    -    -
+  u_dma           wr_req_i[43:44]          970   80    -    -
+  u_dma           wr_req_i[45]             970   90    -    -
+  u_dma           wr_req_i[46]            1000   80    -    -
+  u_dma           wr_req_i[47]            1010   80    -    -
+  u_dma           wr_req_i[48]            1040   80    -    -
+  u_dma           wr_req_i[49]             990   80    -    -
+  u_dma           wr_req_i[50:51]         1000   80    -    -
+  u_dma           wr_req_i[52]             380   30    -    -
+  u_dma           wr_req_i[53]             340   30    -    -
+  u_dma           wr_req_i[54]             390   30    -    -
+  u_dma           wr_req_i[55]             410   30    -    -
+  u_dma           wr_req_i[56:59]            -    -    -    -
+  u_dma           wr_req_i[60]             370   80    -    -
+  u_dma           wr_req_i[61]             330   80    -    -
+  u_dma           wr_req_i[62:63]          390   80    -    -
+  u_dma           wr_req_i[64:65]          460   80    -    -
+  u_dma           wr_req_i[66]             490   80    -    -
+  u_dma           wr_req_i[67]             480   80    -    -
+  u_dma           wr_req_i[68]             570   80    -    -
+  u_dma           wr_req_i[69]             580   80    -    -
+  u_dma           wr_req_i[70]             620   80    -    -
+  u_dma           wr_req_i[71]             670   80    -    -
+  u_dma           wr_req_i[72]             710   80    -    -
+  u_dma           wr_req_i[73]             760   80    -    -
+  u_dma           wr_req_i[74:96]          860   90    -    -
+  u_dma           wr_req_i[97]             850   90    -    -
+  u_dma           wr_req_i[98]             860   90    -    -
+  u_dma           wr_req_i[99]             850   90    -    -
+  u_dma           wr_req_i[100]            860   90    -    -
+  u_dma           wr_req_i[101]            850   90    -    -
+  u_dma           wr_req_i[102:103]        860   90    -    -
+  u_dma           wr_req_i[104]              -    -    -    -
+  u_dma           wr_req_i[105:107]        320   30    -    -
+  u_dma           wr_req_i[108:112]          -    -    -    -
+  u_dma           wr_req_i[113]            310   80    -    -
+  u_dma           wr_req_i[114]            340   80    -    -
+  u_dma           wr_req_i[115]            360   70    -    -
+  u_dma           wr_req_i[116]            310   70    -    -
+  u_dma           wr_req_i[117]            360   70    -    -
+  u_dma           wr_req_i[118:119]        370   70    -    -
+  u_dma           wr_req_i[120]            380   70    -    -
+  u_dma           wr_req_i[121]            430   70    -    -
+  u_dma           wr_req_i[122:123]        470   70    -    -
+  u_dma           wr_req_i[124:125]        510   70    -    -
+  u_dma           wr_req_i[126]            560   70    -    -
+  u_dma           wr_req_i[127]            540   70    -    -
+  u_dma           wr_req_i[128]            480   70    -    -
+  u_dma           wr_req_i[129]            490   80    -    -
+  u_dma           wr_req_i[130]            530   70    -    -
+  u_dma           wr_req_i[131]            500   70    -    -
+  u_dma           wr_req_i[132]            590   70    -    -
+  u_dma           wr_req_i[133]            550   70    -    -
+  u_dma           wr_req_i[134]            610   70    -    -
+  u_dma           wr_req_i[135]            570   80    -    -
+  u_dma           wr_req_i[136]            490   80    -    -
+  u_dma           wr_req_i[137]            510   70    -    -
+  u_dma           wr_req_i[138]            590   70    -    -
+  u_dma           wr_req_i[139]            610   70    -    -
+  u_dma           wr_req_i[140]            600   80    -    -
+  u_dma           wr_req_i[141]            610   70    -    -
+  u_dma           wr_req_i[142]            640   70    -    -
+  u_dma           wr_req_i[143]            630   70    -    -
+  u_dma           wr_req_i[144]            530   70    -    -
+  u_dma           wr_req_i[145]            640   70    -    -
+  u_dma           wr_req_i[146]            580   70    -    -
+  u_dma           wr_req_i[147]            610   70    -    -
+  u_dma           wr_req_i[148]            630   70    -    -
+  u_dma           wr_req_i[149]            650   80    -    -
+  u_dma           wr_req_i[150]            600   70    -    -
+  u_dma           wr_req_i[151]            640   70    -    -
+  u_dma           wr_req_i[152]            630   70    -    -
+  u_dma           wr_req_i[153]            550   70    -    -
+  u_dma           wr_req_i[154]            630   70    -    -
+  u_dma           wr_req_i[155]            610   80    -    -
+  u_dma           wr_req_ready_o[0]        140  310    -    -
+  u_dma           wr_req_ready_o[1]        150  530    -    -
+  u_dma           wr_req_ready_o[2]        150  410    -    -
+  u_dma           wr_req_valid_i[0]        140   80    -    -
+  u_dma           wr_req_valid_i[1]        310   80    -    -
+  u_dma           wr_req_valid_i[2]        120   70    -    -
+  u_dma           wr_resp_o[0]             290  220    -    -
+  u_dma           wr_resp_o[1]             310   60    -    -
+  u_dma           wr_resp_o[2]             290  120    -    -
+  u_dma           wr_resp_ready_i[0:2]       -    -    -    -
+  u_dma           wr_resp_valid_o[0]       350  240    -    -
+  u_dma           wr_resp_valid_o[1]       330  390    -    -
+  u_dma           wr_resp_valid_o[2]       330  330    -    -
+  u_boundary      advance_o[0]             150  310    -    -
+  u_boundary      advance_o[1]             150  320    -    -
+  u_boundary      advance_o[2]             150  300    -    -
+  u_boundary      advance_o[3]             150  380    -    -
+  u_boundary      advance_o[4]             150  290    -    -
+  u_boundary      advance_o[5]             150  310    -    -
+  u_boundary      advance_o[6]             150  320    -    -
+  u_boundary      advance_o[7]             150  330    -    -
+  u_boundary      advance_o[8:10]          140   70    -    -
+  u_boundary      advance_o[11]            150  350    -    -
+  u_boundary      advance_o[12:14]         140   70    -    -
+  u_boundary      advance_o[15]            150  300    -    -
+  u_boundary      advance_o[16:18]         140   70    -    -
+  u_boundary      advance_o[19]            150  350    -    -
+  u_boundary      advance_o[20:22]         140   70    -    -
+  u_boundary      advance_o[23]            150  350    -    -
+  u_boundary      advance_o[24:26]         140   70    -    -
+  u_boundary      advance_o[27]            150  350    -    -
+  u_boundary      advance_o[28:30]         140   70    -    -
+  u_boundary      advance_o[31]            150  370    -    -
+  u_boundary      err_o[0]                 110  130    -    -
+  u_boundary      err_o[1]                   -    -    -    -
+  u_boundary      err_o[2]                 140  160    -    -
+  u_boundary      err_o[3]                 100  140    -    -
+  u_boundary      err_o[4:5]                 -    -    -    -
+  u_boundary      err_o[6]                 100  140    -    -
+  u_boundary      err_o[7:11]                -    -    -    -
+  u_boundary      err_o[12]                110  510    -    -
+  u_boundary      idle_o                   410  340    -    -
+  u_boundary      job_cfg_i[0:155]           -    -    -    -
+  u_boundary      job_cfg_i[156]           100  970    -    -
+  u_boundary      job_cfg_i[157]           100 1010    -    -
+  u_boundary      job_cfg_i[158]           110  900    -    -
+  u_boundary      job_cfg_i[159]           100  910    -    -
+  u_boundary      job_cfg_i[160]           110  820    -    -
+  u_boundary      job_cfg_i[161]           100  840    -    -
+  u_boundary      job_cfg_i[162]           100  800    -    -
+  u_boundary      job_cfg_i[163]           100  840    -    -
+  u_boundary      job_cfg_i[164]           100  810    -    -
+  u_boundary      job_cfg_i[165]            90  830    -    -
+  u_boundary      job_cfg_i[166]            90  810    -    -
+  u_boundary      job_cfg_i[167]           100  790    -    -
+  u_boundary      job_cfg_i[168]            90  770    -    -
+  u_boundary      job_cfg_i[169]            90  660    -    -
+  u_boundary      job_cfg_i[170]           100  630    -    -
+  u_boundary      job_cfg_i[171]            90  610    -    -
+  u_boundary      job_cfg_i[172]            90  600    -    -
+  u_boundary      job_cfg_i[173:174]        90  610    -    -
+  u_boundary      job_cfg_i[175]            90  570    -    -
+  u_boundary      job_cfg_i[176]            90  420    -    -
+  u_boundary      job_cfg_i[177]           100  450    -    -
+  u_boundary      job_cfg_i[178]            90  460    -    -
+  u_boundary      job_cfg_i[179]            90  440    -    -
+  u_boundary      job_cfg_i[180]           100  360    -    -
+  u_boundary      job_cfg_i[181]           100  350    -    -
+  u_boundary      job_cfg_i[182]           100  370    -    -
+  u_boundary      job_cfg_i[183]           100  400    -    -
+  u_boundary      job_cfg_i[184]            90  400    -    -
+  u_boundary      job_cfg_i[185:186]       100  400    -    -
+  u_boundary      job_cfg_i[187]           100  390    -    -
+  u_boundary      job_cfg_i[188]           100  310    -    -
+  u_boundary      job_cfg_i[189]           100  240    -    -
+  u_boundary      job_cfg_i[190]            90  240    -    -
+  u_boundary      job_cfg_i[191]            80  180    -    -
+  u_boundary      job_cfg_i[192:463]         -    -    -    -
+  u_boundary      job_cfg_i[464]           110  440    -    -
+  u_boundary      job_cfg_i[465]           120  440    -    -
+  u_boundary      job_cfg_i[466]           120  430    -    -
+  u_boundary      job_cfg_i[467]           100  370    -    -
+  u_boundary      job_cfg_i[468]           100  310    -    -
+  u_boundary      job_cfg_i[469]           110  270    -    -
+  u_boundary      job_cfg_i[470]           110  230    -    -
+  u_boundary      job_cfg_i[471:472]       100  300    -    -
+  u_boundary      job_cfg_i[473:477]       100  310    -    -
+  u_boundary      job_cfg_i[478]           110  480    -    -
+  u_boundary      job_cfg_i[479]           110  470    -    -
+  u_boundary      job_cfg_i[480]           110  350    -    -
+  u_boundary      job_cfg_i[481]           120  340    -    -
+  u_boundary      job_cfg_i[482]           110  320    -    -
+  u_boundary      job_cfg_i[483]           110  300    -    -
+  u_boundary      job_cfg_i[484]           130  310    -    -
+  u_boundary      job_cfg_i[485]           330  640    -    -
+  u_boundary      job_cfg_i[486]           290  660    -    -
+  u_boundary      job_cfg_i[487]           230  770    -    -
+  u_boundary      job_cfg_i[488]           220  760    -    -
+  u_boundary      job_cfg_i[489]           240  260    -    -
+  u_boundary      job_cfg_i[490:549]         -    -    -    -
+  u_boundary      job_stop_i               160 1430    -    -
+  u_boundary      packed_rows_i[0]         110   80    -    -
+  u_boundary      packed_rows_i[1]         120   80    -    -
+  u_boundary      packed_rows_i[2:3]       130   80    -    -
+  u_boundary      packed_rows_i[4]         130   90    -    -
+  u_boundary      packed_rows_i[5]         130   80    -    -
+  u_boundary      packed_rows_i[6]         120   80    -    -
+  u_boundary      packed_rows_i[7]         110   90    -    -
+  u_boundary      packed_rows_i[8:9]       120   80    -    -
+  u_boundary      pass_done_o              100  400    -    -
+  u_boundary      pass_start_i             150  980    -    -
+  u_boundary      pass_strip_i[0]          120  550    -    -
+  u_boundary      pass_strip_i[1]          130  520    -    -
+  u_boundary      pass_strip_i[2]          130  390    -    -
+  u_boundary      pass_strip_i[3]          140  340    -    -
+  u_boundary      pass_strip_i[4]          140  370    -    -
+  u_boundary      pass_strip_i[5]          140  350    -    -
+  u_boundary      pass_strip_i[6]          130  360    -    -
+  u_boundary      perf_advance_o           260   70    -    -
+  u_boundary      perf_cells_o[0:9]        390   50    -    -
+  u_boundary      perf_in_pass_o           140   70    -    -
+  u_boundary      perf_seq_done_o          100   40    -    -
+  u_boundary      perf_stall_in_o          100   40    -    -
+  u_boundary      perf_stall_out_o         100   40    -    -
+  u_boundary      refill_data_i[0]          80  210    -    -
+  u_boundary      refill_data_i[1]          80  420    -    -
+  u_boundary      refill_data_i[2:11]      180   50    -    -
+  u_boundary      refill_data_i[12:17]     150   50    -    -
+  u_boundary      refill_data_i[18:33]     180   50    -    -
+  u_boundary      refill_data_i[34:129]    150   50    -    -
+  u_boundary      refill_data_ready_o        -    -    -    -
+  u_boundary      refill_data_valid_i      150  780    -    -
+  u_boundary      refill_req_o[0:3]         90   30    -    -
+  u_boundary      refill_req_o[4:7]          -    -    -    -
+  u_boundary      refill_req_o[8:9]        120  140    -    -
+  u_boundary      refill_req_o[10:15]      120   90    -    -
+  u_boundary      refill_req_o[16]         200  100    -    -
+  u_boundary      refill_req_o[17]         210  100    -    -
+  u_boundary      refill_req_o[18]         240  100    -    -
+  u_boundary      refill_req_o[19]         280  100    -    -
+  u_boundary      refill_req_o[20]         320  100    -    -
+  u_boundary      refill_req_o[21]         360  100    -    -
+  u_boundary      refill_req_o[22]         400  100    -    -
+  u_boundary      refill_req_o[23]         480  100    -    -
+  u_boundary      refill_req_o[24]         520  100    -    -
+  u_boundary      refill_req_o[25]         550  100    -    -
+  u_boundary      refill_req_o[26]         590  100    -    -
+  u_boundary      refill_req_o[27]         620  100    -    -
+  u_boundary      refill_req_o[28]         640  100    -    -
+  u_boundary      refill_req_o[29]         690  100    -    -
+  u_boundary      refill_req_o[30]         680  100    -    -
+  u_boundary      refill_req_o[31:32]      760  100    -    -
+  u_boundary      refill_req_o[33]         820  100    -    -
+  u_boundary      refill_req_o[34]         800  100    -    -
+  u_boundary      refill_req_o[35:36]      850  100    -    -
+  u_boundary      refill_req_o[37]         970  100    -    -
+  u_boundary      refill_req_o[38]         980  100    -    -
+  u_boundary      refill_req_o[39]        1000  100    -    -
+  u_boundary      refill_req_o[40]         980  100    -    -
+  u_boundary      refill_req_o[41:42]      970  100    -    -
+  u_boundary      refill_req_o[43]         990  100    -    -
+  u_boundary      refill_req_o[44]         960  100    -    -
+  u_boundary      refill_req_o[45]         990  100    -    -
+  u_boundary      refill_req_o[46]         950  100    -    -
+  u_boundary      refill_req_o[47]        1020  100    -    -
+  u_boundary      refill_req_o[48]         970  100    -    -
+  u_boundary      refill_req_o[49]        1000  100    -    -
+  u_boundary      refill_req_o[50]         970  100    -    -
+  u_boundary      refill_req_o[51]         940  100    -    -
+  u_boundary      refill_req_ready_i       130  540    -    -
+  u_boundary      refill_req_valid_o       110   70    -    -
+  u_boundary      res_i[0]                 390  520    -    -
+  u_boundary      res_i[1]                 140  800    -    -
+  u_boundary      res_i[2]                 550  110    -    -
+  u_boundary      res_i[3]                 620  110    -    -
+  u_boundary      res_i[4:6]               550  110    -    -
+  u_boundary      res_i[7]                 410  490    -    -
+  u_boundary      res_i[8]                 140  810    -    -
+  u_boundary      res_i[9]                 570   80    -    -
+  u_boundary      res_i[10]                550   80    -    -
+  u_boundary      res_i[11]                530   90    -    -
+  u_boundary      res_i[12]                520   80    -    -
+  u_boundary      res_i[13]                530   90    -    -
+  u_boundary      res_ready_o[0]           690  470    -    -
+  u_boundary      res_ready_o[1]           680  370    -    -
+  u_boundary      res_valid_i[0]           180  720    -    -
+  u_boundary      res_valid_i[1]           200  760    -    -
+  u_boundary      result_o[0:3]              -    -    -    -
+  u_boundary      result_o[4:79]           220   70    -    -
+  u_boundary      result_o[80]               -    -    -    -
+  u_boundary      result_o[81]             220  820    -    -
+  u_boundary      result_o[82]             220  810    -    -
+  u_boundary      result_o[83:84]          220  820    -    -
+  u_boundary      result_o[85]             220  850    -    -
+  u_boundary      result_o[86]             220  820    -    -
+  u_boundary      result_o[87]             220  840    -    -
+  u_boundary      result_o[88]             220  830    -    -
+  u_boundary      result_o[89]             220  840    -    -
+  u_boundary      result_o[90]             220  860    -    -
+  u_boundary      result_o[91:123]         220   70    -    -
+  u_boundary      result_o[124]            220 1010    -    -
+  u_boundary      result_o[125]            220  990    -    -
+  u_boundary      result_o[126]            220  950    -    -
+  u_boundary      result_ready_i           700  630    -    -
+  u_boundary      result_valid_o           610  690    -    -
+  u_boundary      rst_ni                     -    -    -    -
+  u_boundary      seq_i[0:3]                 -    -    -    -
+  u_boundary      seq_i[4:11]               90  200    -    -
+  u_boundary      seq_i[12]                 90  740    -    -
+  u_boundary      seq_i[13]                 90  750    -    -
+  u_boundary      seq_i[14]                 90  740    -    -
+  u_boundary      seq_i[15]                 90  690    -    -
+  u_boundary      seq_i[16]                 90  730    -    -
+  u_boundary      seq_i[17]                 90  700    -    -
+  u_boundary      seq_i[18]                 90  690    -    -
+  u_boundary      seq_i[19]                 90  680    -    -
+  u_boundary      seq_i[20]                 90  720    -    -
+  u_boundary      seq_i[21:22]              90  680    -    -
+  u_boundary      seq_i[23:24]              90  560    -    -
+  u_boundary      seq_i[25]                 90  520    -    -
+  u_boundary      seq_i[26]                 90  540    -    -
+  u_boundary      seq_i[27]                 90  490    -    -
+  u_boundary      seq_i[28]                 90  480    -    -
+  u_boundary      seq_i[29]                 90  410    -    -
+  u_boundary      seq_i[30]                 90  380    -    -
+  u_boundary      seq_i[31]                 90  310    -    -
+  u_boundary      seq_i[32:51]               -    -    -    -
+  u_boundary      seq_i[52]                110  150    -    -
+  u_boundary      seq_i[53]                100  150    -    -
+  u_boundary      seq_i[54:55]             100  160    -    -
+  u_boundary      seq_i[56]                100  150    -    -
+  u_boundary      seq_i[57]                110  160    -    -
+  u_boundary      seq_i[58]                120  150    -    -
+  u_boundary      seq_i[59:60]             110  150    -    -
+  u_boundary      seq_i[61]                100  160    -    -
+  u_boundary      seq_i[62]                 90  150    -    -
+  u_boundary      seq_i[63:64]             100  150    -    -
+  u_boundary      seq_i[65]                100  160    -    -
+  u_boundary      seq_i[66]                110  150    -    -
+  u_boundary      seq_i[67:68]             110  160    -    -
+  u_boundary      seq_i[69]                100  150    -    -
+  u_boundary      seq_i[70]                100  160    -    -
+  u_boundary      seq_i[71:72]             100  150    -    -
+  u_boundary      seq_i[73]                 90  150    -    -
+  u_boundary      seq_i[74:75]             120  160    -    -
+  u_boundary      seq_i[76:77]             130  160    -    -
+  u_boundary      seq_i[78]                110  160    -    -
+  u_boundary      seq_i[79:80]             110  150    -    -
+  u_boundary      seq_i[81]                100  150    -    -
+  u_boundary      seq_i[82]                100  160    -    -
+  u_boundary      seq_i[83]                130  160    -    -
+  u_boundary      seq_i[84]                120  160    -    -
+  u_boundary      seq_i[85]                100  150    -    -
+  u_boundary      seq_i[86:90]             110  160    -    -
+  u_boundary      seq_i[91]                120  160    -    -
+  u_boundary      seq_i[92:93]             110  160    -    -
+  u_boundary      seq_i[94:95]             100  150    -    -
+  u_boundary      seq_i[96]                380  210    -    -
+  u_boundary      seq_i[97]                360  210    -    -
+  u_boundary      seq_i[98]                400  210    -    -
+  u_boundary      seq_i[99]                380  210    -    -
+  u_boundary      seq_i[100]               400  210    -    -
+  u_boundary      seq_i[101:103]           420  210    -    -
+  u_boundary      seq_i[104]               360  210    -    -
+  u_boundary      seq_i[105:110]           420  210    -    -
+  u_boundary      seq_i[111]               340  210    -    -
+  u_boundary      seq_i[112]               520  150    -    -
+  u_boundary      seq_i[113:144]            80  150    -    -
+  u_boundary      seq_i[145:148]             -    -    -    -
+  u_boundary      seq_i[149:156]            90  180    -    -
+  u_boundary      seq_i[157]                90  780    -    -
+  u_boundary      seq_i[158]                80  780    -    -
+  u_boundary      seq_i[159]                80  770    -    -
+  u_boundary      seq_i[160]                80  720    -    -
+  u_boundary      seq_i[161:162]            80  750    -    -
+  u_boundary      seq_i[163]                80  730    -    -
+  u_boundary      seq_i[164]                80  720    -    -
+  u_boundary      seq_i[165]                80  760    -    -
+  u_boundary      seq_i[166]                80  730    -    -
+  u_boundary      seq_i[167]                80  720    -    -
+  u_boundary      seq_i[168]                80  610    -    -
+  u_boundary      seq_i[169]                80  600    -    -
+  u_boundary      seq_i[170]                80  570    -    -
+  u_boundary      seq_i[171]                80  580    -    -
+  u_boundary      seq_i[172]                80  540    -    -
+  u_boundary      seq_i[173]                80  520    -    -
+  u_boundary      seq_i[174]                80  440    -    -
+  u_boundary      seq_i[175]                80  430    -    -
+  u_boundary      seq_i[176]                90  280    -    -
+  u_boundary      seq_i[177:196]             -    -    -    -
+  u_boundary      seq_i[197:200]           100  140    -    -
+  u_boundary      seq_i[201:202]           110  140    -    -
+  u_boundary      seq_i[203]               120  140    -    -
+  u_boundary      seq_i[204:205]           110  140    -    -
+  u_boundary      seq_i[206:207]           100  140    -    -
+  u_boundary      seq_i[208]               110  140    -    -
+  u_boundary      seq_i[209]               100  140    -    -
+  u_boundary      seq_i[210:211]           110  140    -    -
+  u_boundary      seq_i[212:215]           100  140    -    -
+  u_boundary      seq_i[216]               110  140    -    -
+  u_boundary      seq_i[217]               100  140    -    -
+  u_boundary      seq_i[218]                90  140    -    -
+  u_boundary      seq_i[219]               120  150    -    -
+  u_boundary      seq_i[220]               120  140    -    -
+  u_boundary      seq_i[221:222]           130  150    -    -
+  u_boundary      seq_i[223]               110  140    -    -
+  u_boundary      seq_i[224]               120  150    -    -
+  u_boundary      seq_i[225]               110  140    -    -
+  u_boundary      seq_i[226]               100  140    -    -
+  u_boundary      seq_i[227:229]           120  140    -    -
+  u_boundary      seq_i[230:231]           110  140    -    -
+  u_boundary      seq_i[232]               100  140    -    -
+  u_boundary      seq_i[233:235]           110  140    -    -
+  u_boundary      seq_i[236]               120  150    -    -
+  u_boundary      seq_i[237:239]           110  140    -    -
+  u_boundary      seq_i[240]               100  140    -    -
+  u_boundary      seq_i[241]               330  190    -    -
+  u_boundary      seq_i[242]               310  190    -    -
+  u_boundary      seq_i[243:244]           330  190    -    -
+  u_boundary      seq_i[245]               320  190    -    -
+  u_boundary      seq_i[246]               310  190    -    -
+  u_boundary      seq_i[247]               320  190    -    -
+  u_boundary      seq_i[248:249]           330  190    -    -
+  u_boundary      seq_i[250]               320  190    -    -
+  u_boundary      seq_i[251:253]           330  190    -    -
+  u_boundary      seq_i[254]               320  190    -    -
+  u_boundary      seq_i[255]               330  190    -    -
+  u_boundary      seq_i[256]               300  190    -    -
+  u_boundary      seq_i[257]               550  140    -    -
+  u_boundary      seq_i[258:289]            80  140    -    -
+  u_boundary      seq_ready_o[0]           380   90    -    -
+  u_boundary      seq_ready_o[1]           960   80    -    -
+  u_boundary      seq_valid_i[0]           200  550    -    -
+  u_boundary      seq_valid_i[1]           200  950    -    -
+  u_boundary      slot_i[0]                120   80    -    -
+  u_boundary      slot_i[1]                130   80    -    -
+  u_boundary      slot_i[2]                120   80    -    -
+  u_boundary      slot_i[3]                140   80    -    -
+  u_boundary      slot_i[4]                120   80    -    -
+  u_boundary      slot_i[5]                140   80    -    -
+  u_boundary      slot_i[6]                110   80    -    -
+  u_boundary      slot_i[7]                140   80    -    -
+  u_boundary      slot_i[8]                120   80    -    -
+  u_boundary      slot_i[9]                130   80    -    -
+  u_boundary      slot_i[10]               110   80    -    -
+  u_boundary      slot_i[11]               100   80    -    -
+  u_boundary      slot_i[12]               110   80    -    -
+  u_boundary      slot_i[13]               100   80    -    -
+  u_boundary      slot_i[14]               110   80    -    -
+  u_boundary      slot_i[15]               100   80    -    -
+  u_boundary      slot_i[16]               110   80    -    -
+  u_boundary      slot_i[17]               100   80    -    -
+  u_boundary      slot_i[18]               110   80    -    -
+  u_boundary      slot_i[19]               100   80    -    -
+  u_boundary      slot_i[20:26]            130   80    -    -
+  u_boundary      slot_i[27]                80   90    -    -
+  u_boundary      slot_i[28]               130   80    -    -
+  u_boundary      slot_i[29]                80   90    -    -
+  u_boundary      slot_i[30]                 -    -    -    -
+  u_boundary      slot_i[31]               240   80    -    -
+  u_boundary      slot_o[0]                 90  930    -    -
+  u_boundary      slot_o[1]                100  870    -    -
+  u_boundary      slot_o[2]                 90  810    -    -
+  u_boundary      slot_o[3]                100  710    -    -
+  u_boundary      slot_o[4]                 90  650    -    -
+  u_boundary      slot_o[5]                100  560    -    -
+  u_boundary      slot_o[6]                 90  510    -    -
+  u_boundary      slot_o[7]                100  460    -    -
+  u_boundary      slot_o[8]                 90  430    -    -
+  u_boundary      slot_o[9]                100  390    -    -
+  u_boundary      slot_o[10:11]            110  740    -    -
+  u_boundary      slot_o[12]               100  740    -    -
+  u_boundary      slot_o[13]               100  730    -    -
+  u_boundary      slot_o[14]               100  660    -    -
+  u_boundary      slot_o[15]               100  580    -    -
+  u_boundary      slot_o[16]               100  490    -    -
+  u_boundary      slot_o[17]               100  460    -    -
+  u_boundary      slot_o[18:19]            100  400    -    -
+  u_boundary      slot_o[20]               100 1040    -    -
+  u_boundary      slot_o[21]               100 1070    -    -
+  u_boundary      slot_o[22]               100 1060    -    -
+  u_boundary      slot_o[23]               100  920    -    -
+  u_boundary      slot_o[24]               100  860    -    -
+  u_boundary      slot_o[25]               140  720    -    -
+  u_boundary      slot_o[26]               150  920    -    -
+  u_boundary      spill_data_o[0]            -    -    -    -
+  u_boundary      spill_data_o[1:10]       260   90    -    -
+  u_boundary      spill_data_o[11:16]        -    -    -    -
+  u_boundary      spill_data_o[17:42]      260   90    -    -
+  u_boundary      spill_data_o[43:48]        -    -    -    -
+  u_boundary      spill_data_o[49:58]      260   90    -    -
+  u_boundary      spill_data_o[59:64]        -    -    -    -
+  u_boundary      spill_data_o[65:74]      260   90    -    -
+  u_boundary      spill_data_o[75:80]        -    -    -    -
+  u_boundary      spill_data_o[81:90]      260   90    -    -
+  u_boundary      spill_data_o[91:96]        -    -    -    -
+  u_boundary      spill_data_o[97:106]     260   90    -    -
+  u_boundary      spill_data_o[107:112]      -    -    -    -
+  u_boundary      spill_data_o[113:122]    260   90    -    -
+  u_boundary      spill_data_o[123:128]      -    -    -    -
+  u_boundary      spill_data_ready_i       110  820    -    -
+  u_boundary      spill_data_valid_o       120  540    -    -
+  u_boundary      spill_req_o[0:1]         470   30    -    -
+  u_boundary      spill_req_o[2]           490   30    -    -
+  u_boundary      spill_req_o[3]           540   30    -    -
+  u_boundary      spill_req_o[4:7]           -    -    -    -
+  u_boundary      spill_req_o[8]           530   70    -    -
+  u_boundary      spill_req_o[9:15]        530   80    -    -
+  u_boundary      spill_req_o[16]          440   80    -    -
+  u_boundary      spill_req_o[17:18]       460   80    -    -
+  u_boundary      spill_req_o[19]          490   80    -    -
+  u_boundary      spill_req_o[20]          540   80    -    -
+  u_boundary      spill_req_o[21]          560   80    -    -
+  u_boundary      spill_req_o[22]          580   80    -    -
+  u_boundary      spill_req_o[23]          620   90    -    -
+  u_boundary      spill_req_o[24]          670   80    -    -
+  u_boundary      spill_req_o[25]          630   80    -    -
+  u_boundary      spill_req_o[26]          730   80    -    -
+  u_boundary      spill_req_o[27]          680   80    -    -
+  u_boundary      spill_req_o[28]          790   80    -    -
+  u_boundary      spill_req_o[29]          720   80    -    -
+  u_boundary      spill_req_o[30]          860   80    -    -
+  u_boundary      spill_req_o[31]          770   80    -    -
+  u_boundary      spill_req_o[32]          910   80    -    -
+  u_boundary      spill_req_o[33]          830   80    -    -
+  u_boundary      spill_req_o[34]          950   80    -    -
+  u_boundary      spill_req_o[35]          820   80    -    -
+  u_boundary      spill_req_o[36]          980   80    -    -
+  u_boundary      spill_req_o[37]          950   80    -    -
+  u_boundary      spill_req_o[38]         1000   80    -    -
+  u_boundary      spill_req_o[39]         1010   90    -    -
+  u_boundary      spill_req_o[40]         1000   90    -    -
+  u_boundary      spill_req_o[41]         1010   90    -    -
+  u_boundary      spill_req_o[42]         1000   80    -    -
+  u_boundary      spill_req_o[43:44]       970   80    -    -
+  u_boundary      spill_req_o[45]          970   90    -    -
+  u_boundary      spill_req_o[46]         1000   80    -    -
+  u_boundary      spill_req_o[47]         1010   80    -    -
+  u_boundary      spill_req_o[48]         1040   80    -    -
+  u_boundary      spill_req_o[49]          990   80    -    -
+  u_boundary      spill_req_o[50:51]      1000   80    -    -
+  u_boundary      spill_req_ready_i        140  310    -    -
+  u_boundary      spill_req_valid_o        140   80    -    -
+  u_boundary      spill_resp_i             290  220    -    -
+  u_boundary      spill_resp_ready_o         -    -    -    -
+  u_boundary      spill_resp_valid_i       350  240    -    -
+  u_boundary      stream_end_i[0]          130  760    -    -
+  u_boundary      stream_end_i[1]          140  780    -    -
+  u_boundary      tap_i[0:3]               290  100    -    -
+  u_boundary      tap_i[4:20]              340  100    -    -
+  u_boundary      tap_i[21]                340  120    -    -
+  u_boundary      tap_i[22:25]             340  100    -    -
+  u_boundary      tap_i[26:29]             340  270    -    -
+  u_boundary      tap_i[30]                330  280    -    -
+  u_boundary      tap_i[31]                330  270    -    -
+  u_boundary      tap_i[32:33]             340  100    -    -
+  u_boundary      tap_i[34]                280  100    -    -
+  u_boundary      tap_i[35]                290  110    -    -
+  u_boundary      tap_i[36:38]             290  100    -    -
+  u_boundary      tap_i[39]                330  100    -    -
+  u_boundary      tap_i[40]                330  120    -    -
+  u_boundary      tap_i[41:44]             330  100    -    -
+  u_boundary      tap_i[45]                330  120    -    -
+  u_boundary      tap_i[46:51]             330  100    -    -
+  u_boundary      tap_i[52]                330  120    -    -
+  u_boundary      tap_i[53]                330  100    -    -
+  u_boundary      tap_i[54]                330  120    -    -
+  u_boundary      tap_i[55:56]             330  100    -    -
+  u_boundary      tap_i[57]                330  120    -    -
+  u_boundary      tap_i[58:60]             330  100    -    -
+  u_boundary      tap_i[61:66]             330  280    -    -
+  u_boundary      tap_i[67:68]             330  100    -    -
+  u_boundary      tap_i[69]                280  100    -    -
+  u_boundary      tap_i[70]                300  140    -    -
+  u_boundary      tap_i[71:73]             300  130    -    -
+  u_boundary      tap_i[74]                370  130    -    -
+  u_boundary      tap_i[75]                370  150    -    -
+  u_boundary      tap_i[76:79]             370  130    -    -
+  u_boundary      tap_i[80]                370  150    -    -
+  u_boundary      tap_i[81:86]             370  130    -    -
+  u_boundary      tap_i[87]                370  150    -    -
+  u_boundary      tap_i[88]                370  130    -    -
+  u_boundary      tap_i[89]                370  150    -    -
+  u_boundary      tap_i[90]                370  130    -    -
+  u_boundary      tap_i[91:92]             370  150    -    -
+  u_boundary      tap_i[93:95]             370  130    -    -
+  u_boundary      tap_i[96:99]             380  300    -    -
+  u_boundary      tap_i[100]               380  290    -    -
+  u_boundary      tap_i[101]               370  300    -    -
+  u_boundary      tap_i[102:103]           370  130    -    -
+  u_boundary      tap_i[104]               300  130    -    -
+  u_boundary      tap_i[105]               300  150    -    -
+  u_boundary      tap_i[106:108]           300  130    -    -
+  u_boundary      tap_i[109]               370  130    -    -
+  u_boundary      tap_i[110]               370  150    -    -
+  u_boundary      tap_i[111:114]           370  130    -    -
+  u_boundary      tap_i[115]               370  150    -    -
+  u_boundary      tap_i[116:121]           370  130    -    -
+  u_boundary      tap_i[122]               370  150    -    -
+  u_boundary      tap_i[123]               370  130    -    -
+  u_boundary      tap_i[124]               370  150    -    -
+  u_boundary      tap_i[125]               370  130    -    -
+  u_boundary      tap_i[126:127]           370  150    -    -
+  u_boundary      tap_i[128:130]           370  130    -    -
+  u_boundary      tap_i[131:134]           370  280    -    -
+  u_boundary      tap_i[135]               380  300    -    -
+  u_boundary      tap_i[136]               380  290    -    -
+  u_boundary      tap_i[137:138]           370  130    -    -
+  u_boundary      tap_i[139]               300  130    -    -
+  u_boundary      tap_i[140]               300  110    -    -
+  u_boundary      tap_i[141:143]           300  120    -    -
+  u_boundary      tap_i[144]               370  120    -    -
+  u_boundary      tap_i[145]               380  120    -    -
+  u_boundary      tap_i[146:149]           370  120    -    -
+  u_boundary      tap_i[150]               380  120    -    -
+  u_boundary      tap_i[151:156]           370  120    -    -
+  u_boundary      tap_i[157:159]           380  120    -    -
+  u_boundary      tap_i[160]               370  120    -    -
+  u_boundary      tap_i[161:162]           380  120    -    -
+  u_boundary      tap_i[163]               370  120    -    -
+  u_boundary      tap_i[164]               380  120    -    -
+  u_boundary      tap_i[165]               370  120    -    -
+  u_boundary      tap_i[166:168]           380  280    -    -
+  u_boundary      tap_i[169]               370  270    -    -
+  u_boundary      tap_i[170:171]           370  280    -    -
+  u_boundary      tap_i[172]               380  110    -    -
+  u_boundary      tap_i[173]               380  120    -    -
+  u_boundary      tap_i[174:178]           300  120    -    -
+  u_boundary      tap_i[179]               370  120    -    -
+  u_boundary      tap_i[180]               380  120    -    -
+  u_boundary      tap_i[181:184]           370  120    -    -
+  u_boundary      tap_i[185]               380  120    -    -
+  u_boundary      tap_i[186:191]           370  120    -    -
+  u_boundary      tap_i[192:194]           380  120    -    -
+  u_boundary      tap_i[195]               370  120    -    -
+  u_boundary      tap_i[196:197]           380  120    -    -
+  u_boundary      tap_i[198]               370  120    -    -
+  u_boundary      tap_i[199]               380  120    -    -
+  u_boundary      tap_i[200]               370  120    -    -
+  u_boundary      tap_i[201:203]           370  270    -    -
+  u_boundary      tap_i[204]               380  280    -    -
+  u_boundary      tap_i[205]               370  270    -    -
+  u_boundary      tap_i[206]               370  280    -    -
+  u_boundary      tap_i[207]               380  110    -    -
+  u_boundary      tap_i[208]               380  120    -    -
+  u_boundary      tap_i[209]               300  120    -    -
+  u_boundary      tap_i[210:213]           290  120    -    -
+  u_boundary      tap_i[214]               330  120    -    -
+  u_boundary      tap_i[215:217]           330  130    -    -
+  u_boundary      tap_i[218:219]           330  120    -    -
+  u_boundary      tap_i[220]               330  130    -    -
+  u_boundary      tap_i[221]               330  120    -    -
+  u_boundary      tap_i[222]               330  130    -    -
+  u_boundary      tap_i[223]               330  120    -    -
+  u_boundary      tap_i[224]               330  130    -    -
+  u_boundary      tap_i[225]               330  120    -    -
+  u_boundary      tap_i[226:227]           330  130    -    -
+  u_boundary      tap_i[228]               330  150    -    -
+  u_boundary      tap_i[229]               330  130    -    -
+  u_boundary      tap_i[230]               330  120    -    -
+  u_boundary      tap_i[231:232]           330  130    -    -
+  u_boundary      tap_i[233]               330  120    -    -
+  u_boundary      tap_i[234]               330  130    -    -
+  u_boundary      tap_i[235]               330  120    -    -
+  u_boundary      tap_i[236]               330  280    -    -
+  u_boundary      tap_i[237]               330  300    -    -
+  u_boundary      tap_i[238:241]           330  280    -    -
+  u_boundary      tap_i[242:243]           330  130    -    -
+  u_boundary      tap_i[244]               280  120    -    -
+  u_boundary      tap_i[245]               330  130    -    -
+  u_boundary      tap_i[246:248]           330  120    -    -
+  u_boundary      tap_i[249]               370  120    -    -
+  u_boundary      tap_i[250:252]           370  130    -    -
+  u_boundary      tap_i[253:254]           370  120    -    -
+  u_boundary      tap_i[255]               370  130    -    -
+  u_boundary      tap_i[256]               370  120    -    -
+  u_boundary      tap_i[257]               370  130    -    -
+  u_boundary      tap_i[258]               370  120    -    -
+  u_boundary      tap_i[259]               370  130    -    -
+  u_boundary      tap_i[260]               370  120    -    -
+  u_boundary      tap_i[261:262]           370  130    -    -
+  u_boundary      tap_i[263]               370  150    -    -
+  u_boundary      tap_i[264]               370  130    -    -
+  u_boundary      tap_i[265]               370  120    -    -
+  u_boundary      tap_i[266:267]           370  130    -    -
+  u_boundary      tap_i[268]               370  120    -    -
+  u_boundary      tap_i[269]               370  130    -    -
+  u_boundary      tap_i[270]               370  120    -    -
+  u_boundary      tap_i[271]               380  310    -    -
+  u_boundary      tap_i[272]               380  290    -    -
+  u_boundary      tap_i[273]               380  310    -    -
+  u_boundary      tap_i[274]               380  300    -    -
+  u_boundary      tap_i[275]               370  280    -    -
+  u_boundary      tap_i[276]               370  300    -    -
+  u_boundary      tap_i[277:278]           370  130    -    -
+  u_boundary      tap_i[279]               300  120    -    -
+  u_boundary      tap_on_o                 280 1300    -    -
+  u_boundary      tap_ready_o[0]          1170  250    -    -
+  u_boundary      tap_ready_o[1]          1330  250    -    -
+  u_boundary      tap_ready_o[2]          1330  260    -    -
+  u_boundary      tap_ready_o[3]          1320  250    -    -
+  u_boundary      tap_ready_o[4:5]        1210  250    -    -
+  u_boundary      tap_ready_o[6]          1210  260    -    -
+  u_boundary      tap_ready_o[7]          1210  250    -    -
+  u_boundary      tap_room_i               170  700    -    -
+  u_boundary      tap_stream_o             440   70    -    -
+  u_boundary      tap_valid_i[0]           570  970    -    -
+  u_boundary      tap_valid_i[1]           560  970    -    -
+  u_boundary      tap_valid_i[2]           550  970    -    -
+  u_boundary      tap_valid_i[3]           560  970    -    -
+  u_boundary      tap_valid_i[4]           550  980    -    -
+  u_boundary      tap_valid_i[5]           570  980    -    -
+  u_boundary      tap_valid_i[6]           560  990    -    -
+  u_boundary      tap_valid_i[7]           600  980    -    -
+  u_db_stream     err_o[0]                 100  100    -    -
+  u_db_stream     err_o[1]                 100  130    -    -
+  u_db_stream     err_o[2]                 100  140    -    -
+  u_db_stream     err_o[3]                   -    -    -    -
+  u_db_stream     err_o[4:6]               110  140    -    -
+  u_db_stream     err_o[7:11]                -    -    -    -
+  u_db_stream     err_o[12]                120  520    -    -
+  u_db_stream     hd_data_i[0]              90  300    -    -
+  u_db_stream     hd_data_i[1]              80  290    -    -
+  u_db_stream     hd_data_i[2:5]            90  580    -    -
+  u_db_stream     hd_data_i[6:7]           100  510    -    -
+  u_db_stream     hd_data_i[8]             100  460    -    -
+  u_db_stream     hd_data_i[9]             100  420    -    -
+  u_db_stream     hd_data_i[10]            110  380    -    -
+  u_db_stream     hd_data_i[11]            100  330    -    -
+  u_db_stream     hd_data_i[12]            100  290    -    -
+  u_db_stream     hd_data_i[13]            100  260    -    -
+  u_db_stream     hd_data_i[14]            100  200    -    -
+  u_db_stream     hd_data_i[15]            100  170    -    -
+  u_db_stream     hd_data_i[16]            110  120    -    -
+  u_db_stream     hd_data_i[17]            100   90    -    -
+  u_db_stream     hd_data_i[18:49]          90   30    -    -
+  u_db_stream     hd_data_i[50:65]           -    -    -    -
+  u_db_stream     hd_data_i[66:69]          90  380    -    -
+  u_db_stream     hd_data_i[70:71]          90  360    -    -
+  u_db_stream     hd_data_i[72:73]          90  350    -    -
+  u_db_stream     hd_data_i[74:75]          90  380    -    -
+  u_db_stream     hd_data_i[76]             90  370    -    -
+  u_db_stream     hd_data_i[77]             90  380    -    -
+  u_db_stream     hd_data_i[78:79]          90  430    -    -
+  u_db_stream     hd_data_i[80]             90  420    -    -
+  u_db_stream     hd_data_i[81]             90  430    -    -
+  u_db_stream     hd_data_i[82:83]          90  380    -    -
+  u_db_stream     hd_data_i[84]             90  370    -    -
+  u_db_stream     hd_data_i[85:87]          90  380    -    -
+  u_db_stream     hd_data_i[88]             90  370    -    -
+  u_db_stream     hd_data_i[89:91]          90  380    -    -
+  u_db_stream     hd_data_i[92]             90  370    -    -
+  u_db_stream     hd_data_i[93:95]          90  380    -    -
+  u_db_stream     hd_data_i[96]             90  370    -    -
+  u_db_stream     hd_data_i[97]             90  380    -    -
+  u_db_stream     hd_data_i[98:129]          -    -    -    -
+  u_db_stream     hd_data_ready_o          470  140    -    -
+  u_db_stream     hd_data_valid_i          160  430    -    -
+  u_db_stream     hd_req_o[0:3]             90   30    -    -
+  u_db_stream     hd_req_o[4:7]              -    -    -    -
+  u_db_stream     hd_req_o[8:9]             80   90    -    -
+  u_db_stream     hd_req_o[10:15]           90  140    -    -
+  u_db_stream     hd_req_o[16]              80  130    -    -
+  u_db_stream     hd_req_o[17:20]           90  140    -    -
+  u_db_stream     hd_req_o[21]              80  130    -    -
+  u_db_stream     hd_req_o[22]              90  140    -    -
+  u_db_stream     hd_req_o[23]              80  130    -    -
+  u_db_stream     hd_req_o[24:31]           90  140    -    -
+  u_db_stream     hd_req_o[32]              80  130    -    -
+  u_db_stream     hd_req_o[33:38]           90  140    -    -
+  u_db_stream     hd_req_o[39]              80  130    -    -
+  u_db_stream     hd_req_o[40:47]           90  140    -    -
+  u_db_stream     hd_req_o[48]              80  130    -    -
+  u_db_stream     hd_req_o[49:51]           90  140    -    -
+  u_db_stream     hd_req_ready_i           140  540    -    -
+  u_db_stream     hd_req_valid_o           110   70    -    -
+  u_db_stream     idle_o                   250  340    -    -
+  u_db_stream     job_cfg_i[0:107]           -    -    -    -
+  u_db_stream     job_cfg_i[108]            90  500    -    -
+  u_db_stream     job_cfg_i[109]            90  550    -    -
+  u_db_stream     job_cfg_i[110]            90  530    -    -
+  u_db_stream     job_cfg_i[111]            90  560    -    -
+  u_db_stream     job_cfg_i[112]            90  550    -    -
+  u_db_stream     job_cfg_i[113]            90  530    -    -
+  u_db_stream     job_cfg_i[114]            90  520    -    -
+  u_db_stream     job_cfg_i[115]            90  500    -    -
+  u_db_stream     job_cfg_i[116]            90  510    -    -
+  u_db_stream     job_cfg_i[117]            90  480    -    -
+  u_db_stream     job_cfg_i[118]            90  510    -    -
+  u_db_stream     job_cfg_i[119]            90  440    -    -
+  u_db_stream     job_cfg_i[120]            90  450    -    -
+  u_db_stream     job_cfg_i[121]            90  460    -    -
+  u_db_stream     job_cfg_i[122]            90  440    -    -
+  u_db_stream     job_cfg_i[123]            90  490    -    -
+  u_db_stream     job_cfg_i[124]            90  480    -    -
+  u_db_stream     job_cfg_i[125]            90  460    -    -
+  u_db_stream     job_cfg_i[126]            90  470    -    -
+  u_db_stream     job_cfg_i[127]            90  210    -    -
+  u_db_stream     job_cfg_i[128:155]         -    -    -    -
+  u_db_stream     job_cfg_i[156]           100   90    -    -
+  u_db_stream     job_cfg_i[157]           100   80    -    -
+  u_db_stream     job_cfg_i[158]           110   90    -    -
+  u_db_stream     job_cfg_i[159]           100   80    -    -
+  u_db_stream     job_cfg_i[160]           110  100    -    -
+  u_db_stream     job_cfg_i[161]           100  100    -    -
+  u_db_stream     job_cfg_i[162]           100   90    -    -
+  u_db_stream     job_cfg_i[163]           100   80    -    -
+  u_db_stream     job_cfg_i[164]           100   90    -    -
+  u_db_stream     job_cfg_i[165]            90   70    -    -
+  u_db_stream     job_cfg_i[166]            90   90    -    -
+  u_db_stream     job_cfg_i[167]           100   80    -    -
+  u_db_stream     job_cfg_i[168]            90   80    -    -
+  u_db_stream     job_cfg_i[169]            90   90    -    -
+  u_db_stream     job_cfg_i[170]           100   90    -    -
+  u_db_stream     job_cfg_i[171:172]        90  100    -    -
+  u_db_stream     job_cfg_i[173]            90   80    -    -
+  u_db_stream     job_cfg_i[174]            90  110    -    -
+  u_db_stream     job_cfg_i[175]            90   80    -    -
+  u_db_stream     job_cfg_i[176]            90    -    -    -
+  u_db_stream     job_cfg_i[177]           100    -    -    -
+  u_db_stream     job_cfg_i[178:179]        90    -    -    -
+  u_db_stream     job_cfg_i[180:183]       100    -    -    -
+  u_db_stream     job_cfg_i[184]            90    -    -    -
+  u_db_stream     job_cfg_i[185:189]       100    -    -    -
+  u_db_stream     job_cfg_i[190]            90    -    -    -
+  u_db_stream     job_cfg_i[191]            80    -    -    -
+  u_db_stream     job_cfg_i[192:311]         -    -    -    -
+  u_db_stream     job_cfg_i[312]           120  120    -    -
+  u_db_stream     job_cfg_i[313:320]       120   90    -    -
+  u_db_stream     job_cfg_i[321]           120  120    -    -
+  u_db_stream     job_cfg_i[322]           120   90    -    -
+  u_db_stream     job_cfg_i[323]           120  120    -    -
+  u_db_stream     job_cfg_i[324]           120  110    -    -
+  u_db_stream     job_cfg_i[325]           120   80    -    -
+  u_db_stream     job_cfg_i[326:327]       120   90    -    -
+  u_db_stream     job_cfg_i[328:331]         -    -    -    -
+  u_db_stream     job_cfg_i[332:337]       110   90    -    -
+  u_db_stream     job_cfg_i[338:339]       110  100    -    -
+  u_db_stream     job_cfg_i[340:348]       110  130    -    -
+  u_db_stream     job_cfg_i[349]           110  120    -    -
+  u_db_stream     job_cfg_i[350]           110  130    -    -
+  u_db_stream     job_cfg_i[351]           110  120    -    -
+  u_db_stream     job_cfg_i[352:357]       110  130    -    -
+  u_db_stream     job_cfg_i[358:364]       110  120    -    -
+  u_db_stream     job_cfg_i[365]           110  130    -    -
+  u_db_stream     job_cfg_i[366]           110  120    -    -
+  u_db_stream     job_cfg_i[367:369]       110  130    -    -
+  u_db_stream     job_cfg_i[370]           110  120    -    -
+  u_db_stream     job_cfg_i[371:372]       110  130    -    -
+  u_db_stream     job_cfg_i[373]           110  120    -    -
+  u_db_stream     job_cfg_i[374]           110   90    -    -
+  u_db_stream     job_cfg_i[375]           110  130    -    -
+  u_db_stream     job_cfg_i[376:463]         -    -    -    -
+  u_db_stream     job_cfg_i[464]           110    -    -    -
+  u_db_stream     job_cfg_i[465]           120  460    -    -
+  u_db_stream     job_cfg_i[466]           120  410    -    -
+  u_db_stream     job_cfg_i[467:468]       100  460    -    -
+  u_db_stream     job_cfg_i[469]           110  410    -    -
+  u_db_stream     job_cfg_i[470]           110  450    -    -
+  u_db_stream     job_cfg_i[471:489]         -    -    -    -
+  u_db_stream     job_cfg_i[490]           100  350    -    -
+  u_db_stream     job_cfg_i[491]           110  350    -    -
+  u_db_stream     job_cfg_i[492]           100  390    -    -
+  u_db_stream     job_cfg_i[493:494]       110  380    -    -
+  u_db_stream     job_cfg_i[495]           110  340    -    -
+  u_db_stream     job_cfg_i[496]            90  330    -    -
+  u_db_stream     job_cfg_i[497]            90  340    -    -
+  u_db_stream     job_cfg_i[498:549]         -    -    -    -
+  u_db_stream     job_stop_i               160  560    -    -
+  u_db_stream     pass_start_i             150  500    -    -
+  u_db_stream     res_data_i[0]             90  330    -    -
+  u_db_stream     res_data_i[1]             90  280    -    -
+  u_db_stream     res_data_i[2:4]           90   70    -    -
+  u_db_stream     res_data_i[5]             90   90    -    -
+  u_db_stream     res_data_i[6:8]           90   70    -    -
+  u_db_stream     res_data_i[9]             90   90    -    -
+  u_db_stream     res_data_i[10:12]         90   70    -    -
+  u_db_stream     res_data_i[13]            90   90    -    -
+  u_db_stream     res_data_i[14:16]         90   70    -    -
+  u_db_stream     res_data_i[17]            90   90    -    -
+  u_db_stream     res_data_i[18:20]         90   70    -    -
+  u_db_stream     res_data_i[21]            90   90    -    -
+  u_db_stream     res_data_i[22:24]         90   70    -    -
+  u_db_stream     res_data_i[25]            90   90    -    -
+  u_db_stream     res_data_i[26:28]         90   70    -    -
+  u_db_stream     res_data_i[29]            90   90    -    -
+  u_db_stream     res_data_i[30:32]         90   70    -    -
+  u_db_stream     res_data_i[33]            90   90    -    -
+  u_db_stream     res_data_i[34:36]         90   70    -    -
+  u_db_stream     res_data_i[37]            90   90    -    -
+  u_db_stream     res_data_i[38:40]         90   70    -    -
+  u_db_stream     res_data_i[41]            90   90    -    -
+  u_db_stream     res_data_i[42:44]         90   70    -    -
+  u_db_stream     res_data_i[45]            90   90    -    -
+  u_db_stream     res_data_i[46:48]         90   70    -    -
+  u_db_stream     res_data_i[49]            90   90    -    -
+  u_db_stream     res_data_i[50:52]         90   70    -    -
+  u_db_stream     res_data_i[53]            90   90    -    -
+  u_db_stream     res_data_i[54:56]         90   70    -    -
+  u_db_stream     res_data_i[57]            90   90    -    -
+  u_db_stream     res_data_i[58:60]         90   70    -    -
+  u_db_stream     res_data_i[61]            90   90    -    -
+  u_db_stream     res_data_i[62:64]         90   70    -    -
+  u_db_stream     res_data_i[65]            90   90    -    -
+  u_db_stream     res_data_i[66:68]         90   70    -    -
+  u_db_stream     res_data_i[69]            90   90    -    -
+  u_db_stream     res_data_i[70:72]         90   70    -    -
+  u_db_stream     res_data_i[73]            90   90    -    -
+  u_db_stream     res_data_i[74:76]         90   70    -    -
+  u_db_stream     res_data_i[77]            90   90    -    -
+  u_db_stream     res_data_i[78:80]         90   70    -    -
+  u_db_stream     res_data_i[81]            90   90    -    -
+  u_db_stream     res_data_i[82:84]         90   70    -    -
+  u_db_stream     res_data_i[85]            90   90    -    -
+  u_db_stream     res_data_i[86:88]         90   70    -    -
+  u_db_stream     res_data_i[89]            90   90    -    -
+  u_db_stream     res_data_i[90:92]         90   70    -    -
+  u_db_stream     res_data_i[93]            90   90    -    -
+  u_db_stream     res_data_i[94:96]         90   70    -    -
+  u_db_stream     res_data_i[97]            90   90    -    -
+  u_db_stream     res_data_i[98:100]        90   70    -    -
+  u_db_stream     res_data_i[101]           90   90    -    -
+  u_db_stream     res_data_i[102:104]       90   70    -    -
+  u_db_stream     res_data_i[105]           90   90    -    -
+  u_db_stream     res_data_i[106:108]       90   70    -    -
+  u_db_stream     res_data_i[109]           90   90    -    -
+  u_db_stream     res_data_i[110:112]       90   70    -    -
+  u_db_stream     res_data_i[113]           90   90    -    -
+  u_db_stream     res_data_i[114:116]       90   70    -    -
+  u_db_stream     res_data_i[117]           90   90    -    -
+  u_db_stream     res_data_i[118:120]       90   70    -    -
+  u_db_stream     res_data_i[121]           90   90    -    -
+  u_db_stream     res_data_i[122:124]       90   70    -    -
+  u_db_stream     res_data_i[125]           90   90    -    -
+  u_db_stream     res_data_i[126:128]       90   70    -    -
+  u_db_stream     res_data_i[129]           90   90    -    -
+  u_db_stream     res_data_i[130]           80  350    -    -
+  u_db_stream     res_data_i[131]           90  280    -    -
+  u_db_stream     res_data_i[132:134]       90   70    -    -
+  u_db_stream     res_data_i[135]           90   90    -    -
+  u_db_stream     res_data_i[136:138]       90   70    -    -
+  u_db_stream     res_data_i[139]           90   90    -    -
+  u_db_stream     res_data_i[140:142]       90   70    -    -
+  u_db_stream     res_data_i[143]           90   90    -    -
+  u_db_stream     res_data_i[144:146]       90   70    -    -
+  u_db_stream     res_data_i[147]           90   90    -    -
+  u_db_stream     res_data_i[148:150]       90   70    -    -
+  u_db_stream     res_data_i[151]           90   90    -    -
+  u_db_stream     res_data_i[152:154]       90   70    -    -
+  u_db_stream     res_data_i[155]           90   90    -    -
+  u_db_stream     res_data_i[156:158]       90   70    -    -
+  u_db_stream     res_data_i[159]           90   90    -    -
+  u_db_stream     res_data_i[160:162]       90   70    -    -
+  u_db_stream     res_data_i[163]           90   90    -    -
+  u_db_stream     res_data_i[164:166]       90   70    -    -
+  u_db_stream     res_data_i[167]           90   90    -    -
+  u_db_stream     res_data_i[168:170]       90   70    -    -
+  u_db_stream     res_data_i[171]           90   90    -    -
+  u_db_stream     res_data_i[172:174]       90   70    -    -
+  u_db_stream     res_data_i[175]           90   90    -    -
+  u_db_stream     res_data_i[176:178]       90   70    -    -
+  u_db_stream     res_data_i[179]           90   90    -    -
+  u_db_stream     res_data_i[180:182]       90   70    -    -
+  u_db_stream     res_data_i[183]           90   90    -    -
+  u_db_stream     res_data_i[184:186]       90   70    -    -
+  u_db_stream     res_data_i[187]           90   90    -    -
+  u_db_stream     res_data_i[188:190]       90   70    -    -
+  u_db_stream     res_data_i[191]           90   90    -    -
+  u_db_stream     res_data_i[192:194]       90   70    -    -
+  u_db_stream     res_data_i[195]           90   90    -    -
+  u_db_stream     res_data_i[196:198]       90   70    -    -
+  u_db_stream     res_data_i[199]           90   90    -    -
+  u_db_stream     res_data_i[200:202]       90   70    -    -
+  u_db_stream     res_data_i[203]           90   90    -    -
+  u_db_stream     res_data_i[204:206]       90   70    -    -
+  u_db_stream     res_data_i[207]           90   90    -    -
+  u_db_stream     res_data_i[208:210]       90   70    -    -
+  u_db_stream     res_data_i[211]           90   90    -    -
+  u_db_stream     res_data_i[212:214]       90   70    -    -
+  u_db_stream     res_data_i[215]           90   90    -    -
+  u_db_stream     res_data_i[216:218]       90   70    -    -
+  u_db_stream     res_data_i[219]           90   90    -    -
+  u_db_stream     res_data_i[220:222]       90   70    -    -
+  u_db_stream     res_data_i[223]           90   90    -    -
+  u_db_stream     res_data_i[224:226]       90   70    -    -
+  u_db_stream     res_data_i[227]           90   90    -    -
+  u_db_stream     res_data_i[228:230]       90   70    -    -
+  u_db_stream     res_data_i[231]           90   90    -    -
+  u_db_stream     res_data_i[232:234]       90   70    -    -
+  u_db_stream     res_data_i[235]           90   90    -    -
+  u_db_stream     res_data_i[236:238]       90   70    -    -
+  u_db_stream     res_data_i[239]           90   90    -    -
+  u_db_stream     res_data_i[240:242]       90   70    -    -
+  u_db_stream     res_data_i[243]           90   90    -    -
+  u_db_stream     res_data_i[244:246]       90   70    -    -
+  u_db_stream     res_data_i[247]           90   90    -    -
+  u_db_stream     res_data_i[248:250]       90   70    -    -
+  u_db_stream     res_data_i[251]           90   90    -    -
+  u_db_stream     res_data_i[252:254]       90   70    -    -
+  u_db_stream     res_data_i[255]           90   90    -    -
+  u_db_stream     res_data_i[256:258]       90   70    -    -
+  u_db_stream     res_data_i[259]           90   90    -    -
+  u_db_stream     res_data_ready_o[0:1]    240  150    -    -
+  u_db_stream     res_data_valid_i[0]      160  370    -    -
+  u_db_stream     res_data_valid_i[1]      160  380    -    -
+  u_db_stream     res_o[0]                 390  520    -    -
+  u_db_stream     res_o[1]                 140  800    -    -
+  u_db_stream     res_o[2]                 550  110    -    -
+  u_db_stream     res_o[3]                 620  110    -    -
+  u_db_stream     res_o[4:6]               550  110    -    -
+  u_db_stream     res_o[7]                 410  490    -    -
+  u_db_stream     res_o[8]                 140  810    -    -
+  u_db_stream     res_o[9]                 570   80    -    -
+  u_db_stream     res_o[10]                550   80    -    -
+  u_db_stream     res_o[11]                530   90    -    -
+  u_db_stream     res_o[12]                520   80    -    -
+  u_db_stream     res_o[13]                530   90    -    -
+  u_db_stream     res_ready_i[0]           690  470    -    -
+  u_db_stream     res_ready_i[1]           680  370    -    -
+  u_db_stream     res_req_down_o[0]        520  150    -    -
+  u_db_stream     res_req_down_o[1]        550  140    -    -
+  u_db_stream     res_req_o[0]             500   40    -    -
+  u_db_stream     res_req_o[1]             570   30    -    -
+  u_db_stream     res_req_o[2]             600   30    -    -
+  u_db_stream     res_req_o[3]             610   30    -    -
+  u_db_stream     res_req_o[4:7]             -    -    -    -
+  u_db_stream     res_req_o[8]             580  100    -    -
+  u_db_stream     res_req_o[9]             650   90    -    -
+  u_db_stream     res_req_o[10]            700  140    -    -
+  u_db_stream     res_req_o[11]            730  130    -    -
+  u_db_stream     res_req_o[12]            770  140    -    -
+  u_db_stream     res_req_o[13]            770  130    -    -
+  u_db_stream     res_req_o[14]            790  130    -    -
+  u_db_stream     res_req_o[15]            780  140    -    -
+  u_db_stream     res_req_o[16]            160  140    -    -
+  u_db_stream     res_req_o[17]            150  140    -    -
+  u_db_stream     res_req_o[18:19]         140  120    -    -
+  u_db_stream     res_req_o[20]            130  140    -    -
+  u_db_stream     res_req_o[21]            120  150    -    -
+  u_db_stream     res_req_o[22]            130  140    -    -
+  u_db_stream     res_req_o[23]            140  150    -    -
+  u_db_stream     res_req_o[24:25]         140  140    -    -
+  u_db_stream     res_req_o[26:27]         140  150    -    -
+  u_db_stream     res_req_o[28]            140  140    -    -
+  u_db_stream     res_req_o[29]            140  130    -    -
+  u_db_stream     res_req_o[30]            140  150    -    -
+  u_db_stream     res_req_o[31]            140  140    -    -
+  u_db_stream     res_req_o[32]            140  150    -    -
+  u_db_stream     res_req_o[33:34]         140  140    -    -
+  u_db_stream     res_req_o[35]            140  130    -    -
+  u_db_stream     res_req_o[36]            140  150    -    -
+  u_db_stream     res_req_o[37]            150  150    -    -
+  u_db_stream     res_req_o[38]            140  130    -    -
+  u_db_stream     res_req_o[39]            140  150    -    -
+  u_db_stream     res_req_o[40]            150  140    -    -
+  u_db_stream     res_req_o[41]            140  140    -    -
+  u_db_stream     res_req_o[42]            150  140    -    -
+  u_db_stream     res_req_o[43]            140  130    -    -
+  u_db_stream     res_req_o[44]            150  140    -    -
+  u_db_stream     res_req_o[45:46]         140  120    -    -
+  u_db_stream     res_req_o[47]            140  140    -    -
+  u_db_stream     res_req_o[48:49]         150  140    -    -
+  u_db_stream     res_req_o[50]            140  120    -    -
+  u_db_stream     res_req_o[51]            130  140    -    -
+  u_db_stream     res_req_o[52]            470   40    -    -
+  u_db_stream     res_req_o[53]            570   30    -    -
+  u_db_stream     res_req_o[54]            610   30    -    -
+  u_db_stream     res_req_o[55]            620   30    -    -
+  u_db_stream     res_req_o[56:59]           -    -    -    -
+  u_db_stream     res_req_o[60]            600  140    -    -
+  u_db_stream     res_req_o[61]            660  140    -    -
+  u_db_stream     res_req_o[62]            690  100    -    -
+  u_db_stream     res_req_o[63]            730  100    -    -
+  u_db_stream     res_req_o[64:65]         770  100    -    -
+  u_db_stream     res_req_o[66:67]         780  100    -    -
+  u_db_stream     res_req_o[68]            160  100    -    -
+  u_db_stream     res_req_o[69:70]         140  100    -    -
+  u_db_stream     res_req_o[71]            130  100    -    -
+  u_db_stream     res_req_o[72:91]         140  100    -    -
+  u_db_stream     res_req_o[92]            150  100    -    -
+  u_db_stream     res_req_o[93]            140  100    -    -
+  u_db_stream     res_req_o[94]            190  110    -    -
+  u_db_stream     res_req_o[95:98]         140  100    -    -
+  u_db_stream     res_req_o[99]            150  100    -    -
+  u_db_stream     res_req_o[100:102]       140  100    -    -
+  u_db_stream     res_req_o[103]           130  100    -    -
+  u_db_stream     res_req_ready_i[0]       170  460    -    -
+  u_db_stream     res_req_ready_i[1]       170  530    -    -
+  u_db_stream     res_req_valid_o[0:1]     150   70    -    -
+  u_db_stream     res_valid_o[0]           180  720    -    -
+  u_db_stream     res_valid_o[1]           200  760    -    -
+  u_db_stream     rst_ni                     -    -    -    -
+  u_db_stream     seq_o[0:3]                 -    -    -    -
+  u_db_stream     seq_o[4:11]               90  200    -    -
+  u_db_stream     seq_o[12]                 90  740    -    -
+  u_db_stream     seq_o[13]                 90  750    -    -
+  u_db_stream     seq_o[14]                 90  740    -    -
+  u_db_stream     seq_o[15]                 90  690    -    -
+  u_db_stream     seq_o[16]                 90  730    -    -
+  u_db_stream     seq_o[17]                 90  700    -    -
+  u_db_stream     seq_o[18]                 90  690    -    -
+  u_db_stream     seq_o[19]                 90  680    -    -
+  u_db_stream     seq_o[20]                 90  720    -    -
+  u_db_stream     seq_o[21:22]              90  680    -    -
+  u_db_stream     seq_o[23:24]              90  560    -    -
+  u_db_stream     seq_o[25]                 90  520    -    -
+  u_db_stream     seq_o[26]                 90  540    -    -
+  u_db_stream     seq_o[27]                 90  490    -    -
+  u_db_stream     seq_o[28]                 90  480    -    -
+  u_db_stream     seq_o[29]                 90  410    -    -
+  u_db_stream     seq_o[30]                 90  380    -    -
+  u_db_stream     seq_o[31]                 90  310    -    -
+  u_db_stream     seq_o[32:51]               -    -    -    -
+  u_db_stream     seq_o[52]                110  150    -    -
+  u_db_stream     seq_o[53]                100  150    -    -
+  u_db_stream     seq_o[54:55]             100  160    -    -
+  u_db_stream     seq_o[56]                100  150    -    -
+  u_db_stream     seq_o[57]                110  160    -    -
+  u_db_stream     seq_o[58]                120  150    -    -
+  u_db_stream     seq_o[59:60]             110  150    -    -
+  u_db_stream     seq_o[61]                100  160    -    -
+  u_db_stream     seq_o[62]                 90  150    -    -
+  u_db_stream     seq_o[63:64]             100  150    -    -
+  u_db_stream     seq_o[65]                100  160    -    -
+  u_db_stream     seq_o[66]                110  150    -    -
+  u_db_stream     seq_o[67:68]             110  160    -    -
+  u_db_stream     seq_o[69]                100  150    -    -
+  u_db_stream     seq_o[70]                100  160    -    -
+  u_db_stream     seq_o[71:72]             100  150    -    -
+  u_db_stream     seq_o[73]                 90  150    -    -
+  u_db_stream     seq_o[74:75]             120  160    -    -
+  u_db_stream     seq_o[76:77]             130  160    -    -
+  u_db_stream     seq_o[78]                110  160    -    -
+  u_db_stream     seq_o[79:80]             110  150    -    -
+  u_db_stream     seq_o[81]                100  150    -    -
+  u_db_stream     seq_o[82]                100  160    -    -
+  u_db_stream     seq_o[83]                130  160    -    -
+  u_db_stream     seq_o[84]                120  160    -    -
+  u_db_stream     seq_o[85]                100  150    -    -
+  u_db_stream     seq_o[86:90]             110  160    -    -
+  u_db_stream     seq_o[91]                120  160    -    -
+  u_db_stream     seq_o[92:93]             110  160    -    -
+  u_db_stream     seq_o[94:95]             100  150    -    -
+  u_db_stream     seq_o[96]                380  210    -    -
+  u_db_stream     seq_o[97]                360  210    -    -
+  u_db_stream     seq_o[98]                400  210    -    -
+  u_db_stream     seq_o[99]                380  210    -    -
+  u_db_stream     seq_o[100]               400  210    -    -
+  u_db_stream     seq_o[101:103]           420  210    -    -
+  u_db_stream     seq_o[104]               360  210    -    -
+  u_db_stream     seq_o[105:110]           420  210    -    -
+  u_db_stream     seq_o[111]               340  210    -    -
+  u_db_stream     seq_o[112]                 -    -    -    -
+  u_db_stream     seq_o[113:144]            80  150    -    -
+  u_db_stream     seq_o[145:148]             -    -    -    -
+  u_db_stream     seq_o[149:156]            90  180    -    -
+  u_db_stream     seq_o[157]                90  780    -    -
+  u_db_stream     seq_o[158]                80  780    -    -
+  u_db_stream     seq_o[159]                80  770    -    -
+  u_db_stream     seq_o[160]                80  720    -    -
+  u_db_stream     seq_o[161:162]            80  750    -    -
+  u_db_stream     seq_o[163]                80  730    -    -
+  u_db_stream     seq_o[164]                80  720    -    -
+  u_db_stream     seq_o[165]                80  760    -    -
+  u_db_stream     seq_o[166]                80  730    -    -
+  u_db_stream     seq_o[167]                80  720    -    -
+  u_db_stream     seq_o[168]                80  610    -    -
+  u_db_stream     seq_o[169]                80  600    -    -
+  u_db_stream     seq_o[170]                80  570    -    -
+  u_db_stream     seq_o[171]                80  580    -    -
+  u_db_stream     seq_o[172]                80  540    -    -
+  u_db_stream     seq_o[173]                80  520    -    -
+  u_db_stream     seq_o[174]                80  440    -    -
+  u_db_stream     seq_o[175]                80  430    -    -
+  u_db_stream     seq_o[176]                90  280    -    -
+  u_db_stream     seq_o[177:196]             -    -    -    -
+  u_db_stream     seq_o[197:200]           100  140    -    -
+  u_db_stream     seq_o[201:202]           110  140    -    -
+  u_db_stream     seq_o[203]               120  140    -    -
+  u_db_stream     seq_o[204:205]           110  140    -    -
+  u_db_stream     seq_o[206:207]           100  140    -    -
+  u_db_stream     seq_o[208]               110  140    -    -
+  u_db_stream     seq_o[209]               100  140    -    -
+  u_db_stream     seq_o[210:211]           110  140    -    -
+  u_db_stream     seq_o[212:215]           100  140    -    -
+  u_db_stream     seq_o[216]               110  140    -    -
+  u_db_stream     seq_o[217]               100  140    -    -
+  u_db_stream     seq_o[218]                90  140    -    -
+  u_db_stream     seq_o[219]               120  150    -    -
+  u_db_stream     seq_o[220]               120  140    -    -
+  u_db_stream     seq_o[221:222]           130  150    -    -
+  u_db_stream     seq_o[223]               110  140    -    -
+  u_db_stream     seq_o[224]               120  150    -    -
+  u_db_stream     seq_o[225]               110  140    -    -
+  u_db_stream     seq_o[226]               100  140    -    -
+  u_db_stream     seq_o[227:229]           120  140    -    -
+  u_db_stream     seq_o[230:231]           110  140    -    -
+  u_db_stream     seq_o[232]               100  140    -    -
+  u_db_stream     seq_o[233:235]           110  140    -    -
+  u_db_stream     seq_o[236]               120  150    -    -
+  u_db_stream     seq_o[237:239]           110  140    -    -
+  u_db_stream     seq_o[240]               100  140    -    -
+  u_db_stream     seq_o[241]               330  190    -    -
+  u_db_stream     seq_o[242]               310  190    -    -
+  u_db_stream     seq_o[243:244]           330  190    -    -
+  u_db_stream     seq_o[245]               320  190    -    -
+  u_db_stream     seq_o[246]               310  190    -    -
+  u_db_stream     seq_o[247]               320  190    -    -
+  u_db_stream     seq_o[248:249]           330  190    -    -
+  u_db_stream     seq_o[250]               320  190    -    -
+  u_db_stream     seq_o[251:253]           330  190    -    -
+  u_db_stream     seq_o[254]               320  190    -    -
+  u_db_stream     seq_o[255]               330  190    -    -
+  u_db_stream     seq_o[256]               300  190    -    -
+  u_db_stream     seq_o[257]                 -    -    -    -
+  u_db_stream     seq_o[258:289]            80  140    -    -
+  u_db_stream     seq_ready_i[0]           380   90    -    -
+  u_db_stream     seq_ready_i[1]           960   80    -    -
+  u_db_stream     seq_valid_o[0]           200  550    -    -
+  u_db_stream     seq_valid_o[1]           200  950    -    -
+  u_db_stream     stream_end_o[0]          130  760    -    -
+  u_db_stream     stream_end_o[1]          140  780    -    -
+  u_regs          active_queue_i[0]        210  360    -    -
+  u_regs          active_queue_i[1]        240  400    -    -
+  u_regs          busy_i                   340  440    -    -
+  u_regs          enable_o                 110  410    -    -
+  u_regs          irq_o                     90    -    -    -
+  u_regs          job_end_i[0]             200  170    -    -
+  u_regs          job_end_i[1]             300   60    -    -
+  u_regs          job_end_i[2]             310   50    -    -
+  u_regs          job_end_i[3]             320   50    -    -
+  u_regs          job_end_i[4:5]           330   50    -    -
+  u_regs          job_end_i[6:8]           310   50    -    -
+  u_regs          job_end_i[9]             300   50    -    -
+  u_regs          job_end_i[10]            280   50    -    -
+  u_regs          job_end_i[11]            320   50    -    -
+  u_regs          job_end_i[12]            310   50    -    -
+  u_regs          job_end_i[13]            320   50    -    -
+  u_regs          job_end_i[14:15]         310   50    -    -
+  u_regs          job_end_i[16]            370   50    -    -
+  u_regs          job_end_i[17:20]         100   80    -    -
+  u_regs          job_end_i[21:22]         170  140    -    -
+  u_regs          job_end_i[23]            160  110    -    -
+  u_regs          job_end_i[24:28]           -    -    -    -
+  u_regs          job_end_i[29]            260  780    -    -
+  u_regs          job_end_i[30]            280  780    -    -
+  u_regs          job_end_valid_i          210  260    -    -
+  u_regs          paddr_i[0:1]               -  430    -    -
+  u_regs          paddr_i[2:3]               -  730    -    -
+  u_regs          paddr_i[4]                 -  710    -    -
+  u_regs          paddr_i[5]                 -  760    -    -
+  u_regs          paddr_i[6]                 -  720    -    -
+  u_regs          paddr_i[7:8]               -  710    -    -
+  u_regs          paddr_i[9]                 -  730    -    -
+  u_regs          paddr_i[10:11]             -  720    -    -
+  u_regs          penable_i                  -  440    -    -
+  u_regs          perf_i[0]                360   50    -    -
+  u_regs          perf_i[1:2]              100   40    -    -
+  u_regs          perf_i[3:12]             390   50    -    -
+  u_regs          perf_i[13:14]            100   40    -    -
+  u_regs          perf_i[15]               260   70    -    -
+  u_regs          perf_i[16]               140   70    -    -
+  u_regs          perf_i[17]                 -    -    -    -
+  u_regs          pprot_i[0:2]               -    -    -    -
+  u_regs          prdata_o[0:31]            90    -    -    -
+  u_regs          pready_o                 100    -    -    -
+  u_regs          psel_i                     -  440    -    -
+  u_regs          pslverr_o                 90    -    -    -
+  u_regs          pstrb_i[0]                 -  620    -    -
+  u_regs          pstrb_i[1]                 -  590    -    -
+  u_regs          pstrb_i[2:3]               -  280    -    -
+  u_regs          pwdata_i[0]                -  560    -    -
+  u_regs          pwdata_i[1]                -  540    -    -
+  u_regs          pwdata_i[2]                -  580    -    -
+  u_regs          pwdata_i[3]                -  550    -    -
+  u_regs          pwdata_i[4]                -  510    -    -
+  u_regs          pwdata_i[5]                -  480    -    -
+  u_regs          pwdata_i[6]                -  440    -    -
+  u_regs          pwdata_i[7]                -  450    -    -
+  u_regs          pwdata_i[8]                -  550    -    -
+  u_regs          pwdata_i[9]                -  540    -    -
+  u_regs          pwdata_i[10]               -  520    -    -
+  u_regs          pwdata_i[11]               -  510    -    -
+  u_regs          pwdata_i[12]               -  460    -    -
+  u_regs          pwdata_i[13]               -  490    -    -
+  u_regs          pwdata_i[14]               -  520    -    -
+  u_regs          pwdata_i[15]               -  480    -    -
+  u_regs          pwdata_i[16:21]            -  140    -    -
+  u_regs          pwdata_i[22:23]            -  150    -    -
+  u_regs          pwdata_i[24:28]            -  140    -    -
+  u_regs          pwdata_i[29:30]            -  150    -    -
+  u_regs          pwdata_i[31]               -  140    -    -
+  u_regs          pwrite_i                   -  370    -    -
+  u_regs          queue_abort_o[0]         100  560    -    -
+  u_regs          queue_abort_o[1:3]       100  550    -    -
+  u_regs          queue_busy_i[0]          430  300    -    -
+  u_regs          queue_busy_i[1]          420  330    -    -
+  u_regs          queue_busy_i[2]          410  300    -    -
+  u_regs          queue_busy_i[3]          430  300    -    -
+  u_regs          queue_cfg_o[0]           130  180    -    -
+  u_regs          queue_cfg_o[1]           130  210    -    -
+  u_regs          queue_cfg_o[2:3]         130  190    -    -
+  u_regs          queue_cfg_o[4]           140  180    -    -
+  u_regs          queue_cfg_o[5]           120  220    -    -
+  u_regs          queue_cfg_o[6:7]         140  180    -    -
+  u_regs          queue_cfg_o[8:12]        130  180    -    -
+  u_regs          queue_cfg_o[13:14]       130  190    -    -
+  u_regs          queue_cfg_o[15]          120  190    -    -
+  u_regs          queue_cfg_o[16]          110  520    -    -
+  u_regs          queue_cfg_o[17]          110  550    -    -
+  u_regs          queue_cfg_o[18]          110  500    -    -
+  u_regs          queue_cfg_o[19]          110  520    -    -
+  u_regs          queue_cfg_o[20:23]       110  500    -    -
+  u_regs          queue_cfg_o[24]          110  490    -    -
+  u_regs          queue_cfg_o[25]          100  490    -    -
+  u_regs          queue_cfg_o[26]          100  510    -    -
+  u_regs          queue_cfg_o[27]          110  490    -    -
+  u_regs          queue_cfg_o[28]          110  500    -    -
+  u_regs          queue_cfg_o[29:30]       110  490    -    -
+  u_regs          queue_cfg_o[31]          100  500    -    -
+  u_regs          queue_cfg_o[32:37]         -    -    -    -
+  u_regs          queue_cfg_o[38]          100  510    -    -
+  u_regs          queue_cfg_o[39]          100  550    -    -
+  u_regs          queue_cfg_o[40]          100  460    -    -
+  u_regs          queue_cfg_o[41:42]       100  480    -    -
+  u_regs          queue_cfg_o[43]          100  450    -    -
+  u_regs          queue_cfg_o[44]          100  480    -    -
+  u_regs          queue_cfg_o[45]          100  440    -    -
+  u_regs          queue_cfg_o[46]          100  410    -    -
+  u_regs          queue_cfg_o[47:48]       100  390    -    -
+  u_regs          queue_cfg_o[49]          100  350    -    -
+  u_regs          queue_cfg_o[50]          110  350    -    -
+  u_regs          queue_cfg_o[51]          100  290    -    -
+  u_regs          queue_cfg_o[52]          100  230    -    -
+  u_regs          queue_cfg_o[53]          100  210    -    -
+  u_regs          queue_cfg_o[54]          100  670    -    -
+  u_regs          queue_cfg_o[55]          100  650    -    -
+  u_regs          queue_cfg_o[56]          100  620    -    -
+  u_regs          queue_cfg_o[57]          100  610    -    -
+  u_regs          queue_cfg_o[58]          110  600    -    -
+  u_regs          queue_cfg_o[59:60]       100  520    -    -
+  u_regs          queue_cfg_o[61]          100  530    -    -
+  u_regs          queue_cfg_o[62]          100  520    -    -
+  u_regs          queue_cfg_o[63]          100  480    -    -
+  u_regs          queue_cfg_o[64]          100  440    -    -
+  u_regs          queue_cfg_o[65]          100  420    -    -
+  u_regs          queue_cfg_o[66:67]       100  380    -    -
+  u_regs          queue_cfg_o[68]          100  360    -    -
+  u_regs          queue_cfg_o[69]          100  400    -    -
+  u_regs          queue_cfg_o[70]          100  390    -    -
+  u_regs          queue_cfg_o[71]          100  380    -    -
+  u_regs          queue_cfg_o[72:75]       100  370    -    -
+  u_regs          queue_cfg_o[76]          100  360    -    -
+  u_regs          queue_cfg_o[77]          100  350    -    -
+  u_regs          queue_cfg_o[78]          100  280    -    -
+  u_regs          queue_cfg_o[79]          100  210    -    -
+  u_regs          queue_cfg_o[80]          130  190    -    -
+  u_regs          queue_cfg_o[81]          130  180    -    -
+  u_regs          queue_cfg_o[82]          130  190    -    -
+  u_regs          queue_cfg_o[83]          140  190    -    -
+  u_regs          queue_cfg_o[84:85]       130  180    -    -
+  u_regs          queue_cfg_o[86]          130  220    -    -
+  u_regs          queue_cfg_o[87:92]       130  180    -    -
+  u_regs          queue_cfg_o[93:94]       130  190    -    -
+  u_regs          queue_cfg_o[95]          120  220    -    -
+  u_regs          queue_cfg_o[96]          110  520    -    -
+  u_regs          queue_cfg_o[97]          100  550    -    -
+  u_regs          queue_cfg_o[98]          110  500    -    -
+  u_regs          queue_cfg_o[99]          100  520    -    -
+  u_regs          queue_cfg_o[100]         110  510    -    -
+  u_regs          queue_cfg_o[101]         110  500    -    -
+  u_regs          queue_cfg_o[102]         100  500    -    -
+  u_regs          queue_cfg_o[103]         110  500    -    -
+  u_regs          queue_cfg_o[104]         100  490    -    -
+  u_regs          queue_cfg_o[105:106]     110  500    -    -
+  u_regs          queue_cfg_o[107]         110  490    -    -
+  u_regs          queue_cfg_o[108]         110  500    -    -
+  u_regs          queue_cfg_o[109:110]     110  490    -    -
+  u_regs          queue_cfg_o[111]         110  500    -    -
+  u_regs          queue_cfg_o[112:117]       -    -    -    -
+  u_regs          queue_cfg_o[118]         100  510    -    -
+  u_regs          queue_cfg_o[119]         100  550    -    -
+  u_regs          queue_cfg_o[120]         100  460    -    -
+  u_regs          queue_cfg_o[121]         100  490    -    -
+  u_regs          queue_cfg_o[122]         100  480    -    -
+  u_regs          queue_cfg_o[123]         100  460    -    -
+  u_regs          queue_cfg_o[124]         100  480    -    -
+  u_regs          queue_cfg_o[125]         100  450    -    -
+  u_regs          queue_cfg_o[126]         100  410    -    -
+  u_regs          queue_cfg_o[127:128]     100  390    -    -
+  u_regs          queue_cfg_o[129:130]     100  350    -    -
+  u_regs          queue_cfg_o[131]         100  290    -    -
+  u_regs          queue_cfg_o[132]         110  230    -    -
+  u_regs          queue_cfg_o[133]         100  210    -    -
+  u_regs          queue_cfg_o[134]         100  670    -    -
+  u_regs          queue_cfg_o[135]         100  650    -    -
+  u_regs          queue_cfg_o[136]         100  620    -    -
+  u_regs          queue_cfg_o[137:138]     100  610    -    -
+  u_regs          queue_cfg_o[139:140]     100  530    -    -
+  u_regs          queue_cfg_o[141]         100  540    -    -
+  u_regs          queue_cfg_o[142]         100  520    -    -
+  u_regs          queue_cfg_o[143]         100  480    -    -
+  u_regs          queue_cfg_o[144]         100  440    -    -
+  u_regs          queue_cfg_o[145]         100  420    -    -
+  u_regs          queue_cfg_o[146:147]     100  390    -    -
+  u_regs          queue_cfg_o[148]         100  360    -    -
+  u_regs          queue_cfg_o[149]         100  400    -    -
+  u_regs          queue_cfg_o[150]         100  390    -    -
+  u_regs          queue_cfg_o[151]         110  380    -    -
+  u_regs          queue_cfg_o[152]         100  370    -    -
+  u_regs          queue_cfg_o[153]         100  380    -    -
+  u_regs          queue_cfg_o[154:155]     100  370    -    -
+  u_regs          queue_cfg_o[156]         100  360    -    -
+  u_regs          queue_cfg_o[157]         100  350    -    -
+  u_regs          queue_cfg_o[158]         100  280    -    -
+  u_regs          queue_cfg_o[159]         100  220    -    -
+  u_regs          queue_cfg_o[160]         130  180    -    -
+  u_regs          queue_cfg_o[161:162]     130  190    -    -
+  u_regs          queue_cfg_o[163]         120  220    -    -
+  u_regs          queue_cfg_o[164:165]     130  180    -    -
+  u_regs          queue_cfg_o[166]         130  190    -    -
+  u_regs          queue_cfg_o[167:173]     130  180    -    -
+  u_regs          queue_cfg_o[174:175]     130  190    -    -
+  u_regs          queue_cfg_o[176]         100  530    -    -
+  u_regs          queue_cfg_o[177]         110  510    -    -
+  u_regs          queue_cfg_o[178]         110  500    -    -
+  u_regs          queue_cfg_o[179]         110  520    -    -
+  u_regs          queue_cfg_o[180]         110  550    -    -
+  u_regs          queue_cfg_o[181:183]     110  540    -    -
+  u_regs          queue_cfg_o[184:185]     110  500    -    -
+  u_regs          queue_cfg_o[186]         110  530    -    -
+  u_regs          queue_cfg_o[187]         110  510    -    -
+  u_regs          queue_cfg_o[188:189]     110  500    -    -
+  u_regs          queue_cfg_o[190]         110  540    -    -
+  u_regs          queue_cfg_o[191]         110  490    -    -
+  u_regs          queue_cfg_o[192:197]       -    -    -    -
+  u_regs          queue_cfg_o[198]         100  510    -    -
+  u_regs          queue_cfg_o[199]         100  550    -    -
+  u_regs          queue_cfg_o[200:201]     100  500    -    -
+  u_regs          queue_cfg_o[202]         100  480    -    -
+  u_regs          queue_cfg_o[203]         100  500    -    -
+  u_regs          queue_cfg_o[204]         100  470    -    -
+  u_regs          queue_cfg_o[205]         100  490    -    -
+  u_regs          queue_cfg_o[206]         100  460    -    -
+  u_regs          queue_cfg_o[207:208]     100  440    -    -
+  u_regs          queue_cfg_o[209]         100  390    -    -
+  u_regs          queue_cfg_o[210]         100  380    -    -
+  u_regs          queue_cfg_o[211]         100  340    -    -
+  u_regs          queue_cfg_o[212:213]     100  250    -    -
+  u_regs          queue_cfg_o[214]         100  670    -    -
+  u_regs          queue_cfg_o[215:216]     100  650    -    -
+  u_regs          queue_cfg_o[217:218]     100  640    -    -
+  u_regs          queue_cfg_o[219]         100  550    -    -
+  u_regs          queue_cfg_o[220:221]     100  560    -    -
+  u_regs          queue_cfg_o[222]         100  550    -    -
+  u_regs          queue_cfg_o[223]         100  490    -    -
+  u_regs          queue_cfg_o[224]         100  480    -    -
+  u_regs          queue_cfg_o[225]         100  470    -    -
+  u_regs          queue_cfg_o[226]         100  430    -    -
+  u_regs          queue_cfg_o[227]         100  380    -    -
+  u_regs          queue_cfg_o[228:229]     100  400    -    -
+  u_regs          queue_cfg_o[230]         100  440    -    -
+  u_regs          queue_cfg_o[231]         100  430    -    -
+  u_regs          queue_cfg_o[232]         100  420    -    -
+  u_regs          queue_cfg_o[233]         100  410    -    -
+  u_regs          queue_cfg_o[234]         100  400    -    -
+  u_regs          queue_cfg_o[235]         100  370    -    -
+  u_regs          queue_cfg_o[236:237]     100  390    -    -
+  u_regs          queue_cfg_o[238]         100  280    -    -
+  u_regs          queue_cfg_o[239]         100  250    -    -
+  u_regs          queue_cfg_o[240:245]     130  190    -    -
+  u_regs          queue_cfg_o[246]         130  220    -    -
+  u_regs          queue_cfg_o[247]         130  190    -    -
+  u_regs          queue_cfg_o[248:252]     130  180    -    -
+  u_regs          queue_cfg_o[253]         130  210    -    -
+  u_regs          queue_cfg_o[254:255]     130  190    -    -
+  u_regs          queue_cfg_o[256]         110  530    -    -
+  u_regs          queue_cfg_o[257]         110  510    -    -
+  u_regs          queue_cfg_o[258]         110  500    -    -
+  u_regs          queue_cfg_o[259]         110  520    -    -
+  u_regs          queue_cfg_o[260]         110  550    -    -
+  u_regs          queue_cfg_o[261:263]     110  540    -    -
+  u_regs          queue_cfg_o[264:265]     110  500    -    -
+  u_regs          queue_cfg_o[266]         110  530    -    -
+  u_regs          queue_cfg_o[267]         110  510    -    -
+  u_regs          queue_cfg_o[268]         110  500    -    -
+  u_regs          queue_cfg_o[269]         110  490    -    -
+  u_regs          queue_cfg_o[270]         110  540    -    -
+  u_regs          queue_cfg_o[271]         110  490    -    -
+  u_regs          queue_cfg_o[272:277]       -    -    -    -
+  u_regs          queue_cfg_o[278]         100  510    -    -
+  u_regs          queue_cfg_o[279]         100  550    -    -
+  u_regs          queue_cfg_o[280:281]     100  500    -    -
+  u_regs          queue_cfg_o[282]         100  480    -    -
+  u_regs          queue_cfg_o[283]         100  500    -    -
+  u_regs          queue_cfg_o[284]         100  470    -    -
+  u_regs          queue_cfg_o[285]         100  490    -    -
+  u_regs          queue_cfg_o[286]         100  460    -    -
+  u_regs          queue_cfg_o[287:288]     100  440    -    -
+  u_regs          queue_cfg_o[289]         100  390    -    -
+  u_regs          queue_cfg_o[290]         100  380    -    -
+  u_regs          queue_cfg_o[291]         100  340    -    -
+  u_regs          queue_cfg_o[292:293]     100  250    -    -
+  u_regs          queue_cfg_o[294]         100  670    -    -
+  u_regs          queue_cfg_o[295]         100  640    -    -
+  u_regs          queue_cfg_o[296]         100  650    -    -
+  u_regs          queue_cfg_o[297:298]     100  640    -    -
+  u_regs          queue_cfg_o[299:300]     100  550    -    -
+  u_regs          queue_cfg_o[301]         100  560    -    -
+  u_regs          queue_cfg_o[302]         100  550    -    -
+  u_regs          queue_cfg_o[303]         100  490    -    -
+  u_regs          queue_cfg_o[304]         100  480    -    -
+  u_regs          queue_cfg_o[305]         100  470    -    -
+  u_regs          queue_cfg_o[306]         100  430    -    -
+  u_regs          queue_cfg_o[307]         100  380    -    -
+  u_regs          queue_cfg_o[308]         100  410    -    -
+  u_regs          queue_cfg_o[309]         100  400    -    -
+  u_regs          queue_cfg_o[310]         100  440    -    -
+  u_regs          queue_cfg_o[311]         100  430    -    -
+  u_regs          queue_cfg_o[312]         100  420    -    -
+  u_regs          queue_cfg_o[313:314]     100  400    -    -
+  u_regs          queue_cfg_o[315]         100  370    -    -
+  u_regs          queue_cfg_o[316]         100  390    -    -
+  u_regs          queue_cfg_o[317]         100  380    -    -
+  u_regs          queue_cfg_o[318]         100  280    -    -
+  u_regs          queue_cfg_o[319]         100  260    -    -
+  u_regs          queue_resume_o[0:3]      100   70    -    -
+  u_regs          queue_ring_reset_o[0:3]  220  440    -    -
+  u_regs          queue_state_i[0]         100  230    -    -
+  u_regs          queue_state_i[1]         100  280    -    -
+  u_regs          queue_state_i[2]         100  210    -    -
+  u_regs          queue_state_i[3]         100  270    -    -
+  u_regs          queue_state_i[4:5]       100  210    -    -
+  u_regs          queue_state_i[6]         100  260    -    -
+  u_regs          queue_state_i[7]         100  220    -    -
+  u_regs          queue_state_i[8]         100  200    -    -
+  u_regs          queue_state_i[9:10]      100  210    -    -
+  u_regs          queue_state_i[11]        100  240    -    -
+  u_regs          queue_state_i[12]        100  230    -    -
+  u_regs          queue_state_i[13]        100  220    -    -
+  u_regs          queue_state_i[14:15]     100  210    -    -
+  u_regs          queue_state_i[16]        100  390    -    -
+  u_regs          queue_state_i[17]        100  410    -    -
+  u_regs          queue_state_i[18]        100  380    -    -
+  u_regs          queue_state_i[19:23]       -    -    -    -
+  u_regs          queue_state_i[24]        120  410    -    -
+  u_regs          queue_state_i[25]        130  410    -    -
+  u_regs          queue_state_i[26]        120  410    -    -
+  u_regs          queue_state_i[27]        120  460    -    -
+  u_regs          queue_state_i[28]        120  440    -    -
+  u_regs          queue_state_i[29:30]     120  450    -    -
+  u_regs          queue_state_i[31]        120  430    -    -
+  u_regs          queue_state_i[32]        120  410    -    -
+  u_regs          queue_state_i[33:35]     120  450    -    -
+  u_regs          queue_state_i[36]        120  420    -    -
+  u_regs          queue_state_i[37:38]     120  460    -    -
+  u_regs          queue_state_i[39]        120  440    -    -
+  u_regs          queue_state_i[40]        120  460    -    -
+  u_regs          queue_state_i[41]        100  270    -    -
+  u_regs          queue_state_i[42]        100  280    -    -
+  u_regs          queue_state_i[43]        100  200    -    -
+  u_regs          queue_state_i[44]        100  210    -    -
+  u_regs          queue_state_i[45]        100  220    -    -
+  u_regs          queue_state_i[46]        100  240    -    -
+  u_regs          queue_state_i[47]        100  250    -    -
+  u_regs          queue_state_i[48]        100  210    -    -
+  u_regs          queue_state_i[49]        100  260    -    -
+  u_regs          queue_state_i[50]        100  200    -    -
+  u_regs          queue_state_i[51]        100  220    -    -
+  u_regs          queue_state_i[52]        100  260    -    -
+  u_regs          queue_state_i[53]        100  240    -    -
+  u_regs          queue_state_i[54]        100  220    -    -
+  u_regs          queue_state_i[55:56]     100  250    -    -
+  u_regs          queue_state_i[57]        100  350    -    -
+  u_regs          queue_state_i[58:59]     100  360    -    -
+  u_regs          queue_state_i[60:64]       -    -    -    -
+  u_regs          queue_state_i[65]        110  410    -    -
+  u_regs          queue_state_i[66]        120  510    -    -
+  u_regs          queue_state_i[67]        120  450    -    -
+  u_regs          queue_state_i[68]        120  490    -    -
+  u_regs          queue_state_i[69]        120  480    -    -
+  u_regs          queue_state_i[70]        120  460    -    -
+  u_regs          queue_state_i[71]        120  480    -    -
+  u_regs          queue_state_i[72]        110  450    -    -
+  u_regs          queue_state_i[73]        120  500    -    -
+  u_regs          queue_state_i[74:75]     120  510    -    -
+  u_regs          queue_state_i[76:77]     120  500    -    -
+  u_regs          queue_state_i[78]        120  510    -    -
+  u_regs          queue_state_i[79]        120  430    -    -
+  u_regs          queue_state_i[80]        120  500    -    -
+  u_regs          queue_state_i[81]        120  470    -    -
+  u_regs          queue_state_i[82:83]     100  210    -    -
+  u_regs          queue_state_i[84]        100  270    -    -
+  u_regs          queue_state_i[85]        100  250    -    -
+  u_regs          queue_state_i[86:87]     100  210    -    -
+  u_regs          queue_state_i[88]        100  200    -    -
+  u_regs          queue_state_i[89]        100  260    -    -
+  u_regs          queue_state_i[90:92]     100  210    -    -
+  u_regs          queue_state_i[93]        100  200    -    -
+  u_regs          queue_state_i[94]        100  210    -    -
+  u_regs          queue_state_i[95]        100  250    -    -
+  u_regs          queue_state_i[96:97]     100  260    -    -
+  u_regs          queue_state_i[98:99]     100  360    -    -
+  u_regs          queue_state_i[100]       100  370    -    -
+  u_regs          queue_state_i[101:105]     -    -    -    -
+  u_regs          queue_state_i[106:107]   120  430    -    -
+  u_regs          queue_state_i[108]       120  420    -    -
+  u_regs          queue_state_i[109]       120  440    -    -
+  u_regs          queue_state_i[110:111]   120  450    -    -
+  u_regs          queue_state_i[112]       120  430    -    -
+  u_regs          queue_state_i[113:114]   120  420    -    -
+  u_regs          queue_state_i[115]       120  480    -    -
+  u_regs          queue_state_i[116]       120  470    -    -
+  u_regs          queue_state_i[117]       120  420    -    -
+  u_regs          queue_state_i[118]       120  460    -    -
+  u_regs          queue_state_i[119]       120  430    -    -
+  u_regs          queue_state_i[120]       120  420    -    -
+  u_regs          queue_state_i[121]       120  440    -    -
+  u_regs          queue_state_i[122]       120  430    -    -
+  u_regs          queue_state_i[123]       100  230    -    -
+  u_regs          queue_state_i[124]       100  210    -    -
+  u_regs          queue_state_i[125]       100  270    -    -
+  u_regs          queue_state_i[126]       100  200    -    -
+  u_regs          queue_state_i[127]       100  220    -    -
+  u_regs          queue_state_i[128:130]   100  210    -    -
+  u_regs          queue_state_i[131]       100  200    -    -
+  u_regs          queue_state_i[132]       100  260    -    -
+  u_regs          queue_state_i[133]       100  220    -    -
+  u_regs          queue_state_i[134]       100  200    -    -
+  u_regs          queue_state_i[135]       100  210    -    -
+  u_regs          queue_state_i[136]       100  240    -    -
+  u_regs          queue_state_i[137]       100  250    -    -
+  u_regs          queue_state_i[138]       100  240    -    -
+  u_regs          queue_state_i[139]       100  370    -    -
+  u_regs          queue_state_i[140]       100  360    -    -
+  u_regs          queue_state_i[141]       100  370    -    -
+  u_regs          queue_state_i[142:146]     -    -    -    -
+  u_regs          queue_state_i[147]       110  370    -    -
+  u_regs          queue_state_i[148:149]   120  420    -    -
+  u_regs          queue_state_i[150]       120  460    -    -
+  u_regs          queue_state_i[151]       130  450    -    -
+  u_regs          queue_state_i[152]       120  460    -    -
+  u_regs          queue_state_i[153]       120  450    -    -
+  u_regs          queue_state_i[154]       120  440    -    -
+  u_regs          queue_state_i[155]       120  420    -    -
+  u_regs          queue_state_i[156]       120  460    -    -
+  u_regs          queue_state_i[157:158]   120  410    -    -
+  u_regs          queue_state_i[159]       110  450    -    -
+  u_regs          queue_state_i[160]       120  450    -    -
+  u_regs          queue_state_i[161:162]   120  410    -    -
+  u_regs          queue_state_i[163]       120  450    -    -
+  u_regs          rst_ni                     -    -    -    -
+  u_regs          scratch_base_o[0:11]       -    -    -    -
+  u_regs          scratch_base_o[12:47]    130   30    -    -
+  u_regs          scratch_size_o[0:11]       -    -    -    -
+  u_regs          scratch_size_o[12:31]    130   30    -    -
+  u_regs          scratch_size_o[32:47]      -    -    -    -
+  u_regs          spill_base_o[0:11]         -    -    -    -
+  u_regs          spill_base_o[12:47]      130   30    -    -
+  u_regs          spill_size_o[0:11]         -    -    -    -
+  u_regs          spill_size_o[12:31]      130   30    -    -
+  u_regs          spill_size_o[32:47]        -    -    -    -
+  u_cmd           active_queue_o[0]        210  360    -    -
+  u_cmd           active_queue_o[1]        240  400    -    -
+  u_cmd           busy_o                   340  440    -    -
+  u_cmd           cmpl_done_i              100  310    -    -
+  u_cmd           cmpl_err_i               100  310    -    -
+  u_cmd           cmpl_o[0:1]              130   80    -    -
+  u_cmd           cmpl_o[2]                120   80    -    -
+  u_cmd           cmpl_o[3:7]                -    -    -    -
+  u_cmd           cmpl_ready_i             530  500    -    -
+  u_cmd           cmpl_valid_o             270  630    -    -
+  u_cmd           enable_i                 110  410    -    -
+  u_cmd           job_cfg_o[0:11]            -    -    -    -
+  u_cmd           job_cfg_o[12]             90  460    -    -
+  u_cmd           job_cfg_o[13:14]          90  420    -    -
+  u_cmd           job_cfg_o[15]             90  510    -    -
+  u_cmd           job_cfg_o[16]            100  450    -    -
+  u_cmd           job_cfg_o[17]             90  470    -    -
+  u_cmd           job_cfg_o[18]             90  490    -    -
+  u_cmd           job_cfg_o[19]             90  510    -    -
+  u_cmd           job_cfg_o[20]             90  410    -    -
+  u_cmd           job_cfg_o[21]             90  400    -    -
+  u_cmd           job_cfg_o[22]             90  410    -    -
+  u_cmd           job_cfg_o[23]            100  410    -    -
+  u_cmd           job_cfg_o[24]             90  400    -    -
+  u_cmd           job_cfg_o[25]             90  440    -    -
+  u_cmd           job_cfg_o[26]            100  410    -    -
+  u_cmd           job_cfg_o[27:28]          90  410    -    -
+  u_cmd           job_cfg_o[29]            100  390    -    -
+  u_cmd           job_cfg_o[30:31]          80  460    -    -
+  u_cmd           job_cfg_o[32:59]           -    -    -    -
+  u_cmd           job_cfg_o[60]            100  860    -    -
+  u_cmd           job_cfg_o[61:62]         100  810    -    -
+  u_cmd           job_cfg_o[63]            100  730    -    -
+  u_cmd           job_cfg_o[64]             90  720    -    -
+  u_cmd           job_cfg_o[65]             90  710    -    -
+  u_cmd           job_cfg_o[66]            100  760    -    -
+  u_cmd           job_cfg_o[67:68]         100  730    -    -
+  u_cmd           job_cfg_o[69]            100  660    -    -
+  u_cmd           job_cfg_o[70]             90  690    -    -
+  u_cmd           job_cfg_o[71]             90  660    -    -
+  u_cmd           job_cfg_o[72]            100  640    -    -
+  u_cmd           job_cfg_o[73]             90  650    -    -
+  u_cmd           job_cfg_o[74]             90  550    -    -
+  u_cmd           job_cfg_o[75]            100  530    -    -
+  u_cmd           job_cfg_o[76]            100  450    -    -
+  u_cmd           job_cfg_o[77]            110  420    -    -
+  u_cmd           job_cfg_o[78]            100  450    -    -
+  u_cmd           job_cfg_o[79]            110  470    -    -
+  u_cmd           job_cfg_o[80]            100  420    -    -
+  u_cmd           job_cfg_o[81]             90  440    -    -
+  u_cmd           job_cfg_o[82]            100  390    -    -
+  u_cmd           job_cfg_o[83]             90  390    -    -
+  u_cmd           job_cfg_o[84]            100  380    -    -
+  u_cmd           job_cfg_o[85]            100  390    -    -
+  u_cmd           job_cfg_o[86:88]         100  350    -    -
+  u_cmd           job_cfg_o[89]            100  360    -    -
+  u_cmd           job_cfg_o[90]            100  310    -    -
+  u_cmd           job_cfg_o[91]            100  370    -    -
+  u_cmd           job_cfg_o[92]            100  360    -    -
+  u_cmd           job_cfg_o[93]            100  330    -    -
+  u_cmd           job_cfg_o[94]             90  320    -    -
+  u_cmd           job_cfg_o[95]             90  210    -    -
+  u_cmd           job_cfg_o[96:107]          -    -    -    -
+  u_cmd           job_cfg_o[108]            90  500    -    -
+  u_cmd           job_cfg_o[109]            90  550    -    -
+  u_cmd           job_cfg_o[110]            90  530    -    -
+  u_cmd           job_cfg_o[111]            90  560    -    -
+  u_cmd           job_cfg_o[112]            90  550    -    -
+  u_cmd           job_cfg_o[113]            90  530    -    -
+  u_cmd           job_cfg_o[114]            90  520    -    -
+  u_cmd           job_cfg_o[115]            90  500    -    -
+  u_cmd           job_cfg_o[116]            90  510    -    -
+  u_cmd           job_cfg_o[117]            90  480    -    -
+  u_cmd           job_cfg_o[118]            90  510    -    -
+  u_cmd           job_cfg_o[119]            90  440    -    -
+  u_cmd           job_cfg_o[120]            90  450    -    -
+  u_cmd           job_cfg_o[121]            90  460    -    -
+  u_cmd           job_cfg_o[122]            90  440    -    -
+  u_cmd           job_cfg_o[123]            90  490    -    -
+  u_cmd           job_cfg_o[124]            90  480    -    -
+  u_cmd           job_cfg_o[125]            90  460    -    -
+  u_cmd           job_cfg_o[126]            90  470    -    -
+  u_cmd           job_cfg_o[127]            90  210    -    -
+  u_cmd           job_cfg_o[128:155]         -    -    -    -
+  u_cmd           job_cfg_o[156]           100  970    -    -
+  u_cmd           job_cfg_o[157]           100 1010    -    -
+  u_cmd           job_cfg_o[158]           110  900    -    -
+  u_cmd           job_cfg_o[159]           100  910    -    -
+  u_cmd           job_cfg_o[160]           110  820    -    -
+  u_cmd           job_cfg_o[161]           100  840    -    -
+  u_cmd           job_cfg_o[162]           100  800    -    -
+  u_cmd           job_cfg_o[163]           100  840    -    -
+  u_cmd           job_cfg_o[164]           100  810    -    -
+  u_cmd           job_cfg_o[165]            90  830    -    -
+  u_cmd           job_cfg_o[166]            90  810    -    -
+  u_cmd           job_cfg_o[167]           100  790    -    -
+  u_cmd           job_cfg_o[168]            90  770    -    -
+  u_cmd           job_cfg_o[169]            90  660    -    -
+  u_cmd           job_cfg_o[170]           100  630    -    -
+  u_cmd           job_cfg_o[171]            90  610    -    -
+  u_cmd           job_cfg_o[172]            90  600    -    -
+  u_cmd           job_cfg_o[173:174]        90  610    -    -
+  u_cmd           job_cfg_o[175]            90  570    -    -
+  u_cmd           job_cfg_o[176]            90  420    -    -
+  u_cmd           job_cfg_o[177]           100  450    -    -
+  u_cmd           job_cfg_o[178]            90  460    -    -
+  u_cmd           job_cfg_o[179]            90  440    -    -
+  u_cmd           job_cfg_o[180]           100  360    -    -
+  u_cmd           job_cfg_o[181]           100  350    -    -
+  u_cmd           job_cfg_o[182]           100  370    -    -
+  u_cmd           job_cfg_o[183]           100  400    -    -
+  u_cmd           job_cfg_o[184]            90  400    -    -
+  u_cmd           job_cfg_o[185:186]       100  400    -    -
+  u_cmd           job_cfg_o[187]           100  390    -    -
+  u_cmd           job_cfg_o[188]           100  310    -    -
+  u_cmd           job_cfg_o[189]           100  240    -    -
+  u_cmd           job_cfg_o[190]            90  240    -    -
+  u_cmd           job_cfg_o[191]            80  180    -    -
+  u_cmd           job_cfg_o[192]           100  890    -    -
+  u_cmd           job_cfg_o[193]           110  900    -    -
+  u_cmd           job_cfg_o[194]           110  840    -    -
+  u_cmd           job_cfg_o[195:197]       100  840    -    -
+  u_cmd           job_cfg_o[198]           110  830    -    -
+  u_cmd           job_cfg_o[199]           100  860    -    -
+  u_cmd           job_cfg_o[200]           100  850    -    -
+  u_cmd           job_cfg_o[201]           120  820    -    -
+  u_cmd           job_cfg_o[202]           100  850    -    -
+  u_cmd           job_cfg_o[203]           110  850    -    -
+  u_cmd           job_cfg_o[204]            90  860    -    -
+  u_cmd           job_cfg_o[205]           110  830    -    -
+  u_cmd           job_cfg_o[206]           100  870    -    -
+  u_cmd           job_cfg_o[207]           110  870    -    -
+  u_cmd           job_cfg_o[208]           100  850    -    -
+  u_cmd           job_cfg_o[209]           110  850    -    -
+  u_cmd           job_cfg_o[210:211]       110  860    -    -
+  u_cmd           job_cfg_o[212]           100  860    -    -
+  u_cmd           job_cfg_o[213]           110  880    -    -
+  u_cmd           job_cfg_o[214]           100  860    -    -
+  u_cmd           job_cfg_o[215]           100  870    -    -
+  u_cmd           job_cfg_o[216:220]         -    -    -    -
+  u_cmd           job_cfg_o[221]           110  590    -    -
+  u_cmd           job_cfg_o[222]           120  590    -    -
+  u_cmd           job_cfg_o[223]           110  500    -    -
+  u_cmd           job_cfg_o[224]           110  540    -    -
+  u_cmd           job_cfg_o[225:226]       100  590    -    -
+  u_cmd           job_cfg_o[227]           110  560    -    -
+  u_cmd           job_cfg_o[228:229]       100  550    -    -
+  u_cmd           job_cfg_o[230]           110  550    -    -
+  u_cmd           job_cfg_o[231]           100  530    -    -
+  u_cmd           job_cfg_o[232]           100  560    -    -
+  u_cmd           job_cfg_o[233]           100  600    -    -
+  u_cmd           job_cfg_o[234]           100  610    -    -
+  u_cmd           job_cfg_o[235:236]       100  570    -    -
+  u_cmd           job_cfg_o[237]           100  580    -    -
+  u_cmd           job_cfg_o[238]           110  600    -    -
+  u_cmd           job_cfg_o[239]           110  580    -    -
+  u_cmd           job_cfg_o[240:241]       100  560    -    -
+  u_cmd           job_cfg_o[242]           110  560    -    -
+  u_cmd           job_cfg_o[243:244]       100  520    -    -
+  u_cmd           job_cfg_o[245]           100  320    -    -
+  u_cmd           job_cfg_o[246]           100  250    -    -
+  u_cmd           job_cfg_o[247]           100  360    -    -
+  u_cmd           job_cfg_o[248]           100  350    -    -
+  u_cmd           job_cfg_o[249:250]       100  380    -    -
+  u_cmd           job_cfg_o[251]           100  330    -    -
+  u_cmd           job_cfg_o[252]           100  290    -    -
+  u_cmd           job_cfg_o[253]           100  310    -    -
+  u_cmd           job_cfg_o[254]           100  300    -    -
+  u_cmd           job_cfg_o[255:256]       100  320    -    -
+  u_cmd           job_cfg_o[257:258]       100  280    -    -
+  u_cmd           job_cfg_o[259:260]       100  300    -    -
+  u_cmd           job_cfg_o[261]           100  210    -    -
+  u_cmd           job_cfg_o[262]           100  190    -    -
+  u_cmd           job_cfg_o[263]           100  110    -    -
+  u_cmd           job_cfg_o[264:267]         -    -    -    -
+  u_cmd           job_cfg_o[268]            90  620    -    -
+  u_cmd           job_cfg_o[269]            90  640    -    -
+  u_cmd           job_cfg_o[270]            90  590    -    -
+  u_cmd           job_cfg_o[271]            90  620    -    -
+  u_cmd           job_cfg_o[272:273]        90  640    -    -
+  u_cmd           job_cfg_o[274]            90  600    -    -
+  u_cmd           job_cfg_o[275]            90  560    -    -
+  u_cmd           job_cfg_o[276]            90  600    -    -
+  u_cmd           job_cfg_o[277:279]        90  500    -    -
+  u_cmd           job_cfg_o[280]            90  490    -    -
+  u_cmd           job_cfg_o[281]            90  470    -    -
+  u_cmd           job_cfg_o[282]            90  480    -    -
+  u_cmd           job_cfg_o[283]            90  470    -    -
+  u_cmd           job_cfg_o[284]            90  480    -    -
+  u_cmd           job_cfg_o[285]            90  510    -    -
+  u_cmd           job_cfg_o[286]            90  490    -    -
+  u_cmd           job_cfg_o[287]            90  470    -    -
+  u_cmd           job_cfg_o[288]            90  520    -    -
+  u_cmd           job_cfg_o[289]            90  500    -    -
+  u_cmd           job_cfg_o[290:291]        90  470    -    -
+  u_cmd           job_cfg_o[292:293]        90  460    -    -
+  u_cmd           job_cfg_o[294:295]        90  450    -    -
+  u_cmd           job_cfg_o[296:297]        90  410    -    -
+  u_cmd           job_cfg_o[298]            90  430    -    -
+  u_cmd           job_cfg_o[299]            90  440    -    -
+  u_cmd           job_cfg_o[300]            90  420    -    -
+  u_cmd           job_cfg_o[301:302]        90  410    -    -
+  u_cmd           job_cfg_o[303]            90  380    -    -
+  u_cmd           job_cfg_o[304]            90  360    -    -
+  u_cmd           job_cfg_o[305]            90  340    -    -
+  u_cmd           job_cfg_o[306:307]        90  370    -    -
+  u_cmd           job_cfg_o[308]            90  340    -    -
+  u_cmd           job_cfg_o[309]            90  310    -    -
+  u_cmd           job_cfg_o[310]            90  300    -    -
+  u_cmd           job_cfg_o[311]            90  190    -    -
+  u_cmd           job_cfg_o[312]           120  120    -    -
+  u_cmd           job_cfg_o[313:320]       120   90    -    -
+  u_cmd           job_cfg_o[321]           120  120    -    -
+  u_cmd           job_cfg_o[322]           120   90    -    -
+  u_cmd           job_cfg_o[323]           120  120    -    -
+  u_cmd           job_cfg_o[324]           120  110    -    -
+  u_cmd           job_cfg_o[325]           120   80    -    -
+  u_cmd           job_cfg_o[326:327]       120   90    -    -
+  u_cmd           job_cfg_o[328:331]         -    -    -    -
+  u_cmd           job_cfg_o[332:337]       110   90    -    -
+  u_cmd           job_cfg_o[338:339]       110  100    -    -
+  u_cmd           job_cfg_o[340:348]       110  130    -    -
+  u_cmd           job_cfg_o[349]           110  120    -    -
+  u_cmd           job_cfg_o[350]           110  130    -    -
+  u_cmd           job_cfg_o[351]           110  120    -    -
+  u_cmd           job_cfg_o[352:357]       110  130    -    -
+  u_cmd           job_cfg_o[358:364]       110  120    -    -
+  u_cmd           job_cfg_o[365]           110  130    -    -
+  u_cmd           job_cfg_o[366]           110  120    -    -
+  u_cmd           job_cfg_o[367:369]       110  130    -    -
+  u_cmd           job_cfg_o[370]           110  120    -    -
+  u_cmd           job_cfg_o[371:372]       110  130    -    -
+  u_cmd           job_cfg_o[373]           110  120    -    -
+  u_cmd           job_cfg_o[374]           110   90    -    -
+  u_cmd           job_cfg_o[375]           110  130    -    -
+  u_cmd           job_cfg_o[376:379]         -    -    -    -
+  u_cmd           job_cfg_o[380:381]       120 1020    -    -
+  u_cmd           job_cfg_o[382]           120 1060    -    -
+  u_cmd           job_cfg_o[383]           120 1000    -    -
+  u_cmd           job_cfg_o[384]           120 1020    -    -
+  u_cmd           job_cfg_o[385]           120  950    -    -
+  u_cmd           job_cfg_o[386]           120 1010    -    -
+  u_cmd           job_cfg_o[387:388]       120  900    -    -
+  u_cmd           job_cfg_o[389]           120  860    -    -
+  u_cmd           job_cfg_o[390]           110  840    -    -
+  u_cmd           job_cfg_o[391]           110  720    -    -
+  u_cmd           job_cfg_o[392]           120  720    -    -
+  u_cmd           job_cfg_o[393]           120  710    -    -
+  u_cmd           job_cfg_o[394]           120  680    -    -
+  u_cmd           job_cfg_o[395]           120  640    -    -
+  u_cmd           job_cfg_o[396]           110  650    -    -
+  u_cmd           job_cfg_o[397]           120  630    -    -
+  u_cmd           job_cfg_o[398:399]       120  680    -    -
+  u_cmd           job_cfg_o[400]           110  620    -    -
+  u_cmd           job_cfg_o[401]           120  550    -    -
+  u_cmd           job_cfg_o[402]           120  520    -    -
+  u_cmd           job_cfg_o[403:404]       120  600    -    -
+  u_cmd           job_cfg_o[405]           120  530    -    -
+  u_cmd           job_cfg_o[406]           120  540    -    -
+  u_cmd           job_cfg_o[407]           120  500    -    -
+  u_cmd           job_cfg_o[408:409]       120  460    -    -
+  u_cmd           job_cfg_o[410]           120  470    -    -
+  u_cmd           job_cfg_o[411]           120  490    -    -
+  u_cmd           job_cfg_o[412]           120  480    -    -
+  u_cmd           job_cfg_o[413:414]       120  460    -    -
+  u_cmd           job_cfg_o[415]           120  430    -    -
+  u_cmd           job_cfg_o[416]           120  410    -    -
+  u_cmd           job_cfg_o[417]           120  390    -    -
+  u_cmd           job_cfg_o[418]           120  420    -    -
+  u_cmd           job_cfg_o[419]           120  410    -    -
+  u_cmd           job_cfg_o[420]           110  390    -    -
+  u_cmd           job_cfg_o[421]           110  360    -    -
+  u_cmd           job_cfg_o[422]           120  360    -    -
+  u_cmd           job_cfg_o[423]           120  240    -    -
+  u_cmd           job_cfg_o[424]           120   40    -    -
+  u_cmd           job_cfg_o[425]            90   80    -    -
+  u_cmd           job_cfg_o[426]           120   40    -    -
+  u_cmd           job_cfg_o[427]            90   80    -    -
+  u_cmd           job_cfg_o[428]           120   40    -    -
+  u_cmd           job_cfg_o[429]            90   80    -    -
+  u_cmd           job_cfg_o[430]           120   40    -    -
+  u_cmd           job_cfg_o[431]            90   80    -    -
+  u_cmd           job_cfg_o[432]           120   40    -    -
+  u_cmd           job_cfg_o[433]            90   80    -    -
+  u_cmd           job_cfg_o[434]           120   40    -    -
+  u_cmd           job_cfg_o[435]            90   80    -    -
+  u_cmd           job_cfg_o[436]           120   40    -    -
+  u_cmd           job_cfg_o[437]            90   80    -    -
+  u_cmd           job_cfg_o[438]           120   40    -    -
+  u_cmd           job_cfg_o[439]            90   80    -    -
+  u_cmd           job_cfg_o[440]           120   40    -    -
+  u_cmd           job_cfg_o[441]            90   80    -    -
+  u_cmd           job_cfg_o[442]            90  860    -    -
+  u_cmd           job_cfg_o[443]            80  870    -    -
+  u_cmd           job_cfg_o[444]            80  850    -    -
+  u_cmd           job_cfg_o[445]            80  840    -    -
+  u_cmd           job_cfg_o[446]            90  850    -    -
+  u_cmd           job_cfg_o[447]            80  840    -    -
+  u_cmd           job_cfg_o[448]            80  860    -    -
+  u_cmd           job_cfg_o[449]            80  890    -    -
+  u_cmd           job_cfg_o[450]            80  850    -    -
+  u_cmd           job_cfg_o[451]            80  890    -    -
+  u_cmd           job_cfg_o[452]           130   40    -    -
+  u_cmd           job_cfg_o[453]           100   80    -    -
+  u_cmd           job_cfg_o[454]           140   40    -    -
+  u_cmd           job_cfg_o[455]           100   80    -    -
+  u_cmd           job_cfg_o[456]           130   40    -    -
+  u_cmd           job_cfg_o[457]           100   80    -    -
+  u_cmd           job_cfg_o[458]           140  740    -    -
+  u_cmd           job_cfg_o[459]           120  760    -    -
+  u_cmd           job_cfg_o[460]           130  750    -    -
+  u_cmd           job_cfg_o[461]           110  720    -    -
+  u_cmd           job_cfg_o[462]           140  670    -    -
+  u_cmd           job_cfg_o[463]           110  600    -    -
+  u_cmd           job_cfg_o[464]           110  440    -    -
+  u_cmd           job_cfg_o[465]           120  460    -    -
+  u_cmd           job_cfg_o[466]           120  430    -    -
+  u_cmd           job_cfg_o[467:468]       100  460    -    -
+  u_cmd           job_cfg_o[469]           110  410    -    -
+  u_cmd           job_cfg_o[470]           110  450    -    -
+  u_cmd           job_cfg_o[471:472]       100  300    -    -
+  u_cmd           job_cfg_o[473:477]       100  310    -    -
+  u_cmd           job_cfg_o[478]           110  530    -    -
+  u_cmd           job_cfg_o[479]           110  540    -    -
+  u_cmd           job_cfg_o[480]           110  550    -    -
+  u_cmd           job_cfg_o[481]           120  540    -    -
+  u_cmd           job_cfg_o[482]           110  480    -    -
+  u_cmd           job_cfg_o[483]           110  450    -    -
+  u_cmd           job_cfg_o[484]           130  390    -    -
+  u_cmd           job_cfg_o[485]           330  640    -    -
+  u_cmd           job_cfg_o[486]           290  660    -    -
+  u_cmd           job_cfg_o[487]           230  770    -    -
+  u_cmd           job_cfg_o[488]           220  760    -    -
+  u_cmd           job_cfg_o[489]           240 1060    -    -
+  u_cmd           job_cfg_o[490]           100  440    -    -
+  u_cmd           job_cfg_o[491]           110  450    -    -
+  u_cmd           job_cfg_o[492]           100  450    -    -
+  u_cmd           job_cfg_o[493]           110  470    -    -
+  u_cmd           job_cfg_o[494]           110  450    -    -
+  u_cmd           job_cfg_o[495]           110  510    -    -
+  u_cmd           job_cfg_o[496]            90  330    -    -
+  u_cmd           job_cfg_o[497]            90  340    -    -
+  u_cmd           job_cfg_o[498:499]       100  130    -    -
+  u_cmd           job_cfg_o[500:503]        90  160    -    -
+  u_cmd           job_cfg_o[504]            90  180    -    -
+  u_cmd           job_cfg_o[505:511]        90  160    -    -
+  u_cmd           job_cfg_o[512]            90  180    -    -
+  u_cmd           job_cfg_o[513]            90  160    -    -
+  u_cmd           job_cfg_o[514:515]        90  180    -    -
+  u_cmd           job_cfg_o[516:520]        90  160    -    -
+  u_cmd           job_cfg_o[521]            90  180    -    -
+  u_cmd           job_cfg_o[522:531]        90  160    -    -
+  u_cmd           job_cfg_o[532:549]         -    -    -    -
+  u_cmd           job_end_o[0]             200  170    -    -
+  u_cmd           job_end_o[1]             300  130    -    -
+  u_cmd           job_end_o[2]             310  130    -    -
+  u_cmd           job_end_o[3]             320  130    -    -
+  u_cmd           job_end_o[4]             330  150    -    -
+  u_cmd           job_end_o[5]             330  130    -    -
+  u_cmd           job_end_o[6:7]           310  130    -    -
+  u_cmd           job_end_o[8]             310  140    -    -
+  u_cmd           job_end_o[9]             300  130    -    -
+  u_cmd           job_end_o[10]            280  130    -    -
+  u_cmd           job_end_o[11]            320  130    -    -
+  u_cmd           job_end_o[12]            310  130    -    -
+  u_cmd           job_end_o[13]            320  130    -    -
+  u_cmd           job_end_o[14:15]         310  130    -    -
+  u_cmd           job_end_o[16]            370  130    -    -
+  u_cmd           job_end_o[17:20]         100   80    -    -
+  u_cmd           job_end_o[21:22]         170  140    -    -
+  u_cmd           job_end_o[23]            160  110    -    -
+  u_cmd           job_end_o[24:28]           -    -    -    -
+  u_cmd           job_end_o[29]            260  780    -    -
+  u_cmd           job_end_o[30]            280  780    -    -
+  u_cmd           job_end_valid_o          210  260    -    -
+  u_cmd           job_start_o              130  770    -    -
+  u_cmd           job_stop_o               160 1430    -    -
+  u_cmd           list_done_i              100  280    -    -
+  u_cmd           list_start_o             100  110    -    -
+  u_cmd           pass_done_i              100  400    -    -
+  u_cmd           pass_start_o             150  980    -    -
+  u_cmd           pass_strip_o[0]          120  550    -    -
+  u_cmd           pass_strip_o[1]          130  520    -    -
+  u_cmd           pass_strip_o[2]          130  390    -    -
+  u_cmd           pass_strip_o[3]          140  340    -    -
+  u_cmd           pass_strip_o[4]          140  370    -    -
+  u_cmd           pass_strip_o[5]          140  350    -    -
+  u_cmd           pass_strip_o[6]          130  360    -    -
+  u_cmd           prof_done_i              100  270    -    -
+  u_cmd           prof_start_o             100  520    -    -
+  u_cmd           prof_strip_o[0]          160  580    -    -
+  u_cmd           prof_strip_o[1]          170  590    -    -
+  u_cmd           prof_strip_o[2]          170  550    -    -
+  u_cmd           prof_strip_o[3]          170  490    -    -
+  u_cmd           prof_strip_o[4]          180  520    -    -
+  u_cmd           prof_strip_o[5]          170  470    -    -
+  u_cmd           prof_strip_o[6]          170  420    -    -
+  u_cmd           queue_abort_i[0]         100  560    -    -
+  u_cmd           queue_abort_i[1:3]       100  550    -    -
+  u_cmd           queue_busy_o[0]          430  300    -    -
+  u_cmd           queue_busy_o[1]          420  330    -    -
+  u_cmd           queue_busy_o[2]          410  300    -    -
+  u_cmd           queue_busy_o[3]          430  300    -    -
+  u_cmd           queue_cfg_i[0]           130  180    -    -
+  u_cmd           queue_cfg_i[1]           130  210    -    -
+  u_cmd           queue_cfg_i[2:3]         130  190    -    -
+  u_cmd           queue_cfg_i[4]           140  180    -    -
+  u_cmd           queue_cfg_i[5]           120  220    -    -
+  u_cmd           queue_cfg_i[6:7]         140  180    -    -
+  u_cmd           queue_cfg_i[8:12]        130  180    -    -
+  u_cmd           queue_cfg_i[13:14]       130  190    -    -
+  u_cmd           queue_cfg_i[15]          120  190    -    -
+  u_cmd           queue_cfg_i[16]          110  520    -    -
+  u_cmd           queue_cfg_i[17]          110  550    -    -
+  u_cmd           queue_cfg_i[18]          110  500    -    -
+  u_cmd           queue_cfg_i[19]          110  520    -    -
+  u_cmd           queue_cfg_i[20:23]       110  500    -    -
+  u_cmd           queue_cfg_i[24]          110  490    -    -
+  u_cmd           queue_cfg_i[25]          100  490    -    -
+  u_cmd           queue_cfg_i[26]          100  510    -    -
+  u_cmd           queue_cfg_i[27]          110  490    -    -
+  u_cmd           queue_cfg_i[28]          110  500    -    -
+  u_cmd           queue_cfg_i[29:30]       110  490    -    -
+  u_cmd           queue_cfg_i[31]          100  500    -    -
+  u_cmd           queue_cfg_i[32:37]         -    -    -    -
+  u_cmd           queue_cfg_i[38]          100  510    -    -
+  u_cmd           queue_cfg_i[39]          100  550    -    -
+  u_cmd           queue_cfg_i[40]          100  460    -    -
+  u_cmd           queue_cfg_i[41:42]       100  480    -    -
+  u_cmd           queue_cfg_i[43]          100  450    -    -
+  u_cmd           queue_cfg_i[44]          100  480    -    -
+  u_cmd           queue_cfg_i[45]          100  440    -    -
+  u_cmd           queue_cfg_i[46]          100  410    -    -
+  u_cmd           queue_cfg_i[47:48]       100  390    -    -
+  u_cmd           queue_cfg_i[49]          100  350    -    -
+  u_cmd           queue_cfg_i[50]          110  350    -    -
+  u_cmd           queue_cfg_i[51]          100  290    -    -
+  u_cmd           queue_cfg_i[52]          100  230    -    -
+  u_cmd           queue_cfg_i[53]          100  210    -    -
+  u_cmd           queue_cfg_i[54]          100  670    -    -
+  u_cmd           queue_cfg_i[55]          100  650    -    -
+  u_cmd           queue_cfg_i[56]          100  620    -    -
+  u_cmd           queue_cfg_i[57]          100  610    -    -
+  u_cmd           queue_cfg_i[58]          110  600    -    -
+  u_cmd           queue_cfg_i[59:60]       100  520    -    -
+  u_cmd           queue_cfg_i[61]          100  530    -    -
+  u_cmd           queue_cfg_i[62]          100  520    -    -
+  u_cmd           queue_cfg_i[63]          100  480    -    -
+  u_cmd           queue_cfg_i[64]          100  440    -    -
+  u_cmd           queue_cfg_i[65]          100  420    -    -
+  u_cmd           queue_cfg_i[66:67]       100  380    -    -
+  u_cmd           queue_cfg_i[68]          100  360    -    -
+  u_cmd           queue_cfg_i[69]          100  400    -    -
+  u_cmd           queue_cfg_i[70]          100  390    -    -
+  u_cmd           queue_cfg_i[71]          100  380    -    -
+  u_cmd           queue_cfg_i[72:75]       100  370    -    -
+  u_cmd           queue_cfg_i[76]          100  360    -    -
+  u_cmd           queue_cfg_i[77]          100  350    -    -
+  u_cmd           queue_cfg_i[78]          100  280    -    -
+  u_cmd           queue_cfg_i[79]          100  210    -    -
+  u_cmd           queue_cfg_i[80]          130  190    -    -
+  u_cmd           queue_cfg_i[81]          130  180    -    -
+  u_cmd           queue_cfg_i[82]          130  190    -    -
+  u_cmd           queue_cfg_i[83]          140  190    -    -
+  u_cmd           queue_cfg_i[84:85]       130  180    -    -
+  u_cmd           queue_cfg_i[86]          130  220    -    -
+  u_cmd           queue_cfg_i[87:92]       130  180    -    -
+  u_cmd           queue_cfg_i[93:94]       130  190    -    -
+  u_cmd           queue_cfg_i[95]          120  220    -    -
+  u_cmd           queue_cfg_i[96]          110  520    -    -
+  u_cmd           queue_cfg_i[97]          100  550    -    -
+  u_cmd           queue_cfg_i[98]          110  500    -    -
+  u_cmd           queue_cfg_i[99]          100  520    -    -
+  u_cmd           queue_cfg_i[100]         110  510    -    -
+  u_cmd           queue_cfg_i[101]         110  500    -    -
+  u_cmd           queue_cfg_i[102]         100  500    -    -
+  u_cmd           queue_cfg_i[103]         110  500    -    -
+  u_cmd           queue_cfg_i[104]         100  490    -    -
+  u_cmd           queue_cfg_i[105:106]     110  500    -    -
+  u_cmd           queue_cfg_i[107]         110  490    -    -
+  u_cmd           queue_cfg_i[108]         110  500    -    -
+  u_cmd           queue_cfg_i[109:110]     110  490    -    -
+  u_cmd           queue_cfg_i[111]         110  500    -    -
+  u_cmd           queue_cfg_i[112:117]       -    -    -    -
+  u_cmd           queue_cfg_i[118]         100  510    -    -
+  u_cmd           queue_cfg_i[119]         100  550    -    -
+  u_cmd           queue_cfg_i[120]         100  460    -    -
+  u_cmd           queue_cfg_i[121]         100  490    -    -
+  u_cmd           queue_cfg_i[122]         100  480    -    -
+  u_cmd           queue_cfg_i[123]         100  460    -    -
+  u_cmd           queue_cfg_i[124]         100  480    -    -
+  u_cmd           queue_cfg_i[125]         100  450    -    -
+  u_cmd           queue_cfg_i[126]         100  410    -    -
+  u_cmd           queue_cfg_i[127:128]     100  390    -    -
+  u_cmd           queue_cfg_i[129:130]     100  350    -    -
+  u_cmd           queue_cfg_i[131]         100  290    -    -
+  u_cmd           queue_cfg_i[132]         110  230    -    -
+  u_cmd           queue_cfg_i[133]         100  210    -    -
+  u_cmd           queue_cfg_i[134]         100  670    -    -
+  u_cmd           queue_cfg_i[135]         100  650    -    -
+  u_cmd           queue_cfg_i[136]         100  620    -    -
+  u_cmd           queue_cfg_i[137:138]     100  610    -    -
+  u_cmd           queue_cfg_i[139:140]     100  530    -    -
+  u_cmd           queue_cfg_i[141]         100  540    -    -
+  u_cmd           queue_cfg_i[142]         100  520    -    -
+  u_cmd           queue_cfg_i[143]         100  480    -    -
+  u_cmd           queue_cfg_i[144]         100  440    -    -
+  u_cmd           queue_cfg_i[145]         100  420    -    -
+  u_cmd           queue_cfg_i[146:147]     100  390    -    -
+  u_cmd           queue_cfg_i[148]         100  360    -    -
+  u_cmd           queue_cfg_i[149]         100  400    -    -
+  u_cmd           queue_cfg_i[150]         100  390    -    -
+  u_cmd           queue_cfg_i[151]         110  380    -    -
+  u_cmd           queue_cfg_i[152]         100  370    -    -
+  u_cmd           queue_cfg_i[153]         100  380    -    -
+  u_cmd           queue_cfg_i[154:155]     100  370    -    -
+  u_cmd           queue_cfg_i[156]         100  360    -    -
+  u_cmd           queue_cfg_i[157]         100  350    -    -
+  u_cmd           queue_cfg_i[158]         100  280    -    -
+  u_cmd           queue_cfg_i[159]         100  220    -    -
+  u_cmd           queue_cfg_i[160]         130  180    -    -
+  u_cmd           queue_cfg_i[161:162]     130  190    -    -
+  u_cmd           queue_cfg_i[163]         120  220    -    -
+  u_cmd           queue_cfg_i[164:165]     130  180    -    -
+  u_cmd           queue_cfg_i[166]         130  190    -    -
+  u_cmd           queue_cfg_i[167:173]     130  180    -    -
+  u_cmd           queue_cfg_i[174:175]     130  190    -    -
+  u_cmd           queue_cfg_i[176]         100  530    -    -
+  u_cmd           queue_cfg_i[177]         110  510    -    -
+  u_cmd           queue_cfg_i[178]         110  500    -    -
+  u_cmd           queue_cfg_i[179]         110  520    -    -
+  u_cmd           queue_cfg_i[180]         110  550    -    -
+  u_cmd           queue_cfg_i[181:183]     110  540    -    -
+  u_cmd           queue_cfg_i[184:185]     110  500    -    -
+  u_cmd           queue_cfg_i[186]         110  530    -    -
+  u_cmd           queue_cfg_i[187]         110  510    -    -
+  u_cmd           queue_cfg_i[188:189]     110  500    -    -
+  u_cmd           queue_cfg_i[190]         110  540    -    -
+  u_cmd           queue_cfg_i[191]         110  490    -    -
+  u_cmd           queue_cfg_i[192:197]       -    -    -    -
+  u_cmd           queue_cfg_i[198]         100  510    -    -
+  u_cmd           queue_cfg_i[199]         100  550    -    -
+  u_cmd           queue_cfg_i[200:201]     100  500    -    -
+  u_cmd           queue_cfg_i[202]         100  480    -    -
+  u_cmd           queue_cfg_i[203]         100  500    -    -
+  u_cmd           queue_cfg_i[204]         100  470    -    -
+  u_cmd           queue_cfg_i[205]         100  490    -    -
+  u_cmd           queue_cfg_i[206]         100  460    -    -
+  u_cmd           queue_cfg_i[207:208]     100  440    -    -
+  u_cmd           queue_cfg_i[209]         100  390    -    -
+  u_cmd           queue_cfg_i[210]         100  380    -    -
+  u_cmd           queue_cfg_i[211]         100  340    -    -
+  u_cmd           queue_cfg_i[212:213]     100  250    -    -
+  u_cmd           queue_cfg_i[214]         100  670    -    -
+  u_cmd           queue_cfg_i[215:216]     100  650    -    -
+  u_cmd           queue_cfg_i[217:218]     100  640    -    -
+  u_cmd           queue_cfg_i[219]         100  550    -    -
+  u_cmd           queue_cfg_i[220:221]     100  560    -    -
+  u_cmd           queue_cfg_i[222]         100  550    -    -
+  u_cmd           queue_cfg_i[223]         100  490    -    -
+  u_cmd           queue_cfg_i[224]         100  480    -    -
+  u_cmd           queue_cfg_i[225]         100  470    -    -
+  u_cmd           queue_cfg_i[226]         100  430    -    -
+  u_cmd           queue_cfg_i[227]         100  380    -    -
+  u_cmd           queue_cfg_i[228:229]     100  400    -    -
+  u_cmd           queue_cfg_i[230]         100  440    -    -
+  u_cmd           queue_cfg_i[231]         100  430    -    -
+  u_cmd           queue_cfg_i[232]         100  420    -    -
+  u_cmd           queue_cfg_i[233]         100  410    -    -
+  u_cmd           queue_cfg_i[234]         100  400    -    -
+  u_cmd           queue_cfg_i[235]         100  370    -    -
+  u_cmd           queue_cfg_i[236:237]     100  390    -    -
+  u_cmd           queue_cfg_i[238]         100  280    -    -
+  u_cmd           queue_cfg_i[239]         100  250    -    -
+  u_cmd           queue_cfg_i[240:245]     130  190    -    -
+  u_cmd           queue_cfg_i[246]         130  220    -    -
+  u_cmd           queue_cfg_i[247]         130  190    -    -
+  u_cmd           queue_cfg_i[248:252]     130  180    -    -
+  u_cmd           queue_cfg_i[253]         130  210    -    -
+  u_cmd           queue_cfg_i[254:255]     130  190    -    -
+  u_cmd           queue_cfg_i[256]         110  530    -    -
+  u_cmd           queue_cfg_i[257]         110  510    -    -
+  u_cmd           queue_cfg_i[258]         110  500    -    -
+  u_cmd           queue_cfg_i[259]         110  520    -    -
+  u_cmd           queue_cfg_i[260]         110  550    -    -
+  u_cmd           queue_cfg_i[261:263]     110  540    -    -
+  u_cmd           queue_cfg_i[264:265]     110  500    -    -
+  u_cmd           queue_cfg_i[266]         110  530    -    -
+  u_cmd           queue_cfg_i[267]         110  510    -    -
+  u_cmd           queue_cfg_i[268]         110  500    -    -
+  u_cmd           queue_cfg_i[269]         110  490    -    -
+  u_cmd           queue_cfg_i[270]         110  540    -    -
+  u_cmd           queue_cfg_i[271]         110  490    -    -
+  u_cmd           queue_cfg_i[272:277]       -    -    -    -
+  u_cmd           queue_cfg_i[278]         100  510    -    -
+  u_cmd           queue_cfg_i[279]         100  550    -    -
+  u_cmd           queue_cfg_i[280:281]     100  500    -    -
+  u_cmd           queue_cfg_i[282]         100  480    -    -
+  u_cmd           queue_cfg_i[283]         100  500    -    -
+  u_cmd           queue_cfg_i[284]         100  470    -    -
+  u_cmd           queue_cfg_i[285]         100  490    -    -
+  u_cmd           queue_cfg_i[286]         100  460    -    -
+  u_cmd           queue_cfg_i[287:288]     100  440    -    -
+  u_cmd           queue_cfg_i[289]         100  390    -    -
+  u_cmd           queue_cfg_i[290]         100  380    -    -
+  u_cmd           queue_cfg_i[291]         100  340    -    -
+  u_cmd           queue_cfg_i[292:293]     100  250    -    -
+  u_cmd           queue_cfg_i[294]         100  670    -    -
+  u_cmd           queue_cfg_i[295]         100  640    -    -
+  u_cmd           queue_cfg_i[296]         100  650    -    -
+  u_cmd           queue_cfg_i[297:298]     100  640    -    -
+  u_cmd           queue_cfg_i[299:300]     100  550    -    -
+  u_cmd           queue_cfg_i[301]         100  560    -    -
+  u_cmd           queue_cfg_i[302]         100  550    -    -
+  u_cmd           queue_cfg_i[303]         100  490    -    -
+  u_cmd           queue_cfg_i[304]         100  480    -    -
+  u_cmd           queue_cfg_i[305]         100  470    -    -
+  u_cmd           queue_cfg_i[306]         100  430    -    -
+  u_cmd           queue_cfg_i[307]         100  380    -    -
+  u_cmd           queue_cfg_i[308]         100  410    -    -
+  u_cmd           queue_cfg_i[309]         100  400    -    -
+  u_cmd           queue_cfg_i[310]         100  440    -    -
+  u_cmd           queue_cfg_i[311]         100  430    -    -
+  u_cmd           queue_cfg_i[312]         100  420    -    -
+  u_cmd           queue_cfg_i[313:314]     100  400    -    -
+  u_cmd           queue_cfg_i[315]         100  370    -    -
+  u_cmd           queue_cfg_i[316]         100  390    -    -
+  u_cmd           queue_cfg_i[317]         100  380    -    -
+  u_cmd           queue_cfg_i[318]         100  280    -    -
+  u_cmd           queue_cfg_i[319]         100  260    -    -
+  u_cmd           queue_resume_i[0:3]      100   70    -    -
+  u_cmd           queue_ring_reset_i[0:3]  220  440    -    -
+  u_cmd           queue_state_o[0]         100  230    -    -
+  u_cmd           queue_state_o[1]         100  280    -    -
+  u_cmd           queue_state_o[2]         100  210    -    -
+  u_cmd           queue_state_o[3]         100  270    -    -
+  u_cmd           queue_state_o[4:5]       100  210    -    -
+  u_cmd           queue_state_o[6]         100  260    -    -
+  u_cmd           queue_state_o[7]         100  220    -    -
+  u_cmd           queue_state_o[8]         100  200    -    -
+  u_cmd           queue_state_o[9:10]      100  210    -    -
+  u_cmd           queue_state_o[11]        100  240    -    -
+  u_cmd           queue_state_o[12]        100  230    -    -
+  u_cmd           queue_state_o[13]        100  220    -    -
+  u_cmd           queue_state_o[14:15]     100  210    -    -
+  u_cmd           queue_state_o[16]        100  390    -    -
+  u_cmd           queue_state_o[17]        100  410    -    -
+  u_cmd           queue_state_o[18]        100  380    -    -
+  u_cmd           queue_state_o[19:23]       -    -    -    -
+  u_cmd           queue_state_o[24]        120  410    -    -
+  u_cmd           queue_state_o[25]        130  410    -    -
+  u_cmd           queue_state_o[26]        120  410    -    -
+  u_cmd           queue_state_o[27]        120  460    -    -
+  u_cmd           queue_state_o[28]        120  440    -    -
+  u_cmd           queue_state_o[29:30]     120  450    -    -
+  u_cmd           queue_state_o[31]        120  430    -    -
+  u_cmd           queue_state_o[32]        120  410    -    -
+  u_cmd           queue_state_o[33:35]     120  450    -    -
+  u_cmd           queue_state_o[36]        120  420    -    -
+  u_cmd           queue_state_o[37:38]     120  460    -    -
+  u_cmd           queue_state_o[39]        120  440    -    -
+  u_cmd           queue_state_o[40]        120  460    -    -
+  u_cmd           queue_state_o[41]        100  270    -    -
+  u_cmd           queue_state_o[42]        100  280    -    -
+  u_cmd           queue_state_o[43]        100  200    -    -
+  u_cmd           queue_state_o[44]        100  210    -    -
+  u_cmd           queue_state_o[45]        100  220    -    -
+  u_cmd           queue_state_o[46]        100  240    -    -
+  u_cmd           queue_state_o[47]        100  250    -    -
+  u_cmd           queue_state_o[48]        100  210    -    -
+  u_cmd           queue_state_o[49]        100  260    -    -
+  u_cmd           queue_state_o[50]        100  200    -    -
+  u_cmd           queue_state_o[51]        100  220    -    -
+  u_cmd           queue_state_o[52]        100  260    -    -
+  u_cmd           queue_state_o[53]        100  240    -    -
+  u_cmd           queue_state_o[54]        100  220    -    -
+  u_cmd           queue_state_o[55:56]     100  250    -    -
+  u_cmd           queue_state_o[57]        100  350    -    -
+  u_cmd           queue_state_o[58:59]     100  360    -    -
+  u_cmd           queue_state_o[60:64]       -    -    -    -
+  u_cmd           queue_state_o[65]        110  410    -    -
+  u_cmd           queue_state_o[66]        120  510    -    -
+  u_cmd           queue_state_o[67]        120  450    -    -
+  u_cmd           queue_state_o[68]        120  490    -    -
+  u_cmd           queue_state_o[69]        120  480    -    -
+  u_cmd           queue_state_o[70]        120  460    -    -
+  u_cmd           queue_state_o[71]        120  480    -    -
+  u_cmd           queue_state_o[72]        110  450    -    -
+  u_cmd           queue_state_o[73]        120  500    -    -
+  u_cmd           queue_state_o[74:75]     120  510    -    -
+  u_cmd           queue_state_o[76:77]     120  500    -    -
+  u_cmd           queue_state_o[78]        120  510    -    -
+  u_cmd           queue_state_o[79]        120  430    -    -
+  u_cmd           queue_state_o[80]        120  500    -    -
+  u_cmd           queue_state_o[81]        120  470    -    -
+  u_cmd           queue_state_o[82:83]     100  210    -    -
+  u_cmd           queue_state_o[84]        100  270    -    -
+  u_cmd           queue_state_o[85]        100  250    -    -
+  u_cmd           queue_state_o[86:87]     100  210    -    -
+  u_cmd           queue_state_o[88]        100  200    -    -
+  u_cmd           queue_state_o[89]        100  260    -    -
+  u_cmd           queue_state_o[90:92]     100  210    -    -
+  u_cmd           queue_state_o[93]        100  200    -    -
+  u_cmd           queue_state_o[94]        100  210    -    -
+  u_cmd           queue_state_o[95]        100  250    -    -
+  u_cmd           queue_state_o[96:97]     100  260    -    -
+  u_cmd           queue_state_o[98:99]     100  360    -    -
+  u_cmd           queue_state_o[100]       100  370    -    -
+  u_cmd           queue_state_o[101:105]     -    -    -    -
+  u_cmd           queue_state_o[106:107]   120  430    -    -
+  u_cmd           queue_state_o[108]       120  420    -    -
+  u_cmd           queue_state_o[109]       120  440    -    -
+  u_cmd           queue_state_o[110:111]   120  450    -    -
+  u_cmd           queue_state_o[112]       120  430    -    -
+  u_cmd           queue_state_o[113:114]   120  420    -    -
+  u_cmd           queue_state_o[115]       120  480    -    -
+  u_cmd           queue_state_o[116]       120  470    -    -
+  u_cmd           queue_state_o[117]       120  420    -    -
+  u_cmd           queue_state_o[118]       120  460    -    -
+  u_cmd           queue_state_o[119]       120  430    -    -
+  u_cmd           queue_state_o[120]       120  420    -    -
+  u_cmd           queue_state_o[121]       120  440    -    -
+  u_cmd           queue_state_o[122]       120  430    -    -
+  u_cmd           queue_state_o[123]       100  230    -    -
+  u_cmd           queue_state_o[124]       100  210    -    -
+  u_cmd           queue_state_o[125]       100  270    -    -
+  u_cmd           queue_state_o[126]       100  200    -    -
+  u_cmd           queue_state_o[127]       100  220    -    -
+  u_cmd           queue_state_o[128:130]   100  210    -    -
+  u_cmd           queue_state_o[131]       100  200    -    -
+  u_cmd           queue_state_o[132]       100  260    -    -
+  u_cmd           queue_state_o[133]       100  220    -    -
+  u_cmd           queue_state_o[134]       100  200    -    -
+  u_cmd           queue_state_o[135]       100  210    -    -
+  u_cmd           queue_state_o[136]       100  240    -    -
+  u_cmd           queue_state_o[137]       100  250    -    -
+  u_cmd           queue_state_o[138]       100  240    -    -
+  u_cmd           queue_state_o[139]       100  370    -    -
+  u_cmd           queue_state_o[140]       100  360    -    -
+  u_cmd           queue_state_o[141]       100  370    -    -
+  u_cmd           queue_state_o[142:146]     -    -    -    -
+  u_cmd           queue_state_o[147]       110  370    -    -
+  u_cmd           queue_state_o[148:149]   120  420    -    -
+  u_cmd           queue_state_o[150]       120  460    -    -
+  u_cmd           queue_state_o[151]       130  450    -    -
+  u_cmd           queue_state_o[152]       120  460    -    -
+  u_cmd           queue_state_o[153]       120  450    -    -
+  u_cmd           queue_state_o[154]       120  440    -    -
+  u_cmd           queue_state_o[155]       120  420    -    -
+  u_cmd           queue_state_o[156]       120  460    -    -
+  u_cmd           queue_state_o[157:158]   120  410    -    -
+  u_cmd           queue_state_o[159]       110  450    -    -
+  u_cmd           queue_state_o[160]       120  450    -    -
+  u_cmd           queue_state_o[161:162]   120  410    -    -
+  u_cmd           queue_state_o[163]       120  450    -    -
+  u_cmd           rd_data_i[0]             120   90    -    -
+  u_cmd           rd_data_i[1]               -    -    -    -
+  u_cmd           rd_data_i[2]             560  180    -    -
+  u_cmd           rd_data_i[3]             560  170    -    -
+  u_cmd           rd_data_i[4]             560  200    -    -
+  u_cmd           rd_data_i[5]             560  190    -    -
+  u_cmd           rd_data_i[6]             580   90    -    -
+  u_cmd           rd_data_i[7:8]           570   90    -    -
+  u_cmd           rd_data_i[9]             440   70    -    -
+  u_cmd           rd_data_i[10]            580   90    -    -
+  u_cmd           rd_data_i[11]            570   90    -    -
+  u_cmd           rd_data_i[12]            580   90    -    -
+  u_cmd           rd_data_i[13:16]         570   90    -    -
+  u_cmd           rd_data_i[17]            440   70    -    -
+  u_cmd           rd_data_i[18:19]         570   90    -    -
+  u_cmd           rd_data_i[20]            580   90    -    -
+  u_cmd           rd_data_i[21]            570   90    -    -
+  u_cmd           rd_data_i[22]            580   90    -    -
+  u_cmd           rd_data_i[23:24]         570   90    -    -
+  u_cmd           rd_data_i[25]            450   70    -    -
+  u_cmd           rd_data_i[26:31]         570   90    -    -
+  u_cmd           rd_data_i[32]            560   90    -    -
+  u_cmd           rd_data_i[33]            440   70    -    -
+  u_cmd           rd_data_i[34:39]         570   90    -    -
+  u_cmd           rd_data_i[40]            560   90    -    -
+  u_cmd           rd_data_i[41]            440   70    -    -
+  u_cmd           rd_data_i[42:47]         570   90    -    -
+  u_cmd           rd_data_i[48]            560   90    -    -
+  u_cmd           rd_data_i[49]            430   70    -    -
+  u_cmd           rd_data_i[50:53]         550   90    -    -
+  u_cmd           rd_data_i[54:56]         540   90    -    -
+  u_cmd           rd_data_i[57]            420   70    -    -
+  u_cmd           rd_data_i[58:59]         540   90    -    -
+  u_cmd           rd_data_i[60:65]           -    -    -    -
+  u_cmd           rd_data_i[66]            570  130    -    -
+  u_cmd           rd_data_i[67]            560  190    -    -
+  u_cmd           rd_data_i[68]            560  200    -    -
+  u_cmd           rd_data_i[69]            570  130    -    -
+  u_cmd           rd_data_i[70]            570  140    -    -
+  u_cmd           rd_data_i[71]            570   90    -    -
+  u_cmd           rd_data_i[72]            560   90    -    -
+  u_cmd           rd_data_i[73]            430   70    -    -
+  u_cmd           rd_data_i[74:79]         570   90    -    -
+  u_cmd           rd_data_i[80]            560   90    -    -
+  u_cmd           rd_data_i[81]            430   70    -    -
+  u_cmd           rd_data_i[82:88]         560   90    -    -
+  u_cmd           rd_data_i[89]            430   70    -    -
+  u_cmd           rd_data_i[90:96]         560   90    -    -
+  u_cmd           rd_data_i[97]            430   70    -    -
+  u_cmd           rd_data_i[98:104]        560   90    -    -
+  u_cmd           rd_data_i[105]           430   70    -    -
+  u_cmd           rd_data_i[106:112]       560   90    -    -
+  u_cmd           rd_data_i[113]           430   70    -    -
+  u_cmd           rd_data_i[114:120]       550   90    -    -
+  u_cmd           rd_data_i[121]           420   70    -    -
+  u_cmd           rd_data_i[122:128]       550   90    -    -
+  u_cmd           rd_data_i[129]           420   70    -    -
+  u_cmd           rd_data_ready_o            -    -    -    -
+  u_cmd           rd_data_valid_i          210  280    -    -
+  u_cmd           rd_req_o[0:9]              -    -    -    -
+  u_cmd           rd_req_o[10:15]          110  130    -    -
+  u_cmd           rd_req_o[16]             110   80    -    -
+  u_cmd           rd_req_o[17:20]          110  130    -    -
+  u_cmd           rd_req_o[21]             110   80    -    -
+  u_cmd           rd_req_o[22]             110  130    -    -
+  u_cmd           rd_req_o[23]             110   80    -    -
+  u_cmd           rd_req_o[24:25]          110  130    -    -
+  u_cmd           rd_req_o[26]             420  130    -    -
+  u_cmd           rd_req_o[27]             430  130    -    -
+  u_cmd           rd_req_o[28]             470  140    -    -
+  u_cmd           rd_req_o[29]             490  130    -    -
+  u_cmd           rd_req_o[30]             510  130    -    -
+  u_cmd           rd_req_o[31]             530  140    -    -
+  u_cmd           rd_req_o[32]             580   90    -    -
+  u_cmd           rd_req_o[33]             590  140    -    -
+  u_cmd           rd_req_o[34]             670  130    -    -
+  u_cmd           rd_req_o[35]             630  140    -    -
+  u_cmd           rd_req_o[36]             670  130    -    -
+  u_cmd           rd_req_o[37]             720  130    -    -
+  u_cmd           rd_req_o[38]             730  130    -    -
+  u_cmd           rd_req_o[39]             730   90    -    -
+  u_cmd           rd_req_o[40]             770  130    -    -
+  u_cmd           rd_req_o[41]             790  130    -    -
+  u_cmd           rd_req_o[42]             790  140    -    -
+  u_cmd           rd_req_o[43:44]          710  140    -    -
+  u_cmd           rd_req_o[45]             750  140    -    -
+  u_cmd           rd_req_o[46]             730  140    -    -
+  u_cmd           rd_req_o[47]             760  130    -    -
+  u_cmd           rd_req_o[48]             730   90    -    -
+  u_cmd           rd_req_o[49]             730  140    -    -
+  u_cmd           rd_req_o[50]             800  130    -    -
+  u_cmd           rd_req_o[51]             780  140    -    -
+  u_cmd           rd_req_ready_i           120  300    -    -
+  u_cmd           rd_req_valid_o           250   80    -    -
+  u_cmd           rst_ni                     -    -    -    -
+  u_cmd           scratch_base_i[0:11]       -    -    -    -
+  u_cmd           scratch_base_i[12:47]    130   30    -    -
+  u_cmd           scratch_size_i[0:11]       -    -    -    -
+  u_cmd           scratch_size_i[12:31]    130   30    -    -
+  u_cmd           scratch_size_i[32:47]      -    -    -    -
+  u_cmd           spill_base_i[0:11]         -    -    -    -
+  u_cmd           spill_base_i[12:47]      130   30    -    -
+  u_cmd           spill_size_i[0:11]         -    -    -    -
+  u_cmd           spill_size_i[12:31]      130   30    -    -
+  u_cmd           spill_size_i[32:47]        -    -    -    -
+  u_cmd           tb_done_i                200  280    -    -
+  u_cmd           tb_start_o               100  440    -    -
+  u_cmd           unit_err_i[0:3]            -    -    -    -
+  u_cmd           unit_err_i[4]            100  140    -    -
+  u_cmd           unit_err_i[5:6]          110  130    -    -
+  u_cmd           unit_err_i[7:11]           -    -    -    -
+  u_cmd           unit_err_i[12]           140  520    -    -
+  u_cmd           unit_err_i[13]           100  100    -    -
+  u_cmd           unit_err_i[14]           100  130    -    -
+  u_cmd           unit_err_i[15]           100  140    -    -
+  u_cmd           unit_err_i[16]             -    -    -    -
+  u_cmd           unit_err_i[17:19]        110  140    -    -
+  u_cmd           unit_err_i[20:24]          -    -    -    -
+  u_cmd           unit_err_i[25]           120  520    -    -
+  u_cmd           unit_err_i[26]           110  130    -    -
+  u_cmd           unit_err_i[27]             -    -    -    -
+  u_cmd           unit_err_i[28]           140  160    -    -
+  u_cmd           unit_err_i[29]           100  140    -    -
+  u_cmd           unit_err_i[30:31]          -    -    -    -
+  u_cmd           unit_err_i[32]           100  140    -    -
+  u_cmd           unit_err_i[33:37]          -    -    -    -
+  u_cmd           unit_err_i[38]           110  510    -    -
+  u_cmd           unit_err_i[39:56]          -    -    -    -
+  u_cmd           unit_err_i[57]           120  140    -    -
+  u_cmd           unit_err_i[58:63]          -    -    -    -
+  u_cmd           unit_err_i[64]           140  510    -    -
+  u_cmd           unit_err_i[65:77]          -    -    -    -
+  u_cmd           unit_err_i[78]           120  130    -    -
+  u_cmd           unit_err_i[79]           120  140    -    -
+  u_cmd           unit_err_i[80:81]        150  130    -    -
+  u_cmd           unit_err_i[82]           110  140    -    -
+  u_cmd           unit_err_i[83]             -    -    -    -
+  u_cmd           unit_err_i[84]           110  140    -    -
+  u_cmd           unit_err_i[85:89]          -    -    -    -
+  u_cmd           unit_err_i[90]           110  510    -    -
+  u_cmd           unit_idle_i[0]           460  330    -    -
+  u_cmd           unit_idle_i[1]           250  340    -    -
+  u_cmd           unit_idle_i[2]           410  340    -    -
+  u_cmd           unit_idle_i[3]           270  340    -    -
+  u_cmd           unit_idle_i[4]           320  340    -    -
+  u_cmd           unit_idle_i[5]           360  340    -    -
+  u_cmd           unit_idle_i[6]           680  330    -    -
+  u_profile       done_o                   100  270    -    -
+  u_profile       err_o[0:3]                 -    -    -    -
+  u_profile       err_o[4]                 100  140    -    -
+  u_profile       err_o[5:6]               110  130    -    -
+  u_profile       err_o[7:11]                -    -    -    -
+  u_profile       err_o[12]                140  520    -    -
+  u_profile       group_cfg_o[0]           110   40    -    -
+  u_profile       group_cfg_o[1]           100   40    -    -
+  u_profile       group_cfg_o[2:4]         110   40    -    -
+  u_profile       group_cfg_o[5]             -    -    -    -
+  u_profile       group_cfg_o[6:29]        110   40    -    -
+  u_profile       group_cfg_o[30]          100   40    -    -
+  u_profile       group_cfg_o[31:34]       110   40    -    -
+  u_profile       group_cfg_o[35]          100   40    -    -
+  u_profile       group_cfg_o[36:41]       110   40    -    -
+  u_profile       group_cfg_o[42:44]       100   40    -    -
+  u_profile       group_cfg_o[45]            -    -    -    -
+  u_profile       group_cfg_o[46:47]       100   40    -    -
+  u_profile       idle_o                   460  330    -    -
+  u_profile       job_cfg_i[0:267]           -    -    -    -
+  u_profile       job_cfg_i[268]            90  620    -    -
+  u_profile       job_cfg_i[269]            90  640    -    -
+  u_profile       job_cfg_i[270]            90  590    -    -
+  u_profile       job_cfg_i[271]            90  620    -    -
+  u_profile       job_cfg_i[272:273]        90  640    -    -
+  u_profile       job_cfg_i[274]            90  600    -    -
+  u_profile       job_cfg_i[275]            90  560    -    -
+  u_profile       job_cfg_i[276]            90  600    -    -
+  u_profile       job_cfg_i[277:279]        90  500    -    -
+  u_profile       job_cfg_i[280]            90  490    -    -
+  u_profile       job_cfg_i[281]            90  470    -    -
+  u_profile       job_cfg_i[282]            90  480    -    -
+  u_profile       job_cfg_i[283]            90  470    -    -
+  u_profile       job_cfg_i[284]            90  480    -    -
+  u_profile       job_cfg_i[285]            90  510    -    -
+  u_profile       job_cfg_i[286]            90  490    -    -
+  u_profile       job_cfg_i[287]            90  470    -    -
+  u_profile       job_cfg_i[288]            90  520    -    -
+  u_profile       job_cfg_i[289]            90  500    -    -
+  u_profile       job_cfg_i[290:291]        90  470    -    -
+  u_profile       job_cfg_i[292:293]        90  460    -    -
+  u_profile       job_cfg_i[294:295]        90  450    -    -
+  u_profile       job_cfg_i[296:297]        90  410    -    -
+  u_profile       job_cfg_i[298]            90  430    -    -
+  u_profile       job_cfg_i[299]            90  440    -    -
+  u_profile       job_cfg_i[300]            90  420    -    -
+  u_profile       job_cfg_i[301:302]        90  410    -    -
+  u_profile       job_cfg_i[303]            90  380    -    -
+  u_profile       job_cfg_i[304]            90  360    -    -
+  u_profile       job_cfg_i[305]            90  340    -    -
+  u_profile       job_cfg_i[306:307]        90  370    -    -
+  u_profile       job_cfg_i[308]            90  340    -    -
+  u_profile       job_cfg_i[309]            90  310    -    -
+  u_profile       job_cfg_i[310]            90  300    -    -
+  u_profile       job_cfg_i[311]            90  190    -    -
+  u_profile       job_cfg_i[312:379]         -    -    -    -
+  u_profile       job_cfg_i[380]           120  650    -    -
+  u_profile       job_cfg_i[381]           120  660    -    -
+  u_profile       job_cfg_i[382]           120  630    -    -
+  u_profile       job_cfg_i[383]           120  660    -    -
+  u_profile       job_cfg_i[384:385]       120  670    -    -
+  u_profile       job_cfg_i[386]           120  640    -    -
+  u_profile       job_cfg_i[387]           120  600    -    -
+  u_profile       job_cfg_i[388]           120  640    -    -
+  u_profile       job_cfg_i[389]           120  550    -    -
+  u_profile       job_cfg_i[390]           110  540    -    -
+  u_profile       job_cfg_i[391]           110  550    -    -
+  u_profile       job_cfg_i[392]           120  540    -    -
+  u_profile       job_cfg_i[393]           120  510    -    -
+  u_profile       job_cfg_i[394]           120  530    -    -
+  u_profile       job_cfg_i[395]           120  520    -    -
+  u_profile       job_cfg_i[396]           110  530    -    -
+  u_profile       job_cfg_i[397]           120  550    -    -
+  u_profile       job_cfg_i[398:399]       120  530    -    -
+  u_profile       job_cfg_i[400]           110  560    -    -
+  u_profile       job_cfg_i[401]           120  550    -    -
+  u_profile       job_cfg_i[402:403]       120  520    -    -
+  u_profile       job_cfg_i[404:407]       120  500    -    -
+  u_profile       job_cfg_i[408:409]       120  460    -    -
+  u_profile       job_cfg_i[410]           120  470    -    -
+  u_profile       job_cfg_i[411]           120  490    -    -
+  u_profile       job_cfg_i[412]           120  480    -    -
+  u_profile       job_cfg_i[413:414]       120  460    -    -
+  u_profile       job_cfg_i[415]           120  430    -    -
+  u_profile       job_cfg_i[416]           120  410    -    -
+  u_profile       job_cfg_i[417]           120  390    -    -
+  u_profile       job_cfg_i[418]           120  420    -    -
+  u_profile       job_cfg_i[419]           120  410    -    -
+  u_profile       job_cfg_i[420]           110  390    -    -
+  u_profile       job_cfg_i[421]           110  360    -    -
+  u_profile       job_cfg_i[422]           120  360    -    -
+  u_profile       job_cfg_i[423]           120  240    -    -
+  u_profile       job_cfg_i[424:470]         -    -    -    -
+  u_profile       job_cfg_i[471:473]       100  240    -    -
+  u_profile       job_cfg_i[474:477]       100  250    -    -
+  u_profile       job_cfg_i[478]           110  530    -    -
+  u_profile       job_cfg_i[479]           110  540    -    -
+  u_profile       job_cfg_i[480]           110  550    -    -
+  u_profile       job_cfg_i[481]           120  540    -    -
+  u_profile       job_cfg_i[482]           110  480    -    -
+  u_profile       job_cfg_i[483]           110  450    -    -
+  u_profile       job_cfg_i[484]           130  390    -    -
+  u_profile       job_cfg_i[485]           330  640    -    -
+  u_profile       job_cfg_i[486]           290  630    -    -
+  u_profile       job_cfg_i[487]           230  600    -    -
+  u_profile       job_cfg_i[488]           220  600    -    -
+  u_profile       job_cfg_i[489]           240  750    -    -
+  u_profile       job_cfg_i[490]           100  440    -    -
+  u_profile       job_cfg_i[491]           110  450    -    -
+  u_profile       job_cfg_i[492]           100  450    -    -
+  u_profile       job_cfg_i[493]           110  470    -    -
+  u_profile       job_cfg_i[494]           110  450    -    -
+  u_profile       job_cfg_i[495]           110  510    -    -
+  u_profile       job_cfg_i[496:549]         -    -    -    -
+  u_profile       job_stop_i               160  580    -    -
+  u_profile       packed_rows_o[0]         110   80    -    -
+  u_profile       packed_rows_o[1]         120   80    -    -
+  u_profile       packed_rows_o[2:3]       130   80    -    -
+  u_profile       packed_rows_o[4]         130   90    -    -
+  u_profile       packed_rows_o[5]         130   80    -    -
+  u_profile       packed_rows_o[6]         120   80    -    -
+  u_profile       packed_rows_o[7]         110   90    -    -
+  u_profile       packed_rows_o[8:9]       120   80    -    -
+  u_profile       rd_data_i[0]             100  520    -    -
+  u_profile       rd_data_i[1]               -    -    -    -
+  u_profile       rd_data_i[2]             150  580    -    -
+  u_profile       rd_data_i[3]             160  550    -    -
+  u_profile       rd_data_i[4]             150  560    -    -
+  u_profile       rd_data_i[5]             150  570    -    -
+  u_profile       rd_data_i[6:7]           150  600    -    -
+  u_profile       rd_data_i[8:9]            90  560    -    -
+  u_profile       rd_data_i[10]            150  580    -    -
+  u_profile       rd_data_i[11]            150  550    -    -
+  u_profile       rd_data_i[12]            150  560    -    -
+  u_profile       rd_data_i[13]            150  570    -    -
+  u_profile       rd_data_i[14]            150  600    -    -
+  u_profile       rd_data_i[15]            150  590    -    -
+  u_profile       rd_data_i[16:17]          90  560    -    -
+  u_profile       rd_data_i[18]            150  520    -    -
+  u_profile       rd_data_i[19]            150  590    -    -
+  u_profile       rd_data_i[20:21]         150  570    -    -
+  u_profile       rd_data_i[22:23]         150  600    -    -
+  u_profile       rd_data_i[24:25]          90  560    -    -
+  u_profile       rd_data_i[26]            150  530    -    -
+  u_profile       rd_data_i[27]            150  580    -    -
+  u_profile       rd_data_i[28:29]         150  570    -    -
+  u_profile       rd_data_i[30]            150  600    -    -
+  u_profile       rd_data_i[31]            150  590    -    -
+  u_profile       rd_data_i[32:33]          90  560    -    -
+  u_profile       rd_data_i[34]            150  570    -    -
+  u_profile       rd_data_i[35:37]         150  560    -    -
+  u_profile       rd_data_i[38:39]         150  590    -    -
+  u_profile       rd_data_i[40:41]          90  550    -    -
+  u_profile       rd_data_i[42]            150  570    -    -
+  u_profile       rd_data_i[43]            150  580    -    -
+  u_profile       rd_data_i[44:45]         150  560    -    -
+  u_profile       rd_data_i[46]            150  590    -    -
+  u_profile       rd_data_i[47]            150  600    -    -
+  u_profile       rd_data_i[48:49]          90  540    -    -
+  u_profile       rd_data_i[50]            150  580    -    -
+  u_profile       rd_data_i[51]            150  590    -    -
+  u_profile       rd_data_i[52:53]         150  560    -    -
+  u_profile       rd_data_i[54]            150  590    -    -
+  u_profile       rd_data_i[55]            150  600    -    -
+  u_profile       rd_data_i[56:57]          90  560    -    -
+  u_profile       rd_data_i[58]            150  570    -    -
+  u_profile       rd_data_i[59]            150  580    -    -
+  u_profile       rd_data_i[60:61]         150  560    -    -
+  u_profile       rd_data_i[62]            150  590    -    -
+  u_profile       rd_data_i[63]            150  600    -    -
+  u_profile       rd_data_i[64]             80  550    -    -
+  u_profile       rd_data_i[65]             90  550    -    -
+  u_profile       rd_data_i[66:69]         160  710    -    -
+  u_profile       rd_data_i[70]            180  660    -    -
+  u_profile       rd_data_i[71]            160  680    -    -
+  u_profile       rd_data_i[72]            110  630    -    -
+  u_profile       rd_data_i[73]            100  620    -    -
+  u_profile       rd_data_i[74]            150  580    -    -
+  u_profile       rd_data_i[75]            150  560    -    -
+  u_profile       rd_data_i[76]            150  570    -    -
+  u_profile       rd_data_i[77]            150  530    -    -
+  u_profile       rd_data_i[78:79]         150  600    -    -
+  u_profile       rd_data_i[80:81]          90  560    -    -
+  u_profile       rd_data_i[82]            150  560    -    -
+  u_profile       rd_data_i[83]            150  570    -    -
+  u_profile       rd_data_i[84]            150  560    -    -
+  u_profile       rd_data_i[85]            150  550    -    -
+  u_profile       rd_data_i[86:87]         150  600    -    -
+  u_profile       rd_data_i[88]             80  550    -    -
+  u_profile       rd_data_i[89]             90  540    -    -
+  u_profile       rd_data_i[90:92]         150  560    -    -
+  u_profile       rd_data_i[93]            150  570    -    -
+  u_profile       rd_data_i[94:95]         150  600    -    -
+  u_profile       rd_data_i[96]             80  550    -    -
+  u_profile       rd_data_i[97]             90  550    -    -
+  u_profile       rd_data_i[98]            150  580    -    -
+  u_profile       rd_data_i[99]            150  570    -    -
+  u_profile       rd_data_i[100:101]       150  560    -    -
+  u_profile       rd_data_i[102]           150  620    -    -
+  u_profile       rd_data_i[103]           150  600    -    -
+  u_profile       rd_data_i[104:105]        90  560    -    -
+  u_profile       rd_data_i[106]           150  580    -    -
+  u_profile       rd_data_i[107]           150  560    -    -
+  u_profile       rd_data_i[108]           150  580    -    -
+  u_profile       rd_data_i[109]           150  530    -    -
+  u_profile       rd_data_i[110]           150  620    -    -
+  u_profile       rd_data_i[111]           150  580    -    -
+  u_profile       rd_data_i[112]            90  560    -    -
+  u_profile       rd_data_i[113]            80  560    -    -
+  u_profile       rd_data_i[114]           150  570    -    -
+  u_profile       rd_data_i[115]           150  550    -    -
+  u_profile       rd_data_i[116]           150  570    -    -
+  u_profile       rd_data_i[117]           150  540    -    -
+  u_profile       rd_data_i[118:119]       150  600    -    -
+  u_profile       rd_data_i[120:121]        90  560    -    -
+  u_profile       rd_data_i[122]           150  530    -    -
+  u_profile       rd_data_i[123]           150  560    -    -
+  u_profile       rd_data_i[124]           120  550    -    -
+  u_profile       rd_data_i[125]           120  530    -    -
+  u_profile       rd_data_i[126]           120  590    -    -
+  u_profile       rd_data_i[127]           120  570    -    -
+  u_profile       rd_data_i[128]            80  560    -    -
+  u_profile       rd_data_i[129]            90  560    -    -
+  u_profile       rd_data_ready_o          720  150    -    -
+  u_profile       rd_data_valid_i          170  740    -    -
+  u_profile       rd_req_o[0]              130   40    -    -
+  u_profile       rd_req_o[1]              180   40    -    -
+  u_profile       rd_req_o[2]              200   30    -    -
+  u_profile       rd_req_o[3]              220   30    -    -
+  u_profile       rd_req_o[4:7]              -    -    -    -
+  u_profile       rd_req_o[8]              570   80    -    -
+  u_profile       rd_req_o[9]              510   90    -    -
+  u_profile       rd_req_o[10]             560  120    -    -
+  u_profile       rd_req_o[11]             580   90    -    -
+  u_profile       rd_req_o[12]             620  120    -    -
+  u_profile       rd_req_o[13]             600  100    -    -
+  u_profile       rd_req_o[14]             650   90    -    -
+  u_profile       rd_req_o[15]             620  140    -    -
+  u_profile       rd_req_o[16]             690  130    -    -
+  u_profile       rd_req_o[17]             710  120    -    -
+  u_profile       rd_req_o[18]             740   90    -    -
+  u_profile       rd_req_o[19]             760   90    -    -
+  u_profile       rd_req_o[20]             750  120    -    -
+  u_profile       rd_req_o[21]             750  130    -    -
+  u_profile       rd_req_o[22]             770  130    -    -
+  u_profile       rd_req_o[23]             810  120    -    -
+  u_profile       rd_req_o[24]             830  130    -    -
+  u_profile       rd_req_o[25]             800  120    -    -
+  u_profile       rd_req_o[26]             780  120    -    -
+  u_profile       rd_req_o[27]             820  120    -    -
+  u_profile       rd_req_o[28]             830  130    -    -
+  u_profile       rd_req_o[29]             840   90    -    -
+  u_profile       rd_req_o[30]             850  120    -    -
+  u_profile       rd_req_o[31]             820  120    -    -
+  u_profile       rd_req_o[32]             860  130    -    -
+  u_profile       rd_req_o[33]             800  120    -    -
+  u_profile       rd_req_o[34]             790  120    -    -
+  u_profile       rd_req_o[35]             810   90    -    -
+  u_profile       rd_req_o[36]             880  120    -    -
+  u_profile       rd_req_o[37]             810  120    -    -
+  u_profile       rd_req_o[38]             850   90    -    -
+  u_profile       rd_req_o[39]             880  120    -    -
+  u_profile       rd_req_o[40]             820  130    -    -
+  u_profile       rd_req_o[41]             810  120    -    -
+  u_profile       rd_req_o[42]             860  120    -    -
+  u_profile       rd_req_o[43]             870   90    -    -
+  u_profile       rd_req_o[44]             830  120    -    -
+  u_profile       rd_req_o[45]             820   90    -    -
+  u_profile       rd_req_o[46]             850   90    -    -
+  u_profile       rd_req_o[47]             850  130    -    -
+  u_profile       rd_req_o[48]             840  130    -    -
+  u_profile       rd_req_o[49]             820  130    -    -
+  u_profile       rd_req_o[50]             840   90    -    -
+  u_profile       rd_req_o[51]             810  120    -    -
+  u_profile       rd_req_ready_i           150  350    -    -
+  u_profile       rd_req_valid_o           360   70    -    -
+  u_profile       row_o[0:2]               220   70    -    -
+  u_profile       row_o[3]                 220   50    -    -
+  u_profile       row_o[4]                 220   30    -    -
+  u_profile       row_o[5]                 220   40    -    -
+  u_profile       row_o[6]                 220   30    -    -
+  u_profile       row_o[7]                 220   40    -    -
+  u_profile       row_o[8]                 220   30    -    -
+  u_profile       row_o[9]                 220   40    -    -
+  u_profile       row_o[10]                220   30    -    -
+  u_profile       row_o[11]                220   40    -    -
+  u_profile       row_o[12]                220   30    -    -
+  u_profile       row_o[13]                220   40    -    -
+  u_profile       row_o[14]                220   30    -    -
+  u_profile       row_o[15]                220   40    -    -
+  u_profile       row_o[16]                220   30    -    -
+  u_profile       row_o[17]                220   40    -    -
+  u_profile       row_o[18]                220   30    -    -
+  u_profile       row_o[19]                220   40    -    -
+  u_profile       row_o[20]                220   30    -    -
+  u_profile       row_o[21]                220   40    -    -
+  u_profile       row_o[22]                220   30    -    -
+  u_profile       row_o[23]                220   40    -    -
+  u_profile       row_o[24]                220   30    -    -
+  u_profile       row_o[25]                220   40    -    -
+  u_profile       row_o[26]                220   30    -    -
+  u_profile       row_o[27]                220   40    -    -
+  u_profile       row_o[28]                220   30    -    -
+  u_profile       row_o[29]                220   40    -    -
+  u_profile       row_o[30]                220   30    -    -
+  u_profile       row_o[31]                220   40    -    -
+  u_profile       row_o[32]                220   30    -    -
+  u_profile       row_o[33]                220   40    -    -
+  u_profile       row_o[34]                220   30    -    -
+  u_profile       row_o[35]                220   40    -    -
+  u_profile       row_o[36]                220   30    -    -
+  u_profile       row_o[37]                220   40    -    -
+  u_profile       row_o[38]                220   30    -    -
+  u_profile       row_o[39]                220   40    -    -
+  u_profile       row_o[40]                220   30    -    -
+  u_profile       row_o[41]                220   40    -    -
+  u_profile       row_o[42]                220   30    -    -
+  u_profile       row_o[43]                220   40    -    -
+  u_profile       row_o[44]                220   30    -    -
+  u_profile       row_o[45]                220   40    -    -
+  u_profile       row_o[46]                220   30    -    -
+  u_profile       row_o[47]                220   40    -    -
+  u_profile       row_o[48]                220   30    -    -
+  u_profile       row_o[49]                220   40    -    -
+  u_profile       row_o[50]                220   30    -    -
+  u_profile       row_o[51]                220   40    -    -
+  u_profile       row_o[52]                220   30    -    -
+  u_profile       row_o[53]                220   40    -    -
+  u_profile       row_o[54]                220   30    -    -
+  u_profile       row_o[55]                220   40    -    -
+  u_profile       row_o[56]                220   30    -    -
+  u_profile       row_o[57]                220   40    -    -
+  u_profile       row_o[58]                220   30    -    -
+  u_profile       row_o[59]                220   40    -    -
+  u_profile       row_o[60]                220   30    -    -
+  u_profile       row_o[61]                220   40    -    -
+  u_profile       row_o[62]                220   30    -    -
+  u_profile       row_o[63]                220   40    -    -
+  u_profile       row_o[64]                220   30    -    -
+  u_profile       row_o[65]                220   40    -    -
+  u_profile       row_o[66]                220   30    -    -
+  u_profile       row_o[67]                220   40    -    -
+  u_profile       row_o[68]                220   30    -    -
+  u_profile       row_o[69]                220   40    -    -
+  u_profile       row_o[70]                220   30    -    -
+  u_profile       row_o[71]                220   40    -    -
+  u_profile       row_o[72]                220   30    -    -
+  u_profile       row_o[73]                220   40    -    -
+  u_profile       row_o[74]                220   30    -    -
+  u_profile       row_o[75]                220   40    -    -
+  u_profile       row_o[76]                220   30    -    -
+  u_profile       row_o[77]                220   40    -    -
+  u_profile       row_o[78]                220   30    -    -
+  u_profile       row_o[79]                220   40    -    -
+  u_profile       row_o[80]                220   30    -    -
+  u_profile       row_o[81]                220   40    -    -
+  u_profile       row_o[82]                220   30    -    -
+  u_profile       row_o[83]                220   40    -    -
+  u_profile       row_o[84]                220   30    -    -
+  u_profile       row_o[85]                220   40    -    -
+  u_profile       row_o[86]                220   30    -    -
+  u_profile       row_o[87]                220   40    -    -
+  u_profile       row_o[88]                220   30    -    -
+  u_profile       row_o[89]                220   40    -    -
+  u_profile       row_o[90]                220   30    -    -
+  u_profile       row_o[91]                220   40    -    -
+  u_profile       row_o[92]                220   30    -    -
+  u_profile       row_o[93]                220   40    -    -
+  u_profile       row_o[94]                220   30    -    -
+  u_profile       row_o[95]                220   40    -    -
+  u_profile       row_o[96]                220   30    -    -
+  u_profile       row_o[97]                220   40    -    -
+  u_profile       row_o[98]                220   30    -    -
+  u_profile       row_o[99]                220   40    -    -
+  u_profile       row_o[100]               220   30    -    -
+  u_profile       row_o[101]               220   40    -    -
+  u_profile       row_o[102]               220   30    -    -
+  u_profile       row_o[103]               220   40    -    -
+  u_profile       row_o[104]               220   30    -    -
+  u_profile       row_o[105]               220   40    -    -
+  u_profile       row_o[106]               220   30    -    -
+  u_profile       row_o[107]               220   40    -    -
+  u_profile       row_o[108]               220   30    -    -
+  u_profile       row_o[109]               220   40    -    -
+  u_profile       row_o[110]               220   30    -    -
+  u_profile       row_o[111]               220   40    -    -
+  u_profile       row_o[112]               220   30    -    -
+  u_profile       row_o[113]               220   40    -    -
+  u_profile       row_o[114]               220   30    -    -
+  u_profile       row_o[115]               220   40    -    -
+  u_profile       row_o[116]               220   30    -    -
+  u_profile       row_o[117]               220   40    -    -
+  u_profile       row_o[118]               220   30    -    -
+  u_profile       row_o[119]               220   40    -    -
+  u_profile       row_o[120]               220   30    -    -
+  u_profile       row_o[121]               220   40    -    -
+  u_profile       row_o[122]               220   30    -    -
+  u_profile       row_o[123]               220   40    -    -
+  u_profile       row_o[124]               220   30    -    -
+  u_profile       row_o[125]               220   40    -    -
+  u_profile       row_o[126]               220   30    -    -
+  u_profile       row_o[127]               220   40    -    -
+  u_profile       row_o[128]               220   30    -    -
+  u_profile       row_o[129]               220   40    -    -
+  u_profile       row_o[130]               220   30    -    -
+  u_profile       row_o[131]               220   40    -    -
+  u_profile       row_o[132]               220   30    -    -
+  u_profile       row_o[133]               220   40    -    -
+  u_profile       row_o[134]               220   30    -    -
+  u_profile       row_o[135]               220   40    -    -
+  u_profile       row_o[136]               220   30    -    -
+  u_profile       row_o[137]               220   40    -    -
+  u_profile       row_o[138]               220   30    -    -
+  u_profile       row_o[139]               220   40    -    -
+  u_profile       row_o[140]               220   30    -    -
+  u_profile       row_o[141]               220   40    -    -
+  u_profile       row_o[142]               220   30    -    -
+  u_profile       row_o[143]               220   40    -    -
+  u_profile       row_o[144]               220   30    -    -
+  u_profile       row_o[145]               220   40    -    -
+  u_profile       row_o[146]               220   30    -    -
+  u_profile       row_o[147]               220   40    -    -
+  u_profile       row_o[148]               220   30    -    -
+  u_profile       row_o[149]               220   40    -    -
+  u_profile       row_o[150]               220   30    -    -
+  u_profile       row_o[151]               220   40    -    -
+  u_profile       row_o[152]               220   30    -    -
+  u_profile       row_o[153]               220   40    -    -
+  u_profile       row_o[154]               220   30    -    -
+  u_profile       row_o[155]               220   40    -    -
+  u_profile       row_o[156]               220   30    -    -
+  u_profile       row_o[157]               220   40    -    -
+  u_profile       row_o[158]               220   30    -    -
+  u_profile       row_o[159]               220   40    -    -
+  u_profile       row_o[160]               220   30    -    -
+  u_profile       row_o[161]               220   40    -    -
+  u_profile       row_o[162]               220   30    -    -
+  u_profile       row_o[163]               220   40    -    -
+  u_profile       row_o[164]               220   30    -    -
+  u_profile       row_o[165]               220   40    -    -
+  u_profile       row_o[166]               220   30    -    -
+  u_profile       row_o[167]               220   40    -    -
+  u_profile       row_o[168]               220   30    -    -
+  u_profile       row_o[169]               220   40    -    -
+  u_profile       row_o[170]               220   30    -    -
+  u_profile       row_o[171]               220   40    -    -
+  u_profile       row_o[172]               220   30    -    -
+  u_profile       row_o[173]               220   40    -    -
+  u_profile       row_o[174]               220   30    -    -
+  u_profile       row_o[175]               220   40    -    -
+  u_profile       row_o[176]               220   30    -    -
+  u_profile       row_o[177]               220   40    -    -
+  u_profile       row_o[178]               220   30    -    -
+  u_profile       row_o[179]               220   40    -    -
+  u_profile       row_o[180]               220   30    -    -
+  u_profile       row_o[181]               220   40    -    -
+  u_profile       row_o[182]               220   30    -    -
+  u_profile       row_o[183]               220   40    -    -
+  u_profile       row_o[184]               220   30    -    -
+  u_profile       row_o[185]               220   40    -    -
+  u_profile       row_o[186]               220   30    -    -
+  u_profile       row_o[187]               220   40    -    -
+  u_profile       row_o[188]               220   30    -    -
+  u_profile       row_o[189]               220   40    -    -
+  u_profile       row_o[190]               220   30    -    -
+  u_profile       row_o[191]               220   40    -    -
+  u_profile       row_o[192]               120   30    -    -
+  u_profile       row_shift_o              280   70    -    -
+  u_profile       rst_ni                     -    -    -    -
+  u_profile       start_i                  100  520    -    -
+  u_profile       strip_i[0]               160  580    -    -
+  u_profile       strip_i[1]               170  590    -    -
+  u_profile       strip_i[2]               170  550    -    -
+  u_profile       strip_i[3]               170  490    -    -
+  u_profile       strip_i[4]               180  520    -    -
+  u_profile       strip_i[5]               170  470    -    -
+  u_profile       strip_i[6]               170  420    -    -
+  u_profile       tb_row_active_i          560  100    -    -
+  u_profile       tb_row_code_i[0:4]       620  300    -    -
+  u_profile       tb_row_ready_o           120  550    -    -
+  u_profile       tb_row_shifted_o         280  250    -    -
+  u_profile       tb_row_valid_i           620  450    -    -
+  u_profile       threshold_query_o[0]     120  150    -    -
+  u_profile       threshold_query_o[1]     130  150    -    -
+  u_profile       threshold_query_o[2]     110  160    -    -
+  u_profile       threshold_valid_o        100  140    -    -
+  u_profile       threshold_value_o[0:8]   130   40    -    -
+  u_profile       threshold_value_o[9]     140   40    -    -
+  u_hit_filter    idle_o                   270  340    -    -
+  u_hit_filter    job_cfg_i[0:441]           -    -    -    -
+  u_hit_filter    job_cfg_i[442]            90  860    -    -
+  u_hit_filter    job_cfg_i[443]            80  870    -    -
+  u_hit_filter    job_cfg_i[444]            80  850    -    -
+  u_hit_filter    job_cfg_i[445]            80  840    -    -
+  u_hit_filter    job_cfg_i[446]            90  850    -    -
+  u_hit_filter    job_cfg_i[447]            80  840    -    -
+  u_hit_filter    job_cfg_i[448]            80  860    -    -
+  u_hit_filter    job_cfg_i[449]            80  890    -    -
+  u_hit_filter    job_cfg_i[450]            80  850    -    -
+  u_hit_filter    job_cfg_i[451]            80  890    -    -
+  u_hit_filter    job_cfg_i[452:484]         -    -    -    -
+  u_hit_filter    job_cfg_i[485]           330  410    -    -
+  u_hit_filter    job_cfg_i[486]           290  360    -    -
+  u_hit_filter    job_cfg_i[487]           230  390    -    -
+  u_hit_filter    job_cfg_i[488]             -    -    -    -
+  u_hit_filter    job_cfg_i[489]           240 1060    -    -
+  u_hit_filter    job_cfg_i[490:499]         -    -    -    -
+  u_hit_filter    job_cfg_i[500:503]        90  140    -    -
+  u_hit_filter    job_cfg_i[504]            90  180    -    -
+  u_hit_filter    job_cfg_i[505:511]        90  140    -    -
+  u_hit_filter    job_cfg_i[512]            90  180    -    -
+  u_hit_filter    job_cfg_i[513]            90  140    -    -
+  u_hit_filter    job_cfg_i[514:515]        90  180    -    -
+  u_hit_filter    job_cfg_i[516:520]        90  140    -    -
+  u_hit_filter    job_cfg_i[521]            90  180    -    -
+  u_hit_filter    job_cfg_i[522:531]        90  140    -    -
+  u_hit_filter    job_cfg_i[532:549]         -    -    -    -
+  u_hit_filter    job_start_i              130  410    -    -
+  u_hit_filter    job_stop_i               160  710    -    -
+  u_hit_filter    list_done_o              100  280    -    -
+  u_hit_filter    list_start_i             100  110    -    -
+  u_hit_filter    perf_hit_o               100   40    -    -
+  u_hit_filter    rec_o[0]                  90  350    -    -
+  u_hit_filter    rec_o[1]                 310  330    -    -
+  u_hit_filter    rec_o[2:7]                 -    -    -    -
+  u_hit_filter    rec_o[8]                 320  120    -    -
+  u_hit_filter    rec_o[9]                 400  120    -    -
+  u_hit_filter    rec_o[10:11]               -    -    -    -
+  u_hit_filter    rec_o[12:13]             330  120    -    -
+  u_hit_filter    rec_o[14]                310  120    -    -
+  u_hit_filter    rec_o[15]                  -    -    -    -
+  u_hit_filter    rec_o[16:17]             340  120    -    -
+  u_hit_filter    rec_o[18]                230  120    -    -
+  u_hit_filter    rec_o[19]                340  120    -    -
+  u_hit_filter    rec_o[20:21]             320  120    -    -
+  u_hit_filter    rec_o[22:24]             340  120    -    -
+  u_hit_filter    rec_o[25]                320  120    -    -
+  u_hit_filter    rec_o[26:31]               -    -    -    -
+  u_hit_filter    rec_o[32:33]             320  120    -    -
+  u_hit_filter    rec_o[34]                310  120    -    -
+  u_hit_filter    rec_o[35:43]             320  120    -    -
+  u_hit_filter    rec_o[44]                310  120    -    -
+  u_hit_filter    rec_o[45:49]             320  120    -    -
+  u_hit_filter    rec_o[50]                310  120    -    -
+  u_hit_filter    rec_o[51:60]             320  120    -    -
+  u_hit_filter    rec_o[61:63]             330  120    -    -
+  u_hit_filter    rec_o[64]                320  120    -    -
+  u_hit_filter    rec_o[65]                320  130    -    -
+  u_hit_filter    rec_o[66]                320  120    -    -
+  u_hit_filter    rec_o[67]                320  130    -    -
+  u_hit_filter    rec_o[68]                320  160    -    -
+  u_hit_filter    rec_o[69:70]             320  120    -    -
+  u_hit_filter    rec_o[71]                320  130    -    -
+  u_hit_filter    rec_o[72]                320  120    -    -
+  u_hit_filter    rec_o[73:74]             320  130    -    -
+  u_hit_filter    rec_o[75]                320  120    -    -
+  u_hit_filter    rec_o[76]                320  160    -    -
+  u_hit_filter    rec_o[77]                320  120    -    -
+  u_hit_filter    rec_o[78:79]             320  160    -    -
+  u_hit_filter    rec_o[80:83]             320  120    -    -
+  u_hit_filter    rec_o[84]                320  130    -    -
+  u_hit_filter    rec_o[85]                320  160    -    -
+  u_hit_filter    rec_o[86]                320  120    -    -
+  u_hit_filter    rec_o[87]                320  130    -    -
+  u_hit_filter    rec_o[88:95]             320  120    -    -
+  u_hit_filter    rec_o[96]                670  130    -    -
+  u_hit_filter    rec_o[97:98]             610  130    -    -
+  u_hit_filter    rec_o[99:100]            620  130    -    -
+  u_hit_filter    rec_o[101]               640  130    -    -
+  u_hit_filter    rec_o[102]               600  130    -    -
+  u_hit_filter    rec_o[103:131]             -    -    -    -
+  u_hit_filter    rec_o[132:134]           320  130    -    -
+  u_hit_filter    rec_o[135]               330  130    -    -
+  u_hit_filter    rec_o[136:137]           320  120    -    -
+  u_hit_filter    rec_o[138]               320  130    -    -
+  u_hit_filter    rec_o[139:175]           320  120    -    -
+  u_hit_filter    rec_o[176:191]             -    -    -    -
+  u_hit_filter    rec_o[192]               120  110    -    -
+  u_hit_filter    rec_o[193]               120  120    -    -
+  u_hit_filter    rec_o[194]               120  110    -    -
+  u_hit_filter    rec_o[195]               120  120    -    -
+  u_hit_filter    rec_o[196]               120  150    -    -
+  u_hit_filter    rec_o[197:198]           120  110    -    -
+  u_hit_filter    rec_o[199]               120  120    -    -
+  u_hit_filter    rec_o[200]               120  110    -    -
+  u_hit_filter    rec_o[201:202]           120  120    -    -
+  u_hit_filter    rec_o[203]               120  110    -    -
+  u_hit_filter    rec_o[204]               120  150    -    -
+  u_hit_filter    rec_o[205]               120  110    -    -
+  u_hit_filter    rec_o[206:207]           120  150    -    -
+  u_hit_filter    rec_o[208]               120  110    -    -
+  u_hit_filter    rec_o[209]               120  120    -    -
+  u_hit_filter    rec_o[210:211]           120  110    -    -
+  u_hit_filter    rec_o[212]               120  120    -    -
+  u_hit_filter    rec_o[213]               120  150    -    -
+  u_hit_filter    rec_o[214]               120  110    -    -
+  u_hit_filter    rec_o[215]               120  120    -    -
+  u_hit_filter    rec_o[216:223]           120  110    -    -
+  u_hit_filter    rec_o[224:255]             -    -    -    -
+  u_hit_filter    rec_ready_i              820  110    -    -
+  u_hit_filter    rec_valid_o              140  840    -    -
+  u_hit_filter    result_i[0:3]              -    -    -    -
+  u_hit_filter    result_i[4:79]           220   70    -    -
+  u_hit_filter    result_i[80]               -    -    -    -
+  u_hit_filter    result_i[81]             220  820    -    -
+  u_hit_filter    result_i[82]             220  810    -    -
+  u_hit_filter    result_i[83:84]          220  820    -    -
+  u_hit_filter    result_i[85]             220  850    -    -
+  u_hit_filter    result_i[86]             220  820    -    -
+  u_hit_filter    result_i[87]             220  840    -    -
+  u_hit_filter    result_i[88]             220  830    -    -
+  u_hit_filter    result_i[89]             220  840    -    -
+  u_hit_filter    result_i[90]             220  860    -    -
+  u_hit_filter    result_i[91:123]         220   70    -    -
+  u_hit_filter    result_i[124]            220 1010    -    -
+  u_hit_filter    result_i[125]            220  990    -    -
+  u_hit_filter    result_i[126]            220  950    -    -
+  u_hit_filter    result_ready_o           700  630    -    -
+  u_hit_filter    result_valid_i           610  690    -    -
+  u_hit_filter    rst_ni                     -    -    -    -
+  u_hit_filter    threshold_query_i[0]     120  150    -    -
+  u_hit_filter    threshold_query_i[1]     130  150    -    -
+  u_hit_filter    threshold_query_i[2]     110  160    -    -
+  u_hit_filter    threshold_valid_i        100  140    -    -
+  u_hit_filter    threshold_value_i[0:8]   130   40    -    -
+  u_hit_filter    threshold_value_i[9]     140   40    -    -
+  u_result_writer cmpl_done_o              100  310    -    -
+  u_result_writer cmpl_err_o               100  310    -    -
+  u_result_writer cmpl_i[0:1]              130   80    -    -
+  u_result_writer cmpl_i[2]                120   80    -    -
+  u_result_writer cmpl_i[3:7]                -    -    -    -
+  u_result_writer cmpl_ready_o             530  500    -    -
+  u_result_writer cmpl_valid_i             270  630    -    -
+  u_result_writer err_o[0:4]                 -    -    -    -
+  u_result_writer err_o[5]                 120  140    -    -
+  u_result_writer err_o[6:11]                -    -    -    -
+  u_result_writer err_o[12]                140  510    -    -
+  u_result_writer flush_i                  100   90    -    -
+  u_result_writer idle_o                   320  340    -    -
+  u_result_writer job_cfg_i[0:191]           -    -    -    -
+  u_result_writer job_cfg_i[192]           100  890    -    -
+  u_result_writer job_cfg_i[193]           110  900    -    -
+  u_result_writer job_cfg_i[194]           110  840    -    -
+  u_result_writer job_cfg_i[195:197]       100  840    -    -
+  u_result_writer job_cfg_i[198]           110  830    -    -
+  u_result_writer job_cfg_i[199]           100  860    -    -
+  u_result_writer job_cfg_i[200]           100  850    -    -
+  u_result_writer job_cfg_i[201]           120  820    -    -
+  u_result_writer job_cfg_i[202]           100  850    -    -
+  u_result_writer job_cfg_i[203]           110  850    -    -
+  u_result_writer job_cfg_i[204]            90  860    -    -
+  u_result_writer job_cfg_i[205]           110  830    -    -
+  u_result_writer job_cfg_i[206]           100  870    -    -
+  u_result_writer job_cfg_i[207]           110  870    -    -
+  u_result_writer job_cfg_i[208]           100  850    -    -
+  u_result_writer job_cfg_i[209]           110  850    -    -
+  u_result_writer job_cfg_i[210:211]       110  860    -    -
+  u_result_writer job_cfg_i[212]           100  860    -    -
+  u_result_writer job_cfg_i[213]           110  880    -    -
+  u_result_writer job_cfg_i[214]           100  860    -    -
+  u_result_writer job_cfg_i[215]           100  870    -    -
+  u_result_writer job_cfg_i[216:220]         -    -    -    -
+  u_result_writer job_cfg_i[221]           110  590    -    -
+  u_result_writer job_cfg_i[222]           120  590    -    -
+  u_result_writer job_cfg_i[223]           110  500    -    -
+  u_result_writer job_cfg_i[224]           110  540    -    -
+  u_result_writer job_cfg_i[225:226]       100  590    -    -
+  u_result_writer job_cfg_i[227]           110  560    -    -
+  u_result_writer job_cfg_i[228:229]       100  550    -    -
+  u_result_writer job_cfg_i[230]           110  550    -    -
+  u_result_writer job_cfg_i[231]           100  530    -    -
+  u_result_writer job_cfg_i[232]           100  560    -    -
+  u_result_writer job_cfg_i[233]           100  600    -    -
+  u_result_writer job_cfg_i[234]           100  610    -    -
+  u_result_writer job_cfg_i[235:236]       100  570    -    -
+  u_result_writer job_cfg_i[237]           100  580    -    -
+  u_result_writer job_cfg_i[238]           110  600    -    -
+  u_result_writer job_cfg_i[239]           110  580    -    -
+  u_result_writer job_cfg_i[240:241]       100  560    -    -
+  u_result_writer job_cfg_i[242]           110  560    -    -
+  u_result_writer job_cfg_i[243:244]       100  520    -    -
+  u_result_writer job_cfg_i[245]           100  320    -    -
+  u_result_writer job_cfg_i[246]           100  250    -    -
+  u_result_writer job_cfg_i[247]           100  360    -    -
+  u_result_writer job_cfg_i[248]           100  350    -    -
+  u_result_writer job_cfg_i[249:250]       100  380    -    -
+  u_result_writer job_cfg_i[251]           100  330    -    -
+  u_result_writer job_cfg_i[252]           100  290    -    -
+  u_result_writer job_cfg_i[253]           100  310    -    -
+  u_result_writer job_cfg_i[254]           100  300    -    -
+  u_result_writer job_cfg_i[255:256]       100  320    -    -
+  u_result_writer job_cfg_i[257:258]       100  280    -    -
+  u_result_writer job_cfg_i[259:260]       100  300    -    -
+  u_result_writer job_cfg_i[261]           100  210    -    -
+  u_result_writer job_cfg_i[262]           100  190    -    -
+  u_result_writer job_cfg_i[263]           100  110    -    -
+  u_result_writer job_cfg_i[264:499]         -    -    -    -
+  u_result_writer job_cfg_i[500:531]        90  120    -    -
+  u_result_writer job_cfg_i[532]           300  130    -    -
+  u_result_writer job_cfg_i[533]           310  130    -    -
+  u_result_writer job_cfg_i[534]           320  130    -    -
+  u_result_writer job_cfg_i[535]           330  150    -    -
+  u_result_writer job_cfg_i[536]           330  130    -    -
+  u_result_writer job_cfg_i[537:538]       310  130    -    -
+  u_result_writer job_cfg_i[539]           310  140    -    -
+  u_result_writer job_cfg_i[540]           300  130    -    -
+  u_result_writer job_cfg_i[541]           280  130    -    -
+  u_result_writer job_cfg_i[542]           320  130    -    -
+  u_result_writer job_cfg_i[543]           310  130    -    -
+  u_result_writer job_cfg_i[544]           320  130    -    -
+  u_result_writer job_cfg_i[545:546]       310  130    -    -
+  u_result_writer job_cfg_i[547]           370  130    -    -
+  u_result_writer job_cfg_i[548]           260  120    -    -
+  u_result_writer job_cfg_i[549]           280  120    -    -
+  u_result_writer job_start_i              130  770    -    -
+  u_result_writer job_stop_i               160  800    -    -
+  u_result_writer rec_count_o[0]           160  180    -    -
+  u_result_writer rec_count_o[1]           140  110    -    -
+  u_result_writer rec_count_o[2]           130  170    -    -
+  u_result_writer rec_count_o[3]           130  150    -    -
+  u_result_writer rec_count_o[4:6]         130  110    -    -
+  u_result_writer rec_count_o[7]           130  160    -    -
+  u_result_writer rec_count_o[8]           140  120    -    -
+  u_result_writer rec_count_o[9]           130  160    -    -
+  u_result_writer rec_count_o[10]          140  110    -    -
+  u_result_writer rec_count_o[11]          120  160    -    -
+  u_result_writer rec_count_o[12]          130  110    -    -
+  u_result_writer rec_count_o[13]          120  110    -    -
+  u_result_writer rec_count_o[14]          130  110    -    -
+  u_result_writer rec_count_o[15]          140  140    -    -
+  u_result_writer rec_count_o[16]          140  170    -    -
+  u_result_writer rec_count_o[17]          130  130    -    -
+  u_result_writer rec_count_o[18]          140  130    -    -
+  u_result_writer rec_count_o[19:20]       130  130    -    -
+  u_result_writer rec_count_o[21]          130  160    -    -
+  u_result_writer rec_count_o[22]          130  150    -    -
+  u_result_writer rec_count_o[23]          130  180    -    -
+  u_result_writer rec_i[0]                  90  350    -    -
+  u_result_writer rec_i[1]                 310  330    -    -
+  u_result_writer rec_i[2:7]                 -    -    -    -
+  u_result_writer rec_i[8]                 320  120    -    -
+  u_result_writer rec_i[9]                 400  120    -    -
+  u_result_writer rec_i[10:11]               -    -    -    -
+  u_result_writer rec_i[12:13]             330  120    -    -
+  u_result_writer rec_i[14]                310  120    -    -
+  u_result_writer rec_i[15]                  -    -    -    -
+  u_result_writer rec_i[16:17]             340  120    -    -
+  u_result_writer rec_i[18]                230  120    -    -
+  u_result_writer rec_i[19]                340  120    -    -
+  u_result_writer rec_i[20:21]             320  120    -    -
+  u_result_writer rec_i[22:24]             340  120    -    -
+  u_result_writer rec_i[25]                320  120    -    -
+  u_result_writer rec_i[26:31]               -    -    -    -
+  u_result_writer rec_i[32:33]             320  120    -    -
+  u_result_writer rec_i[34]                310  120    -    -
+  u_result_writer rec_i[35:43]             320  120    -    -
+  u_result_writer rec_i[44]                310  120    -    -
+  u_result_writer rec_i[45:49]             320  120    -    -
+  u_result_writer rec_i[50]                310  120    -    -
+  u_result_writer rec_i[51:60]             320  120    -    -
+  u_result_writer rec_i[61:63]             330  120    -    -
+  u_result_writer rec_i[64]                320  120    -    -
+  u_result_writer rec_i[65]                320  130    -    -
+  u_result_writer rec_i[66]                320  120    -    -
+  u_result_writer rec_i[67]                320  130    -    -
+  u_result_writer rec_i[68]                320  160    -    -
+  u_result_writer rec_i[69:70]             320  120    -    -
+  u_result_writer rec_i[71]                320  130    -    -
+  u_result_writer rec_i[72]                320  120    -    -
+  u_result_writer rec_i[73:74]             320  130    -    -
+  u_result_writer rec_i[75]                320  120    -    -
+  u_result_writer rec_i[76]                320  160    -    -
+  u_result_writer rec_i[77]                320  120    -    -
+  u_result_writer rec_i[78:79]             320  160    -    -
+  u_result_writer rec_i[80:83]             320  120    -    -
+  u_result_writer rec_i[84]                320  130    -    -
+  u_result_writer rec_i[85]                320  160    -    -
+  u_result_writer rec_i[86]                320  120    -    -
+  u_result_writer rec_i[87]                320  130    -    -
+  u_result_writer rec_i[88:95]             320  120    -    -
+  u_result_writer rec_i[96]                670  130    -    -
+  u_result_writer rec_i[97:98]             610  130    -    -
+  u_result_writer rec_i[99:100]            620  130    -    -
+  u_result_writer rec_i[101]               640  130    -    -
+  u_result_writer rec_i[102]               600  130    -    -
+  u_result_writer rec_i[103:131]             -    -    -    -
+  u_result_writer rec_i[132:134]           320  130    -    -
+  u_result_writer rec_i[135]               330  130    -    -
+  u_result_writer rec_i[136:137]           320  120    -    -
+  u_result_writer rec_i[138]               320  130    -    -
+  u_result_writer rec_i[139:175]           320  120    -    -
+  u_result_writer rec_i[176:191]             -    -    -    -
+  u_result_writer rec_i[192]               120  110    -    -
+  u_result_writer rec_i[193]               120  120    -    -
+  u_result_writer rec_i[194]               120  110    -    -
+  u_result_writer rec_i[195]               120  120    -    -
+  u_result_writer rec_i[196]               120  150    -    -
+  u_result_writer rec_i[197:198]           120  110    -    -
+  u_result_writer rec_i[199]               120  120    -    -
+  u_result_writer rec_i[200]               120  110    -    -
+  u_result_writer rec_i[201:202]           120  120    -    -
+  u_result_writer rec_i[203]               120  110    -    -
+  u_result_writer rec_i[204]               120  150    -    -
+  u_result_writer rec_i[205]               120  110    -    -
+  u_result_writer rec_i[206:207]           120  150    -    -
+  u_result_writer rec_i[208]               120  110    -    -
+  u_result_writer rec_i[209]               120  120    -    -
+  u_result_writer rec_i[210:211]           120  110    -    -
+  u_result_writer rec_i[212]               120  120    -    -
+  u_result_writer rec_i[213]               120  150    -    -
+  u_result_writer rec_i[214]               120  110    -    -
+  u_result_writer rec_i[215]               120  120    -    -
+  u_result_writer rec_i[216:223]           120  110    -    -
+  u_result_writer rec_i[224:255]             -    -    -    -
+  u_result_writer rec_idle_o               280  370    -    -
+  u_result_writer rec_ready_o              820  110    -    -
+  u_result_writer rec_valid_i              140  840    -    -
+  u_result_writer rst_ni                     -    -    -    -
+  u_result_writer tb_fill_i                180  830    -    -
+  u_result_writer tb_rec_i[0]              110  360    -    -
+  u_result_writer tb_rec_i[1]              160  330    -    -
+  u_result_writer tb_rec_i[2]              430  330    -    -
+  u_result_writer tb_rec_i[3:7]              -    -    -    -
+  u_result_writer tb_rec_i[8]              400  130    -    -
+  u_result_writer tb_rec_i[9]              340  130    -    -
+  u_result_writer tb_rec_i[10]             390  130    -    -
+  u_result_writer tb_rec_i[11]             350  120    -    -
+  u_result_writer tb_rec_i[12:14]          410  120    -    -
+  u_result_writer tb_rec_i[15]               -    -    -    -
+  u_result_writer tb_rec_i[16]             400  130    -    -
+  u_result_writer tb_rec_i[17:19]          400  120    -    -
+  u_result_writer tb_rec_i[20:21]          400  130    -    -
+  u_result_writer tb_rec_i[22]             400  120    -    -
+  u_result_writer tb_rec_i[23]             400  130    -    -
+  u_result_writer tb_rec_i[24:25]          420  120    -    -
+  u_result_writer tb_rec_i[26]             400  130    -    -
+  u_result_writer tb_rec_i[27]             420  120    -    -
+  u_result_writer tb_rec_i[28:30]          400  130    -    -
+  u_result_writer tb_rec_i[31]             360  120    -    -
+  u_result_writer tb_rec_i[32:47]          370  120    -    -
+  u_result_writer tb_rec_i[48:57]          340  120    -    -
+  u_result_writer tb_rec_i[58]             360  120    -    -
+  u_result_writer tb_rec_i[59:63]          410  120    -    -
+  u_result_writer tb_rec_i[64]             550  120    -    -
+  u_result_writer tb_rec_i[65]             630  110    -    -
+  u_result_writer tb_rec_i[66]             630  120    -    -
+  u_result_writer tb_rec_i[67]             630  110    -    -
+  u_result_writer tb_rec_i[68]             630  120    -    -
+  u_result_writer tb_rec_i[69]             620  120    -    -
+  u_result_writer tb_rec_i[70]             640  130    -    -
+  u_result_writer tb_rec_i[71]             680  120    -    -
+  u_result_writer tb_rec_i[72]             720  130    -    -
+  u_result_writer tb_rec_i[73]             740  110    -    -
+  u_result_writer tb_rec_i[74]             810  120    -    -
+  u_result_writer tb_rec_i[75]             770  120    -    -
+  u_result_writer tb_rec_i[76]             900  120    -    -
+  u_result_writer tb_rec_i[77]             980  120    -    -
+  u_result_writer tb_rec_i[78:79]         1000  130    -    -
+  u_result_writer tb_rec_i[80]             590  130    -    -
+  u_result_writer tb_rec_i[81]             590  120    -    -
+  u_result_writer tb_rec_i[82:83]          590  130    -    -
+  u_result_writer tb_rec_i[84]             590  120    -    -
+  u_result_writer tb_rec_i[85]             600  130    -    -
+  u_result_writer tb_rec_i[86]             590  130    -    -
+  u_result_writer tb_rec_i[87:95]          590  120    -    -
+  u_result_writer tb_rec_i[96:97]          630  130    -    -
+  u_result_writer tb_rec_i[98]             630  120    -    -
+  u_result_writer tb_rec_i[99:101]         630  130    -    -
+  u_result_writer tb_rec_i[102]            710  130    -    -
+  u_result_writer tb_rec_i[103]            760  120    -    -
+  u_result_writer tb_rec_i[104]            790  130    -    -
+  u_result_writer tb_rec_i[105]            780  130    -    -
+  u_result_writer tb_rec_i[106]            860  120    -    -
+  u_result_writer tb_rec_i[107]            930  120    -    -
+  u_result_writer tb_rec_i[108]            950  130    -    -
+  u_result_writer tb_rec_i[109]            930  130    -    -
+  u_result_writer tb_rec_i[110:111]        360  130    -    -
+  u_result_writer tb_rec_i[112:119]        590  130    -    -
+  u_result_writer tb_rec_i[120:125]        590  110    -    -
+  u_result_writer tb_rec_i[126:127]        360  110    -    -
+  u_result_writer tb_rec_i[128:130]        460  130    -    -
+  u_result_writer tb_rec_i[131]            460  140    -    -
+  u_result_writer tb_rec_i[132:134]        460  130    -    -
+  u_result_writer tb_rec_i[135]            550  120    -    -
+  u_result_writer tb_rec_i[136:138]        550  130    -    -
+  u_result_writer tb_rec_i[139]            550  120    -    -
+  u_result_writer tb_rec_i[140]            550  130    -    -
+  u_result_writer tb_rec_i[141]            550  120    -    -
+  u_result_writer tb_rec_i[142:143]        550  130    -    -
+  u_result_writer tb_rec_i[144]            550  120    -    -
+  u_result_writer tb_rec_i[145:166]        350  120    -    -
+  u_result_writer tb_rec_i[167:172]        420  120    -    -
+  u_result_writer tb_rec_i[173]            350  120    -    -
+  u_result_writer tb_rec_i[174]            420  120    -    -
+  u_result_writer tb_rec_i[175]            350  120    -    -
+  u_result_writer tb_rec_i[176:188]        420  120    -    -
+  u_result_writer tb_rec_i[189]            350  120    -    -
+  u_result_writer tb_rec_i[190]            420  120    -    -
+  u_result_writer tb_rec_i[191]            350  120    -    -
+  u_result_writer tb_rec_i[192:195]        370  120    -    -
+  u_result_writer tb_rec_i[196]            370  130    -    -
+  u_result_writer tb_rec_i[197:203]        370  120    -    -
+  u_result_writer tb_rec_i[204]            370  130    -    -
+  u_result_writer tb_rec_i[205]            370  120    -    -
+  u_result_writer tb_rec_i[206:207]        370  130    -    -
+  u_result_writer tb_rec_i[208:212]        370  120    -    -
+  u_result_writer tb_rec_i[213]            370  130    -    -
+  u_result_writer tb_rec_i[214:218]        370  120    -    -
+  u_result_writer tb_rec_i[219:223]        360  120    -    -
+  u_result_writer tb_rec_i[224:230]        420  130    -    -
+  u_result_writer tb_rec_i[231:233]        420  120    -    -
+  u_result_writer tb_rec_i[234:236]        420  130    -    -
+  u_result_writer tb_rec_i[237]            350  120    -    -
+  u_result_writer tb_rec_i[238]            420  120    -    -
+  u_result_writer tb_rec_i[239]            350  120    -    -
+  u_result_writer tb_rec_i[240:247]        420  120    -    -
+  u_result_writer tb_rec_i[248:254]        420  110    -    -
+  u_result_writer tb_rec_i[255]            350  110    -    -
+  u_result_writer tb_rec_ready_o           830  460    -    -
+  u_result_writer tb_rec_valid_i           390  900    -    -
+  u_result_writer tb_reserve_i             260  670    -    -
+  u_result_writer wr_data_o[0]               -    -    -    -
+  u_result_writer wr_data_o[1:2]           770   80    -    -
+  u_result_writer wr_data_o[3]             710   80    -    -
+  u_result_writer wr_data_o[4]             670   70    -    -
+  u_result_writer wr_data_o[5:10]          730   80    -    -
+  u_result_writer wr_data_o[11]            660   80    -    -
+  u_result_writer wr_data_o[12]            720   80    -    -
+  u_result_writer wr_data_o[13:15]         730   80    -    -
+  u_result_writer wr_data_o[16]            680   80    -    -
+  u_result_writer wr_data_o[17:18]         730   80    -    -
+  u_result_writer wr_data_o[19]            770   80    -    -
+  u_result_writer wr_data_o[20]            720   80    -    -
+  u_result_writer wr_data_o[21]            770   80    -    -
+  u_result_writer wr_data_o[22]            730   80    -    -
+  u_result_writer wr_data_o[23]            770   80    -    -
+  u_result_writer wr_data_o[24:25]         730   80    -    -
+  u_result_writer wr_data_o[26]            770   80    -    -
+  u_result_writer wr_data_o[27]            720   80    -    -
+  u_result_writer wr_data_o[28:30]         730   80    -    -
+  u_result_writer wr_data_o[31]            720   80    -    -
+  u_result_writer wr_data_o[32:48]         730   80    -    -
+  u_result_writer wr_data_o[49:52]         770   80    -    -
+  u_result_writer wr_data_o[53:62]         690   80    -    -
+  u_result_writer wr_data_o[63:64]         770   80    -    -
+  u_result_writer wr_data_o[65]            730   80    -    -
+  u_result_writer wr_data_o[66]            700   80    -    -
+  u_result_writer wr_data_o[67]            720   80    -    -
+  u_result_writer wr_data_o[68]            700   80    -    -
+  u_result_writer wr_data_o[69:72]         720   80    -    -
+  u_result_writer wr_data_o[73]            770   80    -    -
+  u_result_writer wr_data_o[74]            780   80    -    -
+  u_result_writer wr_data_o[75]            860   80    -    -
+  u_result_writer wr_data_o[76]            820   80    -    -
+  u_result_writer wr_data_o[77]            940   80    -    -
+  u_result_writer wr_data_o[78]           1020   80    -    -
+  u_result_writer wr_data_o[79:80]        1050   80    -    -
+  u_result_writer wr_data_o[81]            730   80    -    -
+  u_result_writer wr_data_o[82]            700   80    -    -
+  u_result_writer wr_data_o[83:84]         720   80    -    -
+  u_result_writer wr_data_o[85]            700   80    -    -
+  u_result_writer wr_data_o[86:87]         720   80    -    -
+  u_result_writer wr_data_o[88]            730   80    -    -
+  u_result_writer wr_data_o[89:96]         770   80    -    -
+  u_result_writer wr_data_o[97]            730   90    -    -
+  u_result_writer wr_data_o[98:99]         690   90    -    -
+  u_result_writer wr_data_o[100:102]       700   90    -    -
+  u_result_writer wr_data_o[103]           760   90    -    -
+  u_result_writer wr_data_o[104]           810   80    -    -
+  u_result_writer wr_data_o[105]           840   80    -    -
+  u_result_writer wr_data_o[106]           820   80    -    -
+  u_result_writer wr_data_o[107]           910   80    -    -
+  u_result_writer wr_data_o[108]           970   80    -    -
+  u_result_writer wr_data_o[109]          1000   80    -    -
+  u_result_writer wr_data_o[110]           980   80    -    -
+  u_result_writer wr_data_o[111:120]       710   80    -    -
+  u_result_writer wr_data_o[121:128]       710   70    -    -
+  u_result_writer wr_data_ready_i          110  670    -    -
+  u_result_writer wr_data_valid_o          860  440    -    -
+  u_result_writer wr_req_o[0]                -    -    -    -
+  u_result_writer wr_req_o[1:3]            320   30    -    -
+  u_result_writer wr_req_o[4:8]              -    -    -    -
+  u_result_writer wr_req_o[9]              310   80    -    -
+  u_result_writer wr_req_o[10]             340   80    -    -
+  u_result_writer wr_req_o[11]             360   70    -    -
+  u_result_writer wr_req_o[12]             310   70    -    -
+  u_result_writer wr_req_o[13]             360   70    -    -
+  u_result_writer wr_req_o[14:15]          370   70    -    -
+  u_result_writer wr_req_o[16]             380   70    -    -
+  u_result_writer wr_req_o[17]             430   70    -    -
+  u_result_writer wr_req_o[18:19]          470   70    -    -
+  u_result_writer wr_req_o[20:21]          510   70    -    -
+  u_result_writer wr_req_o[22]             560   70    -    -
+  u_result_writer wr_req_o[23]             540   70    -    -
+  u_result_writer wr_req_o[24]             480   70    -    -
+  u_result_writer wr_req_o[25]             490   80    -    -
+  u_result_writer wr_req_o[26]             530   70    -    -
+  u_result_writer wr_req_o[27]             500   70    -    -
+  u_result_writer wr_req_o[28]             590   70    -    -
+  u_result_writer wr_req_o[29]             550   70    -    -
+  u_result_writer wr_req_o[30]             610   70    -    -
+  u_result_writer wr_req_o[31]             570   80    -    -
+  u_result_writer wr_req_o[32]             490   80    -    -
+  u_result_writer wr_req_o[33]             510   70    -    -
+  u_result_writer wr_req_o[34]             590   70    -    -
+  u_result_writer wr_req_o[35]             610   70    -    -
+  u_result_writer wr_req_o[36]             600   80    -    -
+  u_result_writer wr_req_o[37]             610   70    -    -
+  u_result_writer wr_req_o[38]             640   70    -    -
+  u_result_writer wr_req_o[39]             630   70    -    -
+  u_result_writer wr_req_o[40]             530   70    -    -
+  u_result_writer wr_req_o[41]             640   70    -    -
+  u_result_writer wr_req_o[42]             580   70    -    -
+  u_result_writer wr_req_o[43]             610   70    -    -
+  u_result_writer wr_req_o[44]             630   70    -    -
+  u_result_writer wr_req_o[45]             650   80    -    -
+  u_result_writer wr_req_o[46]             600   70    -    -
+  u_result_writer wr_req_o[47]             640   70    -    -
+  u_result_writer wr_req_o[48]             630   70    -    -
+  u_result_writer wr_req_o[49]             550   70    -    -
+  u_result_writer wr_req_o[50]             630   70    -    -
+  u_result_writer wr_req_o[51]             610   80    -    -
+  u_result_writer wr_req_ready_i           150  410    -    -
+  u_result_writer wr_req_valid_o           120   70    -    -
+  u_result_writer wr_resp_i                290  120    -    -
+  u_result_writer wr_resp_ready_o            -    -    -    -
+  u_result_writer wr_resp_valid_i          330  330    -    -
+  u_sweep         best_col_o[0]            120  740    -    -
+  u_sweep         best_col_o[1]            130  760    -    -
+  u_sweep         best_col_o[2]            130  680    -    -
+  u_sweep         best_col_o[3]            140  670    -    -
+  u_sweep         best_col_o[4]            130  710    -    -
+  u_sweep         best_col_o[5]            120  690    -    -
+  u_sweep         best_col_o[6]            120  700    -    -
+  u_sweep         best_col_o[7:8]          120  720    -    -
+  u_sweep         best_col_o[9]            120  730    -    -
+  u_sweep         best_col_o[10]           120  740    -    -
+  u_sweep         best_col_o[11]           130  740    -    -
+  u_sweep         best_col_o[12]           120  720    -    -
+  u_sweep         best_col_o[13]           130  680    -    -
+  u_sweep         best_col_o[14]           130  540    -    -
+  u_sweep         best_col_o[15]           130  550    -    -
+  u_sweep         best_o[0]                130  390    -    -
+  u_sweep         best_o[1]                120  390    -    -
+  u_sweep         best_o[2]                130  390    -    -
+  u_sweep         best_o[3:4]              120  400    -    -
+  u_sweep         best_o[5]                130  390    -    -
+  u_sweep         best_o[6]                130  420    -    -
+  u_sweep         best_o[7]                140  410    -    -
+  u_sweep         best_o[8:9]              140  370    -    -
+  u_sweep         best_o[10]               140  340    -    -
+  u_sweep         best_o[11]               130  370    -    -
+  u_sweep         best_o[12:14]            130  360    -    -
+  u_sweep         best_o[15]               120  410    -    -
+  u_sweep         best_row_o[0]            110  750    -    -
+  u_sweep         best_row_o[1:2]          120  720    -    -
+  u_sweep         best_row_o[3]            120  640    -    -
+  u_sweep         best_row_o[4:5]          110  700    -    -
+  u_sweep         best_row_o[6]            110  690    -    -
+  u_sweep         best_row_o[7]            120  710    -    -
+  u_sweep         best_row_o[8]            110  700    -    -
+  u_sweep         best_row_o[9]            110  720    -    -
+  u_sweep         best_row_o[10]           110  730    -    -
+  u_sweep         best_row_o[11]           120  720    -    -
+  u_sweep         best_row_o[12]           110  750    -    -
+  u_sweep         best_row_o[13]           110  670    -    -
+  u_sweep         ckpt_base_i[0:11]          -    -    -    -
+  u_sweep         ckpt_base_i[12]           90 1070    -    -
+  u_sweep         ckpt_base_i[13]          100 1130    -    -
+  u_sweep         ckpt_base_i[14]          100  990    -    -
+  u_sweep         ckpt_base_i[15]          100 1090    -    -
+  u_sweep         ckpt_base_i[16]          100 1040    -    -
+  u_sweep         ckpt_base_i[17]          100 1030    -    -
+  u_sweep         ckpt_base_i[18]          100 1060    -    -
+  u_sweep         ckpt_base_i[19:20]        90 1020    -    -
+  u_sweep         ckpt_base_i[21]           90 1070    -    -
+  u_sweep         ckpt_base_i[22]           90 1060    -    -
+  u_sweep         ckpt_base_i[23]           90  940    -    -
+  u_sweep         ckpt_base_i[24]           90  960    -    -
+  u_sweep         ckpt_base_i[25]           90  950    -    -
+  u_sweep         ckpt_base_i[26]           90  960    -    -
+  u_sweep         ckpt_base_i[27]           90  950    -    -
+  u_sweep         ckpt_base_i[28]           90  940    -    -
+  u_sweep         ckpt_base_i[29]           80  780    -    -
+  u_sweep         ckpt_base_i[30]          100  700    -    -
+  u_sweep         ckpt_base_i[31]           90  690    -    -
+  u_sweep         ckpt_base_i[32]          100  660    -    -
+  u_sweep         ckpt_base_i[33]           90  710    -    -
+  u_sweep         ckpt_base_i[34:35]        90  700    -    -
+  u_sweep         ckpt_base_i[36:37]        90  660    -    -
+  u_sweep         ckpt_base_i[38:39]        90  570    -    -
+  u_sweep         ckpt_base_i[40]          100  530    -    -
+  u_sweep         ckpt_base_i[41]          100  520    -    -
+  u_sweep         ckpt_base_i[42]           90  540    -    -
+  u_sweep         ckpt_base_i[43]          100  450    -    -
+  u_sweep         ckpt_base_i[44]          100  480    -    -
+  u_sweep         ckpt_base_i[45]           90  420    -    -
+  u_sweep         ckpt_base_i[46]           90  370    -    -
+  u_sweep         ckpt_base_i[47]          100  250    -    -
+  u_sweep         ckpt_pages_i[0]          100 1050    -    -
+  u_sweep         ckpt_pages_i[1]          110 1100    -    -
+  u_sweep         ckpt_pages_i[2]          100 1100    -    -
+  u_sweep         ckpt_pages_i[3]          130 1110    -    -
+  u_sweep         ckpt_pages_i[4]          100 1040    -    -
+  u_sweep         ckpt_pages_i[5]          110 1110    -    -
+  u_sweep         ckpt_pages_i[6]          110 1100    -    -
+  u_sweep         dir_addr_o[0:1]           80  460    -    -
+  u_sweep         dir_addr_o[2:7]           80  440    -    -
+  u_sweep         dir_addr_o[8:9]           80  290    -    -
+  u_sweep         dir_addr_o[10]            80  310    -    -
+  u_sweep         dir_data_o[0:127]        340   50    -    -
+  u_sweep         dir_we_o                 360  720    -    -
+  u_sweep         done_o                   110  360    -    -
+  u_sweep         flush_i                  360 1340    -    -
+  u_sweep         idle_o                   450  610    -    -
+  u_sweep         job_cfg_i[0:51]            -    -    -    -
+  u_sweep         job_cfg_i[52]              -  410    -    -
+  u_sweep         job_cfg_i[53:54]           -  420    -    -
+  u_sweep         job_cfg_i[55]              -  430    -    -
+  u_sweep         job_cfg_i[56]              -  470    -    -
+  u_sweep         job_cfg_i[57]              -  430    -    -
+  u_sweep         job_cfg_i[58]              -  440    -    -
+  u_sweep         job_cfg_i[59]              -  400    -    -
+  u_sweep         job_cfg_i[60]            100  420    -    -
+  u_sweep         job_cfg_i[61]            100  390    -    -
+  u_sweep         job_cfg_i[62:63]         100  420    -    -
+  u_sweep         job_cfg_i[64]             90  390    -    -
+  u_sweep         job_cfg_i[65]             90  410    -    -
+  u_sweep         job_cfg_i[66]            100  810    -    -
+  u_sweep         job_cfg_i[67]            100  760    -    -
+  u_sweep         job_cfg_i[68]            100  740    -    -
+  u_sweep         job_cfg_i[69]            100  730    -    -
+  u_sweep         job_cfg_i[70]             90  690    -    -
+  u_sweep         job_cfg_i[71]             90  660    -    -
+  u_sweep         job_cfg_i[72]            100  630    -    -
+  u_sweep         job_cfg_i[73]             90  610    -    -
+  u_sweep         job_cfg_i[74]             90  570    -    -
+  u_sweep         job_cfg_i[75]            100  520    -    -
+  u_sweep         job_cfg_i[76]            100  510    -    -
+  u_sweep         job_cfg_i[77]            110  500    -    -
+  u_sweep         job_cfg_i[78]            100  490    -    -
+  u_sweep         job_cfg_i[79]            110  470    -    -
+  u_sweep         job_cfg_i[80]            100  470    -    -
+  u_sweep         job_cfg_i[81]             90  450    -    -
+  u_sweep         job_cfg_i[82]            100  460    -    -
+  u_sweep         job_cfg_i[83]             90  480    -    -
+  u_sweep         job_cfg_i[84]            100  460    -    -
+  u_sweep         job_cfg_i[85]            100  390    -    -
+  u_sweep         job_cfg_i[86]            100  430    -    -
+  u_sweep         job_cfg_i[87]            100  420    -    -
+  u_sweep         job_cfg_i[88]            100  370    -    -
+  u_sweep         job_cfg_i[89]            100  310    -    -
+  u_sweep         job_cfg_i[90]            100  330    -    -
+  u_sweep         job_cfg_i[91]            100  310    -    -
+  u_sweep         job_cfg_i[92]            100  300    -    -
+  u_sweep         job_cfg_i[93]            100  260    -    -
+  u_sweep         job_cfg_i[94]             90  260    -    -
+  u_sweep         job_cfg_i[95]             90  200    -    -
+  u_sweep         job_cfg_i[96:379]          -    -    -    -
+  u_sweep         job_cfg_i[380]           580 1080    -    -
+  u_sweep         job_cfg_i[381]           570 1120    -    -
+  u_sweep         job_cfg_i[382:383]       550 1100    -    -
+  u_sweep         job_cfg_i[384]           550 1020    -    -
+  u_sweep         job_cfg_i[385]           500 1080    -    -
+  u_sweep         job_cfg_i[386]           510 1010    -    -
+  u_sweep         job_cfg_i[387]           500 1030    -    -
+  u_sweep         job_cfg_i[388]           510  970    -    -
+  u_sweep         job_cfg_i[389]           510  880    -    -
+  u_sweep         job_cfg_i[390]           500  880    -    -
+  u_sweep         job_cfg_i[391]           510  790    -    -
+  u_sweep         job_cfg_i[392:393]       510  780    -    -
+  u_sweep         job_cfg_i[394]           510  800    -    -
+  u_sweep         job_cfg_i[395]           520  680    -    -
+  u_sweep         job_cfg_i[396]           520  670    -    -
+  u_sweep         job_cfg_i[397]           520  660    -    -
+  u_sweep         job_cfg_i[398]           510  650    -    -
+  u_sweep         job_cfg_i[399]           510  660    -    -
+  u_sweep         job_cfg_i[400]           540  600    -    -
+  u_sweep         job_cfg_i[401]           530  560    -    -
+  u_sweep         job_cfg_i[402]           590  550    -    -
+  u_sweep         job_cfg_i[403]           600  480    -    -
+  u_sweep         job_cfg_i[404]           600  580    -    -
+  u_sweep         job_cfg_i[405]           590  590    -    -
+  u_sweep         job_cfg_i[406]           590  470    -    -
+  u_sweep         job_cfg_i[407]           600  430    -    -
+  u_sweep         job_cfg_i[408]           590  440    -    -
+  u_sweep         job_cfg_i[409:410]       580  450    -    -
+  u_sweep         job_cfg_i[411:412]       600  440    -    -
+  u_sweep         job_cfg_i[413]           600  420    -    -
+  u_sweep         job_cfg_i[414]           600  370    -    -
+  u_sweep         job_cfg_i[415]           600  310    -    -
+  u_sweep         job_cfg_i[416]           580  330    -    -
+  u_sweep         job_cfg_i[417]           600  310    -    -
+  u_sweep         job_cfg_i[418]           600  320    -    -
+  u_sweep         job_cfg_i[419]           600  230    -    -
+  u_sweep         job_cfg_i[420]           590  220    -    -
+  u_sweep         job_cfg_i[421]           590  230    -    -
+  u_sweep         job_cfg_i[422]           600  220    -    -
+  u_sweep         job_cfg_i[423]           580  110    -    -
+  u_sweep         job_cfg_i[424]           120   30    -    -
+  u_sweep         job_cfg_i[425]            90   70    -    -
+  u_sweep         job_cfg_i[426]           120   30    -    -
+  u_sweep         job_cfg_i[427]            90   70    -    -
+  u_sweep         job_cfg_i[428]           120   30    -    -
+  u_sweep         job_cfg_i[429]            90   70    -    -
+  u_sweep         job_cfg_i[430]           120   30    -    -
+  u_sweep         job_cfg_i[431]            90   70    -    -
+  u_sweep         job_cfg_i[432]           120   30    -    -
+  u_sweep         job_cfg_i[433]            90   70    -    -
+  u_sweep         job_cfg_i[434]           120   30    -    -
+  u_sweep         job_cfg_i[435]            90   70    -    -
+  u_sweep         job_cfg_i[436]           120   30    -    -
+  u_sweep         job_cfg_i[437]            90   70    -    -
+  u_sweep         job_cfg_i[438]           120   30    -    -
+  u_sweep         job_cfg_i[439]            90   70    -    -
+  u_sweep         job_cfg_i[440]           120   30    -    -
+  u_sweep         job_cfg_i[441]            90   70    -    -
+  u_sweep         job_cfg_i[442:451]         -    -    -    -
+  u_sweep         job_cfg_i[452]           130   30    -    -
+  u_sweep         job_cfg_i[453]           100   70    -    -
+  u_sweep         job_cfg_i[454]           140   30    -    -
+  u_sweep         job_cfg_i[455]           100   70    -    -
+  u_sweep         job_cfg_i[456]           130   30    -    -
+  u_sweep         job_cfg_i[457]           100   70    -    -
+  u_sweep         job_cfg_i[458]           140   30    -    -
+  u_sweep         job_cfg_i[459]           120   70    -    -
+  u_sweep         job_cfg_i[460]           130   30    -    -
+  u_sweep         job_cfg_i[461]           110   70    -    -
+  u_sweep         job_cfg_i[462]           140   30    -    -
+  u_sweep         job_cfg_i[463]           110   70    -    -
+  u_sweep         job_cfg_i[464:549]         -    -    -    -
+  u_sweep         land_data_i[0:3]         560   50    -    -
+  u_sweep         land_data_i[4]           580   50    -    -
+  u_sweep         land_data_i[5:6]         570   50    -    -
+  u_sweep         land_data_i[7]           440   50    -    -
+  u_sweep         land_data_i[8]           580   50    -    -
+  u_sweep         land_data_i[9]           570   50    -    -
+  u_sweep         land_data_i[10]          580   50    -    -
+  u_sweep         land_data_i[11:14]       570   50    -    -
+  u_sweep         land_data_i[15]          440   50    -    -
+  u_sweep         land_data_i[16:17]       570   50    -    -
+  u_sweep         land_data_i[18]          580   50    -    -
+  u_sweep         land_data_i[19]          570   50    -    -
+  u_sweep         land_data_i[20]          580   50    -    -
+  u_sweep         land_data_i[21:22]       570   50    -    -
+  u_sweep         land_data_i[23]          450   50    -    -
+  u_sweep         land_data_i[24:29]       570   50    -    -
+  u_sweep         land_data_i[30]          560   50    -    -
+  u_sweep         land_data_i[31]          440   50    -    -
+  u_sweep         land_data_i[32:37]       570   50    -    -
+  u_sweep         land_data_i[38]          560   50    -    -
+  u_sweep         land_data_i[39]          440   50    -    -
+  u_sweep         land_data_i[40:45]       570   50    -    -
+  u_sweep         land_data_i[46]          560   50    -    -
+  u_sweep         land_data_i[47]          430   50    -    -
+  u_sweep         land_data_i[48:51]       550   50    -    -
+  u_sweep         land_data_i[52:54]       540   50    -    -
+  u_sweep         land_data_i[55]          420   50    -    -
+  u_sweep         land_data_i[56:62]       540   50    -    -
+  u_sweep         land_data_i[63]          410   50    -    -
+  u_sweep         land_data_i[64]          570   50    -    -
+  u_sweep         land_data_i[65:66]       560   50    -    -
+  u_sweep         land_data_i[67:69]       570   50    -    -
+  u_sweep         land_data_i[70]          560   50    -    -
+  u_sweep         land_data_i[71]          430   50    -    -
+  u_sweep         land_data_i[72:77]       570   50    -    -
+  u_sweep         land_data_i[78]          560   50    -    -
+  u_sweep         land_data_i[79]          430   50    -    -
+  u_sweep         land_data_i[80:86]       560   50    -    -
+  u_sweep         land_data_i[87]          430   50    -    -
+  u_sweep         land_data_i[88:94]       560   50    -    -
+  u_sweep         land_data_i[95]          430   50    -    -
+  u_sweep         land_data_i[96:102]      560   50    -    -
+  u_sweep         land_data_i[103]         430   50    -    -
+  u_sweep         land_data_i[104:110]     560   50    -    -
+  u_sweep         land_data_i[111]         430   50    -    -
+  u_sweep         land_data_i[112:118]     550   50    -    -
+  u_sweep         land_data_i[119]         420   50    -    -
+  u_sweep         land_data_i[120:126]     550   50    -    -
+  u_sweep         land_data_i[127]         420   50    -    -
+  u_sweep         land_valid_i[0]          720  670    -    -
+  u_sweep         land_valid_i[1]          730  670    -    -
+  u_sweep         land_valid_i[2]          620  690    -    -
+  u_sweep         pass_i[0]                260 1090    -    -
+  u_sweep         pass_i[1]                260 1100    -    -
+  u_sweep         pass_i[2]                260 1090    -    -
+  u_sweep         pass_i[3]                250 1080    -    -
+  u_sweep         pass_i[4]                260 1070    -    -
+  u_sweep         pass_i[5]                260 1010    -    -
+  u_sweep         pass_i[6]                260  990    -    -
+  u_sweep         pass_i[7]                250  960    -    -
+  u_sweep         pass_i[8]                260  930    -    -
+  u_sweep         pass_i[9]                260  820    -    -
+  u_sweep         pass_i[10]               260  130    -    -
+  u_sweep         pass_i[11]               260  150    -    -
+  u_sweep         pass_i[12]               260  120    -    -
+  u_sweep         pass_i[13]               260  130    -    -
+  u_sweep         pass_i[14:20]            260  120    -    -
+  u_sweep         pass_i[21:27]            250  120    -    -
+  u_sweep         pass_i[28:29]            260  120    -    -
+  u_sweep         pass_i[30:34]            250  120    -    -
+  u_sweep         pass_i[35]               260 1100    -    -
+  u_sweep         pass_i[36]               260 1150    -    -
+  u_sweep         pass_i[37]               260 1120    -    -
+  u_sweep         pass_i[38:39]            260 1090    -    -
+  u_sweep         pass_i[40:41]            260 1100    -    -
+  u_sweep         pass_i[42:44]            260 1080    -    -
+  u_sweep         pass_i[45]               230  750    -    -
+  u_sweep         pass_i[46]               230  820    -    -
+  u_sweep         pass_i[47]               240  820    -    -
+  u_sweep         pass_i[48]               240  830    -    -
+  u_sweep         pass_i[49]               230  760    -    -
+  u_sweep         pass_i[50]               240  720    -    -
+  u_sweep         pass_i[51]               330  710    -    -
+  u_sweep         pass_i[52:53]            320  710    -    -
+  u_sweep         pass_i[54]               330  720    -    -
+  u_sweep         pass_i[55]               320  750    -    -
+  u_sweep         pass_i[56]               330  800    -    -
+  u_sweep         pass_i[57]               340  740    -    -
+  u_sweep         pass_i[58]               330  750    -    -
+  u_sweep         pass_i[59]               330  780    -    -
+  u_sweep         pass_i[60]               330  740    -    -
+  u_sweep         pass_i[61]               350  780    -    -
+  u_sweep         pass_i[62]               390  750    -    -
+  u_sweep         pass_i[63]               420  780    -    -
+  u_sweep         pass_i[64]               450  760    -    -
+  u_sweep         pass_i[65]               480  760    -    -
+  u_sweep         pass_i[66]               540  750    -    -
+  u_sweep         pass_i[67]               560  760    -    -
+  u_sweep         pass_i[68]               570  750    -    -
+  u_sweep         pass_i[69]               560  750    -    -
+  u_sweep         pass_i[70:71]            250  350    -    -
+  u_sweep         pass_i[72]               250  320    -    -
+  u_sweep         pass_i[73]               260  260    -    -
+  u_sweep         pass_i[74]               260  220    -    -
+  u_sweep         pass_i[75]               260  290    -    -
+  u_sweep         pass_i[76:77]            260  260    -    -
+  u_sweep         pass_i[78]               260  210    -    -
+  u_sweep         pass_i[79]               260  280    -    -
+  u_sweep         pass_i[80]               260  220    -    -
+  u_sweep         pass_i[81:82]            260  490    -    -
+  u_sweep         pass_i[83]               260  480    -    -
+  u_sweep         pass_i[84]               260  520    -    -
+  u_sweep         pass_i[85:86]            340  530    -    -
+  u_sweep         pass_i[87]               340  460    -    -
+  u_sweep         pass_i[88:89]            340  510    -    -
+  u_sweep         pass_i[90]               340  520    -    -
+  u_sweep         pass_i[91]               340  480    -    -
+  u_sweep         pass_i[92]               340  490    -    -
+  u_sweep         pass_i[93]               340  470    -    -
+  u_sweep         pass_i[94]               340  450    -    -
+  u_sweep         pass_i[95]               160  790    -    -
+  u_sweep         pass_i[96:99]              -    -    -    -
+  u_sweep         pass_i[100]              120 1110    -    -
+  u_sweep         pass_i[101]              170 1140    -    -
+  u_sweep         pass_i[102]              220 1060    -    -
+  u_sweep         pass_i[103]              230 1060    -    -
+  u_sweep         pass_i[104]              290 1070    -    -
+  u_sweep         pass_i[105]              300 1080    -    -
+  u_sweep         pass_i[106]              340  970    -    -
+  u_sweep         pass_i[107]              360 1030    -    -
+  u_sweep         pass_i[108]              390 1030    -    -
+  u_sweep         pass_i[109]              400 1030    -    -
+  u_sweep         pass_i[110]              410  920    -    -
+  u_sweep         pass_i[111]              470  910    -    -
+  u_sweep         pass_i[112]              400  840    -    -
+  u_sweep         pass_i[113]              350  810    -    -
+  u_sweep         pass_i[114]              530  690    -    -
+  u_sweep         pass_i[115]              470  680    -    -
+  u_sweep         pass_i[116]              610  600    -    -
+  u_sweep         pass_i[117]              610  650    -    -
+  u_sweep         pass_i[118]              630  650    -    -
+  u_sweep         pass_i[119]              600  640    -    -
+  u_sweep         pass_i[120]              640  580    -    -
+  u_sweep         pass_i[121]              660  510    -    -
+  u_sweep         pass_i[122]              730  500    -    -
+  u_sweep         pass_i[123]              740  450    -    -
+  u_sweep         pass_i[124]              760  540    -    -
+  u_sweep         pass_i[125]              710  530    -    -
+  u_sweep         pass_i[126]              580  380    -    -
+  u_sweep         pass_i[127]              560  430    -    -
+  u_sweep         pass_i[128]              630  410    -    -
+  u_sweep         pass_i[129]              750  410    -    -
+  u_sweep         pass_i[130]              620  410    -    -
+  u_sweep         pass_i[131]              630  380    -    -
+  u_sweep         pass_i[132]              710  380    -    -
+  u_sweep         pass_i[133]              530  310    -    -
+  u_sweep         pass_i[134]              580  310    -    -
+  u_sweep         pass_i[135]              630  280    -    -
+  u_sweep         pass_i[136]              740  260    -    -
+  u_sweep         pass_i[137]              520  310    -    -
+  u_sweep         pass_i[138]              670  290    -    -
+  u_sweep         pass_i[139]              640  240    -    -
+  u_sweep         pass_i[140]              780  240    -    -
+  u_sweep         pass_i[141]              510  200    -    -
+  u_sweep         pass_i[142]              650  170    -    -
+  u_sweep         pass_i[143]              700  120    -    -
+  u_sweep         pass_i[144]              140   30    -    -
+  u_sweep         pass_i[145]              400 1050    -    -
+  u_sweep         pass_i[146]              370  910    -    -
+  u_sweep         pass_i[147]              360  900    -    -
+  u_sweep         pass_i[148]              360  820    -    -
+  u_sweep         pass_i[149]              430  830    -    -
+  u_sweep         pass_i[150]              480  690    -    -
+  u_sweep         pass_i[151]              530  630    -    -
+  u_sweep         pass_i[152]              520  680    -    -
+  u_sweep         pass_i[153]              570  660    -    -
+  u_sweep         pass_i[154]              540  630    -    -
+  u_sweep         pass_i[155]              620  600    -    -
+  u_sweep         pass_i[156]              580  520    -    -
+  u_sweep         pass_i[157]              680  450    -    -
+  u_sweep         pass_i[158]              670  430    -    -
+  u_sweep         pass_i[159]              730  410    -    -
+  u_sweep         pass_i[160]              760  340    -    -
+  u_sweep         pass_i[161]              770  280    -    -
+  u_sweep         pass_i[162]              250 1050    -    -
+  u_sweep         pass_i[163]              280  930    -    -
+  u_sweep         pass_i[164]              240  990    -    -
+  u_sweep         pass_i[165]              300 1010    -    -
+  u_sweep         pass_i[166]              290  970    -    -
+  u_sweep         pass_i[167]              350  890    -    -
+  u_sweep         pass_i[168]              400  890    -    -
+  u_sweep         pass_i[169]              470  830    -    -
+  u_sweep         pass_i[170]              500  760    -    -
+  u_sweep         pass_i[171]              550  650    -    -
+  u_sweep         pass_i[172]              570  660    -    -
+  u_sweep         pass_i[173]              610  590    -    -
+  u_sweep         pass_i[174]              680  520    -    -
+  u_sweep         pass_i[175]              750  450    -    -
+  u_sweep         pass_i[176]              760  340    -    -
+  u_sweep         pass_i[177]              110 1130    -    -
+  u_sweep         pass_i[178]              120 1140    -    -
+  u_sweep         pass_i[179]              110 1070    -    -
+  u_sweep         pass_i[180]              110 1010    -    -
+  u_sweep         pass_i[181]              120  980    -    -
+  u_sweep         pass_i[182]              110  990    -    -
+  u_sweep         pass_i[183]              120  930    -    -
+  u_sweep         pass_i[184]              140  850    -    -
+  u_sweep         pass_i[185]              110  850    -    -
+  u_sweep         pass_i[186]              110  880    -    -
+  u_sweep         pass_i[187]              130  830    -    -
+  u_sweep         pass_i[188]              110  820    -    -
+  u_sweep         pass_i[189]              120  800    -    -
+  u_sweep         pass_i[190]              120  690    -    -
+  u_sweep         pass_i[191]              120  700    -    -
+  u_sweep         pass_i[192]              120  560    -    -
+  u_sweep         pass_i[193]              110  590    -    -
+  u_sweep         pass_i[194]              120 1130    -    -
+  u_sweep         pass_i[195]              130 1140    -    -
+  u_sweep         pass_i[196]              120 1080    -    -
+  u_sweep         pass_i[197]              130 1020    -    -
+  u_sweep         pass_i[198]              140  970    -    -
+  u_sweep         pass_i[199]              120 1130    -    -
+  u_sweep         pass_i[200]              140 1130    -    -
+  u_sweep         pass_i[201]              140 1140    -    -
+  u_sweep         pass_i[202]              140 1070    -    -
+  u_sweep         pass_i[203]              150 1040    -    -
+  u_sweep         pass_i[204]              140 1000    -    -
+  u_sweep         pass_i[205]              120  930    -    -
+  u_sweep         pass_i[206]              120  950    -    -
+  u_sweep         pass_i[207]              110  930    -    -
+  u_sweep         pass_i[208]              120  840    -    -
+  u_sweep         pass_i[209]              110  730    -    -
+  u_sweep         pass_i[210]              110  670    -    -
+  u_sweep         pass_i[211]                -    -    -    -
+  u_sweep         pass_i[212]              120  670    -    -
+  u_sweep         pass_i[213]              130  630    -    -
+  u_sweep         pass_i[214]              130  600    -    -
+  u_sweep         pass_i[215:216]          140  630    -    -
+  u_sweep         pass_i[217]              150  610    -    -
+  u_sweep         pass_i[218]              140  610    -    -
+  u_sweep         pass_i[219]              120  610    -    -
+  u_sweep         pass_i[220]              150  520    -    -
+  u_sweep         pass_i[221]              130  480    -    -
+  u_sweep         pass_i[222]              140  440    -    -
+  u_sweep         pass_i[223]              130  460    -    -
+  u_sweep         pass_i[224]              150  460    -    -
+  u_sweep         pass_i[225]              130  410    -    -
+  u_sweep         pass_i[226]              130  450    -    -
+  u_sweep         pass_i[227]              140  410    -    -
+  u_sweep         pass_i[228]              120  900    -    -
+  u_sweep         pass_i[229]              140  890    -    -
+  u_sweep         pass_i[230]              140  860    -    -
+  u_sweep         pass_i[231]              140  870    -    -
+  u_sweep         pass_i[232]              140  830    -    -
+  u_sweep         pass_i[233]              140 1130    -    -
+  u_sweep         pass_i[234]              150 1140    -    -
+  u_sweep         pass_i[235]              160 1140    -    -
+  u_sweep         pass_i[236]              160 1080    -    -
+  u_sweep         pass_i[237]              140 1110    -    -
+  u_sweep         pass_i[238]              160 1140    -    -
+  u_sweep         pass_i[239]              150 1130    -    -
+  u_sweep         pass_i[240]              150 1160    -    -
+  u_sweep         pass_i[241]              140 1100    -    -
+  u_sweep         pass_i[242]              250 1050    -    -
+  u_sweep         rd_req_held_i[0:1]       240 1160    -    -
+  u_sweep         rd_req_held_i[2]         240 1180    -    -
+  u_sweep         rd_req_o[0:3]            110  260    -    -
+  u_sweep         rd_req_o[4:7]              -    -    -    -
+  u_sweep         rd_req_o[8:9]             90  340    -    -
+  u_sweep         rd_req_o[10:15]           90  330    -    -
+  u_sweep         rd_req_o[16]             100  330    -    -
+  u_sweep         rd_req_o[17:18]          110  330    -    -
+  u_sweep         rd_req_o[19]             100  330    -    -
+  u_sweep         rd_req_o[20]             110  330    -    -
+  u_sweep         rd_req_o[21]             100  330    -    -
+  u_sweep         rd_req_o[22]             110  340    -    -
+  u_sweep         rd_req_o[23]             110  330    -    -
+  u_sweep         rd_req_o[24]             100  330    -    -
+  u_sweep         rd_req_o[25:26]          110  330    -    -
+  u_sweep         rd_req_o[27]             120  330    -    -
+  u_sweep         rd_req_o[28]             110  330    -    -
+  u_sweep         rd_req_o[29]             120  330    -    -
+  u_sweep         rd_req_o[30]             110  330    -    -
+  u_sweep         rd_req_o[31]             120  340    -    -
+  u_sweep         rd_req_o[32]             110  330    -    -
+  u_sweep         rd_req_o[33]             120  330    -    -
+  u_sweep         rd_req_o[34:36]          110  330    -    -
+  u_sweep         rd_req_o[37]             120  330    -    -
+  u_sweep         rd_req_o[38]             110  330    -    -
+  u_sweep         rd_req_o[39]             120  330    -    -
+  u_sweep         rd_req_o[40]             110  330    -    -
+  u_sweep         rd_req_o[41]             120  330    -    -
+  u_sweep         rd_req_o[42]             110  330    -    -
+  u_sweep         rd_req_o[43]             120  330    -    -
+  u_sweep         rd_req_o[44]             110  330    -    -
+  u_sweep         rd_req_o[45]             110  340    -    -
+  u_sweep         rd_req_o[46:50]          110  330    -    -
+  u_sweep         rd_req_o[51]             100  330    -    -
+  u_sweep         rd_req_o[52:55]          110  260    -    -
+  u_sweep         rd_req_o[56:59]            -    -    -    -
+  u_sweep         rd_req_o[60:61]           90  340    -    -
+  u_sweep         rd_req_o[62:67]           90  330    -    -
+  u_sweep         rd_req_o[68:76]          110  330    -    -
+  u_sweep         rd_req_o[77]             120  330    -    -
+  u_sweep         rd_req_o[78]             100  330    -    -
+  u_sweep         rd_req_o[79]             110  340    -    -
+  u_sweep         rd_req_o[80]             110  330    -    -
+  u_sweep         rd_req_o[81]             120  330    -    -
+  u_sweep         rd_req_o[82]             110  330    -    -
+  u_sweep         rd_req_o[83]             120  330    -    -
+  u_sweep         rd_req_o[84]             110  330    -    -
+  u_sweep         rd_req_o[85]             120  330    -    -
+  u_sweep         rd_req_o[86]             110  330    -    -
+  u_sweep         rd_req_o[87]             120  330    -    -
+  u_sweep         rd_req_o[88]             110  330    -    -
+  u_sweep         rd_req_o[89]             120  330    -    -
+  u_sweep         rd_req_o[90]             110  330    -    -
+  u_sweep         rd_req_o[91]             120  330    -    -
+  u_sweep         rd_req_o[92]             110  330    -    -
+  u_sweep         rd_req_o[93]             120  330    -    -
+  u_sweep         rd_req_o[94]             110  330    -    -
+  u_sweep         rd_req_o[95]             120  340    -    -
+  u_sweep         rd_req_o[96]             110  330    -    -
+  u_sweep         rd_req_o[97]             120  330    -    -
+  u_sweep         rd_req_o[98:102]         110  330    -    -
+  u_sweep         rd_req_o[103]            100  330    -    -
+  u_sweep         rd_req_o[104:105]        130  240    -    -
+  u_sweep         rd_req_o[106]            130  230    -    -
+  u_sweep         rd_req_o[107]            130  240    -    -
+  u_sweep         rd_req_o[108:111]          -    -    -    -
+  u_sweep         rd_req_o[112:113]         90  340    -    -
+  u_sweep         rd_req_o[114:119]         90  330    -    -
+  u_sweep         rd_req_o[120]            150  330    -    -
+  u_sweep         rd_req_o[121]            110  340    -    -
+  u_sweep         rd_req_o[122:123]        110  330    -    -
+  u_sweep         rd_req_o[124]            110  340    -    -
+  u_sweep         rd_req_o[125]            110  330    -    -
+  u_sweep         rd_req_o[126]            110  340    -    -
+  u_sweep         rd_req_o[127]            120  340    -    -
+  u_sweep         rd_req_o[128:135]        110  340    -    -
+  u_sweep         rd_req_o[136:137]        110  330    -    -
+  u_sweep         rd_req_o[138]            110  340    -    -
+  u_sweep         rd_req_o[139]            100  340    -    -
+  u_sweep         rd_req_o[140]            110  340    -    -
+  u_sweep         rd_req_o[141]            120  340    -    -
+  u_sweep         rd_req_o[142:150]        110  340    -    -
+  u_sweep         rd_req_o[151:152]        110  330    -    -
+  u_sweep         rd_req_o[153]            100  340    -    -
+  u_sweep         rd_req_o[154]            110  340    -    -
+  u_sweep         rd_req_o[155]            100  330    -    -
+  u_sweep         rd_req_ready_i[0]        950  660    -    -
+  u_sweep         rd_req_ready_i[1]        960  750    -    -
+  u_sweep         rd_req_ready_i[2]        970  690    -    -
+  u_sweep         rd_req_valid_o[0]        620 1070    -    -
+  u_sweep         rd_req_valid_o[1]        630 1070    -    -
+  u_sweep         rd_req_valid_o[2]        620 1080    -    -
+  u_sweep         rst_ni                    80    -   30    -
+  u_sweep         start_i                  570 1170    -    -
+  u_sweep         tb_row_active_o          500  100    -    -
+  u_sweep         tb_row_code_o[0:4]       550  300    -    -
+  u_sweep         tb_row_ready_i           120  620    -    -
+  u_sweep         tb_row_shifted_i         280  300    -    -
+  u_sweep         tb_row_valid_o           580  450    -    -
+  u_sweep         tb_sel_code_o[0]         140  990    -    -
+  u_sweep         tb_sel_code_o[1:2]       140 1090    -    -
+  u_sweep         tb_sel_code_o[3]         120 1070    -    -
+  u_sweep         tb_sel_code_o[4]         120  890    -    -
+  u_sweep         tb_sel_code_o[5]          80 1040    -    -
+  u_sweep         tb_sel_code_o[6]          80 1080    -    -
+  u_sweep         tb_sel_code_o[7]          80 1060    -    -
+  u_sweep         tb_sel_code_o[8]          70  960    -    -
+  u_sweep         tb_sel_code_o[9]          70  900    -    -
+  u_sweep         tb_sel_code_o[10]         80 1010    -    -
+  u_sweep         tb_sel_code_o[11]         80 1070    -    -
+  u_sweep         tb_sel_code_o[12]         80 1050    -    -
+  u_sweep         tb_sel_code_o[13]         70 1000    -    -
+  u_sweep         tb_sel_code_o[14]         70  880    -    -
+  u_sweep         tb_sel_code_o[15]         80 1050    -    -
+  u_sweep         tb_sel_code_o[16]         80 1090    -    -
+  u_sweep         tb_sel_code_o[17]         80 1010    -    -
+  u_sweep         tb_sel_code_o[18]         70  960    -    -
+  u_sweep         tb_sel_code_o[19]         70  860    -    -
+  u_sweep         tb_sel_code_o[20]         80 1010    -    -
+  u_sweep         tb_sel_code_o[21:22]      80 1070    -    -
+  u_sweep         tb_sel_code_o[23]         70  950    -    -
+  u_sweep         tb_sel_code_o[24]         70  880    -    -
+  u_sweep         tb_sel_code_o[25:26]      80 1070    -    -
+  u_sweep         tb_sel_code_o[27]         80 1050    -    -
+  u_sweep         tb_sel_code_o[28]         70 1050    -    -
+  u_sweep         tb_sel_code_o[29]         70  890    -    -
+  u_sweep         tb_sel_code_o[30]         80 1040    -    -
+  u_sweep         tb_sel_code_o[31]         80 1090    -    -
+  u_sweep         tb_sel_code_o[32]         80 1060    -    -
+  u_sweep         tb_sel_code_o[33]         70  950    -    -
+  u_sweep         tb_sel_code_o[34]         70  890    -    -
+  u_sweep         tb_sel_code_o[35]         80 1040    -    -
+  u_sweep         tb_sel_code_o[36:37]      80 1080    -    -
+  u_sweep         tb_sel_code_o[38]         70  970    -    -
+  u_sweep         tb_sel_code_o[39]         70  890    -    -
+  u_sweep         tb_sel_code_o[40]         80 1050    -    -
+  u_sweep         tb_sel_code_o[41]         80 1100    -    -
+  u_sweep         tb_sel_code_o[42]         80  990    -    -
+  u_sweep         tb_sel_code_o[43]         70  990    -    -
+  u_sweep         tb_sel_code_o[44]         70  870    -    -
+  u_sweep         tb_sel_code_o[45]         80 1040    -    -
+  u_sweep         tb_sel_code_o[46]         80 1110    -    -
+  u_sweep         tb_sel_code_o[47]         80 1030    -    -
+  u_sweep         tb_sel_code_o[48]         70  950    -    -
+  u_sweep         tb_sel_code_o[49]         70  890    -    -
+  u_sweep         tb_sel_code_o[50]         80 1000    -    -
+  u_sweep         tb_sel_code_o[51]         80 1080    -    -
+  u_sweep         tb_sel_code_o[52]         80 1070    -    -
+  u_sweep         tb_sel_code_o[53]         70  960    -    -
+  u_sweep         tb_sel_code_o[54]         70  940    -    -
+  u_sweep         tb_sel_code_o[55]         80 1050    -    -
+  u_sweep         tb_sel_code_o[56]         80 1100    -    -
+  u_sweep         tb_sel_code_o[57]         80 1080    -    -
+  u_sweep         tb_sel_code_o[58]         70  990    -    -
+  u_sweep         tb_sel_code_o[59]         70  880    -    -
+  u_sweep         tb_sel_code_o[60]         80 1000    -    -
+  u_sweep         tb_sel_code_o[61]         80 1110    -    -
+  u_sweep         tb_sel_code_o[62]         80 1050    -    -
+  u_sweep         tb_sel_code_o[63]         70  930    -    -
+  u_sweep         tb_sel_code_o[64]         70  890    -    -
+  u_sweep         tb_sel_code_o[65:66]      80 1060    -    -
+  u_sweep         tb_sel_code_o[67]         80 1010    -    -
+  u_sweep         tb_sel_code_o[68]         70  970    -    -
+  u_sweep         tb_sel_code_o[69]         70  880    -    -
+  u_sweep         tb_sel_code_o[70]         80 1030    -    -
+  u_sweep         tb_sel_code_o[71]         80 1100    -    -
+  u_sweep         tb_sel_code_o[72]         80 1110    -    -
+  u_sweep         tb_sel_code_o[73]         70  980    -    -
+  u_sweep         tb_sel_code_o[74]         70  900    -    -
+  u_sweep         tb_sel_code_o[75]         80 1060    -    -
+  u_sweep         tb_sel_code_o[76]         80 1080    -    -
+  u_sweep         tb_sel_code_o[77]         80 1040    -    -
+  u_sweep         tb_sel_code_o[78]         70  960    -    -
+  u_sweep         tb_sel_code_o[79]         70  880    -    -
+  u_sweep         tb_sel_code_o[80]         80 1020    -    -
+  u_sweep         tb_sel_code_o[81]         80 1100    -    -
+  u_sweep         tb_sel_code_o[82]         80 1050    -    -
+  u_sweep         tb_sel_code_o[83]         70  960    -    -
+  u_sweep         tb_sel_code_o[84]         70  890    -    -
+  u_sweep         tb_sel_code_o[85]         80 1060    -    -
+  u_sweep         tb_sel_code_o[86]         80 1100    -    -
+  u_sweep         tb_sel_code_o[87]         80 1030    -    -
+  u_sweep         tb_sel_code_o[88]         70  970    -    -
+  u_sweep         tb_sel_code_o[89]         70  880    -    -
+  u_sweep         tb_sel_code_o[90]         80 1000    -    -
+  u_sweep         tb_sel_code_o[91]         80 1080    -    -
+  u_sweep         tb_sel_code_o[92]         80 1000    -    -
+  u_sweep         tb_sel_code_o[93]         70  960    -    -
+  u_sweep         tb_sel_code_o[94]         70  890    -    -
+  u_sweep         tb_sel_code_o[95]         80 1070    -    -
+  u_sweep         tb_sel_code_o[96]         80 1110    -    -
+  u_sweep         tb_sel_code_o[97]         80 1090    -    -
+  u_sweep         tb_sel_code_o[98]         70  940    -    -
+  u_sweep         tb_sel_code_o[99]         70  900    -    -
+  u_sweep         tb_sel_code_o[100]        80 1020    -    -
+  u_sweep         tb_sel_code_o[101]        80 1100    -    -
+  u_sweep         tb_sel_code_o[102]        80 1050    -    -
+  u_sweep         tb_sel_code_o[103:104]    70  930    -    -
+  u_sweep         tb_sel_code_o[105]        80 1050    -    -
+  u_sweep         tb_sel_code_o[106]        80 1090    -    -
+  u_sweep         tb_sel_code_o[107]        80 1040    -    -
+  u_sweep         tb_sel_code_o[108]        70  980    -    -
+  u_sweep         tb_sel_code_o[109]        70  920    -    -
+  u_sweep         tb_sel_code_o[110]        80 1020    -    -
+  u_sweep         tb_sel_code_o[111:112]    80 1080    -    -
+  u_sweep         tb_sel_code_o[113]        70 1010    -    -
+  u_sweep         tb_sel_code_o[114]        70  890    -    -
+  u_sweep         tb_sel_code_o[115]        80 1020    -    -
+  u_sweep         tb_sel_code_o[116]        80 1100    -    -
+  u_sweep         tb_sel_code_o[117]        80 1030    -    -
+  u_sweep         tb_sel_code_o[118]        70  960    -    -
+  u_sweep         tb_sel_code_o[119]        70  870    -    -
+  u_sweep         tb_sel_code_o[120]        80 1010    -    -
+  u_sweep         tb_sel_code_o[121]        80 1080    -    -
+  u_sweep         tb_sel_code_o[122]        80 1070    -    -
+  u_sweep         tb_sel_code_o[123]        70  950    -    -
+  u_sweep         tb_sel_code_o[124]        70  880    -    -
+  u_sweep         tb_sel_code_o[125]        80 1060    -    -
+  u_sweep         tb_sel_code_o[126]        80 1080    -    -
+  u_sweep         tb_sel_code_o[127]        80 1020    -    -
+  u_sweep         tb_sel_code_o[128]        70  970    -    -
+  u_sweep         tb_sel_code_o[129]        70  890    -    -
+  u_sweep         tb_sel_code_o[130]        80 1010    -    -
+  u_sweep         tb_sel_code_o[131]        80 1090    -    -
+  u_sweep         tb_sel_code_o[132]        80 1010    -    -
+  u_sweep         tb_sel_code_o[133]        70  980    -    -
+  u_sweep         tb_sel_code_o[134]        70  880    -    -
+  u_sweep         tb_sel_code_o[135]        80 1010    -    -
+  u_sweep         tb_sel_code_o[136]        80 1120    -    -
+  u_sweep         tb_sel_code_o[137]        80 1090    -    -
+  u_sweep         tb_sel_code_o[138]        70 1000    -    -
+  u_sweep         tb_sel_code_o[139]        70  900    -    -
+  u_sweep         tb_sel_code_o[140]        80 1040    -    -
+  u_sweep         tb_sel_code_o[141]        80 1090    -    -
+  u_sweep         tb_sel_code_o[142]        80 1080    -    -
+  u_sweep         tb_sel_code_o[143]        70  960    -    -
+  u_sweep         tb_sel_code_o[144]        70  900    -    -
+  u_sweep         tb_sel_code_o[145]        80 1010    -    -
+  u_sweep         tb_sel_code_o[146]        80 1080    -    -
+  u_sweep         tb_sel_code_o[147]        80 1060    -    -
+  u_sweep         tb_sel_code_o[148]        70 1000    -    -
+  u_sweep         tb_sel_code_o[149]        70  880    -    -
+  u_sweep         tb_sel_code_o[150]        80 1010    -    -
+  u_sweep         tb_sel_code_o[151]        80 1090    -    -
+  u_sweep         tb_sel_code_o[152]        80 1000    -    -
+  u_sweep         tb_sel_code_o[153]        70  960    -    -
+  u_sweep         tb_sel_code_o[154]        70  880    -    -
+  u_sweep         tb_sel_code_o[155]        80 1050    -    -
+  u_sweep         tb_sel_code_o[156]        80 1060    -    -
+  u_sweep         tb_sel_code_o[157]        80 1040    -    -
+  u_sweep         tb_sel_code_o[158]        60  960    -    -
+  u_sweep         tb_sel_code_o[159]        60  860    -    -
+  u_sweep         tb_sel_o                 210 1190    -    -
+  u_sweep         tb_sub_i[0]              840   40    -    -
+  u_sweep         tb_sub_i[1]              830   30    -    -
+  u_sweep         tb_sub_i[2]              840   40    -    -
+  u_sweep         tb_sub_i[3]              820   30    -    -
+  u_sweep         tb_sub_i[4]              840   40    -    -
+  u_sweep         tb_sub_i[5]              800   30    -    -
+  u_sweep         tb_sub_i[6]              840   40    -    -
+  u_sweep         tb_sub_i[7]              810   30    -    -
+  u_sweep         tb_sub_i[8]              840   40    -    -
+  u_sweep         tb_sub_i[9]              830   30    -    -
+  u_sweep         tb_sub_i[10]             840   40    -    -
+  u_sweep         tb_sub_i[11]             780   30    -    -
+  u_sweep         tb_sub_i[12]             810   40    -    -
+  u_sweep         tb_sub_i[13]             830   30    -    -
+  u_sweep         tb_sub_i[14]             800   40    -    -
+  u_sweep         tb_sub_i[15]             840   30    -    -
+  u_sweep         tb_sub_i[16]             800   40    -    -
+  u_sweep         tb_sub_i[17]             810   30    -    -
+  u_sweep         tb_sub_i[18]             830   40    -    -
+  u_sweep         tb_sub_i[19]             800   30    -    -
+  u_sweep         tb_sub_i[20]             830   40    -    -
+  u_sweep         tb_sub_i[21]             810   30    -    -
+  u_sweep         tb_sub_i[22]             830   40    -    -
+  u_sweep         tb_sub_i[23]             780   30    -    -
+  u_sweep         tb_sub_i[24]             800   40    -    -
+  u_sweep         tb_sub_i[25]             830   30    -    -
+  u_sweep         tb_sub_i[26]             800   40    -    -
+  u_sweep         tb_sub_i[27]             810   30    -    -
+  u_sweep         tb_sub_i[28]             800   40    -    -
+  u_sweep         tb_sub_i[29]             800   30    -    -
+  u_sweep         tb_sub_i[30]             840   40    -    -
+  u_sweep         tb_sub_i[31]             820   30    -    -
+  u_sweep         tb_sub_i[32]             840   40    -    -
+  u_sweep         tb_sub_i[33]             840   30    -    -
+  u_sweep         tb_sub_i[34]             830   40    -    -
+  u_sweep         tb_sub_i[35]             800   30    -    -
+  u_sweep         tb_sub_i[36]             830   40    -    -
+  u_sweep         tb_sub_i[37]             810   30    -    -
+  u_sweep         tb_sub_i[38]             830   40    -    -
+  u_sweep         tb_sub_i[39]             820   30    -    -
+  u_sweep         tb_sub_i[40]             830   40    -    -
+  u_sweep         tb_sub_i[41]             800   30    -    -
+  u_sweep         tb_sub_i[42]             820   40    -    -
+  u_sweep         tb_sub_i[43]             830   30    -    -
+  u_sweep         tb_sub_i[44]             820   40    -    -
+  u_sweep         tb_sub_i[45]             820   30    -    -
+  u_sweep         tb_sub_i[46]             810   40    -    -
+  u_sweep         tb_sub_i[47]             800   30    -    -
+  u_sweep         tb_sub_i[48]             830   40    -    -
+  u_sweep         tb_sub_i[49]             830   30    -    -
+  u_sweep         tb_sub_i[50]             830   40    -    -
+  u_sweep         tb_sub_i[51]             830   30    -    -
+  u_sweep         tb_sub_i[52]             830   40    -    -
+  u_sweep         tb_sub_i[53]             800   30    -    -
+  u_sweep         tb_sub_i[54]             810   40    -    -
+  u_sweep         tb_sub_i[55]             830   30    -    -
+  u_sweep         tb_sub_i[56]             820   40    -    -
+  u_sweep         tb_sub_i[57]             830   30    -    -
+  u_sweep         tb_sub_i[58]             820   40    -    -
+  u_sweep         tb_sub_i[59]             810   30    -    -
+  u_sweep         tb_sub_i[60]             800   40    -    -
+  u_sweep         tb_sub_i[61]             810   30    -    -
+  u_sweep         tb_sub_i[62]             790   40    -    -
+  u_sweep         tb_sub_i[63]             820   30    -    -
+  u_sweep         tb_sub_i[64]             800   40    -    -
+  u_sweep         tb_sub_i[65]             800   30    -    -
+  u_sweep         tb_sub_i[66]             810   40    -    -
+  u_sweep         tb_sub_i[67]             820   30    -    -
+  u_sweep         tb_sub_i[68]             800   40    -    -
+  u_sweep         tb_sub_i[69]             810   30    -    -
+  u_sweep         tb_sub_i[70]             810   40    -    -
+  u_sweep         tb_sub_i[71]             800   30    -    -
+  u_sweep         tb_sub_i[72]             820   40    -    -
+  u_sweep         tb_sub_i[73]             810   30    -    -
+  u_sweep         tb_sub_i[74]             820   40    -    -
+  u_sweep         tb_sub_i[75]             830   30    -    -
+  u_sweep         tb_sub_i[76]             820   40    -    -
+  u_sweep         tb_sub_i[77]             810   30    -    -
+  u_sweep         tb_sub_i[78]             820   40    -    -
+  u_sweep         tb_sub_i[79]             810   30    -    -
+  u_sweep         tb_sub_i[80]             820   40    -    -
+  u_sweep         tb_sub_i[81]             810   30    -    -
+  u_sweep         tb_sub_i[82]             820   40    -    -
+  u_sweep         tb_sub_i[83]             790   30    -    -
+  u_sweep         tb_sub_i[84]             820   40    -    -
+  u_sweep         tb_sub_i[85]             810   30    -    -
+  u_sweep         tb_sub_i[86]             820   40    -    -
+  u_sweep         tb_sub_i[87]             820   30    -    -
+  u_sweep         tb_sub_i[88]             820   40    -    -
+  u_sweep         tb_sub_i[89]             810   30    -    -
+  u_sweep         tb_sub_i[90]             810   40    -    -
+  u_sweep         tb_sub_i[91]             810   30    -    -
+  u_sweep         tb_sub_i[92]             810   40    -    -
+  u_sweep         tb_sub_i[93]             810   30    -    -
+  u_sweep         tb_sub_i[94]             810   40    -    -
+  u_sweep         tb_sub_i[95]             790   30    -    -
+  u_sweep         tb_sub_i[96]             830   40    -    -
+  u_sweep         tb_sub_i[97]             800   30    -    -
+  u_sweep         tb_sub_i[98]             820   40    -    -
+  u_sweep         tb_sub_i[99]             810   30    -    -
+  u_sweep         tb_sub_i[100]            820   40    -    -
+  u_sweep         tb_sub_i[101]            780   30    -    -
+  u_sweep         tb_sub_i[102]            830   40    -    -
+  u_sweep         tb_sub_i[103]            860   30    -    -
+  u_sweep         tb_sub_i[104]            830   40    -    -
+  u_sweep         tb_sub_i[105]            840   30    -    -
+  u_sweep         tb_sub_i[106]            830   40    -    -
+  u_sweep         tb_sub_i[107]            810   30    -    -
+  u_sweep         tb_sub_i[108]            790   40    -    -
+  u_sweep         tb_sub_i[109]            810   30    -    -
+  u_sweep         tb_sub_i[110]            790   40    -    -
+  u_sweep         tb_sub_i[111]            820   30    -    -
+  u_sweep         tb_sub_i[112]            800   40    -    -
+  u_sweep         tb_sub_i[113]            800   30    -    -
+  u_sweep         tb_sub_i[114]            830   40    -    -
+  u_sweep         tb_sub_i[115]            830   30    -    -
+  u_sweep         tb_sub_i[116]            830   40    -    -
+  u_sweep         tb_sub_i[117]            810   30    -    -
+  u_sweep         tb_sub_i[118]            830   40    -    -
+  u_sweep         tb_sub_i[119]            810   30    -    -
+  u_sweep         tb_sub_i[120]            820   40    -    -
+  u_sweep         tb_sub_i[121]            830   30    -    -
+  u_sweep         tb_sub_i[122]            820   40    -    -
+  u_sweep         tb_sub_i[123]            820   30    -    -
+  u_sweep         tb_sub_i[124]            820   40    -    -
+  u_sweep         tb_sub_i[125]            810   30    -    -
+  u_sweep         tb_sub_i[126]            820   40    -    -
+  u_sweep         tb_sub_i[127]            830   30    -    -
+  u_sweep         tb_sub_i[128]            820   40    -    -
+  u_sweep         tb_sub_i[129]            830   30    -    -
+  u_sweep         tb_sub_i[130]            820   40    -    -
+  u_sweep         tb_sub_i[131]            790   30    -    -
+  u_sweep         tb_sub_i[132]            820   40    -    -
+  u_sweep         tb_sub_i[133]            820   30    -    -
+  u_sweep         tb_sub_i[134]            820   40    -    -
+  u_sweep         tb_sub_i[135]            820   30    -    -
+  u_sweep         tb_sub_i[136]            820   40    -    -
+  u_sweep         tb_sub_i[137]            810   30    -    -
+  u_sweep         tb_sub_i[138]            800   40    -    -
+  u_sweep         tb_sub_i[139]            820   30    -    -
+  u_sweep         tb_sub_i[140]            800   40    -    -
+  u_sweep         tb_sub_i[141]            820   30    -    -
+  u_sweep         tb_sub_i[142]            800   40    -    -
+  u_sweep         tb_sub_i[143]            820   30    -    -
+  u_sweep         tb_sub_i[144]            820   40    -    -
+  u_sweep         tb_sub_i[145]            830   30    -    -
+  u_sweep         tb_sub_i[146]            830   40    -    -
+  u_sweep         tb_sub_i[147]            830   30    -    -
+  u_sweep         tb_sub_i[148]            820   40    -    -
+  u_sweep         tb_sub_i[149]            810   30    -    -
+  u_sweep         tb_sub_i[150]            820   40    -    -
+  u_sweep         tb_sub_i[151]            840   30    -    -
+  u_sweep         tb_sub_i[152]            830   40    -    -
+  u_sweep         tb_sub_i[153]            830   30    -    -
+  u_sweep         tb_sub_i[154]            820   40    -    -
+  u_sweep         tb_sub_i[155]            810   30    -    -
+  u_sweep         tb_sub_i[156]            830   40    -    -
+  u_sweep         tb_sub_i[157]            830   30    -    -
+  u_sweep         tb_sub_i[158]            830   40    -    -
+  u_sweep         tb_sub_i[159]            830   30    -    -
+  u_sweep         tb_sub_i[160]            830   40    -    -
+  u_sweep         tb_sub_i[161]            810   30    -    -
+  u_sweep         tb_sub_i[162]            820   40    -    -
+  u_sweep         tb_sub_i[163]            820   30    -    -
+  u_sweep         tb_sub_i[164]            820   40    -    -
+  u_sweep         tb_sub_i[165]            820   30    -    -
+  u_sweep         tb_sub_i[166]            820   40    -    -
+  u_sweep         tb_sub_i[167]            790   30    -    -
+  u_sweep         tb_sub_i[168]            820   40    -    -
+  u_sweep         tb_sub_i[169]            800   30    -    -
+  u_sweep         tb_sub_i[170]            820   40    -    -
+  u_sweep         tb_sub_i[171]            790   30    -    -
+  u_sweep         tb_sub_i[172]            820   40    -    -
+  u_sweep         tb_sub_i[173]            810   30    -    -
+  u_sweep         tb_sub_i[174]            800   40    -    -
+  u_sweep         tb_sub_i[175]            830   30    -    -
+  u_sweep         tb_sub_i[176]            810   40    -    -
+  u_sweep         tb_sub_i[177]            830   30    -    -
+  u_sweep         tb_sub_i[178]            810   40    -    -
+  u_sweep         tb_sub_i[179]            800   30    -    -
+  u_sweep         tb_sub_i[180]            810   40    -    -
+  u_sweep         tb_sub_i[181]            810   30    -    -
+  u_sweep         tb_sub_i[182]            820   40    -    -
+  u_sweep         tb_sub_i[183]            810   30    -    -
+  u_sweep         tb_sub_i[184]            810   40    -    -
+  u_sweep         tb_sub_i[185]            790   30    -    -
+  u_sweep         tb_sub_i[186]            830   40    -    -
+  u_sweep         tb_sub_i[187]            840   30    -    -
+  u_sweep         tb_sub_i[188]            830   40    -    -
+  u_sweep         tb_sub_i[189]            840   30    -    -
+  u_sweep         tb_sub_i[190]            830   40    -    -
+  u_sweep         tb_sub_i[191]            800   30    -    -
+  u_sweep         words_o[0:1]             140  370    -    -
+  u_sweep         words_o[2]               140  380    -    -
+  u_sweep         words_o[3]               150  380    -    -
+  u_sweep         words_o[4]               140  420    -    -
+  u_sweep         words_o[5]               140  430    -    -
+  u_sweep         words_o[6:7]             130  430    -    -
+  u_sweep         words_o[8]               120  380    -    -
+  u_sweep         words_o[9]               130  380    -    -
+  u_sweep         words_o[10]              130  370    -    -
+  u_sweep         words_o[11]              140  480    -    -
+  u_sweep         words_o[12]              120  540    -    -
+  u_sweep         words_o[13]              120  550    -    -
+  u_sweep         words_o[14:15]           120  540    -    -
+  u_sweep         words_o[16]              130  480    -    -
+  u_sweep         words_o[17]              120  470    -    -
+  u_sweep         words_o[18]              150  450    -    -
+  u_sweep         words_o[19]              160  450    -    -
+  u_sweep         words_o[20]              150  470    -    -
+  u_sweep         words_o[21]              140  460    -    -
+  u_sweep         words_o[22]              150  460    -    -
+  u_sweep         words_o[23]              130  450    -    -
+  u_sweep         words_o[24]              120  370    -    -
+  u_sweep         wr_data_o[0]             220    -    -    -
+  u_sweep         wr_data_o[1:10]          220   80    -    -
+  u_sweep         wr_data_o[11:16]         220   70    -    -
+  u_sweep         wr_data_o[17:42]         220   80    -    -
+  u_sweep         wr_data_o[43:48]         220   70    -    -
+  u_sweep         wr_data_o[49:58]         220   80    -    -
+  u_sweep         wr_data_o[59:64]         220   70    -    -
+  u_sweep         wr_data_o[65:74]         220   80    -    -
+  u_sweep         wr_data_o[75:80]         220   70    -    -
+  u_sweep         wr_data_o[81:90]         220   80    -    -
+  u_sweep         wr_data_o[91:96]         220   70    -    -
+  u_sweep         wr_data_o[97:106]        220   80    -    -
+  u_sweep         wr_data_o[107:112]       220   70    -    -
+  u_sweep         wr_data_o[113:122]       220   80    -    -
+  u_sweep         wr_data_o[123:128]       220   70    -    -
+  u_sweep         wr_data_ready_i          110  650    -    -
+  u_sweep         wr_data_valid_o          630  500    -    -
+  u_sweep         wr_err_o                 100  270    -    -
+  u_sweep         wr_req_o[0]              410   30    -    -
+  u_sweep         wr_req_o[1]              370   30    -    -
+  u_sweep         wr_req_o[2]              410   30    -    -
+  u_sweep         wr_req_o[3]              390   30    -    -
+  u_sweep         wr_req_o[4:7]              -    -    -    -
+  u_sweep         wr_req_o[8]              400   80    -    -
+  u_sweep         wr_req_o[9]              420   80    -    -
+  u_sweep         wr_req_o[10]             390   80    -    -
+  u_sweep         wr_req_o[11]             340   80    -    -
+  u_sweep         wr_req_o[12]             490   80    -    -
+  u_sweep         wr_req_o[13]             470   80    -    -
+  u_sweep         wr_req_o[14]             510   80    -    -
+  u_sweep         wr_req_o[15]             430   80    -    -
+  u_sweep         wr_req_o[16]             570   80    -    -
+  u_sweep         wr_req_o[17]             590   80    -    -
+  u_sweep         wr_req_o[18]             630   80    -    -
+  u_sweep         wr_req_o[19]             680   80    -    -
+  u_sweep         wr_req_o[20]             720   80    -    -
+  u_sweep         wr_req_o[21]             770   80    -    -
+  u_sweep         wr_req_o[22]             870   90    -    -
+  u_sweep         wr_req_o[23:26]          860   90    -    -
+  u_sweep         wr_req_o[27:28]          870   90    -    -
+  u_sweep         wr_req_o[29]             860   90    -    -
+  u_sweep         wr_req_o[30]             870   90    -    -
+  u_sweep         wr_req_o[31]             860   90    -    -
+  u_sweep         wr_req_o[32]             870   90    -    -
+  u_sweep         wr_req_o[33:40]          860   90    -    -
+  u_sweep         wr_req_o[41:42]          870   90    -    -
+  u_sweep         wr_req_o[43]             860   90    -    -
+  u_sweep         wr_req_o[44:45]          870   90    -    -
+  u_sweep         wr_req_o[46]             860   90    -    -
+  u_sweep         wr_req_o[47:48]          870   90    -    -
+  u_sweep         wr_req_o[49]             860   90    -    -
+  u_sweep         wr_req_o[50]             870   90    -    -
+  u_sweep         wr_req_o[51]             860   90    -    -
+  u_sweep         wr_req_ready_i           150  520    -    -
+  u_sweep         wr_req_valid_o           540   80    -    -
+  u_sweep         wr_resp_i                310   60    -    -
+  u_sweep         wr_resp_ready_o            -    -    -    -
+  u_sweep         wr_resp_valid_i          330  410    -    -
 }
 
 proc port_delays {inputs outputs max_fraction} {
@@ -7028,10 +7036,10 @@ proc partition_bits {name} {
 # Budgets of partition ports, given the name a port has in the partition
 # for every instance port of the table
 proc partition_delays {port_name} {
-  global partition_ports unit_wire_delay clk_period input_min_fraction output_hold
+  global partition_ports unit_wire_delay
   set reference [partition_clock_pin]
   set budgeted {}
-  foreach {instance name arrival need} $partition_ports {
+  foreach {instance name arrival need earliest hold} $partition_ports {
     set ports {}
     foreach bit [partition_bits $name] {
       lappend ports {*}[get_ports -quiet [$port_name $instance $bit]]
@@ -7052,14 +7060,15 @@ proc partition_delays {port_name} {
       set delay [expr {$arrival eq "-" ? 0 : $arrival}]
       set_input_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk \
         -reference_pin $reference $inputs
-      set_input_delay -min [expr {$clk_period * $input_min_fraction}] -clock core_clk \
+      set_input_delay -min [expr {$earliest eq "-" ? 0 : $earliest}] -clock core_clk \
         -reference_pin $reference $inputs
     }
     if {[llength $outputs] > 0} {
       set delay [expr {$need eq "-" ? 0 : $need}]
       set_output_delay -max [expr {$delay + $unit_wire_delay}] -clock core_clk \
         -reference_pin $reference $outputs
-      set_output_delay -min [expr {-$output_hold}] -clock core_clk -reference_pin $reference $outputs
+      set_output_delay -min [expr {$hold eq "-" ? 0 : -$hold}] -clock core_clk \
+        -reference_pin $reference $outputs
     }
     lappend budgeted {*}$ports
   }

@@ -24,6 +24,14 @@ def later(a, b):
     return max(a, b)
 
 
+def earlier(a, b):
+    if a is None:
+        return b
+    if b is None:
+        return a
+    return min(a, b)
+
+
 def figure(text, line):
     if text == "-":
         return None
@@ -53,7 +61,7 @@ def read_table(text):
         fields = line.split()
         if not fields:
             continue
-        names = bits(fields[1]) if len(fields) == 4 else None
+        names = bits(fields[1]) if len(fields) == 6 else None
         if names is None:
             fail(f"cannot parse table row '{line}'")
         for value in fields[2:]:
@@ -61,11 +69,13 @@ def read_table(text):
         for name in names:
             if (fields[0], name) in rows:
                 fail(f"table rows overlap at {fields[0]} {name}")
-            rows[(fields[0], name)] = (fields[2], fields[3])
+            rows[(fields[0], name)] = tuple(fields[2:])
     return rows
 
 
 def read_report(path, measured, order):
+    """Slow-corner rows give the latest arrival and the need, fast-corner rows
+    the earliest arrival and the hold need."""
     if not path.is_file():
         fail(f"missing report {path}")
     text = path.read_text()
@@ -73,7 +83,8 @@ def read_report(path, measured, order):
         fail(f"{path} is cut short")
     count = 0
     for line in text.splitlines():
-        if not line.startswith("budget-row "):
+        kind = line.split(" ", 1)[0]
+        if kind not in ("budget-row", "budget-hold-row"):
             continue
         fields = line.split()
         if len(fields) < 6 or not BIT.match(fields[2]) or any(":" not in item for item in fields[6:]):
@@ -83,9 +94,13 @@ def read_report(path, measured, order):
         wired = [tuple(item.split(":", 1)) for item in fields[6:]]
         if instance not in order:
             order.append(instance)
-        old = measured.get((instance, bit), (direction, None, None, []))
-        measured[(instance, bit)] = (direction, later(old[1], arrival), later(old[2], need),
-                                     old[3] + [item for item in wired if item not in old[3]])
+        old = measured.get((instance, bit), (direction, None, None, None, None, []))
+        if kind == "budget-row":
+            figures = (later(old[1], arrival), later(old[2], need), old[3], old[4])
+        else:
+            figures = (old[1], old[2], earlier(old[3], arrival), later(old[4], need))
+        measured[(instance, bit)] = (direction, *figures,
+                                     old[5] + [item for item in wired if item not in old[5]])
         count += 1
     if count == 0:
         fail(f"no port rows in {path}")
@@ -93,6 +108,20 @@ def read_report(path, measured, order):
 
 def rounded(value):
     return str(math.ceil(round(value, 1) / 10) * 10)
+
+
+def rounded_down(value):
+    return str(math.floor(round(value, 1) / 10) * 10)
+
+
+def row(measured, old):
+    """Figures of a table row, rounded to 10 ps on the safe side. A figure
+    that no timed path gives keeps the table's value (the reset rows)."""
+    arrival, need, earliest, hold = measured
+    return (rounded(arrival) if arrival is not None else old[0],
+            rounded(need) if need is not None else old[1],
+            rounded_down(earliest) if earliest is not None else old[2],
+            rounded(hold) if hold is not None else old[3])
 
 
 def runs(figures):
@@ -130,30 +159,26 @@ def main():
     for name in sys.argv[2:]:
         read_report(Path(name), measured, order)
 
-    # A figure that no timed path gives keeps the table's value (the reset rows)
     figures = {}
-    for key, (direction, arrival, need, wired) in measured.items():
-        if wired:
-            continue
-        old = table.get(key, ("-", "-"))
-        figures[key] = (rounded(arrival) if arrival is not None else old[0],
-                        rounded(need) if need is not None else old[1])
+    for key, (direction, *values, wired) in measured.items():
+        if not wired:
+            figures[key] = row(values, table.get(key, ("-",) * 4))
 
     # Bits wired straight to a port of the engine take that bit's row
-    for key, (direction, arrival, need, wired) in measured.items():
+    for key, (direction, arrival, need, earliest, hold, wired) in measured.items():
         if not wired:
             continue
         for item in wired:
             if item not in figures:
                 fail(f"{key[0]} {key[1]} is wired to {item[0]} {item[1]}, which has no row")
-            outer = figures[item]
-            if direction == "input" and outer[0] != "-":
-                arrival = later(arrival, float(outer[0]))
-            if direction != "input" and outer[1] != "-":
-                need = later(need, float(outer[1]))
-        old = table.get(key, ("-", "-"))
-        figures[key] = (rounded(arrival) if arrival is not None else old[0],
-                        rounded(need) if need is not None else old[1])
+            outer = [None if value == "-" else float(value) for value in figures[item]]
+            if direction == "input":
+                arrival = later(arrival, outer[0])
+                earliest = earlier(earliest, outer[2])
+            else:
+                need = later(need, outer[1])
+                hold = later(hold, outer[3])
+        figures[key] = row((arrival, need, earliest, hold), table.get(key, ("-",) * 4))
 
     # Rows of units that no report measures stay as they are
     measured_instances = set(order)
@@ -174,10 +199,11 @@ def main():
                 ports[(port, None if index is None else int(index))] = value
         rows += [(instance, name, value) for name, value in runs(ports)]
 
-    widths = [max(len(row[0]) for row in rows) + 1, max(len(row[1]) for row in rows) + 1,
-              max(len(row[2][0]) for row in rows), max(len(row[2][1]) for row in rows) + 1]
-    lines = "".join(f"  {instance:<{widths[0]}}{name:<{widths[1]}}{value[0]:>{widths[2]}}"
-                    f"{value[1]:>{widths[3]}}\n" for instance, name, value in rows)
+    widths = [max(len(line[0]) for line in rows) + 1, max(len(line[1]) for line in rows)] + \
+        [max(5, max(len(line[2][column]) for line in rows) + 1) for column in range(4)]
+    lines = "".join(f"  {instance:<{widths[0]}}{name:<{widths[1]}}"
+                    + "".join(f"{value[column]:>{widths[column + 2]}}" for column in range(4))
+                    + "\n" for instance, name, value in rows)
     sdc.write_text(text[:match.start(1)] + lines + text[match.end(1):])
 
     changed = sum(1 for key in figures if table.get(key) != figures[key])

@@ -1,4 +1,4 @@
-# Slow-corner timing and unit area of a synthesized netlist
+# Timing and unit area of a synthesized netlist
 STA ?= sta
 TIMING_DIR = $(BUILD_DIR)/timing
 TIMING_PATHS ?= 30
@@ -10,6 +10,13 @@ TIMING_LIBS = $(addprefix $(TIMING_NLDM)/asap7sc7p5t_, \
     AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
     OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
     SEQ_RVT_SS_nldm_220123.lib) \
+  $(foreach m,$(UV_MACROS),$(TIMING_NLDM)/$(m).lib)
+
+# Fast-corner cells for hold, with the same macros, which have one corner only
+TIMING_FAST_LIBS = $(addprefix $(TIMING_NLDM)/asap7sc7p5t_, \
+    AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz \
+    OA_RVT_FF_nldm_211120.lib.gz SIMPLE_RVT_FF_nldm_211120.lib.gz \
+    SEQ_RVT_FF_nldm_220123.lib) \
   $(foreach m,$(UV_MACROS),$(TIMING_NLDM)/$(m).lib)
 
 synth_netlist = $(ORFS_WORK)/results/asap7/uv_swa/$(1)/1_2_yosys.v
@@ -61,47 +68,62 @@ $(BUILDS:%=area-%): area-%:
 # Arrival and need at the ports of the partitions, checked against the
 # partition table of the constraints: the units of the top on the full
 # netlist, whose units are kept as modules, and the sweep on the traceback
-# engine's own netlist, because the full netlist flattens the engine
+# engine's own netlist, because the full netlist flattens the engine. Each
+# netlist is measured at the slow corner for setup and at the fast one for
+# hold (the -hold reports).
 BUDGET_INSTANCES := $(UV_STREAM_UNITS) $(UV_CONTROL_UNITS) u_array u_traceback
 budget_report = $(TIMING_DIR)/$(1).budget.rpt
 engine_netlist = $(call synth_netlist,$(1)_traceback)
+budget_reports = $(foreach build,$(BUILDS),$(foreach name,$(1),$(call budget_report,$(build)$(name:.=))))
 
-#   $(call port_budget,<report name>,<netlist>,<top>,<instances>,<environment>)
+#   $(call port_budget,<report name>,<netlist>,<top>,<instances>,<corner>,<environment>)
 define port_budget
 mkdir -p $(TIMING_DIR); \
 status=0; \
 BUDGET_INSTANCES="$(4)" TIMING_NETLIST=$(2) TIMING_SDC=$(SYN)/constraint.sdc \
-  TIMING_LIBS="$(TIMING_LIBS)" TIMING_TOP=$(3) $(5) \
+  TIMING_LIBS="$(if $(filter fast,$(5)),$(TIMING_FAST_LIBS),$(TIMING_LIBS))" BUDGET_CORNER=$(5) \
+  TIMING_TOP=$(3) $(6) \
   $(STA) -no_splash -no_init -exit $(SYN)/port_budget.tcl > $(TIMING_DIR)/$(1).budget.log 2>&1 \
   || status=$$?; \
 grep -v '^Warning' $(TIMING_DIR)/$(1).budget.log > $(call budget_report,$(1)); \
 grep -E '^(timing: error|budget: )' $(call budget_report,$(1)) | sed 's/^/port-budgets $(1): /'; \
-for section in $(patsubst %,'== Ports of %',$(4)) '== Partition table' '== End'; do \
+for section in $(patsubst %,'== Ports of %',$(4)) '== Partition table' \
+    $(if $(filter fast,$(5)),'== Hold sums' '^budget: worst hold sum ') '== End'; do \
   grep -q "$$section" $(call budget_report,$(1)) \
     || { echo "port-budgets $(1): report $(call budget_report,$(1)) lacks '$$section'"; exit 1; }; \
 done; \
 exit $$status
 endef
 
-.PHONY: port-budgets-update $(BUILDS:%=port-budgets-%-engine)
+.PHONY: port-budgets-update
+BUDGET_FULL := $(BUILDS:%=port-budgets-%) $(BUILDS:%=port-budgets-%-hold)
+BUDGET_ENGINE := $(BUILDS:%=port-budgets-%-engine) $(BUILDS:%=port-budgets-%-engine-hold)
+.PHONY: $(BUDGET_FULL) $(BUDGET_ENGINE)
 
-port-budgets: $(BUILDS:%=port-budgets-%) $(BUILDS:%=port-budgets-%-engine)
+port-budgets: $(BUDGET_FULL) $(BUDGET_ENGINE)
 
 $(BUILDS:%=port-budgets-%): port-budgets-%:
 	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
-	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES))
+	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES),slow)
+
+$(BUILDS:%=port-budgets-%-hold): port-budgets-%-hold:
+	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*-hold: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
+	@$(call port_budget,$*-hold,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES),fast)
 
 $(BUILDS:%=port-budgets-%-engine): port-budgets-%-engine:
 	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
-	@$(call port_budget,$*-engine,$(call engine_netlist,$*),uv_traceback,u_sweep,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
+	@$(call port_budget,$*-engine,$(call engine_netlist,$*),uv_traceback,u_sweep,slow,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
+
+$(BUILDS:%=port-budgets-%-engine-hold): port-budgets-%-engine-hold:
+	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine-hold: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
+	@$(call port_budget,$*-engine-hold,$(call engine_netlist,$*),uv_traceback,u_sweep,fast,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
 
 # The partition table written afresh from the measurements of make
 # port-budgets, which fail while the table is short. The engine's netlist
 # can only be read once the table has a row for every port of the engine,
 # so the rows of the full netlists are written first.
 port-budgets-update:
-	@$(MAKE) -k $(BUILDS:%=port-budgets-%) || true
-	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc $(foreach build,$(BUILDS),$(call budget_report,$(build)))
-	@$(MAKE) -k $(BUILDS:%=port-budgets-%-engine) || true
-	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc \
-	  $(foreach build,$(BUILDS),$(call budget_report,$(build)) $(call budget_report,$(build)-engine))
+	@$(MAKE) -k $(BUDGET_FULL) || true
+	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc $(call budget_reports,. -hold)
+	@$(MAKE) -k $(BUDGET_ENGINE) || true
+	@python3 $(SYN)/port_table.py $(SYN)/constraint.sdc $(call budget_reports,. -hold -engine -engine-hold)

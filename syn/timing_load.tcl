@@ -1,4 +1,4 @@
-# Netlist, libraries and constraints for slow-corner timing before placement
+# Netlist, libraries and constraints for timing before placement
 set netlist $::env(TIMING_NETLIST)
 set sdc     $::env(TIMING_SDC)
 set libs    $::env(TIMING_LIBS)

@@ -181,7 +181,7 @@ are for this design unless the line says otherwise.
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split. The protein traceback engine is routed with every net routed and 0 DRC violations, hold met, but setup misses by 388.3 ps (slow corner) and 173.1 ps (fast corner) on the sweep's read request handshake, which passes through the engine's read mux. The protein control units were stopped in detailed routing (898 violations left, -19.65 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein -10.3 ps (total -91.0 ps); nucleotide -2.5 ps (total -4.6 ps), on the traceback walk's direction word, read from the direction RAM through the read row register's buffer tree; hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 5,982.83 um^2 of standard cells in the protein build, +141.1 ps of setup slack, of which the 32 elements take about 3,177 and the control about 2,810; nucleotide 6,074.49 um^2, +59.7 ps (+288.1 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Traceback engine alone, by submodule | 6,033.01 um^2 of standard cells in the protein build, +91.5 ps of setup slack with the partition table's port budgets (+305.3 ps register to register), of which the 32 elements take about 3,201 and the control about 2,830; nucleotide 6,138.97 um^2, +287.0 ps (+289.5 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +163.0 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
@@ -277,11 +277,22 @@ take its element count as a parameter) can be cut out and laid out at a
 reduced size the way the array is.
 
 Every port bit has a maximum and a minimum delay. The maximum is what the
-other side of the bit takes in the synthesized netlists of both builds,
-rounded up to 10 ps, plus 150 ps for the wire between the partitions. An
-input bit gets the latest arrival at its driver, and an output bit the time
-the receiving side still needs after it. The minimum is 5% of the period on
-inputs and 0 on outputs. We measure each bit on its own, because the worst
+other side of the bit takes in the synthesized netlists of both builds at
+the slow corner, rounded up to 10 ps, plus 150 ps for the wire between the
+partitions. An input bit gets the latest arrival at its driver, and an
+output bit the time the receiving side still needs after it. The minimum
+comes from the same netlists at the fast corner (BC Liberty), where hold is
+checked. An input bit gets the earliest arrival at its driver, rounded down
+to 10 ps. An output bit gets the hold need of the receiving side, the hold
+time of the receiving flop less the earliest path to it from the port,
+rounded up to 10 ps, as a negative minimum output delay, so the driving side
+must meet it. For example, a bit driven straight from a flop changes about
+28 to 40 ps after the clock at the fast corner, depending on its load. The
+minimum has no wire allowance, because the wire can only delay the bit,
+which helps hold.
+The reset pins are not timed before placement, so the synchronized reset
+keeps fixed figures, the clock to output of its synchronizer flop (80 ps
+and 30 ps). We measure each bit on its own, because the worst
 arrival and the worst need of a bus can come from different bits and paths.
 A bus budgeted by its worst bit on both sides could add up to more than the
 period, as the sweep's `pass_i` did, where no path through a single bit is
@@ -299,9 +310,17 @@ along with other bits stays in the partition. The full netlists flatten the
 traceback engine, so the sweep's ports are measured on the engine's own
 netlist (`make synth-<build>-traceback`, with its units kept), and a sweep
 port bit wired straight to a port of the engine takes that bit's figures.
-The target fails when a port bit has no row or a figure above its row, when
-a row names no port of the netlist or cannot be parsed, or when a report
-section is missing. A bus can be narrower in one build than in the other, so
+Every netlist is timed twice, at the slow corner for the maximum and at the
+fast corner for the minimum (the `-hold` reports). The fast run also checks
+hold across every port bit. The earliest arrival of the bit plus the
+receiving side's earliest path from it must cover the receiving flop's hold
+time, that is the earliest arrival less the hold need must not be negative,
+with no wire between the partitions. The partition runs then check each side
+against its half through the constraints. The target fails when a bit's hold
+sum is negative, when a port bit has no row or a figure outside its row
+(above it for the maximum and the hold need, below it for the earliest
+arrival), when a row names no port of the netlist or cannot be parsed, or
+when a report section is missing. A bus can be narrower in one build than in the other, so
 its rows may cover bits that one build lacks. `make port-budgets-update`
 writes the table afresh from the same measurements, so the table is not
 edited by hand. Every partition's ports are timed against the clock where it
@@ -506,6 +525,18 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   per bus before, the sweep's `pass_i` summed to 2,260 ps, and the first
   route of the engine partition missed setup by 393.8 ps on it (Place and
   route). The control partition's route below still used the per-bus table.
+  The minimum delays and hold needs also come from ideal clocks, so neither
+  side's figure holds the skew between the clock trees of two partitions,
+  and the full builds are only placed, so no run checks a boundary path with
+  both clock trees in place. The routed arrays and the engine partition,
+  whose runs predate the measured minimum (5% of the period on inputs and 0
+  on outputs), met hold at the fast corner by only +5.7, +7.3 and +8.1 ps.
+  At the fast corner `make port-budgets` fails on four bits of the DMA's read
+  data to the profile loader (`u_profile rd_data_i[124:127]`, protein
+  build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
+  with a hold time of 50 ps (hold sums -0.2 to -0.8 ps). The flow's hold
+  repair would add the delay in either partition, but the synthesized
+  netlist misses hold there.
 - The array partition was routed with a port table of its own, measured on
   an earlier netlist and timed against the clock at the port, not at its
   flops, so its inputs gained and its outputs lost its clock insertion delay.
