@@ -298,7 +298,7 @@ A bus budgeted by its worst bit on both sides could add up to more than the
 period, as the sweep's `pass_i` did, where no path through a single bit is
 that long. The table in `syn/constraint.sdc` has a row for every single-bit
 port and covers a bus by runs of adjacent bits with the same figures, for
-example `u_sweep pass_i[14:20]` for seven bits and `u_sweep pass_i[142]` for
+example `u_sweep pass_i[16:20]` for five bits and `u_sweep pass_i[142]` for
 one, and the constraints apply each row to exactly those bits of the
 partition's port.
 
@@ -534,9 +534,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   At the fast corner `make port-budgets` fails on four bits of the DMA's read
   data to the profile loader (`u_profile rd_data_i[124:127]`, protein
   build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
-  with a hold time of 50 ps (hold sums -0.2 to -0.8 ps). The flow's hold
-  repair would add the delay in either partition, but the synthesized
-  netlist misses hold there.
+  with a hold time of 50 ps (hold sums -0.2 to -0.8 ps). The DMA is in the
+  stream units and the profile loader in the control units, and both
+  partition runs must repair them.
+  Every other bit has a hold sum of at least +9.4 ps in both builds (the
+  boundary manager's refill data), the boundary manager's advance copies to
+  the array +70.3 ps (protein) and +69.4 ps (nucleotide), and the sweep's
+  ports at least +27.8 ps.
 - The array partition was routed with a port table of its own, measured on
   an earlier netlist and timed against the clock at the port, not at its
   flops, so its inputs gained and its outputs lost its clock insertion delay.
