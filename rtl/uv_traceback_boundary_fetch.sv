@@ -181,8 +181,12 @@ module uv_traceback_boundary_fetch
     end
   end
 
+  // The chain takes a beat every fourth cycle, so a 200-cycle read needs about
+  // 55 beats in flight behind the burst being read. The ring of 128 beats
+  // covers that with room to spare, and its two 128 x 64 macros take only a
+  // little more area than the two 64 x 64 macros of a ring of 64.
   uv_traceback_reader #(
-      .Depth(64)
+      .Depth(128)
   ) u_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -306,8 +306,12 @@ module uv_traceback_fetch
           down: res_cmd_q.down
       };
 
+  // Bursts of 8 beats free the ring in smaller steps, so the first residues
+  // of the next strip go out while the last burst of this strip is still
+  // read, early enough for a 200-cycle read over the strip switch
   uv_traceback_reader #(
       .Depth   (32),
+      .Burst   (8),
       .LaneBits(LaneBits),
       .KeepBits(KeepBits),
       .BeatsW  (ResBeatsW)

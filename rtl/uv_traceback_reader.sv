@@ -9,6 +9,8 @@ module uv_traceback_reader
   import uv_pkg::*;
 #(
     parameter  int unsigned Depth    = 32,
+    // Longest burst in beats
+    parameter  int unsigned Burst    = BurstMax,
     // Beats are lanes of LaneBits, and only the low KeepBits of a lane land
     parameter  int unsigned LaneBits = DataW,
     parameter  int unsigned KeepBits = LaneBits,
@@ -119,6 +121,10 @@ module uv_traceback_reader
   logic   [               LandW-1:0] land_kept;
   logic   [               LandW-1:0] beat_kept;
 
+  if (Burst < 1 || Burst > BurstMax) begin : g_burst_check
+    $error("uv_traceback_reader: Burst must be from 1 to BurstMax");
+  end
+
   assign cmd_ready_o = !cmd_active_q && !burst_valid_q && !stale_q && !flush_i;
 
   // Next burst: the command's rest, 16 beats, and the 4 KB page
@@ -129,7 +135,7 @@ module uv_traceback_reader
       edge_beat = down_q ? (PageBeatW + 1)'(PageBeats) : '0;
     end
     page_room = down_q ? edge_beat : (PageBeatW + 1)'(PageBeats) - edge_beat;
-    cut_beats = BurstW'(BurstMax);
+    cut_beats = BurstW'(Burst);
     if (CompareW'(remaining_q) < CompareW'(cut_beats)) begin
       cut_beats = BurstW'(remaining_q);
     end

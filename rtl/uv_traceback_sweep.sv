@@ -89,6 +89,7 @@ module uv_traceback_sweep
   state_e                state_q;
   logic                  working;
   logic                  abandon_q;
+  logic                  dropped_q;
   logic                  fetch_flush;
   logic   [TbStripW-1:0] strips;
   logic   [TbStripW-1:0] strips_q;
@@ -533,6 +534,7 @@ module uv_traceback_sweep
       best_row_q  <= '0;
       done_q      <= 1'b0;
       abandon_q   <= 1'b0;
+      dropped_q   <= 1'b0;
     end else begin
       done_q    <= 1'b0;
       abandon_q <= 1'b0;
@@ -548,6 +550,7 @@ module uv_traceback_sweep
               best_q      <= TbScoreMin;
               best_col_q  <= '0;
               best_row_q  <= '0;
+              dropped_q   <= 1'b0;
             end
           end
           StPlan: begin
@@ -573,13 +576,17 @@ module uv_traceback_sweep
               if (geo_q.last || past_window) begin
                 state_q   <= StFinish;
                 abandon_q <= !geo_q.last || past_window;
+                dropped_q <= !geo_q.last || past_window;
               end else begin
                 state_q <= StLoad;
               end
             end
           end
+          // A rerun that stopped short is done once its writes are in. The
+          // beats it dropped may still land, and the streams take the next
+          // pass's commands behind them.
           StFinish: begin
-            if (spill_idle && codes_idle && bound_idle && row_idle) begin
+            if (spill_idle && row_idle && (dropped_q || (codes_idle && bound_idle))) begin
               state_q <= StIdle;
               done_q  <= 1'b1;
             end
