@@ -181,12 +181,15 @@ module uv_traceback_boundary_fetch
     end
   end
 
-  // The chain takes a beat every fourth cycle, so a 200-cycle read needs about
-  // 55 beats in flight behind the burst being read. The ring of 128 beats
-  // covers that with room to spare, and its two 128 x 64 macros take only a
-  // little more area than the two 64 x 64 macros of a ring of 64.
+  // The ring holds the part of a 1000-column row past the row buffer (123
+  // beats), so the next strip's reads land while the chain still works from
+  // the buffer. A ring of 64 refills 16 beats at a time, which keeps only 48
+  // beats ahead of a chain that takes one every fourth cycle, too few for a
+  // 200-cycle read. Two 128 x 64 macros take only a little more area than two
+  // 64 x 64, and eight bursts of 16 beats fill the ring.
   uv_traceback_reader #(
-      .Depth(128)
+      .Depth (128),
+      .Bursts(8)
   ) u_reader (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -9,8 +9,9 @@ module uv_traceback_reader
   import uv_pkg::*;
 #(
     parameter  int unsigned Depth    = 32,
-    // Longest burst in beats
+    // Longest burst in beats, and entries for bursts landing or being read
     parameter  int unsigned Burst    = BurstMax,
+    parameter  int unsigned Bursts   = 0,
     // Beats are lanes of LaneBits, and only the low KeepBits of a lane land
     parameter  int unsigned LaneBits = DataW,
     parameter  int unsigned KeepBits = LaneBits,
@@ -56,10 +57,10 @@ module uv_traceback_reader
   localparam int unsigned LandW = Lanes * KeepBits;
 
   // Bursts are mostly 16 beats, and shorter ones come one or two to a command,
-  // so an entry for every eight beats of landing space, and at least four,
-  // lets the ring fill
-  localparam int unsigned BurstDepth = (Depth / 8 > MaxReadsOutstanding) ? MaxReadsOutstanding :
-      (Depth / 8 < 4) ? 4 : Depth / 8;
+  // so unless Bursts is given, an entry for every eight beats of landing
+  // space, and at least four, lets the ring fill
+  localparam int unsigned BurstDepth = (Bursts != 0) ? Bursts :
+      (Depth / 8 > MaxReadsOutstanding) ? MaxReadsOutstanding : (Depth / 8 < 4) ? 4 : Depth / 8;
 
   typedef struct packed {
     logic [BurstLenW-1:0] len;
