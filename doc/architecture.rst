@@ -1319,7 +1319,9 @@ A rerun that stops early drops the reads it has fetched ahead. A read request
 that is on offer at that moment still goes out, because a DMA client cannot
 withdraw a request, and its beats are dropped as they land. The stream takes no
 new command until that request is accepted, which keeps the next pass from
-reading the old command's beats.
+reading the old command's beats. The rerun is done as soon as its writes have
+their B responses, and beats it dropped may still land during the walk or the
+next pass, behind which the readers place the next pass's bursts.
 
 A rerun for the window from word k x 2,048 starts at the strip that holds
 that word rather than at strip 0. The engine finds that strip with
@@ -1386,9 +1388,17 @@ All reads use the traceback read client. The query rows, the residues and the
 top rows of the next strips are fetched ahead by three read streams with
 landing RAMs, and a fourth stream reads the work list. Each stream reserves
 room for a whole burst before its request goes out, and the order of issue
-tells whose data returns. Residues of a reverse pass and of the reverse strand
-are read in descending bursts, and each landed burst is read back to front.
-The boundary stream steps over the strips that read nothing from memory.
+tells whose data returns. The boundary stream lands in a ring of 128 beats,
+which holds the whole part of a 1000-column top row past the row buffer (123
+beats), so the next strip's reads of the boundary area are in before the chain
+leaves the buffer, even at 200-cycle reads. The chain takes a boundary beat
+every fourth cycle, and a ring of 64 beats, refilled a 16-beat burst at a
+time, would keep only 48 beats (192 cycles) ahead of it. The residue stream
+cuts its bursts at 8 beats, so at a strip switch the next strip's first
+residues go out while the last burst of the strip before is still being read.
+Residues of a reverse pass and of the reverse strand are read in descending
+bursts, and each landed burst is read back to front. The boundary stream steps
+over the strips that read nothing from memory.
 
 The scratch area is checked twice for each pair. The boundary rows (B, 8 x L
 bytes rounded up to 4 KB) are checked before the forward pass. Once the
@@ -1409,35 +1419,46 @@ Cycles
 ~~~~~~
 
 ``make traceback_cycles`` runs four 1000 x 1000 protein pairs on the unit bench
-with read latency random up to 200 cycles and prints where the cycles go, from
-the first sequence read to the B response of the last record. It fails above
-100,000 cycles. The work list read is counted apart, from the moment the
-ring writes are in to the first sequence read.
+twice and prints where the cycles go, from the first sequence read to the B
+response of the last record. The first run has every read at 200 cycles from
+its AR handshake to its first R beat, and B responses 1 to 200 cycles after the
+last W beat. The second draws the read latency at random up to 200 cycles.
+Either run fails above 100,000 cycles. The work list read is counted apart,
+from the moment the ring writes are in to the first sequence read. The table
+gives the run at 200 cycles and, in its last row, the totals of the random run.
 
 ==================== ============= ========= =========== ========
 Phase                Near diagonal Long gaps Widest band 799 runs
 ==================== ============= ========= =========== ========
 Set-up               42            35        26          39
-Forward pass         36,190        36,033    36,017      36,260
-Reverse pass         36,286        28,425    36,007      36,252
-Banded pass          5,735         9,915     11,059      5,791
-Window reruns        5,921         10,945    11,116      6,053
+Forward pass         35,829        35,818    35,830      35,791
+Reverse pass         35,826        28,024    35,800      35,832
+Banded pass          5,881         9,566     10,984      5,915
+Window reruns        6,243         10,996    11,797      6,293
 Walk                 3,121         3,100     3,075       3,715
-Transcript and ring  34            48        22          17
+Transcript and ring  63            134       100         174
 writes
-Total                87,329        88,501    97,322      88,127
-Work list read       59            58        89          162
+Total                87,005        87,673    97,612      87,759
+Work list read       229           229       229         232
+Total, random        86,390        86,927    96,597      87,092
+latency
 ==================== ============= ========= =========== ========
 
 A full pass is mostly columns (32,032 advances for 32 strips of 1,001 columns),
-then the drain (2,112), the row load (about 50 cycles a strip with the bench's
-profile loader) and several hundred cycles of waits on boundary reads. Every
-rerun starts at the strip that holds its window's first word, so the reruns
-cost about one more banded pass in all. The widest band, from (501, 1) to
-(1000, 1000), has 16 strips of about 564 columns, 10,052 words in five windows
-and four checkpoints, and it is the shape that comes closest to the target.
-The bench draws every read's latency at random, so the figures change whenever
-the engine issues its reads in other cycles.
+then the drain (2,112) and the row load (about 50 cycles a strip with the
+bench's profile loader, and the query read of the first strip). The boundary
+reads of a strip are in the ring before the chain reaches them, so a full pass
+waits for no read. The widest band, from (501, 1) to (1000, 1000), has 16
+strips of about 564 columns, 10,052 words in five windows and four
+checkpoints, and it is the shape that comes closest to the target. Every rerun
+starts at the strip that holds its window's first word, so the reruns cost
+about one more banded pass in all. The first strip of a rerun reads its whole
+top row from the slot, a beat every fourth cycle, and a residue beat every 16
+cycles. The traceback client's landing region in the DMA holds 48 beats, which
+at 200-cycle reads carries only about 0.23 beats a cycle, so in the widest band
+this strip waits about 180 cycles a rerun (729 in all). With the bench seeds
+alder, birch, cedar and dune at 200 cycles the widest band takes 97,612 to
+98,459 cycles.
 
 A direction RAM of 1,024 words would take four ``fakeram_256x128`` macros
 (5,616 um^2 against 11,172 for four ``fakeram7_256x256``) and bring the
@@ -1447,7 +1468,8 @@ ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
 after the checkpoint rows went to the row buffer and the reruns learned to end
 mid-strip. The first row is the earlier figure of the design, and the other
 rows were run for this comparison on the sweep's changes alone, before the
-cuts in the other engine modules (the final figures are in the table above).
+cuts in the other engine modules, all with read latency random up to 200
+cycles.
 
 ======================== ======== ======== ======= ======= =========== ========
 Direction RAM            Windows  Near     Long    Widest  799 runs    RAM

@@ -598,21 +598,23 @@ testbench: a near-diagonal copy of the query (one residue in ten substituted),
 a copy with two long deletions (120 and 80 residues, on diagonals 0, +120 and
 +200, all inside the band), the widest band a 1000 x 1000 pair can have (an
 alignment from (501, 1) to (1000, 1000)), and a pair built so that every best
-alignment has 799 runs. Reads have latency of 1 to 200 cycles, writes 1 to 40,
-with no stalls, and the result writer stand-in is always ready. The figure
-counts from the first AR handshake on read ID 6 outside the work list (the
-first read of the pair's traceback) to the B response of the last record write
-on write ID 2. The target is 100,000 cycles, and the run fails when any pair is
-above it.
+alignment has 799 runs. It runs them twice, once with every read at 200
+cycles and write responses 1 to 200 cycles after the last beat
+(``+read_latency=200``), and once with reads at 1 to 200 cycles and writes at
+1 to 40. Neither run has stalls, and the result writer stand-in is always
+ready. The figure counts from the first AR handshake on read ID 6 outside the
+work list (the first read of the pair's traceback) to the B response of the
+last record write on write ID 2. The target is 100,000 cycles, and a run fails
+when any pair is above it.
 
-===================== ====================
-Pair                  Cycles
-===================== ====================
-Near-diagonal         87,329
-Two long deletions    88,501
-Widest band           97,322
-799 runs              88,127
-===================== ====================
+===================== ============== ==============
+Pair                  Reads at 200   Random reads
+===================== ============== ==============
+Near-diagonal         87,005         86,390
+Two long deletions    87,673         86,927
+Widest band           97,612         96,597
+799 runs              87,759         87,092
+===================== ============== ==============
 
 The figures are from ``make traceback_cycles``, which prints the breakdown by
 phase and runs in ``make test``. The transcripts of all four pairs are correct.

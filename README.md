@@ -177,7 +177,7 @@ are for this design unless the line says otherwise.
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
-| 1000 x 1000 protein traceback, transcript written | 87,329 cycles near-diagonal, 88,501 with long gaps, 97,322 for the widest band, 88,127 for a transcript of 799 runs | within 100,000 cycles | `make traceback_cycles` |
+| 1000 x 1000 protein traceback, transcript written | with every read at 200 cycles, 87,005 cycles near-diagonal, 87,673 with long gaps, 97,612 for the widest band, 87,759 for a transcript of 799 runs; with read latency random up to 200 cycles, 86,390, 86,927, 96,597 and 87,092 | within 100,000 cycles | `make traceback_cycles` |
 | Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split. The protein traceback engine is routed with every net routed and 0 DRC violations, hold met, but setup misses by 388.3 ps (slow corner) and 173.1 ps (fast corner) on the sweep's read request handshake, which passes through the engine's read mux. The protein control units were stopped in detailed routing (898 violations left, -19.65 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein -10.3 ps (total -91.0 ps); nucleotide -2.5 ps (total -4.6 ps), on the traceback walk's direction word, read from the direction RAM through the read row register's buffer tree; hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
@@ -194,19 +194,22 @@ are for this design unless the line says otherwise.
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 346 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
 | CI on 8 cores, clean clone, empty HOME | passed in 2 hours 16 minutes (346 test runs passed with coverage, coverage report passed, 32 proofs passed, 62 mutants killed, 4 proved equivalent and 1 waived) while a partition route and other builds shared the machine; `make test` with its builds took 128 minutes and the mutants 137, ending last | under 30 minutes | `.ci/run` |
 
-The 1000 x 1000 breakdown (`make traceback_cycles`). The count runs from the
-first sequence read to the B response of the last record.
+The 1000 x 1000 breakdown (`make traceback_cycles`), with every read at 200
+cycles and B responses 1 to 200 cycles after the last W beat. The count runs
+from the first sequence read to the B response of the last record. The last
+row gives the totals with read latency random up to 200 cycles.
 
 | Phase | Near-diagonal | Long gaps | Widest band | 799 runs |
 |---|---|---|---|---|
 | Work list and set-up | 42 | 35 | 26 | 39 |
-| Forward pass | 36,190 | 36,033 | 36,017 | 36,260 |
-| Reverse pass | 36,286 | 28,425 | 36,007 | 36,252 |
-| Banded pass, first run | 5,735 | 9,915 | 11,059 | 5,791 |
-| Banded reruns from checkpoints | 5,921 | 10,945 | 11,116 | 6,053 |
+| Forward pass | 35,829 | 35,818 | 35,830 | 35,791 |
+| Reverse pass | 35,826 | 28,024 | 35,800 | 35,832 |
+| Banded pass, first run | 5,881 | 9,566 | 10,984 | 5,915 |
+| Banded reruns from checkpoints | 6,243 | 10,996 | 11,797 | 6,293 |
 | Walk | 3,121 | 3,100 | 3,075 | 3,715 |
-| Transcript and ring writes | 34 | 48 | 22 | 17 |
-| Total | 87,329 | 88,501 | 97,322 | 88,127 |
+| Transcript and ring writes | 63 | 134 | 100 | 174 |
+| Total | 87,005 | 87,673 | 97,612 | 87,759 |
+| Total, random latency | 86,390 | 86,927 | 96,597 | 87,092 |
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
@@ -389,9 +392,12 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   control, about 2,810 um^2 against about 1,500 (`make engine_timing`, by
   submodule in the architecture document). One round of cuts took the control
   from about 4,830 um^2. What is left is spread over the readers, the sweep,
-  the fetch and boundary fetch and the walk. The direction RAM stays at 2,048
-  words. At 1,024 words the macros would meet their budget (about 7,200 um^2),
-  but the widest 1000 x 1000 band then takes 100,610 cycles (`make
+  the fetch and boundary fetch and the walk. These figures predate the
+  boundary stream's landing ring of 128 beats (two `fakeregfile_128x64` in
+  place of two `fakeregfile_64x64`), which adds about 138 um^2 of macros by
+  their footprints, and `make synth` has not been rerun since. The direction
+  RAM stays at 2,048 words. At 1,024 words the macros would meet their budget
+  (about 7,200 um^2), but the widest 1000 x 1000 band then takes 100,610 cycles (`make
   traceback_cycles` with `TbDirDepth` at 1,024, measured while the walk took
   two cycles a step), above the target. The trade
   is tabled in the architecture document, Traceback engine, Cycles.
@@ -435,12 +441,14 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   build and four of the nucleotide build.
   The full builds are not routed, and Place and route says which partitions
   are.
-- The banded pass with its reruns takes 20,860 cycles for the long-gap
-  1000 x 1000 pair and 22,175 for the widest band, and a strip switch costs
-  about 116 cycles against an aim of about 100 (`make traceback_cycles`). The
-  widest band leaves 2,678 cycles of the 100,000.
-- The first strip of a rerun waits for a read of its checkpoint slot, up to
-  the memory latency, because its top row is nowhere on chip.
+- With every read at 200 cycles the banded pass with its reruns takes 20,562
+  cycles for the long-gap 1000 x 1000 pair and 22,781 for the widest band, and
+  a strip switch costs about 116 cycles against an aim of about 100 (`make
+  traceback_cycles`). The widest band leaves 2,388 cycles of the 100,000.
+- The first strip of a rerun reads its whole top row from its checkpoint slot,
+  because it is nowhere on chip. At 200-cycle reads the traceback client's
+  landing region in the DMA (48 beats) carries less than that strip takes, so
+  it waits about 180 cycles a rerun in the widest band (729 in all).
 - The longest pair (`make traceback_longest`, 8,192 x 65,535) runs on one
   seed only and outside CI, because it takes over an hour of simulation.
 - The protein search use case runs on one seed only and outside CI
