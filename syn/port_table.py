@@ -16,20 +16,21 @@ def fail(message):
     sys.exit(1)
 
 
-def later(a, b):
+def known(pick, a, b):
+    """The figure that pick chooses of two, where None stands for no figure."""
     if a is None:
         return b
     if b is None:
         return a
-    return max(a, b)
+    return pick(a, b)
+
+
+def later(a, b):
+    return known(max, a, b)
 
 
 def earlier(a, b):
-    if a is None:
-        return b
-    if b is None:
-        return a
-    return min(a, b)
+    return known(min, a, b)
 
 
 def figure(text, line):
