@@ -377,6 +377,12 @@ about twice the core area of the old units partition (19,010 against 9,394
 um^2 of cells and macros at the same 40% utilization), so its sweep is laid
 out apart from the rest.
 
+None of the placement or routing runs on this page has been made on the
+current RTL and constraints. They all predate the traceback boundary
+stream's landing ring of 128 beats and the partition table's measured
+minimum delays and hold needs, so their hold figures were checked against
+5% of the period on partition inputs and 0 on outputs.
+
 ## Known issues
 
 Each line is a missing feature, a missed target or a weakness, with its reason.
@@ -490,6 +496,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   macro halo of 4 um for its power grid.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
+- The layout has not been run again on the current RTL and constraints
+  (`make place-<build>` and the routed partitions), so no placed or routed
+  figure covers the boundary stream's landing ring of 128 beats or checks
+  the measured minimum delays and hold needs of the partition ports. The
+  placed and routed figures in this README come from the earlier runs.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs
