@@ -1215,14 +1215,23 @@ Column       Content
 ============ ===============================================================
 
 The table was drawn as 30 mutants, three per unit, half of them in control
-logic, and now holds 67 rows (see Moved, added and removed rows below).
+logic, and now holds 69 rows (see Moved, added and removed rows below).
 ``m30``, ``m31``, ``m37`` and ``m41`` are proved equivalent (Equivalence
-proofs below), and ``m49`` is waived. The last CI run of ``make mutants``
-killed the other 62. ``m49`` sets the walk's late run-count flag on a flush
+proofs below), and ``m49`` and ``m70`` are waived. The last CI run of ``make
+mutants`` killed the other 63. ``m49`` sets the walk's late run-count flag on a flush
 instead of clearing it, which changes the count only if a walk starts in the
 cycle right after the flush. The engine never does that, because a flush ends
 the job and the next walk follows the passes of a new job, and no test can
-reach it from the engine's ports.
+reach it from the engine's ports. ``m70`` marks every pass end of the sweep as
+a rerun that stopped short, so a pass that ends at its last strip no longer
+waits for its read streams to go idle before it reports done. By then every
+stream has read exactly the strips of the pass and its last beats have been
+taken by the chain, so the wait changes nothing. A check added to a copy of
+the sweep, which flagged any normal pass end with a stream still busy, never
+fired in ``traceback_protein`` and ``traceback_nucleotide`` (three seeds
+each), ``traceback_windows`` and ``traceback_cycles``. This is an argument and
+a probe, not a proof, because the sweep with its streams is too large for the
+miters below.
 The unit shares of the first draw were:
 
 ================= ========================================= ======= ======== =======================
@@ -1285,7 +1294,9 @@ because the units' default tests run unpacked jobs only. The rows ``m62`` to
 ``m68`` were drawn in the same way on the lines of later changes to the packed
 units (the tap's registered room, the loader's overlapped entry reads and the
 area cuts of the side store, collector, hit filter and table read), with the
-seed and lines of each draw in the table's comments. A file of
+seed and lines of each draw in the table's comments. The rows ``m69`` and
+``m70`` were drawn with the seed ``traceback-read-ahead`` on the lines of the
+traceback streams' read-ahead and the sweep's early end of a rerun. A file of
 its own is drawn on later in the same way, for example
 ``make mutants-draw MUTANT_SEED=<name> MUTANT_SINCE=<revision>
 MUTANT_FILES=uv_dma_rd.sv``, and the new rows are committed and then run with
