@@ -650,7 +650,10 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the heap RAMs as solver arrays and states their equality at one free
   address, assuming every other read agrees. That this covers every address
   is a written argument in the test plan (Equivalence proofs), not a tool
-  result. m49 is waived with its reason (test plan, Mutants).
+  result. m49 and m70 are waived with their reasons (test plan, Mutants).
+  The waiver of m70 rests on an argument and a probe in a copy of the RTL,
+  not on a proof, because the sweep with its read streams is too large for
+  the miters.
 - `.ci/run` took 2 hours 16 minutes on a clean clone, with coverage builds,
   67 mutant rows, the packed top tests and a route of the traceback engine
   partition sharing the machine for most of its run, against the aim of 30
