@@ -559,7 +559,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
   with a hold time of 50 ps (hold sums -0.2 to -0.8 ps). The DMA is in the
   stream units and the profile loader in the control units, and both
-  partition runs must repair them.
+  partition runs must repair them. Inside the sweep, the same fast-corner
+  timing of the synthesized netlists (ideal clocks) misses hold by 2.2 ps
+  from the row buffer's write data register to a write-data pin of its
+  `fakeregfile_128x64` macro, which is left to the hold repair of the
+  layout flow.
   Every other bit has a hold sum of at least +9.4 ps in both builds (the
   boundary manager's refill data), the boundary manager's advance copies to
   the array +70.3 ps (protein) and +69.4 ps (nucleotide), and the sweep's
