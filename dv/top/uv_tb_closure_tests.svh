@@ -23,15 +23,21 @@ task automatic test_write_order();
   // More long pairs under slower responses, so the first scratch writes of a
   // pair often start while the records of the pair before still wait for
   // theirs. The nucleotide build takes fewer, because its pairs run longer.
+  // Whether a response overtakes depends on the engine's timing, so such a
+  // job runs again, up to three times, until one has.
   u_mem.set_write_latency(1, 4000);
-  job = traced_job("long pairs under slower write responses", 0, 120);
-  for (int k = 0; k < long_pairs; k++)
+  for (int round = 0; round < 3 && u_mem.b_overtakes == overtakes_before; round++) begin
+    job =
+        traced_job($sformatf("long pairs under slower write responses, round %0d", round), 0, 120);
+    for (int k = 0; k < long_pairs; k++)
     void'(gapped_copy(job, rand_range(450, 700), rand_range(0, 40), 6));
-  prepare_traced(job, 1);
-  check(uv_model_num_hits(job.model) >= long_pairs, $sformatf(
-        "%s: %0d hits, expected at least %0d", job.name, uv_model_num_hits(job.model), long_pairs));
-  set_scratch(scratch_need(job));
-  run_traced_job(job, 2);
+    prepare_traced(job, 1);
+    check(uv_model_num_hits(job.model) >= long_pairs, $sformatf(
+          "%s: %0d hits, expected at least %0d", job.name, uv_model_num_hits(job.model), long_pairs
+          ));
+    set_scratch(scratch_need(job));
+    run_traced_job(job, 2);
+  end
 
   note($sformatf(
        "write order: %0d write responses overtook an older write of another ID",
