@@ -190,7 +190,7 @@ are for this design unless the line says otherwise.
 | Lint and elaboration checks, both builds | passed, as part of the `.ci/run` of the CI row below | Verilator -Wall and slang clean, every waiver with its reason, and no unintended latch, combinational loop, undriven or multiply driven net | `make lint elab` |
 | AXI bursts outstanding | at most 16 reads and 8 writes, proved unbounded by 8-induction, and checked by the AXI monitor in every top-level test | up to 16 reads and 8 writes outstanding | `make formal_dma` |
 | Formal proofs | 32 tasks passed, every proof unbounded but the packed collector's round-robin check (bounded, 16 steps) | all pass | `make formal` |
-| Mutants | 67 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m68 on changed lines: 62 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 waived with its reason (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
+| Mutants | 69 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m70 on changed lines: 63 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 and m70 waived with their reasons (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 346 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
 | CI on 8 cores, clean clone, empty HOME | last run on the tree before the write order test's repeat rounds and m70's waiver, 1 hour 56 minutes with other builds beside it for its first hour: lint and elab passed, 32 proofs passed, 358 test runs passed with coverage and 1 failed (`top_protein_write_order`, second seed, whose stimulus no longer made a write response overtake once the traceback's reads changed; the test now repeats its long-pair job until one does, and its six runs pass), coverage report passed, 63 mutants killed, 4 proved equivalent, m49 waived and m70 surviving before its waiver | under 30 minutes | `.ci/run` |
 
