@@ -73,7 +73,6 @@ $(BUILDS:%=area-%): area-%:
 # hold (the -hold reports).
 BUDGET_INSTANCES := $(UV_STREAM_UNITS) $(UV_CONTROL_UNITS) u_array u_traceback
 budget_report = $(TIMING_DIR)/$(1).budget.rpt
-engine_netlist = $(call synth_netlist,$(1)_traceback)
 budget_reports = $(foreach build,$(BUILDS),$(foreach name,$(1),$(call budget_report,$(build)$(name:.=))))
 
 #   $(call port_budget,<report name>,<netlist>,<top>,<instances>,<corner>,<environment>)
@@ -102,21 +101,19 @@ BUDGET_ENGINE := $(BUILDS:%=port-budgets-%-engine) $(BUILDS:%=port-budgets-%-eng
 
 port-budgets: $(BUDGET_FULL) $(BUDGET_ENGINE)
 
-$(BUILDS:%=port-budgets-%): port-budgets-%:
-	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
-	@$(call port_budget,$*,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES),slow)
+# The stem of each rule is the report name, such as protein-engine-hold.
+budget_build = $(patsubst %-engine,%,$(1:-hold=))
+budget_corner = $(if $(filter %-hold,$(1)),fast,slow)
+full_netlist = $(call synth_netlist,$(call budget_build,$(1)))
+engine_netlist = $(call synth_netlist,$(call budget_build,$(1))_traceback)
 
-$(BUILDS:%=port-budgets-%-hold): port-budgets-%-hold:
-	@test -f $(call synth_netlist,$*) || { echo "port-budgets $*-hold: no netlist $(call synth_netlist,$*), run make synth-$*"; exit 1; }
-	@$(call port_budget,$*-hold,$(call synth_netlist,$*),$(TOP),$(BUDGET_INSTANCES),fast)
+$(BUDGET_FULL): port-budgets-%:
+	@test -f $(call full_netlist,$*) || { echo "port-budgets $*: no netlist $(call full_netlist,$*), run make synth-$(call budget_build,$*)"; exit 1; }
+	@$(call port_budget,$*,$(call full_netlist,$*),$(TOP),$(BUDGET_INSTANCES),$(call budget_corner,$*))
 
-$(BUILDS:%=port-budgets-%-engine): port-budgets-%-engine:
-	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
-	@$(call port_budget,$*-engine,$(call engine_netlist,$*),uv_traceback,u_sweep,slow,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
-
-$(BUILDS:%=port-budgets-%-engine-hold): port-budgets-%-engine-hold:
-	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*-engine-hold: no netlist $(call engine_netlist,$*), run make synth-$*-traceback"; exit 1; }
-	@$(call port_budget,$*-engine-hold,$(call engine_netlist,$*),uv_traceback,u_sweep,fast,BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
+$(BUDGET_ENGINE): port-budgets-%:
+	@test -f $(call engine_netlist,$*) || { echo "port-budgets $*: no netlist $(call engine_netlist,$*), run make synth-$(call budget_build,$*)-traceback"; exit 1; }
+	@$(call port_budget,$*,$(call engine_netlist,$*),uv_traceback,u_sweep,$(call budget_corner,$*),BUDGET_TOP=u_traceback TIMING_RESET_SYNC=0)
 
 # The partition table written afresh from the measurements of make
 # port-budgets, which fail while the table is short. The engine's netlist
