@@ -43,8 +43,7 @@ set output_hold 0
 # measured.
 set unit_wire_delay 150
 set partition_ports {
-  u_array         advance_i[0]             150  310   50  -10
-  u_array         advance_i[1]             150  320   50  -10
+  u_array         advance_i[0:1]           150  320   50  -10
   u_array         advance_i[2]             150  300   50  -10
   u_array         advance_i[3]             150  380   50  -10
   u_array         advance_i[4]             150  290   50  -10
@@ -296,7 +295,7 @@ set partition_ports {
   u_array         row_i[190]               220   30  210   10
   u_array         row_i[191]               220   40  210   10
   u_array         row_i[192]               120   30   50   10
-  u_array         row_shift_i              280   70   40    0
+  u_array         row_shift_i              300   70   40    0
   u_array         rst_ni                    80    -   30    -
   u_array         slot_i[0]                 90  930   30  -10
   u_array         slot_i[1]                100  870   40  -10
@@ -323,7 +322,7 @@ set partition_ports {
   u_array         slot_i[23]               100  920   40   10
   u_array         slot_i[24]               100  860   40   10
   u_array         slot_i[25]               140  720   50   10
-  u_array         slot_i[26]               150  920   60   10
+  u_array         slot_i[26]               150  920   50   10
   u_array         slot_o[0]                120   80   40    0
   u_array         slot_o[1]                130   80   50    0
   u_array         slot_o[2]                120   80   40    0
@@ -350,129 +349,157 @@ set partition_ports {
   u_array         slot_o[29]                80   90   30    0
   u_array         slot_o[30]                 -    -    -    -
   u_array         slot_o[31]               240   80   50    0
-  u_array         tap_o[0]                 290  100   30    0
-  u_array         tap_o[1:3]               290  100   30  -10
-  u_array         tap_o[4]                 340  100   30  -10
-  u_array         tap_o[5]                 340  100   30    0
-  u_array         tap_o[6:9]               340  100   30  -10
-  u_array         tap_o[10]                340  100   30    0
-  u_array         tap_o[11:16]             340  100   30  -10
-  u_array         tap_o[17]                340  100   30    0
-  u_array         tap_o[18]                340  100   30  -10
-  u_array         tap_o[19]                340  100   30    0
-  u_array         tap_o[20]                340  100   30  -10
-  u_array         tap_o[21]                340  120   30  -10
-  u_array         tap_o[22]                340  100   30    0
-  u_array         tap_o[23:25]             340  100   30  -10
-  u_array         tap_o[26:29]             340  270   30  -20
-  u_array         tap_o[30]                330  280   30  -20
-  u_array         tap_o[31]                330  270   30  -20
-  u_array         tap_o[32:33]             340  100   30  -10
-  u_array         tap_o[34]                280  100   30  -10
+  u_array         tap_o[0]                 290  120   30    0
+  u_array         tap_o[1:3]               290  120   30  -10
+  u_array         tap_o[4]                 340  130   30  -10
+  u_array         tap_o[5]                 340  130   30    0
+  u_array         tap_o[6:7]               340  130   30  -10
+  u_array         tap_o[8]                 340  120   30  -10
+  u_array         tap_o[9]                 340  130   30  -10
+  u_array         tap_o[10]                340  130   30    0
+  u_array         tap_o[11:12]             340  130   30  -10
+  u_array         tap_o[13]                340  120   30  -10
+  u_array         tap_o[14:15]             340  130   30  -10
+  u_array         tap_o[16]                340  120   30  -10
+  u_array         tap_o[17]                340  120   30    0
+  u_array         tap_o[18]                340  130   30  -10
+  u_array         tap_o[19]                340  130   30    0
+  u_array         tap_o[20:21]             340  130   30  -10
+  u_array         tap_o[22]                340  120   30    0
+  u_array         tap_o[23]                340  120   30  -10
+  u_array         tap_o[24]                340  130   30  -10
+  u_array         tap_o[25]                340  120   30  -10
+  u_array         tap_o[26]                340  280   30  -20
+  u_array         tap_o[27]                340  310   30  -20
+  u_array         tap_o[28]                340  280   30  -20
+  u_array         tap_o[29]                340  270   30  -20
+  u_array         tap_o[30]                330  270   30  -20
+  u_array         tap_o[31]                330  280   30  -20
+  u_array         tap_o[32:33]             340  130   30  -10
+  u_array         tap_o[34]                280  130   30  -10
   u_array         tap_o[35]                290  110   30  -10
-  u_array         tap_o[36:38]             290  100   30  -10
-  u_array         tap_o[39]                330  100   30  -10
-  u_array         tap_o[40]                330  120   30  -10
-  u_array         tap_o[41:44]             330  100   30  -10
-  u_array         tap_o[45]                330  120   30  -10
-  u_array         tap_o[46:51]             330  100   30  -10
-  u_array         tap_o[52]                330  120   30  -10
-  u_array         tap_o[53]                330  100   30  -10
-  u_array         tap_o[54]                330  120   30  -10
-  u_array         tap_o[55]                330  100   30  -10
-  u_array         tap_o[56]                330  100   30    0
-  u_array         tap_o[57]                330  120   30  -10
-  u_array         tap_o[58:60]             330  100   30  -10
-  u_array         tap_o[61:66]             330  280   30  -20
-  u_array         tap_o[67:68]             330  100   30  -10
-  u_array         tap_o[69]                280  100   30  -10
+  u_array         tap_o[36:38]             290  120   30  -10
+  u_array         tap_o[39:42]             330  130   30  -10
+  u_array         tap_o[43]                330  120   30  -10
+  u_array         tap_o[44:47]             330  130   30  -10
+  u_array         tap_o[48]                330  120   30  -10
+  u_array         tap_o[49]                330  130   30  -10
+  u_array         tap_o[50:52]             330  120   30  -10
+  u_array         tap_o[53:55]             330  130   30  -10
+  u_array         tap_o[56]                330  130   30    0
+  u_array         tap_o[57:58]             330  120   30  -10
+  u_array         tap_o[59]                330  130   30  -10
+  u_array         tap_o[60]                330  120   30  -10
+  u_array         tap_o[61]                330  300   30  -20
+  u_array         tap_o[62]                330  280   30  -20
+  u_array         tap_o[63]                330  300   30  -20
+  u_array         tap_o[64:66]             330  280   30  -20
+  u_array         tap_o[67]                330  130   30  -10
+  u_array         tap_o[68]                330  120   30  -10
+  u_array         tap_o[69]                280  130   30  -10
   u_array         tap_o[70]                300  140   30  -20
-  u_array         tap_o[71:73]             300  130   30  -20
-  u_array         tap_o[74]                370  130   30  -20
-  u_array         tap_o[75]                370  150   30  -20
-  u_array         tap_o[76:79]             370  130   30  -20
-  u_array         tap_o[80]                370  150   30  -20
-  u_array         tap_o[81:86]             370  130   30  -20
+  u_array         tap_o[71:73]             300  120   30  -10
+  u_array         tap_o[74]                380  130   30  -10
+  u_array         tap_o[75]                380  150   30  -10
+  u_array         tap_o[76:77]             380  130   30  -10
+  u_array         tap_o[78]                370  130   30  -20
+  u_array         tap_o[79]                380  130   30  -10
+  u_array         tap_o[80]                380  150   30  -10
+  u_array         tap_o[81:82]             380  130   30  -10
+  u_array         tap_o[83]                370  130   30  -20
+  u_array         tap_o[84:85]             380  130   30  -10
+  u_array         tap_o[86]                370  130   30  -20
   u_array         tap_o[87]                370  150   30  -20
-  u_array         tap_o[88]                370  130   30  -20
-  u_array         tap_o[89]                370  150   30  -20
-  u_array         tap_o[90]                370  130   30  -20
-  u_array         tap_o[91:92]             370  150   30  -20
-  u_array         tap_o[93:95]             370  130   30  -20
-  u_array         tap_o[96:99]             380  300   30  -20
-  u_array         tap_o[100]               380  290   30  -20
-  u_array         tap_o[101]               370  300   30  -20
-  u_array         tap_o[102:103]           370  130   30  -20
+  u_array         tap_o[88]                380  130   30  -10
+  u_array         tap_o[89]                380  150   30  -10
+  u_array         tap_o[90]                380  130   30  -10
+  u_array         tap_o[91]                380  150   30  -10
+  u_array         tap_o[92]                370  150   30  -20
+  u_array         tap_o[93]                370  130   30  -20
+  u_array         tap_o[94]                380  130   30  -10
+  u_array         tap_o[95]                370  130   30  -20
+  u_array         tap_o[96]                370  280   30  -20
+  u_array         tap_o[97]                380  290   30  -20
+  u_array         tap_o[98]                370  280   30  -20
+  u_array         tap_o[99]                380  290   30  -20
+  u_array         tap_o[100]               380  310   30  -20
+  u_array         tap_o[101]               380  310   30  -30
+  u_array         tap_o[102]               380  130   30  -20
+  u_array         tap_o[103]               380  130   30  -10
   u_array         tap_o[104]               300  130   30  -20
-  u_array         tap_o[105]               300  150   30  -20
-  u_array         tap_o[106:108]           300  130   30  -20
-  u_array         tap_o[109]               370  130   30  -20
-  u_array         tap_o[110]               370  150   30  -20
-  u_array         tap_o[111:114]           370  130   30  -20
-  u_array         tap_o[115]               370  150   30  -20
-  u_array         tap_o[116:121]           370  130   30  -20
-  u_array         tap_o[122]               370  150   30  -20
-  u_array         tap_o[123]               370  130   30  -20
-  u_array         tap_o[124]               370  150   30  -20
-  u_array         tap_o[125]               370  130   30  -20
-  u_array         tap_o[126:127]           370  150   30  -20
-  u_array         tap_o[128:130]           370  130   30  -20
-  u_array         tap_o[131:134]           370  280   30  -20
-  u_array         tap_o[135]               380  300   30  -30
+  u_array         tap_o[105]               300  150   30  -10
+  u_array         tap_o[106:108]           300  130   30  -10
+  u_array         tap_o[109]               370  130   30  -10
+  u_array         tap_o[110]               370  150   30  -10
+  u_array         tap_o[111:114]           370  130   30  -10
+  u_array         tap_o[115]               370  150   30  -10
+  u_array         tap_o[116:121]           370  130   30  -10
+  u_array         tap_o[122]               370  150   30  -10
+  u_array         tap_o[123]               370  130   30  -10
+  u_array         tap_o[124]               370  150   30  -10
+  u_array         tap_o[125]               370  130   30  -10
+  u_array         tap_o[126:127]           370  150   30  -10
+  u_array         tap_o[128:130]           370  130   30  -10
+  u_array         tap_o[131:133]           370  280   30  -20
+  u_array         tap_o[134]               370  300   30  -20
+  u_array         tap_o[135]               380  300   30  -20
   u_array         tap_o[136]               380  290   30  -20
-  u_array         tap_o[137:138]           370  130   30  -20
+  u_array         tap_o[137]               370  130   30  -20
+  u_array         tap_o[138]               370  130   30  -10
   u_array         tap_o[139]               300  130   30  -20
-  u_array         tap_o[140]               300  110   30  -10
-  u_array         tap_o[141:143]           300  120   30  -10
-  u_array         tap_o[144]               370  120   30  -10
-  u_array         tap_o[145]               380  120   30  -10
-  u_array         tap_o[146:149]           370  120   30  -10
-  u_array         tap_o[150]               380  120   30  -10
-  u_array         tap_o[151:156]           370  120   30  -10
-  u_array         tap_o[157]               380  120   30  -10
-  u_array         tap_o[158]               380  120   30    0
-  u_array         tap_o[159]               380  120   30  -10
-  u_array         tap_o[160]               370  120   30  -10
-  u_array         tap_o[161:162]           380  120   30  -10
-  u_array         tap_o[163]               370  120   30  -10
-  u_array         tap_o[164]               380  120   30  -10
-  u_array         tap_o[165]               370  120   30  -10
+  u_array         tap_o[140]               300  120   30  -10
+  u_array         tap_o[141:143]           300  130   30  -20
+  u_array         tap_o[144]               370  130   30  -20
+  u_array         tap_o[145]               380  130   30  -10
+  u_array         tap_o[146:149]           370  130   30  -20
+  u_array         tap_o[150]               380  130   30  -10
+  u_array         tap_o[151:156]           370  130   30  -20
+  u_array         tap_o[157]               380  130   30  -10
+  u_array         tap_o[158]               380  130   30    0
+  u_array         tap_o[159]               380  130   30  -10
+  u_array         tap_o[160]               370  130   30  -20
+  u_array         tap_o[161:162]           380  130   30  -10
+  u_array         tap_o[163]               370  130   30  -20
+  u_array         tap_o[164]               380  130   30  -10
+  u_array         tap_o[165]               370  130   30  -20
   u_array         tap_o[166:168]           380  280   30  -20
   u_array         tap_o[169]               370  270   30  -20
   u_array         tap_o[170:171]           370  280   30  -20
   u_array         tap_o[172]               380  110   30  -10
-  u_array         tap_o[173]               380  120   30  -10
-  u_array         tap_o[174:178]           300  120   30  -10
-  u_array         tap_o[179]               370  120   30  -10
-  u_array         tap_o[180]               380  120   30  -10
-  u_array         tap_o[181:184]           370  120   30  -10
-  u_array         tap_o[185]               380  120   30  -10
-  u_array         tap_o[186:191]           370  120   30  -10
-  u_array         tap_o[192:194]           380  120   30  -10
-  u_array         tap_o[195]               370  120   30  -10
-  u_array         tap_o[196:197]           380  120   30  -10
+  u_array         tap_o[173]               380  130   30  -10
+  u_array         tap_o[174:175]           300  120   30  -10
+  u_array         tap_o[176:178]           300  130   30  -10
+  u_array         tap_o[179]               370  130   30  -10
+  u_array         tap_o[180]               380  130   30  -10
+  u_array         tap_o[181:182]           370  130   30  -10
+  u_array         tap_o[183]               370  120   30  -10
+  u_array         tap_o[184]               370  130   30  -10
+  u_array         tap_o[185]               380  130   30  -10
+  u_array         tap_o[186:187]           370  130   30  -10
+  u_array         tap_o[188]               370  120   30  -10
+  u_array         tap_o[189:190]           370  130   30  -10
+  u_array         tap_o[191]               370  120   30  -10
+  u_array         tap_o[192]               380  120   30  -10
+  u_array         tap_o[193]               380  130   30  -20
+  u_array         tap_o[194]               380  130   30  -10
+  u_array         tap_o[195]               370  130   30  -10
+  u_array         tap_o[196]               380  130   30  -10
+  u_array         tap_o[197]               380  120   30  -10
   u_array         tap_o[198]               370  120   30  -10
-  u_array         tap_o[199]               380  120   30  -10
+  u_array         tap_o[199]               380  130   30  -10
   u_array         tap_o[200]               370  120   30  -10
   u_array         tap_o[201:203]           370  270   30  -20
   u_array         tap_o[204]               380  280   30  -20
-  u_array         tap_o[205]               370  270   30  -20
-  u_array         tap_o[206]               370  280   30  -20
+  u_array         tap_o[205:206]           370  270   30  -20
   u_array         tap_o[207]               380  110   30  -10
-  u_array         tap_o[208]               380  120   30  -10
+  u_array         tap_o[208]               380  130   30  -10
   u_array         tap_o[209]               300  120   30  -10
   u_array         tap_o[210:213]           290  120   30  -10
   u_array         tap_o[214]               330  120   30  -10
   u_array         tap_o[215]               330  130   30  -10
-  u_array         tap_o[216:217]           330  130   30  -20
-  u_array         tap_o[218:219]           330  120   30  -10
+  u_array         tap_o[216:219]           330  120   30  -10
   u_array         tap_o[220]               330  130   30  -10
-  u_array         tap_o[221]               330  120   30  -10
-  u_array         tap_o[222]               330  130   30  -20
-  u_array         tap_o[223]               330  120   30  -10
-  u_array         tap_o[224]               330  130   30  -20
-  u_array         tap_o[225]               330  120   30  -10
-  u_array         tap_o[226]               330  130   30  -20
+  u_array         tap_o[221:226]           330  120   30  -10
   u_array         tap_o[227]               330  130   30  -10
   u_array         tap_o[228]               330  150   30  -10
   u_array         tap_o[229]               330  130   30  -10
@@ -484,54 +511,50 @@ set partition_ports {
   u_array         tap_o[236]               330  280   30  -20
   u_array         tap_o[237]               330  300   30  -20
   u_array         tap_o[238:241]           330  280   30  -20
-  u_array         tap_o[242]               330  130   30  -20
-  u_array         tap_o[243]               330  130   30  -10
+  u_array         tap_o[242:243]           330  130   30  -10
   u_array         tap_o[244]               280  120   30  -10
-  u_array         tap_o[245]               330  130   30  -20
-  u_array         tap_o[246:248]           330  120   30  -20
-  u_array         tap_o[249]               370  120   30  -20
-  u_array         tap_o[250:252]           370  130   30  -20
-  u_array         tap_o[253:254]           370  120   30  -20
-  u_array         tap_o[255]               370  130   30  -20
-  u_array         tap_o[256]               370  120   30  -20
-  u_array         tap_o[257]               370  130   30  -20
-  u_array         tap_o[258]               370  120   30  -20
-  u_array         tap_o[259]               370  130   30  -20
-  u_array         tap_o[260]               370  120   30  -20
-  u_array         tap_o[261:262]           370  130   30  -20
-  u_array         tap_o[263]               370  150   30  -20
-  u_array         tap_o[264]               370  130   30  -20
-  u_array         tap_o[265]               370  120   30  -20
-  u_array         tap_o[266:267]           370  130   30  -20
-  u_array         tap_o[268]               370  120   30  -20
-  u_array         tap_o[269]               370  130   30  -20
-  u_array         tap_o[270]               370  120   30  -20
+  u_array         tap_o[245]               330  130   30  -10
+  u_array         tap_o[246:248]           330  120   30  -10
+  u_array         tap_o[249]               370  120   30  -10
+  u_array         tap_o[250]               370  130   30  -10
+  u_array         tap_o[251:254]           370  120   30  -10
+  u_array         tap_o[255]               370  130   30  -10
+  u_array         tap_o[256:261]           370  120   30  -10
+  u_array         tap_o[262]               370  130   30  -10
+  u_array         tap_o[263]               370  150   30  -10
+  u_array         tap_o[264]               370  130   30  -10
+  u_array         tap_o[265]               370  120   30  -10
+  u_array         tap_o[266:267]           370  130   30  -10
+  u_array         tap_o[268]               370  120   30  -10
+  u_array         tap_o[269]               370  130   30  -10
+  u_array         tap_o[270]               370  120   30  -10
   u_array         tap_o[271]               380  310   30  -20
   u_array         tap_o[272]               380  290   30  -20
   u_array         tap_o[273]               380  310   30  -20
   u_array         tap_o[274]               380  300   30  -20
   u_array         tap_o[275]               370  280   30  -20
-  u_array         tap_o[276]               370  300   30  -20
-  u_array         tap_o[277:278]           370  130   30  -20
-  u_array         tap_o[279]               300  120   30  -20
-  u_array         tap_on_i                 280 1300   70  -40
-  u_array         tap_ready_i[0]          1170  250   70  -10
+  u_array         tap_o[276]               370  270   30  -20
+  u_array         tap_o[277:278]           370  130   30  -10
+  u_array         tap_o[279]               300  120   30  -10
+  u_array         tap_on_i                 330 1300   80  -40
+  u_array         tap_ready_i[0]           900  260   70  -20
   u_array         tap_ready_i[1]          1330  250  150  -10
-  u_array         tap_ready_i[2]          1330  260  130    0
-  u_array         tap_ready_i[3]          1320  250  150  -10
-  u_array         tap_ready_i[4:5]        1210  250  130    0
-  u_array         tap_ready_i[6]          1210  260  130    0
-  u_array         tap_ready_i[7]          1210  250  110    0
-  u_array         tap_room_o               170  700   50  -10
-  u_array         tap_stream_i             440   70  170    0
-  u_array         tap_valid_o[0]           570  970   80  -20
-  u_array         tap_valid_o[1]           560  970   80  -30
+  u_array         tap_ready_i[2]          1330  260  150    0
+  u_array         tap_ready_i[3]          1320  250   80  -10
+  u_array         tap_ready_i[4]          1230  250  130    0
+  u_array         tap_ready_i[5]          1250  250  130    0
+  u_array         tap_ready_i[6]          1310  260  130    0
+  u_array         tap_ready_i[7]          1210  260   80    0
+  u_array         tap_room_o               160  720   50  -10
+  u_array         tap_stream_i             440   70  150    0
+  u_array         tap_valid_o[0]           610  970   80  -20
+  u_array         tap_valid_o[1]           610  970   80  -40
   u_array         tap_valid_o[2]           550  970   70  -30
-  u_array         tap_valid_o[3]           560  970   60  -30
-  u_array         tap_valid_o[4]           550  980   70  -40
-  u_array         tap_valid_o[5]           570  980   70  -20
-  u_array         tap_valid_o[6]           560  990   70  -40
-  u_array         tap_valid_o[7]           600  980   70  -30
+  u_array         tap_valid_o[3]           610  970   60  -30
+  u_array         tap_valid_o[4]           550  980   70  -50
+  u_array         tap_valid_o[5]           610  980   70  -40
+  u_array         tap_valid_o[6]           610  990   70  -50
+  u_array         tap_valid_o[7]           600  980   70  -50
   u_array         tb_sel_code_i[0]         120  990   50  -80
   u_array         tb_sel_code_i[1]         120 1090   50  -90
   u_array         tb_sel_code_i[2]         120 1090   50  -70
@@ -691,201 +714,201 @@ set partition_ports {
   u_array         tb_sel_code_i[157]        70 1040   20  -70
   u_array         tb_sel_code_i[158]        70  960   20  -60
   u_array         tb_sel_code_i[159]        70  860   20  -40
-  u_array         tb_sel_i                 320 1190  120  -80
-  u_array         tb_sub_o[0]              840   50   50   10
-  u_array         tb_sub_o[1]              830   30   50   10
-  u_array         tb_sub_o[2]              840   50   50   10
-  u_array         tb_sub_o[3]              820   30   50   10
-  u_array         tb_sub_o[4]              840   50   50   10
-  u_array         tb_sub_o[5]              800   30   50   10
-  u_array         tb_sub_o[6]              840   50   60   10
-  u_array         tb_sub_o[7]              810   30   60   10
-  u_array         tb_sub_o[8]              840   50   60   10
-  u_array         tb_sub_o[9]              830   30   60   10
-  u_array         tb_sub_o[10]             840   50   60   10
-  u_array         tb_sub_o[11]             780   30   60   10
-  u_array         tb_sub_o[12]             810   50   50   10
-  u_array         tb_sub_o[13]             830   30   50   10
-  u_array         tb_sub_o[14]             800   50   50   10
-  u_array         tb_sub_o[15]             840   30   50   10
-  u_array         tb_sub_o[16]             800   50   50   10
-  u_array         tb_sub_o[17]             810   30   50   10
-  u_array         tb_sub_o[18]             830   50   60   10
-  u_array         tb_sub_o[19]             800   30   60   10
-  u_array         tb_sub_o[20]             830   50   60   10
-  u_array         tb_sub_o[21]             810   30   60   10
-  u_array         tb_sub_o[22]             830   50   60   10
-  u_array         tb_sub_o[23]             780   30   60   10
-  u_array         tb_sub_o[24]             800   50   50   10
-  u_array         tb_sub_o[25]             830   30   50   10
-  u_array         tb_sub_o[26]             800   50   50   10
-  u_array         tb_sub_o[27]             810   30   50   10
-  u_array         tb_sub_o[28]             800   50   50   10
-  u_array         tb_sub_o[29]             800   30   50   10
-  u_array         tb_sub_o[30]             840   50   60   10
-  u_array         tb_sub_o[31]             820   30   60   10
-  u_array         tb_sub_o[32]             840   50   60   10
-  u_array         tb_sub_o[33]             840   30   60   10
-  u_array         tb_sub_o[34]             830   50   60   10
-  u_array         tb_sub_o[35]             800   30   60   10
-  u_array         tb_sub_o[36]             830   50   50   10
-  u_array         tb_sub_o[37]             810   30   50   10
-  u_array         tb_sub_o[38]             830   50   50   10
-  u_array         tb_sub_o[39]             820   30   50   10
-  u_array         tb_sub_o[40]             830   50   50   10
-  u_array         tb_sub_o[41]             800   30   50   10
-  u_array         tb_sub_o[42]             820   50   50   10
-  u_array         tb_sub_o[43]             830   30   50   10
-  u_array         tb_sub_o[44]             820   50   50   10
-  u_array         tb_sub_o[45]             820   30   60   10
-  u_array         tb_sub_o[46]             810   50   50   10
-  u_array         tb_sub_o[47]             800   30   60   10
-  u_array         tb_sub_o[48]             830   50   50   10
-  u_array         tb_sub_o[49]             830   30   50   10
-  u_array         tb_sub_o[50]             830   50   50   10
-  u_array         tb_sub_o[51]             830   30   50   10
-  u_array         tb_sub_o[52]             830   50   50   10
-  u_array         tb_sub_o[53]             800   30   50   10
-  u_array         tb_sub_o[54]             810   50   60   10
-  u_array         tb_sub_o[55]             830   30   60   10
-  u_array         tb_sub_o[56]             820   50   60   10
-  u_array         tb_sub_o[57]             830   30   60   10
-  u_array         tb_sub_o[58]             820   50   60   10
-  u_array         tb_sub_o[59]             810   30   60   10
-  u_array         tb_sub_o[60]             800   50   50   10
-  u_array         tb_sub_o[61]             810   30   50   10
-  u_array         tb_sub_o[62]             790   50   50   10
-  u_array         tb_sub_o[63]             820   30   50   10
-  u_array         tb_sub_o[64]             800   50   50   10
-  u_array         tb_sub_o[65]             800   30   50   10
-  u_array         tb_sub_o[66]             810   50   60   10
-  u_array         tb_sub_o[67]             820   30   60   10
-  u_array         tb_sub_o[68]             800   50   60   10
-  u_array         tb_sub_o[69]             810   30   60   10
-  u_array         tb_sub_o[70]             810   50   60   10
-  u_array         tb_sub_o[71]             800   30   60   10
-  u_array         tb_sub_o[72]             820   50   50   10
-  u_array         tb_sub_o[73]             810   30   50   10
-  u_array         tb_sub_o[74]             820   50   50   10
-  u_array         tb_sub_o[75]             830   30   50   10
-  u_array         tb_sub_o[76]             820   50   50   10
-  u_array         tb_sub_o[77]             810   30   50   10
-  u_array         tb_sub_o[78]             820   50   50   10
-  u_array         tb_sub_o[79]             810   30   60   10
-  u_array         tb_sub_o[80]             820   50   50   10
-  u_array         tb_sub_o[81]             810   30   50   10
-  u_array         tb_sub_o[82]             820   50   50   10
-  u_array         tb_sub_o[83]             790   30   60   10
-  u_array         tb_sub_o[84]             820   50   50   10
-  u_array         tb_sub_o[85]             810   30   50   10
-  u_array         tb_sub_o[86]             820   50   50   10
-  u_array         tb_sub_o[87]             820   30   50   10
-  u_array         tb_sub_o[88]             820   50   50   10
-  u_array         tb_sub_o[89]             810   30   50   10
-  u_array         tb_sub_o[90]             810   50   60   10
-  u_array         tb_sub_o[91]             810   30   60   10
-  u_array         tb_sub_o[92]             810   50   60   10
-  u_array         tb_sub_o[93]             810   30   60   10
-  u_array         tb_sub_o[94]             810   50   60   10
-  u_array         tb_sub_o[95]             790   30   60   10
-  u_array         tb_sub_o[96]             830   50   50   10
-  u_array         tb_sub_o[97]             800   30   50   10
-  u_array         tb_sub_o[98]             820   50   50   10
-  u_array         tb_sub_o[99]             810   30   50   10
-  u_array         tb_sub_o[100]            820   50   50   10
-  u_array         tb_sub_o[101]            780   30   50   10
-  u_array         tb_sub_o[102]            830   50   60   10
-  u_array         tb_sub_o[103]            860   30   60   10
-  u_array         tb_sub_o[104]            830   50   60   10
-  u_array         tb_sub_o[105]            840   30   60   10
-  u_array         tb_sub_o[106]            830   50   60   10
-  u_array         tb_sub_o[107]            810   30   60   10
-  u_array         tb_sub_o[108]            790   50   50   10
-  u_array         tb_sub_o[109]            810   30   50   10
-  u_array         tb_sub_o[110]            790   50   50   10
-  u_array         tb_sub_o[111]            820   30   50   10
-  u_array         tb_sub_o[112]            800   50   50   10
-  u_array         tb_sub_o[113]            800   30   50   10
-  u_array         tb_sub_o[114]            830   50   50   10
-  u_array         tb_sub_o[115]            830   30   50   10
-  u_array         tb_sub_o[116]            830   50   50   10
-  u_array         tb_sub_o[117]            810   30   60   10
-  u_array         tb_sub_o[118]            830   50   50   10
-  u_array         tb_sub_o[119]            810   30   60   10
-  u_array         tb_sub_o[120]            820   50   50   10
-  u_array         tb_sub_o[121]            830   30   50   10
-  u_array         tb_sub_o[122]            820   50   50   10
-  u_array         tb_sub_o[123]            820   30   50   10
-  u_array         tb_sub_o[124]            820   50   50   10
-  u_array         tb_sub_o[125]            810   30   50   10
-  u_array         tb_sub_o[126]            820   50   50   10
-  u_array         tb_sub_o[127]            830   30   60   10
-  u_array         tb_sub_o[128]            820   50   50   10
-  u_array         tb_sub_o[129]            830   30   60   10
-  u_array         tb_sub_o[130]            820   50   50   10
-  u_array         tb_sub_o[131]            790   30   60   10
-  u_array         tb_sub_o[132]            820   50   50   10
-  u_array         tb_sub_o[133]            820   30   50   10
-  u_array         tb_sub_o[134]            820   50   50   10
-  u_array         tb_sub_o[135]            820   30   50   10
-  u_array         tb_sub_o[136]            820   50   50   10
-  u_array         tb_sub_o[137]            810   30   50   10
-  u_array         tb_sub_o[138]            800   50   50   10
-  u_array         tb_sub_o[139]            820   30   50   10
-  u_array         tb_sub_o[140]            800   50   50   10
-  u_array         tb_sub_o[141]            820   30   60   10
-  u_array         tb_sub_o[142]            800   50   50   10
-  u_array         tb_sub_o[143]            820   30   60   10
-  u_array         tb_sub_o[144]            820   50   50   10
-  u_array         tb_sub_o[145]            830   30   50   10
-  u_array         tb_sub_o[146]            830   50   50   10
-  u_array         tb_sub_o[147]            830   30   50   10
-  u_array         tb_sub_o[148]            820   50   50   10
-  u_array         tb_sub_o[149]            810   30   50   10
-  u_array         tb_sub_o[150]            820   50   50   10
-  u_array         tb_sub_o[151]            840   30   60   10
-  u_array         tb_sub_o[152]            830   50   50   10
-  u_array         tb_sub_o[153]            830   30   60   10
-  u_array         tb_sub_o[154]            820   50   50   10
-  u_array         tb_sub_o[155]            810   30   60   10
-  u_array         tb_sub_o[156]            830   50   50   10
-  u_array         tb_sub_o[157]            830   30   50   10
-  u_array         tb_sub_o[158]            830   50   50   10
-  u_array         tb_sub_o[159]            830   30   50   10
-  u_array         tb_sub_o[160]            830   50   50   10
-  u_array         tb_sub_o[161]            810   30   50   10
-  u_array         tb_sub_o[162]            820   50   50   10
-  u_array         tb_sub_o[163]            820   30   60   10
-  u_array         tb_sub_o[164]            820   50   50   10
-  u_array         tb_sub_o[165]            820   30   60   10
-  u_array         tb_sub_o[166]            820   50   50   10
-  u_array         tb_sub_o[167]            790   30   60   10
-  u_array         tb_sub_o[168]            820   50   50   10
-  u_array         tb_sub_o[169]            800   30   50   10
-  u_array         tb_sub_o[170]            820   50   50   10
-  u_array         tb_sub_o[171]            790   30   50   10
-  u_array         tb_sub_o[172]            820   50   50   10
-  u_array         tb_sub_o[173]            810   30   50   10
-  u_array         tb_sub_o[174]            800   50   50   10
-  u_array         tb_sub_o[175]            830   30   60   10
-  u_array         tb_sub_o[176]            810   50   50   10
-  u_array         tb_sub_o[177]            830   30   60   10
-  u_array         tb_sub_o[178]            810   50   50   10
-  u_array         tb_sub_o[179]            800   30   60   10
-  u_array         tb_sub_o[180]            810   50   50   10
-  u_array         tb_sub_o[181]            810   30   50   10
-  u_array         tb_sub_o[182]            820   50   50   10
-  u_array         tb_sub_o[183]            810   30   50   10
-  u_array         tb_sub_o[184]            810   50   50   10
-  u_array         tb_sub_o[185]            790   30   50   10
-  u_array         tb_sub_o[186]            830   50   50   10
-  u_array         tb_sub_o[187]            840   30   60   10
-  u_array         tb_sub_o[188]            830   50   50   10
-  u_array         tb_sub_o[189]            840   30   60   10
-  u_array         tb_sub_o[190]            830   50   50   10
-  u_array         tb_sub_o[191]            800   30   60   10
-  u_traceback     busy_o                   360   50   90   10
-  u_traceback     done_o                   200  280   40  -20
+  u_array         tb_sel_i                 420 1190  150  -80
+  u_array         tb_sub_o[0]              940   50   50   10
+  u_array         tb_sub_o[1]              930   30   50   10
+  u_array         tb_sub_o[2]              940   50   50   10
+  u_array         tb_sub_o[3]              920   30   50   10
+  u_array         tb_sub_o[4]              940   50   50   10
+  u_array         tb_sub_o[5]              910   30   50   10
+  u_array         tb_sub_o[6]              940   50   60   10
+  u_array         tb_sub_o[7]              920   30   60   10
+  u_array         tb_sub_o[8]              940   50   60   10
+  u_array         tb_sub_o[9]              940   30   60   10
+  u_array         tb_sub_o[10]             940   50   60   10
+  u_array         tb_sub_o[11]             880   30   60   10
+  u_array         tb_sub_o[12]             910   50   50   10
+  u_array         tb_sub_o[13]             930   30   50   10
+  u_array         tb_sub_o[14]             910   50   50   10
+  u_array         tb_sub_o[15]             940   30   50   10
+  u_array         tb_sub_o[16]             910   50   50   10
+  u_array         tb_sub_o[17]             910   30   50   10
+  u_array         tb_sub_o[18]             930   50   60   10
+  u_array         tb_sub_o[19]             900   30   60   10
+  u_array         tb_sub_o[20]             930   50   60   10
+  u_array         tb_sub_o[21]             910   30   60   10
+  u_array         tb_sub_o[22]             930   50   60   10
+  u_array         tb_sub_o[23]             890   30   60   10
+  u_array         tb_sub_o[24]             910   50   50   10
+  u_array         tb_sub_o[25]             930   30   50   10
+  u_array         tb_sub_o[26]             910   50   50   10
+  u_array         tb_sub_o[27]             920   30   50   10
+  u_array         tb_sub_o[28]             900   50   50   10
+  u_array         tb_sub_o[29]             900   30   50   10
+  u_array         tb_sub_o[30]             940   50   60   10
+  u_array         tb_sub_o[31]             920   30   60   10
+  u_array         tb_sub_o[32]             940   50   60   10
+  u_array         tb_sub_o[33]             940   30   60   10
+  u_array         tb_sub_o[34]             940   50   60   10
+  u_array         tb_sub_o[35]             900   30   60   10
+  u_array         tb_sub_o[36]             930   50   50   10
+  u_array         tb_sub_o[37]             920   30   50   10
+  u_array         tb_sub_o[38]             940   50   50   10
+  u_array         tb_sub_o[39]             930   30   50   10
+  u_array         tb_sub_o[40]             930   50   50   10
+  u_array         tb_sub_o[41]             900   30   50   10
+  u_array         tb_sub_o[42]             920   50   50   10
+  u_array         tb_sub_o[43]             940   30   50   10
+  u_array         tb_sub_o[44]             920   50   50   10
+  u_array         tb_sub_o[45]             920   30   60   10
+  u_array         tb_sub_o[46]             910   50   50   10
+  u_array         tb_sub_o[47]             910   30   60   10
+  u_array         tb_sub_o[48]             930   50   50   10
+  u_array         tb_sub_o[49]             930   30   50   10
+  u_array         tb_sub_o[50]             930   50   50   10
+  u_array         tb_sub_o[51]             930   30   50   10
+  u_array         tb_sub_o[52]             930   50   50   10
+  u_array         tb_sub_o[53]             900   30   50   10
+  u_array         tb_sub_o[54]             920   50   60   10
+  u_array         tb_sub_o[55]             930   30   60   10
+  u_array         tb_sub_o[56]             920   50   60   10
+  u_array         tb_sub_o[57]             930   30   60   10
+  u_array         tb_sub_o[58]             920   50   60   10
+  u_array         tb_sub_o[59]             920   30   60   10
+  u_array         tb_sub_o[60]             900   50   50   10
+  u_array         tb_sub_o[61]             920   30   50   10
+  u_array         tb_sub_o[62]             890   50   50   10
+  u_array         tb_sub_o[63]             920   30   50   10
+  u_array         tb_sub_o[64]             900   50   50   10
+  u_array         tb_sub_o[65]             900   30   50   10
+  u_array         tb_sub_o[66]             910   50   60   10
+  u_array         tb_sub_o[67]             920   30   60   10
+  u_array         tb_sub_o[68]             910   50   60   10
+  u_array         tb_sub_o[69]             910   30   60   10
+  u_array         tb_sub_o[70]             910   50   60   10
+  u_array         tb_sub_o[71]             900   30   60   10
+  u_array         tb_sub_o[72]             920   50   50   10
+  u_array         tb_sub_o[73]             910   30   50   10
+  u_array         tb_sub_o[74]             920   50   50   10
+  u_array         tb_sub_o[75]             930   30   50   10
+  u_array         tb_sub_o[76]             920   50   50   10
+  u_array         tb_sub_o[77]             920   30   50   10
+  u_array         tb_sub_o[78]             920   50   50   10
+  u_array         tb_sub_o[79]             920   30   60   10
+  u_array         tb_sub_o[80]             920   50   50   10
+  u_array         tb_sub_o[81]             920   30   50   10
+  u_array         tb_sub_o[82]             930   50   50   10
+  u_array         tb_sub_o[83]             890   30   60   10
+  u_array         tb_sub_o[84]             930   50   50   10
+  u_array         tb_sub_o[85]             920   30   50   10
+  u_array         tb_sub_o[86]             920   50   50   10
+  u_array         tb_sub_o[87]             930   30   50   10
+  u_array         tb_sub_o[88]             920   50   50   10
+  u_array         tb_sub_o[89]             910   30   50   10
+  u_array         tb_sub_o[90]             920   50   60   10
+  u_array         tb_sub_o[91]             920   30   60   10
+  u_array         tb_sub_o[92]             920   50   60   10
+  u_array         tb_sub_o[93]             910   30   60   10
+  u_array         tb_sub_o[94]             920   50   60   10
+  u_array         tb_sub_o[95]             900   30   60   10
+  u_array         tb_sub_o[96]             930   50   50   10
+  u_array         tb_sub_o[97]             910   30   50   10
+  u_array         tb_sub_o[98]             920   50   50   10
+  u_array         tb_sub_o[99]             910   30   50   10
+  u_array         tb_sub_o[100]            920   50   50   10
+  u_array         tb_sub_o[101]            890   30   50   10
+  u_array         tb_sub_o[102]            930   50   60   10
+  u_array         tb_sub_o[103]            960   30   60   10
+  u_array         tb_sub_o[104]            930   50   60   10
+  u_array         tb_sub_o[105]            940   30   60   10
+  u_array         tb_sub_o[106]            930   50   60   10
+  u_array         tb_sub_o[107]            910   30   60   10
+  u_array         tb_sub_o[108]            890   50   50   10
+  u_array         tb_sub_o[109]            910   30   50   10
+  u_array         tb_sub_o[110]            890   50   50   10
+  u_array         tb_sub_o[111]            920   30   50   10
+  u_array         tb_sub_o[112]            900   50   50   10
+  u_array         tb_sub_o[113]            900   30   50   10
+  u_array         tb_sub_o[114]            930   50   50   10
+  u_array         tb_sub_o[115]            930   30   50   10
+  u_array         tb_sub_o[116]            930   50   50   10
+  u_array         tb_sub_o[117]            920   30   60   10
+  u_array         tb_sub_o[118]            930   50   50   10
+  u_array         tb_sub_o[119]            910   30   60   10
+  u_array         tb_sub_o[120]            920   50   50   10
+  u_array         tb_sub_o[121]            940   30   50   10
+  u_array         tb_sub_o[122]            930   50   50   10
+  u_array         tb_sub_o[123]            920   30   50   10
+  u_array         tb_sub_o[124]            920   50   50   10
+  u_array         tb_sub_o[125]            910   30   50   10
+  u_array         tb_sub_o[126]            930   50   50   10
+  u_array         tb_sub_o[127]            940   30   60   10
+  u_array         tb_sub_o[128]            930   50   50   10
+  u_array         tb_sub_o[129]            930   30   60   10
+  u_array         tb_sub_o[130]            930   50   50   10
+  u_array         tb_sub_o[131]            900   30   60   10
+  u_array         tb_sub_o[132]            930   50   50   10
+  u_array         tb_sub_o[133]            930   30   50   10
+  u_array         tb_sub_o[134]            920   50   50   10
+  u_array         tb_sub_o[135]            920   30   50   10
+  u_array         tb_sub_o[136]            920   50   50   10
+  u_array         tb_sub_o[137]            910   30   50   10
+  u_array         tb_sub_o[138]            910   50   50   10
+  u_array         tb_sub_o[139]            920   30   50   10
+  u_array         tb_sub_o[140]            910   50   50   10
+  u_array         tb_sub_o[141]            920   30   60   10
+  u_array         tb_sub_o[142]            910   50   50   10
+  u_array         tb_sub_o[143]            920   30   60   10
+  u_array         tb_sub_o[144]            920   50   50   10
+  u_array         tb_sub_o[145]            930   30   50   10
+  u_array         tb_sub_o[146]            930   50   50   10
+  u_array         tb_sub_o[147]            930   30   50   10
+  u_array         tb_sub_o[148]            920   50   50   10
+  u_array         tb_sub_o[149]            910   30   50   10
+  u_array         tb_sub_o[150]            930   50   50   10
+  u_array         tb_sub_o[151]            950   30   60   10
+  u_array         tb_sub_o[152]            930   50   50   10
+  u_array         tb_sub_o[153]            930   30   60   10
+  u_array         tb_sub_o[154]            920   50   50   10
+  u_array         tb_sub_o[155]            910   30   60   10
+  u_array         tb_sub_o[156]            930   50   50   10
+  u_array         tb_sub_o[157]            940   30   50   10
+  u_array         tb_sub_o[158]            930   50   50   10
+  u_array         tb_sub_o[159]            940   30   50   10
+  u_array         tb_sub_o[160]            930   50   50   10
+  u_array         tb_sub_o[161]            910   30   50   10
+  u_array         tb_sub_o[162]            920   50   50   10
+  u_array         tb_sub_o[163]            930   30   60   10
+  u_array         tb_sub_o[164]            920   50   50   10
+  u_array         tb_sub_o[165]            930   30   60   10
+  u_array         tb_sub_o[166]            920   50   50   10
+  u_array         tb_sub_o[167]            890   30   60   10
+  u_array         tb_sub_o[168]            920   50   50   10
+  u_array         tb_sub_o[169]            910   30   50   10
+  u_array         tb_sub_o[170]            920   50   50   10
+  u_array         tb_sub_o[171]            890   30   50   10
+  u_array         tb_sub_o[172]            920   50   50   10
+  u_array         tb_sub_o[173]            920   30   50   10
+  u_array         tb_sub_o[174]            910   50   50   10
+  u_array         tb_sub_o[175]            930   30   60   10
+  u_array         tb_sub_o[176]            910   50   50   10
+  u_array         tb_sub_o[177]            930   30   60   10
+  u_array         tb_sub_o[178]            910   50   50   10
+  u_array         tb_sub_o[179]            910   30   60   10
+  u_array         tb_sub_o[180]            920   50   50   10
+  u_array         tb_sub_o[181]            910   30   50   10
+  u_array         tb_sub_o[182]            920   50   50   10
+  u_array         tb_sub_o[183]            910   30   50   10
+  u_array         tb_sub_o[184]            920   50   50   10
+  u_array         tb_sub_o[185]            890   30   50   10
+  u_array         tb_sub_o[186]            930   50   50   10
+  u_array         tb_sub_o[187]            950   30   60   10
+  u_array         tb_sub_o[188]            930   50   50   10
+  u_array         tb_sub_o[189]            950   30   60   10
+  u_array         tb_sub_o[190]            930   50   50   10
+  u_array         tb_sub_o[191]            900   30   60   10
+  u_traceback     busy_o                   410   50   80   10
+  u_traceback     done_o                   210  280   40  -20
   u_traceback     err_o[0]                 120  130   40  -20
   u_traceback     err_o[1]                 120  140   40  -20
   u_traceback     err_o[2:3]               150  130   50  -20
@@ -894,76 +917,72 @@ set partition_ports {
   u_traceback     err_o[6]                 110  140   40  -20
   u_traceback     err_o[7:11]                -    -    -    -
   u_traceback     err_o[12]                110  510   40  -20
-  u_traceback     idle_o                   680  330   50  -20
+  u_traceback     idle_o                   590  340   50  -20
   u_traceback     job_cfg_i[0:11]            -    -    -    -
-  u_traceback     job_cfg_i[12]             90  460   30  -40
-  u_traceback     job_cfg_i[13:14]          90  420   30  -60
-  u_traceback     job_cfg_i[15]             90  510   30  -60
-  u_traceback     job_cfg_i[16]            100  450   30  -60
-  u_traceback     job_cfg_i[17]             90  470   30  -60
-  u_traceback     job_cfg_i[18]             90  490   30  -50
-  u_traceback     job_cfg_i[19]             90  510   30  -50
-  u_traceback     job_cfg_i[20]             90  410   30  -60
+  u_traceback     job_cfg_i[12]             90  450   30  -60
+  u_traceback     job_cfg_i[13]             90  470   30  -60
+  u_traceback     job_cfg_i[14]             90  460   30  -60
+  u_traceback     job_cfg_i[15:16]          90  490   30  -60
+  u_traceback     job_cfg_i[17]             90  580   30  -60
+  u_traceback     job_cfg_i[18]             90  590   30  -60
+  u_traceback     job_cfg_i[19]             90  600   30  -50
+  u_traceback     job_cfg_i[20]            100  380   30  -40
   u_traceback     job_cfg_i[21]             90  400   30  -60
-  u_traceback     job_cfg_i[22]             90  410   30  -60
-  u_traceback     job_cfg_i[23]            100  410   30  -50
-  u_traceback     job_cfg_i[24]             90  400   30  -50
-  u_traceback     job_cfg_i[25]             90  440   30  -50
-  u_traceback     job_cfg_i[26]            100  410   30  -50
-  u_traceback     job_cfg_i[27:28]          90  410   30  -50
-  u_traceback     job_cfg_i[29]            100  390   30  -40
-  u_traceback     job_cfg_i[30:31]          80  460   30  -60
+  u_traceback     job_cfg_i[22]             90  370   30  -60
+  u_traceback     job_cfg_i[23]            100  390   30  -50
+  u_traceback     job_cfg_i[24]             90  390   30  -50
+  u_traceback     job_cfg_i[25]            100  380   30  -40
+  u_traceback     job_cfg_i[26]             90  380   30  -50
+  u_traceback     job_cfg_i[27:28]          90  380   30  -40
+  u_traceback     job_cfg_i[29]            100  370   30  -40
+  u_traceback     job_cfg_i[30]             90  380   30  -40
+  u_traceback     job_cfg_i[31]             90  380   30  -50
   u_traceback     job_cfg_i[32:59]           -    -    -    -
-  u_traceback     job_cfg_i[60]            100  860   30    0
-  u_traceback     job_cfg_i[61]            100  810   30  -10
-  u_traceback     job_cfg_i[62]            100  810   30    0
-  u_traceback     job_cfg_i[63]            100  730   30    0
-  u_traceback     job_cfg_i[64]             90  720   30    0
-  u_traceback     job_cfg_i[65]             90  710   30    0
-  u_traceback     job_cfg_i[66]            100  760   30  -10
-  u_traceback     job_cfg_i[67:68]         100  730   30    0
-  u_traceback     job_cfg_i[69]            100  660   30  -10
-  u_traceback     job_cfg_i[70]             90  690   30    0
-  u_traceback     job_cfg_i[71]             90  660   30    0
-  u_traceback     job_cfg_i[72]            100  640   30  -10
-  u_traceback     job_cfg_i[73]             90  650   30    0
-  u_traceback     job_cfg_i[74]             90  550   30  -10
-  u_traceback     job_cfg_i[75]            100  530   30    0
-  u_traceback     job_cfg_i[76]            100  450   30    0
-  u_traceback     job_cfg_i[77]            110  420   40    0
-  u_traceback     job_cfg_i[78]            100  450   40    0
-  u_traceback     job_cfg_i[79]            110  470   30    0
-  u_traceback     job_cfg_i[80]            100  420   30    0
-  u_traceback     job_cfg_i[81]             90  440   30   10
-  u_traceback     job_cfg_i[82]            100  390   40    0
-  u_traceback     job_cfg_i[83]             90  390   30    0
-  u_traceback     job_cfg_i[84]            100  380   40    0
-  u_traceback     job_cfg_i[85]            100  390   30    0
-  u_traceback     job_cfg_i[86]            100  350   30    0
-  u_traceback     job_cfg_i[87]            100  350   30  -10
-  u_traceback     job_cfg_i[88]            100  350   30    0
-  u_traceback     job_cfg_i[89]            100  360   30    0
-  u_traceback     job_cfg_i[90]            100  310   30    0
-  u_traceback     job_cfg_i[91]            100  370   30    0
-  u_traceback     job_cfg_i[92]            100  360   30    0
-  u_traceback     job_cfg_i[93]            100  330   30    0
-  u_traceback     job_cfg_i[94]             90  320   30   10
-  u_traceback     job_cfg_i[95]             90  210   30  -10
+  u_traceback     job_cfg_i[60]            100  790   30    0
+  u_traceback     job_cfg_i[61]            100  740   30    0
+  u_traceback     job_cfg_i[62]            100  780   30  -10
+  u_traceback     job_cfg_i[63]             90  720   30    0
+  u_traceback     job_cfg_i[64]            100  710   30  -10
+  u_traceback     job_cfg_i[65]             90  650   30    0
+  u_traceback     job_cfg_i[66]            100  770   30  -10
+  u_traceback     job_cfg_i[67:68]          90  730   30  -10
+  u_traceback     job_cfg_i[69]            100  690   30    0
+  u_traceback     job_cfg_i[70:71]         100  610   30    0
+  u_traceback     job_cfg_i[72]            100  580   30    0
+  u_traceback     job_cfg_i[73]             90  510   30    0
+  u_traceback     job_cfg_i[74]            110  470   30    0
+  u_traceback     job_cfg_i[75]            100  440   30  -10
+  u_traceback     job_cfg_i[76]            100  390   30    0
+  u_traceback     job_cfg_i[77]            100  480   40    0
+  u_traceback     job_cfg_i[78]             90  440   30    0
+  u_traceback     job_cfg_i[79]             90  470   30    0
+  u_traceback     job_cfg_i[80]             90  460   30    0
+  u_traceback     job_cfg_i[81]             90  420   30    0
+  u_traceback     job_cfg_i[82]             90  410   30    0
+  u_traceback     job_cfg_i[83]            100  390   30    0
+  u_traceback     job_cfg_i[84]             90  450   30    0
+  u_traceback     job_cfg_i[85]            100  340   30    0
+  u_traceback     job_cfg_i[86]            100  370   30    0
+  u_traceback     job_cfg_i[87]            100  360   30    0
+  u_traceback     job_cfg_i[88]            100  370   40    0
+  u_traceback     job_cfg_i[89]             90  370   30    0
+  u_traceback     job_cfg_i[90]            100  350   30    0
+  u_traceback     job_cfg_i[91]            100  360   30    0
+  u_traceback     job_cfg_i[92]             90  360   30  -10
+  u_traceback     job_cfg_i[93]            100  300   30    0
+  u_traceback     job_cfg_i[94]            100  320   30    0
+  u_traceback     job_cfg_i[95]             90  210   30    0
   u_traceback     job_cfg_i[96:220]          -    -    -    -
-  u_traceback     job_cfg_i[221]           110  100   40  -10
-  u_traceback     job_cfg_i[222]           120   90   40    0
-  u_traceback     job_cfg_i[223]           110  100   40    0
-  u_traceback     job_cfg_i[224]           110   90   40    0
+  u_traceback     job_cfg_i[221]           110  170   40    0
+  u_traceback     job_cfg_i[222]           120  100   40    0
+  u_traceback     job_cfg_i[223]           110  110   40  -10
+  u_traceback     job_cfg_i[224]           110  100   40    0
   u_traceback     job_cfg_i[225:226]       100  100   40    0
   u_traceback     job_cfg_i[227]           110  100   40    0
   u_traceback     job_cfg_i[228:229]       100  100   30    0
   u_traceback     job_cfg_i[230]           110  100   30    0
-  u_traceback     job_cfg_i[231]           100  100   30    0
-  u_traceback     job_cfg_i[232]           100   90   30    0
-  u_traceback     job_cfg_i[233]           100  100   30    0
-  u_traceback     job_cfg_i[234:235]       100   90   40    0
-  u_traceback     job_cfg_i[236]           100  100   40    0
-  u_traceback     job_cfg_i[237]           100   90   40    0
+  u_traceback     job_cfg_i[231:233]       100  100   30    0
+  u_traceback     job_cfg_i[234:237]       100  100   40    0
   u_traceback     job_cfg_i[238]           110  100   30    0
   u_traceback     job_cfg_i[239]           110  100   40    0
   u_traceback     job_cfg_i[240:241]       100  100   40    0
@@ -973,53 +992,56 @@ set partition_ports {
   u_traceback     job_cfg_i[246]           100  100   40    0
   u_traceback     job_cfg_i[247]           100  100   30    0
   u_traceback     job_cfg_i[248]           100  100   40    0
-  u_traceback     job_cfg_i[249]           100   90   30    0
+  u_traceback     job_cfg_i[249]           100  120   30    0
   u_traceback     job_cfg_i[250:251]       100  100   40    0
-  u_traceback     job_cfg_i[252]           100   90   30    0
+  u_traceback     job_cfg_i[252]           100  100   30    0
   u_traceback     job_cfg_i[253:260]       100  100   40    0
   u_traceback     job_cfg_i[261]           100  100   30    0
   u_traceback     job_cfg_i[262]           100  100   40    0
-  u_traceback     job_cfg_i[263]           100   90   30    0
+  u_traceback     job_cfg_i[263]           100  100   30    0
   u_traceback     job_cfg_i[264:379]         -    -    -    -
-  u_traceback     job_cfg_i[380]           120 1020   40  -20
-  u_traceback     job_cfg_i[381]           120 1020   50  -20
-  u_traceback     job_cfg_i[382]           120 1060   40  -20
-  u_traceback     job_cfg_i[383]           120 1000   40  -20
-  u_traceback     job_cfg_i[384]           120 1020   40  -10
-  u_traceback     job_cfg_i[385]           120  950   40  -10
-  u_traceback     job_cfg_i[386]           120 1010   40  -20
-  u_traceback     job_cfg_i[387:388]       120  900   40  -20
-  u_traceback     job_cfg_i[389]           120  860   40    0
-  u_traceback     job_cfg_i[390]           110  840   40  -30
-  u_traceback     job_cfg_i[391]           110  720   40  -10
-  u_traceback     job_cfg_i[392]           120  720   40  -10
-  u_traceback     job_cfg_i[393]           120  710   40    0
-  u_traceback     job_cfg_i[394]           120  680   40  -10
-  u_traceback     job_cfg_i[395]           120  640   40    0
+  u_traceback     job_cfg_i[380]           110 1040   40  -20
+  u_traceback     job_cfg_i[381]           120  990   40  -20
+  u_traceback     job_cfg_i[382]           110 1090   40  -40
+  u_traceback     job_cfg_i[383]           120  910   40  -20
+  u_traceback     job_cfg_i[384]           120  960   40  -20
+  u_traceback     job_cfg_i[385]           120  940   40  -10
+  u_traceback     job_cfg_i[386]           110  950   40  -20
+  u_traceback     job_cfg_i[387:388]       120  880   40    0
+  u_traceback     job_cfg_i[389]           110  940   40    0
+  u_traceback     job_cfg_i[390]           120  930   40    0
+  u_traceback     job_cfg_i[391]           120  950   40    0
+  u_traceback     job_cfg_i[392]           110  940   40    0
+  u_traceback     job_cfg_i[393]           120  770   40    0
+  u_traceback     job_cfg_i[394]           120  690   40  -10
+  u_traceback     job_cfg_i[395]           120  700   40  -20
   u_traceback     job_cfg_i[396]           110  650   40  -10
-  u_traceback     job_cfg_i[397]           120  630   40  -20
-  u_traceback     job_cfg_i[398:399]       120  680   40  -10
-  u_traceback     job_cfg_i[400]           110  620   40  -20
-  u_traceback     job_cfg_i[401]           120  540   40  -20
-  u_traceback     job_cfg_i[402]           120  500   40  -10
-  u_traceback     job_cfg_i[403:404]       120  600   40  -10
-  u_traceback     job_cfg_i[405]           120  530   40    0
-  u_traceback     job_cfg_i[406]           120  540   40    0
-  u_traceback     job_cfg_i[407:408]       120  450   40  -20
-  u_traceback     job_cfg_i[409]           120  430   40    0
-  u_traceback     job_cfg_i[410]           120  420   40    0
-  u_traceback     job_cfg_i[411]           120  360   40    0
-  u_traceback     job_cfg_i[412]           120  390   40  -20
-  u_traceback     job_cfg_i[413]           120  390   40    0
-  u_traceback     job_cfg_i[414]           120  340   40    0
-  u_traceback     job_cfg_i[415]           120  390   50    0
-  u_traceback     job_cfg_i[416]           120  380   50  -10
-  u_traceback     job_cfg_i[417]           120  380   50    0
-  u_traceback     job_cfg_i[418]           120  360   40  -10
-  u_traceback     job_cfg_i[419]           120  310   40    0
-  u_traceback     job_cfg_i[420]           110  320   40  -10
-  u_traceback     job_cfg_i[421]           110  260   40  -10
-  u_traceback     job_cfg_i[422]           120  190   40    0
+  u_traceback     job_cfg_i[397]           120  650   40  -10
+  u_traceback     job_cfg_i[398]           120  640   40    0
+  u_traceback     job_cfg_i[399]           120  650   40    0
+  u_traceback     job_cfg_i[400]           120  640   40    0
+  u_traceback     job_cfg_i[401]           120  560   40    0
+  u_traceback     job_cfg_i[402]           120  570   40  -10
+  u_traceback     job_cfg_i[403]           120  520   40    0
+  u_traceback     job_cfg_i[404]           120  520   40  -10
+  u_traceback     job_cfg_i[405]           120  460   40    0
+  u_traceback     job_cfg_i[406]           120  470   40  -20
+  u_traceback     job_cfg_i[407]           120  500   40    0
+  u_traceback     job_cfg_i[408]           120  470   40    0
+  u_traceback     job_cfg_i[409]           110  440   40  -10
+  u_traceback     job_cfg_i[410]           110  410   40  -10
+  u_traceback     job_cfg_i[411]           120  390   40    0
+  u_traceback     job_cfg_i[412]           120  380   40  -10
+  u_traceback     job_cfg_i[413]           120  390   50  -10
+  u_traceback     job_cfg_i[414]           120  380   40  -10
+  u_traceback     job_cfg_i[415]           120  380   50    0
+  u_traceback     job_cfg_i[416]           120  370   50    0
+  u_traceback     job_cfg_i[417]           120  350   40  -10
+  u_traceback     job_cfg_i[418]           120  330   40  -10
+  u_traceback     job_cfg_i[419]           120  290   40    0
+  u_traceback     job_cfg_i[420]           120  280   40  -20
+  u_traceback     job_cfg_i[421]           120  220   50    0
+  u_traceback     job_cfg_i[422]           120  210   40    0
   u_traceback     job_cfg_i[423]           120  150   40  -10
   u_traceback     job_cfg_i[424]           120   40   50   10
   u_traceback     job_cfg_i[425]            90   80   30    0
@@ -1055,17 +1077,17 @@ set partition_ports {
   u_traceback     job_cfg_i[464:470]         -    -    -    -
   u_traceback     job_cfg_i[471]           100  140   40  -20
   u_traceback     job_cfg_i[472]           100  120   40  -10
-  u_traceback     job_cfg_i[473]           100  140   40  -10
-  u_traceback     job_cfg_i[474:475]       100  140   30  -20
-  u_traceback     job_cfg_i[476]           100   90   30  -10
-  u_traceback     job_cfg_i[477]           100  120   30  -10
-  u_traceback     job_cfg_i[478:480]       110  140   40  -20
-  u_traceback     job_cfg_i[481]           120  140   40  -10
-  u_traceback     job_cfg_i[482]           110  130   40  -20
-  u_traceback     job_cfg_i[483]           110  140   40  -10
-  u_traceback     job_cfg_i[484]           130  130   40  -10
+  u_traceback     job_cfg_i[473:475]       100  140   30  -20
+  u_traceback     job_cfg_i[476]           100  130   30  -10
+  u_traceback     job_cfg_i[477]           100  140   30  -20
+  u_traceback     job_cfg_i[478]           100  140   40  -20
+  u_traceback     job_cfg_i[479:480]       110  140   40  -20
+  u_traceback     job_cfg_i[481]           110  120   40  -10
+  u_traceback     job_cfg_i[482]           110  140   40  -20
+  u_traceback     job_cfg_i[483]           120  140   40  -20
+  u_traceback     job_cfg_i[484]           130  150   40  -20
   u_traceback     job_cfg_i[485:488]         -    -    -    -
-  u_traceback     job_cfg_i[489]           240 1060   80  -30
+  u_traceback     job_cfg_i[489]           220 1060   70  -30
   u_traceback     job_cfg_i[490:497]         -    -    -    -
   u_traceback     job_cfg_i[498:499]       100  130   40  -10
   u_traceback     job_cfg_i[500:503]        90  160   30  -30
@@ -1078,50 +1100,51 @@ set partition_ports {
   u_traceback     job_cfg_i[521]            90  170   30  -40
   u_traceback     job_cfg_i[522:531]        90  160   30  -30
   u_traceback     job_cfg_i[532:549]         -    -    -    -
-  u_traceback     job_stop_i               160  320   50   10
+  u_traceback     job_stop_i               170  320   50   10
   u_traceback     rd_data_i[0]             120  320   40  -10
-  u_traceback     rd_data_i[1]             110  530   40  -20
+  u_traceback     rd_data_i[1]             110  470   40  -20
   u_traceback     rd_data_i[2:4]           560   50  140   50
   u_traceback     rd_data_i[5]             560   50  110   50
-  u_traceback     rd_data_i[6]             580  150  140   50
+  u_traceback     rd_data_i[6]             580  170  140   50
   u_traceback     rd_data_i[7]             570  150  110   50
-  u_traceback     rd_data_i[8]             570  170  140   50
-  u_traceback     rd_data_i[9]             440  120  110   50
-  u_traceback     rd_data_i[10]            580  170  140   50
-  u_traceback     rd_data_i[11]            570  190  140   50
-  u_traceback     rd_data_i[12]            580  170  140   50
-  u_traceback     rd_data_i[13]            570  180  110   50
-  u_traceback     rd_data_i[14:16]         570  170  140   50
-  u_traceback     rd_data_i[17]            440  140  110   50
-  u_traceback     rd_data_i[18]            570  200  160   50
+  u_traceback     rd_data_i[8]             570  170  110   50
+  u_traceback     rd_data_i[9]             440  140  110   50
+  u_traceback     rd_data_i[10:11]         580  170  140   50
+  u_traceback     rd_data_i[12]            570  190  140   50
+  u_traceback     rd_data_i[13]            570  200  110   50
+  u_traceback     rd_data_i[14]            570  200  140   50
+  u_traceback     rd_data_i[15]            570  190  110   50
+  u_traceback     rd_data_i[16]            570  200  110   50
+  u_traceback     rd_data_i[17]            440  170  110   50
+  u_traceback     rd_data_i[18]            580  170  170   50
   u_traceback     rd_data_i[19]            570  180  170   50
-  u_traceback     rd_data_i[20]            580  170  170   50
-  u_traceback     rd_data_i[21]            570  200  140   50
-  u_traceback     rd_data_i[22]            580  170  170   50
-  u_traceback     rd_data_i[23:24]         570  180  140   50
-  u_traceback     rd_data_i[25]            450  150  140   50
-  u_traceback     rd_data_i[26:28]         570  190  160   50
-  u_traceback     rd_data_i[29]            570  210  140   50
+  u_traceback     rd_data_i[20]            570  200  160   50
+  u_traceback     rd_data_i[21]            570  190  140   50
+  u_traceback     rd_data_i[22]            570  190  160   50
+  u_traceback     rd_data_i[23]            570  190  140   50
+  u_traceback     rd_data_i[24]            570  240  140   50
+  u_traceback     rd_data_i[25]            450  140  140   50
+  u_traceback     rd_data_i[26]            570  200  160   50
+  u_traceback     rd_data_i[27:28]         570  190  160   50
+  u_traceback     rd_data_i[29]            570  150  140   50
   u_traceback     rd_data_i[30]            570  210  160   50
-  u_traceback     rd_data_i[31]            570  180  140   50
-  u_traceback     rd_data_i[32]            560  170  140   50
-  u_traceback     rd_data_i[33]            440  170  140   50
-  u_traceback     rd_data_i[34]            570  170  160   50
-  u_traceback     rd_data_i[35]            570  180  160   50
-  u_traceback     rd_data_i[36]            570  190  160   50
-  u_traceback     rd_data_i[37]            570  150  140   50
-  u_traceback     rd_data_i[38]            570  170  160   50
-  u_traceback     rd_data_i[39]            570  170  140   50
+  u_traceback     rd_data_i[31]            570  210  140   50
+  u_traceback     rd_data_i[32]            560  150  140   50
+  u_traceback     rd_data_i[33]            430  150  140   50
+  u_traceback     rd_data_i[34]            570  150  160   50
+  u_traceback     rd_data_i[35:36]         570  180  160   50
+  u_traceback     rd_data_i[37]            570  170  140   50
+  u_traceback     rd_data_i[38]            570  210  160   50
+  u_traceback     rd_data_i[39]            570  180  140   50
   u_traceback     rd_data_i[40]            560  180  140   50
-  u_traceback     rd_data_i[41]            440  170  140   50
-  u_traceback     rd_data_i[42]            570  170  160   50
-  u_traceback     rd_data_i[43]            570  180  160   50
-  u_traceback     rd_data_i[44]            570  170  160   50
-  u_traceback     rd_data_i[45]            570  150  140   50
-  u_traceback     rd_data_i[46]            570  170  160   50
-  u_traceback     rd_data_i[47]            570  180  140   50
-  u_traceback     rd_data_i[48]            560  180  140   50
-  u_traceback     rd_data_i[49]            430  170  140   50
+  u_traceback     rd_data_i[41]            440  150  140   50
+  u_traceback     rd_data_i[42:43]         570  190  160   50
+  u_traceback     rd_data_i[44]            570  180  160   50
+  u_traceback     rd_data_i[45]            570  180  140   50
+  u_traceback     rd_data_i[46]            570  180  160   50
+  u_traceback     rd_data_i[47]            570  150  140   50
+  u_traceback     rd_data_i[48]            560  150  140   50
+  u_traceback     rd_data_i[49]            440  140  140   50
   u_traceback     rd_data_i[50:52]         550   50  160   50
   u_traceback     rd_data_i[53]            550   50  130   50
   u_traceback     rd_data_i[54]            540   50  160   50
@@ -1132,17 +1155,17 @@ set partition_ports {
   u_traceback     rd_data_i[62]            540   50  160   50
   u_traceback     rd_data_i[63:64]         540   50  130   50
   u_traceback     rd_data_i[65]            410   50  130   50
-  u_traceback     rd_data_i[66]            570  200  160   50
-  u_traceback     rd_data_i[67:68]         560  200  160   50
-  u_traceback     rd_data_i[69]            570  160  140   50
-  u_traceback     rd_data_i[70]            570  200  160   50
-  u_traceback     rd_data_i[71]            570  200  140   50
-  u_traceback     rd_data_i[72]            560  200  140   50
-  u_traceback     rd_data_i[73]            430  160  140   50
-  u_traceback     rd_data_i[74:76]         570  200  160   50
-  u_traceback     rd_data_i[77]            570  160  140   50
-  u_traceback     rd_data_i[78]            570  200  160   50
-  u_traceback     rd_data_i[79]            570  200  140   50
+  u_traceback     rd_data_i[66]            570  150  160   50
+  u_traceback     rd_data_i[67:68]         560  150  160   50
+  u_traceback     rd_data_i[69]            570  150  140   50
+  u_traceback     rd_data_i[70]            570  150  160   50
+  u_traceback     rd_data_i[71]            570  150  140   50
+  u_traceback     rd_data_i[72]            560  150  140   50
+  u_traceback     rd_data_i[73]            430  120  140   50
+  u_traceback     rd_data_i[74:76]         570  150  160   50
+  u_traceback     rd_data_i[77]            570  150  140   50
+  u_traceback     rd_data_i[78]            570  150  160   50
+  u_traceback     rd_data_i[79]            570  150  140   50
   u_traceback     rd_data_i[80]            560   50  140   50
   u_traceback     rd_data_i[81]            430   50  140   50
   u_traceback     rd_data_i[82:84]         560   50  160   50
@@ -1177,165 +1200,159 @@ set partition_ports {
   u_traceback     rd_data_i[128]           550   50  110   50
   u_traceback     rd_data_i[129]           420   50  110   50
   u_traceback     rd_data_ready_o            -    -    -    -
-  u_traceback     rd_data_valid_i          210  920   60  -20
-  u_traceback     rd_req_o[0:3]            710   30   60   10
+  u_traceback     rd_data_valid_i          200 1060   60  -20
+  u_traceback     rd_req_o[0:3]            820   30   60   10
   u_traceback     rd_req_o[4:7]              -    -    -    -
-  u_traceback     rd_req_o[8:9]            770  100   40  -10
-  u_traceback     rd_req_o[10]             770   90   40    0
-  u_traceback     rd_req_o[11:22]          840   90   40    0
-  u_traceback     rd_req_o[23]             850   90   40    0
-  u_traceback     rd_req_o[24:48]          840   90   40    0
-  u_traceback     rd_req_o[49:50]          850   90   40    0
-  u_traceback     rd_req_o[51]             770   90   40    0
+  u_traceback     rd_req_o[8:9]            790   90   40  -10
+  u_traceback     rd_req_o[10]             790   90   40    0
+  u_traceback     rd_req_o[11:16]          870   90   40    0
+  u_traceback     rd_req_o[17]             870   90   30    0
+  u_traceback     rd_req_o[18:50]          870   90   40    0
+  u_traceback     rd_req_o[51]             790   90   40    0
   u_traceback     rd_req_ready_i           140  680   50    0
-  u_traceback     rd_req_valid_o           360   70   70    0
-  u_traceback     rec_count_i[0]           160  180   60  -10
+  u_traceback     rd_req_valid_o           390   70   70    0
+  u_traceback     rec_count_i[0]           160  170   60  -10
   u_traceback     rec_count_i[1]           140  110   50  -10
-  u_traceback     rec_count_i[2]           130  170   50  -10
-  u_traceback     rec_count_i[3]           130  150   40  -10
+  u_traceback     rec_count_i[2]           130  110   50  -10
+  u_traceback     rec_count_i[3]           130  110   40  -10
   u_traceback     rec_count_i[4:6]         130  110   50  -10
   u_traceback     rec_count_i[7]           130  160   50  -10
-  u_traceback     rec_count_i[8]           140  120   50  -10
+  u_traceback     rec_count_i[8]           140  140   50  -10
   u_traceback     rec_count_i[9]           130  160   50  -10
-  u_traceback     rec_count_i[10]          140  110   50  -10
-  u_traceback     rec_count_i[11]          120  160   40  -10
-  u_traceback     rec_count_i[12]          130  110   40  -10
-  u_traceback     rec_count_i[13]          120  110   40  -10
-  u_traceback     rec_count_i[14]          130  110   50    0
-  u_traceback     rec_count_i[15]          140  140   50    0
-  u_traceback     rec_count_i[16]          140  170   50  -10
-  u_traceback     rec_count_i[17]          130  130   50  -10
-  u_traceback     rec_count_i[18]          140  130   50  -20
-  u_traceback     rec_count_i[19]          130  130   50  -20
+  u_traceback     rec_count_i[10]          130  170   50  -10
+  u_traceback     rec_count_i[11]          120  140   40  -10
+  u_traceback     rec_count_i[12]          120  150   40  -10
+  u_traceback     rec_count_i[13]          120  110   40    0
+  u_traceback     rec_count_i[14]          130  110   40  -10
+  u_traceback     rec_count_i[15]          130  150   50  -10
+  u_traceback     rec_count_i[16]          140  130   50  -20
+  u_traceback     rec_count_i[17]          130  150   50  -10
+  u_traceback     rec_count_i[18]          140  150   50    0
+  u_traceback     rec_count_i[19]          130  160   50  -20
   u_traceback     rec_count_i[20]          130  130   40  -20
   u_traceback     rec_count_i[21]          130  160   50  -20
-  u_traceback     rec_count_i[22]          130  150   50  -20
-  u_traceback     rec_count_i[23]          130  180   50  -10
-  u_traceback     rec_fill_o               180  830   40  -40
-  u_traceback     rec_idle_i               280  370   50  -10
-  u_traceback     rec_o[0]                 110  360   40  -20
+  u_traceback     rec_count_i[22]          130  130   50  -20
+  u_traceback     rec_count_i[23]          130  150   50  -10
+  u_traceback     rec_fill_o               130  830   40  -40
+  u_traceback     rec_idle_i               280  330   60    0
+  u_traceback     rec_o[0]                 110  360   30  -20
   u_traceback     rec_o[1]                 160  330   50  -10
-  u_traceback     rec_o[2]                 430  330  140  -20
+  u_traceback     rec_o[2]                 430  330  160  -20
   u_traceback     rec_o[3:7]                 -    -    -    -
-  u_traceback     rec_o[8]                 400  130   40  -20
+  u_traceback     rec_o[8]                 410  130   40  -20
   u_traceback     rec_o[9]                 340  130   40  -20
-  u_traceback     rec_o[10]                390  130   40  -20
+  u_traceback     rec_o[10]                420  130   40  -20
   u_traceback     rec_o[11]                350  120   40  -10
-  u_traceback     rec_o[12]                410  120   40  -20
-  u_traceback     rec_o[13]                410  120   50  -20
-  u_traceback     rec_o[14]                410  120   40  -20
+  u_traceback     rec_o[12]                420  120   40  -20
+  u_traceback     rec_o[13]                420  120   50  -20
+  u_traceback     rec_o[14]                420  120   40  -20
   u_traceback     rec_o[15]                  -    -    -    -
-  u_traceback     rec_o[16]                400  130   30  -20
-  u_traceback     rec_o[17:19]             400  120   30  -20
-  u_traceback     rec_o[20:21]             400  130   30  -20
-  u_traceback     rec_o[22]                400  120   30  -20
-  u_traceback     rec_o[23]                400  130   30  -20
-  u_traceback     rec_o[24:25]             420  120   30  -20
-  u_traceback     rec_o[26]                400  130   30  -20
-  u_traceback     rec_o[27]                420  120   30  -20
-  u_traceback     rec_o[28:30]             400  130   30  -20
-  u_traceback     rec_o[31]                360  120   30  -20
-  u_traceback     rec_o[32:47]             370  120   40  -20
-  u_traceback     rec_o[48:57]             340  120   40  -20
-  u_traceback     rec_o[58]                360  120   40  -10
-  u_traceback     rec_o[59:63]             410  120   40  -10
-  u_traceback     rec_o[64]                550  120   50  -20
-  u_traceback     rec_o[65]                630  110   50  -20
-  u_traceback     rec_o[66]                630  120   50  -20
-  u_traceback     rec_o[67]                630  110   50  -20
-  u_traceback     rec_o[68]                630  120   50  -20
-  u_traceback     rec_o[69]                620  120   30  -20
-  u_traceback     rec_o[70]                640  130   30  -20
-  u_traceback     rec_o[71]                680  120   30  -20
-  u_traceback     rec_o[72]                720  130   30  -20
-  u_traceback     rec_o[73]                740  110   50  -20
-  u_traceback     rec_o[74]                810  120   30  -20
-  u_traceback     rec_o[75]                770  120   40  -20
-  u_traceback     rec_o[76]                900  120   50  -20
-  u_traceback     rec_o[77]                980  120   50  -20
-  u_traceback     rec_o[78]               1000  130   50  -20
-  u_traceback     rec_o[79]               1000  130   30  -20
-  u_traceback     rec_o[80]                590  130   30  -20
-  u_traceback     rec_o[81]                590  120   30  -20
-  u_traceback     rec_o[82:83]             590  130   30  -20
-  u_traceback     rec_o[84]                590  120   30  -20
-  u_traceback     rec_o[85]                600  130   30  -20
-  u_traceback     rec_o[86]                590  130   30  -20
-  u_traceback     rec_o[87]                590  120   30  -20
-  u_traceback     rec_o[88:95]             590  120   30  -10
-  u_traceback     rec_o[96:97]             630  130   50  -20
-  u_traceback     rec_o[98]                630  120   50  -20
-  u_traceback     rec_o[99:101]            630  130   50  -20
-  u_traceback     rec_o[102]               710  130   50  -20
-  u_traceback     rec_o[103]               760  120   50  -20
-  u_traceback     rec_o[104]               790  130   30  -20
-  u_traceback     rec_o[105]               780  130   30  -20
-  u_traceback     rec_o[106]               860  120   50  -20
-  u_traceback     rec_o[107]               930  120   50  -20
-  u_traceback     rec_o[108]               950  130   30  -20
-  u_traceback     rec_o[109]               930  130   30  -20
-  u_traceback     rec_o[110:111]           360  130   30  -20
-  u_traceback     rec_o[112:119]           590  130   30  -20
-  u_traceback     rec_o[120:125]           590  110   30  -10
-  u_traceback     rec_o[126:127]           360  110   40  -10
-  u_traceback     rec_o[128:130]           460  130   30  -20
-  u_traceback     rec_o[131]               460  140   30  -30
-  u_traceback     rec_o[132:134]           460  130   30  -20
-  u_traceback     rec_o[135]               550  120   30  -20
-  u_traceback     rec_o[136:138]           550  130   30  -20
-  u_traceback     rec_o[139]               550  120   30  -10
-  u_traceback     rec_o[140]               550  130   30  -20
-  u_traceback     rec_o[141]               550  120   30  -20
-  u_traceback     rec_o[142:143]           550  130   30  -20
-  u_traceback     rec_o[144]               550  120   30  -20
-  u_traceback     rec_o[145:146]           350  120   30  -20
-  u_traceback     rec_o[147]               350  120   30  -10
-  u_traceback     rec_o[148]               350  120   30  -20
-  u_traceback     rec_o[149]               350  120   30  -10
-  u_traceback     rec_o[150]               350  120   30  -20
-  u_traceback     rec_o[151:153]           350  120   30  -10
-  u_traceback     rec_o[154:166]           350  120   30  -20
-  u_traceback     rec_o[167:172]           420  120   30  -20
-  u_traceback     rec_o[173]               350  120   30  -20
-  u_traceback     rec_o[174]               420  120   30  -20
-  u_traceback     rec_o[175]               350  120   30  -20
-  u_traceback     rec_o[176:185]           420  120   30  -20
-  u_traceback     rec_o[186]               420  120   30  -10
-  u_traceback     rec_o[187:188]           420  120   30  -20
+  u_traceback     rec_o[16:17]             420  120   30  -20
+  u_traceback     rec_o[18]                420  130   30  -20
+  u_traceback     rec_o[19]                420  120   30  -20
+  u_traceback     rec_o[20]                410  130   30  -20
+  u_traceback     rec_o[21]                410  120   30  -20
+  u_traceback     rec_o[22]                410  130   30  -20
+  u_traceback     rec_o[23]                410  120   30  -20
+  u_traceback     rec_o[24:25]             430  120   30  -20
+  u_traceback     rec_o[26]                430  130   30  -20
+  u_traceback     rec_o[27]                430  120   30  -20
+  u_traceback     rec_o[28:29]             400  120   30  -20
+  u_traceback     rec_o[30]                420  130   30  -20
+  u_traceback     rec_o[31]                410  120   30  -20
+  u_traceback     rec_o[32:47]             340  120   40  -20
+  u_traceback     rec_o[48:57]             410  120   40  -20
+  u_traceback     rec_o[58:63]             410  120   40  -10
+  u_traceback     rec_o[64]                620  120   50  -20
+  u_traceback     rec_o[65]                620  110   50  -20
+  u_traceback     rec_o[66]                620  120   50  -20
+  u_traceback     rec_o[67]                620  110   50  -20
+  u_traceback     rec_o[68]                620  120   50  -20
+  u_traceback     rec_o[69]                630  130   40  -20
+  u_traceback     rec_o[70]                610  130   30  -20
+  u_traceback     rec_o[71]                700  120   40  -20
+  u_traceback     rec_o[72]                680  120   50  -20
+  u_traceback     rec_o[73]                770  110   50  -20
+  u_traceback     rec_o[74]                720  120   40  -20
+  u_traceback     rec_o[75]                810  130   40  -20
+  u_traceback     rec_o[76]                810  120   50  -20
+  u_traceback     rec_o[77]                910  120   50  -20
+  u_traceback     rec_o[78]                950  120   50  -20
+  u_traceback     rec_o[79]                930  130   30  -20
+  u_traceback     rec_o[80]                580  130   30  -20
+  u_traceback     rec_o[81]                580  120   30  -20
+  u_traceback     rec_o[82:83]             580  130   30  -20
+  u_traceback     rec_o[84]                580  120   30  -20
+  u_traceback     rec_o[85:86]             580  130   30  -20
+  u_traceback     rec_o[87]                580  120   30  -20
+  u_traceback     rec_o[88:95]             580  120   30  -10
+  u_traceback     rec_o[96:97]             620  130   50  -20
+  u_traceback     rec_o[98]                620  120   50  -20
+  u_traceback     rec_o[99:101]            620  130   50  -20
+  u_traceback     rec_o[102]               650  130   50  -20
+  u_traceback     rec_o[103]               710  120   50  -20
+  u_traceback     rec_o[104]               740  130   30  -20
+  u_traceback     rec_o[105]               790  120   40  -20
+  u_traceback     rec_o[106]               820  120   50  -20
+  u_traceback     rec_o[107]               880  130   30  -20
+  u_traceback     rec_o[108:109]           920  130   50  -20
+  u_traceback     rec_o[110:111]           410  130   30  -20
+  u_traceback     rec_o[112:119]           580  130   30  -20
+  u_traceback     rec_o[120:125]           580  110   30  -10
+  u_traceback     rec_o[126:127]           410  110   40  -10
+  u_traceback     rec_o[128:130]           500  130   30  -20
+  u_traceback     rec_o[131]               500  140   30  -30
+  u_traceback     rec_o[132:134]           500  130   30  -20
+  u_traceback     rec_o[135]               590  120   30  -20
+  u_traceback     rec_o[136:138]           590  130   30  -20
+  u_traceback     rec_o[139]               590  120   30  -10
+  u_traceback     rec_o[140]               590  130   30  -20
+  u_traceback     rec_o[141]               590  120   30  -20
+  u_traceback     rec_o[142:143]           590  130   30  -20
+  u_traceback     rec_o[144]               590  120   30  -20
+  u_traceback     rec_o[145:146]           400  120   30  -20
+  u_traceback     rec_o[147]               400  120   30  -10
+  u_traceback     rec_o[148]               400  120   30  -20
+  u_traceback     rec_o[149]               400  120   30  -10
+  u_traceback     rec_o[150]               400  120   30  -20
+  u_traceback     rec_o[151:153]           400  120   30  -10
+  u_traceback     rec_o[154:184]           400  120   30  -20
+  u_traceback     rec_o[185]               360  120   30  -20
+  u_traceback     rec_o[186]               360  120   30  -10
+  u_traceback     rec_o[187:188]           360  120   30  -20
   u_traceback     rec_o[189]               350  120   30  -10
-  u_traceback     rec_o[190]               420  120   30  -20
+  u_traceback     rec_o[190]               360  120   30  -20
   u_traceback     rec_o[191]               350  120   30  -20
-  u_traceback     rec_o[192:195]           370  120   40  -20
-  u_traceback     rec_o[196]               370  130   40  -20
-  u_traceback     rec_o[197:203]           370  120   40  -20
-  u_traceback     rec_o[204]               370  130   40  -20
-  u_traceback     rec_o[205]               370  120   40  -20
-  u_traceback     rec_o[206:207]           370  130   40  -20
-  u_traceback     rec_o[208:212]           370  120   40  -20
-  u_traceback     rec_o[213]               370  130   40  -20
-  u_traceback     rec_o[214:215]           370  120   40  -20
-  u_traceback     rec_o[216:218]           370  120   40  -10
-  u_traceback     rec_o[219:223]           360  120   40  -10
-  u_traceback     rec_o[224:230]           420  130   30  -20
-  u_traceback     rec_o[231:233]           420  120   30  -20
-  u_traceback     rec_o[234:236]           420  130   30  -20
-  u_traceback     rec_o[237]               350  120   30  -20
-  u_traceback     rec_o[238]               420  120   30  -20
-  u_traceback     rec_o[239]               350  120   30  -20
-  u_traceback     rec_o[240:247]           420  120   30  -20
-  u_traceback     rec_o[248:254]           420  110   40  -10
+  u_traceback     rec_o[192:195]           420  120   40  -20
+  u_traceback     rec_o[196]               420  130   40  -20
+  u_traceback     rec_o[197:203]           420  120   40  -20
+  u_traceback     rec_o[204]               420  130   40  -20
+  u_traceback     rec_o[205]               420  120   40  -20
+  u_traceback     rec_o[206:207]           420  130   40  -20
+  u_traceback     rec_o[208:212]           420  120   40  -20
+  u_traceback     rec_o[213]               420  130   40  -20
+  u_traceback     rec_o[214:215]           420  120   40  -20
+  u_traceback     rec_o[216:223]           420  120   40  -10
+  u_traceback     rec_o[224:230]           360  130   30  -20
+  u_traceback     rec_o[231:233]           360  120   30  -20
+  u_traceback     rec_o[234:236]           360  130   30  -20
+  u_traceback     rec_o[237:247]           360  120   30  -20
+  u_traceback     rec_o[248:254]           360  110   40  -10
   u_traceback     rec_o[255]               350  110   40  -10
-  u_traceback     rec_ready_i              830  460   90  -20
-  u_traceback     rec_reserve_o            260  670   70  -10
-  u_traceback     rec_valid_o              390  900   60  -10
+  u_traceback     rec_ready_i              860  480   90  -20
+  u_traceback     rec_reserve_o            310  690   70  -10
+  u_traceback     rec_valid_o              430  910   60  -10
   u_traceback     rst_ni                    80    -   30    -
-  u_traceback     start_i                  100  440   30  -20
-  u_traceback     tb_row_active_o          560  100   60    0
-  u_traceback     tb_row_code_o[0]         620  300   60    0
-  u_traceback     tb_row_code_o[1:4]       620  300   60  -10
-  u_traceback     tb_row_ready_i           120  550   40  -10
-  u_traceback     tb_row_shifted_i         280  250   40    0
-  u_traceback     tb_row_valid_o           620  450   50  -20
+  u_traceback     start_i                  100  430   30  -30
+  u_traceback     tb_row_active_o          410  110   50    0
+  u_traceback     tb_row_code_o[0]         510  300   70    0
+  u_traceback     tb_row_code_o[1]         510  290   70    0
+  u_traceback     tb_row_code_o[2]         500  300   70  -10
+  u_traceback     tb_row_code_o[3]         500  300   60  -10
+  u_traceback     tb_row_code_o[4]         500  300   70  -10
+  u_traceback     tb_row_ready_i           120  610   40  -20
+  u_traceback     tb_row_shifted_i         310  220   40    0
+  u_traceback     tb_row_valid_o           450  460   40  -20
   u_traceback     tb_sel_code_o[0]         120  990   50  -80
   u_traceback     tb_sel_code_o[1]         120 1090   50  -90
   u_traceback     tb_sel_code_o[2]         120 1090   50  -70
@@ -1495,199 +1512,199 @@ set partition_ports {
   u_traceback     tb_sel_code_o[157]        70 1040   20  -70
   u_traceback     tb_sel_code_o[158]        70  960   20  -60
   u_traceback     tb_sel_code_o[159]        70  860   20  -40
-  u_traceback     tb_sel_o                 320 1190  120  -80
-  u_traceback     tb_sub_i[0]              840   50   50   10
-  u_traceback     tb_sub_i[1]              830   30   50   10
-  u_traceback     tb_sub_i[2]              840   50   50   10
-  u_traceback     tb_sub_i[3]              820   30   50   10
-  u_traceback     tb_sub_i[4]              840   50   50   10
-  u_traceback     tb_sub_i[5]              800   30   50   10
-  u_traceback     tb_sub_i[6]              840   50   60   10
-  u_traceback     tb_sub_i[7]              810   30   60   10
-  u_traceback     tb_sub_i[8]              840   50   60   10
-  u_traceback     tb_sub_i[9]              830   30   60   10
-  u_traceback     tb_sub_i[10]             840   50   60   10
-  u_traceback     tb_sub_i[11]             780   30   60   10
-  u_traceback     tb_sub_i[12]             810   50   50   10
-  u_traceback     tb_sub_i[13]             830   30   50   10
-  u_traceback     tb_sub_i[14]             800   50   50   10
-  u_traceback     tb_sub_i[15]             840   30   50   10
-  u_traceback     tb_sub_i[16]             800   50   50   10
-  u_traceback     tb_sub_i[17]             810   30   50   10
-  u_traceback     tb_sub_i[18]             830   50   60   10
-  u_traceback     tb_sub_i[19]             800   30   60   10
-  u_traceback     tb_sub_i[20]             830   50   60   10
-  u_traceback     tb_sub_i[21]             810   30   60   10
-  u_traceback     tb_sub_i[22]             830   50   60   10
-  u_traceback     tb_sub_i[23]             780   30   60   10
-  u_traceback     tb_sub_i[24]             800   50   50   10
-  u_traceback     tb_sub_i[25]             830   30   50   10
-  u_traceback     tb_sub_i[26]             800   50   50   10
-  u_traceback     tb_sub_i[27]             810   30   50   10
-  u_traceback     tb_sub_i[28]             800   50   50   10
-  u_traceback     tb_sub_i[29]             800   30   50   10
-  u_traceback     tb_sub_i[30]             840   50   60   10
-  u_traceback     tb_sub_i[31]             820   30   60   10
-  u_traceback     tb_sub_i[32]             840   50   60   10
-  u_traceback     tb_sub_i[33]             840   30   60   10
-  u_traceback     tb_sub_i[34]             830   50   60   10
-  u_traceback     tb_sub_i[35]             800   30   60   10
-  u_traceback     tb_sub_i[36]             830   50   50   10
-  u_traceback     tb_sub_i[37]             810   30   50   10
-  u_traceback     tb_sub_i[38]             830   50   50   10
-  u_traceback     tb_sub_i[39]             820   30   50   10
-  u_traceback     tb_sub_i[40]             830   50   50   10
-  u_traceback     tb_sub_i[41]             800   30   50   10
-  u_traceback     tb_sub_i[42]             820   50   50   10
-  u_traceback     tb_sub_i[43]             830   30   50   10
-  u_traceback     tb_sub_i[44]             820   50   50   10
-  u_traceback     tb_sub_i[45]             820   30   60   10
-  u_traceback     tb_sub_i[46]             810   50   50   10
-  u_traceback     tb_sub_i[47]             800   30   60   10
-  u_traceback     tb_sub_i[48]             830   50   50   10
-  u_traceback     tb_sub_i[49]             830   30   50   10
-  u_traceback     tb_sub_i[50]             830   50   50   10
-  u_traceback     tb_sub_i[51]             830   30   50   10
-  u_traceback     tb_sub_i[52]             830   50   50   10
-  u_traceback     tb_sub_i[53]             800   30   50   10
-  u_traceback     tb_sub_i[54]             810   50   60   10
-  u_traceback     tb_sub_i[55]             830   30   60   10
-  u_traceback     tb_sub_i[56]             820   50   60   10
-  u_traceback     tb_sub_i[57]             830   30   60   10
-  u_traceback     tb_sub_i[58]             820   50   60   10
-  u_traceback     tb_sub_i[59]             810   30   60   10
-  u_traceback     tb_sub_i[60]             800   50   50   10
-  u_traceback     tb_sub_i[61]             810   30   50   10
-  u_traceback     tb_sub_i[62]             790   50   50   10
-  u_traceback     tb_sub_i[63]             820   30   50   10
-  u_traceback     tb_sub_i[64]             800   50   50   10
-  u_traceback     tb_sub_i[65]             800   30   50   10
-  u_traceback     tb_sub_i[66]             810   50   60   10
-  u_traceback     tb_sub_i[67]             820   30   60   10
-  u_traceback     tb_sub_i[68]             800   50   60   10
-  u_traceback     tb_sub_i[69]             810   30   60   10
-  u_traceback     tb_sub_i[70]             810   50   60   10
-  u_traceback     tb_sub_i[71]             800   30   60   10
-  u_traceback     tb_sub_i[72]             820   50   50   10
-  u_traceback     tb_sub_i[73]             810   30   50   10
-  u_traceback     tb_sub_i[74]             820   50   50   10
-  u_traceback     tb_sub_i[75]             830   30   50   10
-  u_traceback     tb_sub_i[76]             820   50   50   10
-  u_traceback     tb_sub_i[77]             810   30   50   10
-  u_traceback     tb_sub_i[78]             820   50   50   10
-  u_traceback     tb_sub_i[79]             810   30   60   10
-  u_traceback     tb_sub_i[80]             820   50   50   10
-  u_traceback     tb_sub_i[81]             810   30   50   10
-  u_traceback     tb_sub_i[82]             820   50   50   10
-  u_traceback     tb_sub_i[83]             790   30   60   10
-  u_traceback     tb_sub_i[84]             820   50   50   10
-  u_traceback     tb_sub_i[85]             810   30   50   10
-  u_traceback     tb_sub_i[86]             820   50   50   10
-  u_traceback     tb_sub_i[87]             820   30   50   10
-  u_traceback     tb_sub_i[88]             820   50   50   10
-  u_traceback     tb_sub_i[89]             810   30   50   10
-  u_traceback     tb_sub_i[90]             810   50   60   10
-  u_traceback     tb_sub_i[91]             810   30   60   10
-  u_traceback     tb_sub_i[92]             810   50   60   10
-  u_traceback     tb_sub_i[93]             810   30   60   10
-  u_traceback     tb_sub_i[94]             810   50   60   10
-  u_traceback     tb_sub_i[95]             790   30   60   10
-  u_traceback     tb_sub_i[96]             830   50   50   10
-  u_traceback     tb_sub_i[97]             800   30   50   10
-  u_traceback     tb_sub_i[98]             820   50   50   10
-  u_traceback     tb_sub_i[99]             810   30   50   10
-  u_traceback     tb_sub_i[100]            820   50   50   10
-  u_traceback     tb_sub_i[101]            780   30   50   10
-  u_traceback     tb_sub_i[102]            830   50   60   10
-  u_traceback     tb_sub_i[103]            860   30   60   10
-  u_traceback     tb_sub_i[104]            830   50   60   10
-  u_traceback     tb_sub_i[105]            840   30   60   10
-  u_traceback     tb_sub_i[106]            830   50   60   10
-  u_traceback     tb_sub_i[107]            810   30   60   10
-  u_traceback     tb_sub_i[108]            790   50   50   10
-  u_traceback     tb_sub_i[109]            810   30   50   10
-  u_traceback     tb_sub_i[110]            790   50   50   10
-  u_traceback     tb_sub_i[111]            820   30   50   10
-  u_traceback     tb_sub_i[112]            800   50   50   10
-  u_traceback     tb_sub_i[113]            800   30   50   10
-  u_traceback     tb_sub_i[114]            830   50   50   10
-  u_traceback     tb_sub_i[115]            830   30   50   10
-  u_traceback     tb_sub_i[116]            830   50   50   10
-  u_traceback     tb_sub_i[117]            810   30   60   10
-  u_traceback     tb_sub_i[118]            830   50   50   10
-  u_traceback     tb_sub_i[119]            810   30   60   10
-  u_traceback     tb_sub_i[120]            820   50   50   10
-  u_traceback     tb_sub_i[121]            830   30   50   10
-  u_traceback     tb_sub_i[122]            820   50   50   10
-  u_traceback     tb_sub_i[123]            820   30   50   10
-  u_traceback     tb_sub_i[124]            820   50   50   10
-  u_traceback     tb_sub_i[125]            810   30   50   10
-  u_traceback     tb_sub_i[126]            820   50   50   10
-  u_traceback     tb_sub_i[127]            830   30   60   10
-  u_traceback     tb_sub_i[128]            820   50   50   10
-  u_traceback     tb_sub_i[129]            830   30   60   10
-  u_traceback     tb_sub_i[130]            820   50   50   10
-  u_traceback     tb_sub_i[131]            790   30   60   10
-  u_traceback     tb_sub_i[132]            820   50   50   10
-  u_traceback     tb_sub_i[133]            820   30   50   10
-  u_traceback     tb_sub_i[134]            820   50   50   10
-  u_traceback     tb_sub_i[135]            820   30   50   10
-  u_traceback     tb_sub_i[136]            820   50   50   10
-  u_traceback     tb_sub_i[137]            810   30   50   10
-  u_traceback     tb_sub_i[138]            800   50   50   10
-  u_traceback     tb_sub_i[139]            820   30   50   10
-  u_traceback     tb_sub_i[140]            800   50   50   10
-  u_traceback     tb_sub_i[141]            820   30   60   10
-  u_traceback     tb_sub_i[142]            800   50   50   10
-  u_traceback     tb_sub_i[143]            820   30   60   10
-  u_traceback     tb_sub_i[144]            820   50   50   10
-  u_traceback     tb_sub_i[145]            830   30   50   10
-  u_traceback     tb_sub_i[146]            830   50   50   10
-  u_traceback     tb_sub_i[147]            830   30   50   10
-  u_traceback     tb_sub_i[148]            820   50   50   10
-  u_traceback     tb_sub_i[149]            810   30   50   10
-  u_traceback     tb_sub_i[150]            820   50   50   10
-  u_traceback     tb_sub_i[151]            840   30   60   10
-  u_traceback     tb_sub_i[152]            830   50   50   10
-  u_traceback     tb_sub_i[153]            830   30   60   10
-  u_traceback     tb_sub_i[154]            820   50   50   10
-  u_traceback     tb_sub_i[155]            810   30   60   10
-  u_traceback     tb_sub_i[156]            830   50   50   10
-  u_traceback     tb_sub_i[157]            830   30   50   10
-  u_traceback     tb_sub_i[158]            830   50   50   10
-  u_traceback     tb_sub_i[159]            830   30   50   10
-  u_traceback     tb_sub_i[160]            830   50   50   10
-  u_traceback     tb_sub_i[161]            810   30   50   10
-  u_traceback     tb_sub_i[162]            820   50   50   10
-  u_traceback     tb_sub_i[163]            820   30   60   10
-  u_traceback     tb_sub_i[164]            820   50   50   10
-  u_traceback     tb_sub_i[165]            820   30   60   10
-  u_traceback     tb_sub_i[166]            820   50   50   10
-  u_traceback     tb_sub_i[167]            790   30   60   10
-  u_traceback     tb_sub_i[168]            820   50   50   10
-  u_traceback     tb_sub_i[169]            800   30   50   10
-  u_traceback     tb_sub_i[170]            820   50   50   10
-  u_traceback     tb_sub_i[171]            790   30   50   10
-  u_traceback     tb_sub_i[172]            820   50   50   10
-  u_traceback     tb_sub_i[173]            810   30   50   10
-  u_traceback     tb_sub_i[174]            800   50   50   10
-  u_traceback     tb_sub_i[175]            830   30   60   10
-  u_traceback     tb_sub_i[176]            810   50   50   10
-  u_traceback     tb_sub_i[177]            830   30   60   10
-  u_traceback     tb_sub_i[178]            810   50   50   10
-  u_traceback     tb_sub_i[179]            800   30   60   10
-  u_traceback     tb_sub_i[180]            810   50   50   10
-  u_traceback     tb_sub_i[181]            810   30   50   10
-  u_traceback     tb_sub_i[182]            820   50   50   10
-  u_traceback     tb_sub_i[183]            810   30   50   10
-  u_traceback     tb_sub_i[184]            810   50   50   10
-  u_traceback     tb_sub_i[185]            790   30   50   10
-  u_traceback     tb_sub_i[186]            830   50   50   10
-  u_traceback     tb_sub_i[187]            840   30   60   10
-  u_traceback     tb_sub_i[188]            830   50   50   10
-  u_traceback     tb_sub_i[189]            840   30   60   10
-  u_traceback     tb_sub_i[190]            830   50   50   10
-  u_traceback     tb_sub_i[191]            800   30   60   10
+  u_traceback     tb_sel_o                 420 1190  150  -80
+  u_traceback     tb_sub_i[0]              940   50   50   10
+  u_traceback     tb_sub_i[1]              930   30   50   10
+  u_traceback     tb_sub_i[2]              940   50   50   10
+  u_traceback     tb_sub_i[3]              920   30   50   10
+  u_traceback     tb_sub_i[4]              940   50   50   10
+  u_traceback     tb_sub_i[5]              910   30   50   10
+  u_traceback     tb_sub_i[6]              940   50   60   10
+  u_traceback     tb_sub_i[7]              920   30   60   10
+  u_traceback     tb_sub_i[8]              940   50   60   10
+  u_traceback     tb_sub_i[9]              940   30   60   10
+  u_traceback     tb_sub_i[10]             940   50   60   10
+  u_traceback     tb_sub_i[11]             880   30   60   10
+  u_traceback     tb_sub_i[12]             910   50   50   10
+  u_traceback     tb_sub_i[13]             930   30   50   10
+  u_traceback     tb_sub_i[14]             910   50   50   10
+  u_traceback     tb_sub_i[15]             940   30   50   10
+  u_traceback     tb_sub_i[16]             910   50   50   10
+  u_traceback     tb_sub_i[17]             910   30   50   10
+  u_traceback     tb_sub_i[18]             930   50   60   10
+  u_traceback     tb_sub_i[19]             900   30   60   10
+  u_traceback     tb_sub_i[20]             930   50   60   10
+  u_traceback     tb_sub_i[21]             910   30   60   10
+  u_traceback     tb_sub_i[22]             930   50   60   10
+  u_traceback     tb_sub_i[23]             890   30   60   10
+  u_traceback     tb_sub_i[24]             910   50   50   10
+  u_traceback     tb_sub_i[25]             930   30   50   10
+  u_traceback     tb_sub_i[26]             910   50   50   10
+  u_traceback     tb_sub_i[27]             920   30   50   10
+  u_traceback     tb_sub_i[28]             900   50   50   10
+  u_traceback     tb_sub_i[29]             900   30   50   10
+  u_traceback     tb_sub_i[30]             940   50   60   10
+  u_traceback     tb_sub_i[31]             920   30   60   10
+  u_traceback     tb_sub_i[32]             940   50   60   10
+  u_traceback     tb_sub_i[33]             940   30   60   10
+  u_traceback     tb_sub_i[34]             940   50   60   10
+  u_traceback     tb_sub_i[35]             900   30   60   10
+  u_traceback     tb_sub_i[36]             930   50   50   10
+  u_traceback     tb_sub_i[37]             920   30   50   10
+  u_traceback     tb_sub_i[38]             940   50   50   10
+  u_traceback     tb_sub_i[39]             930   30   50   10
+  u_traceback     tb_sub_i[40]             930   50   50   10
+  u_traceback     tb_sub_i[41]             900   30   50   10
+  u_traceback     tb_sub_i[42]             920   50   50   10
+  u_traceback     tb_sub_i[43]             940   30   50   10
+  u_traceback     tb_sub_i[44]             920   50   50   10
+  u_traceback     tb_sub_i[45]             920   30   60   10
+  u_traceback     tb_sub_i[46]             910   50   50   10
+  u_traceback     tb_sub_i[47]             910   30   60   10
+  u_traceback     tb_sub_i[48]             930   50   50   10
+  u_traceback     tb_sub_i[49]             930   30   50   10
+  u_traceback     tb_sub_i[50]             930   50   50   10
+  u_traceback     tb_sub_i[51]             930   30   50   10
+  u_traceback     tb_sub_i[52]             930   50   50   10
+  u_traceback     tb_sub_i[53]             900   30   50   10
+  u_traceback     tb_sub_i[54]             920   50   60   10
+  u_traceback     tb_sub_i[55]             930   30   60   10
+  u_traceback     tb_sub_i[56]             920   50   60   10
+  u_traceback     tb_sub_i[57]             930   30   60   10
+  u_traceback     tb_sub_i[58]             920   50   60   10
+  u_traceback     tb_sub_i[59]             920   30   60   10
+  u_traceback     tb_sub_i[60]             900   50   50   10
+  u_traceback     tb_sub_i[61]             920   30   50   10
+  u_traceback     tb_sub_i[62]             890   50   50   10
+  u_traceback     tb_sub_i[63]             920   30   50   10
+  u_traceback     tb_sub_i[64]             900   50   50   10
+  u_traceback     tb_sub_i[65]             900   30   50   10
+  u_traceback     tb_sub_i[66]             910   50   60   10
+  u_traceback     tb_sub_i[67]             920   30   60   10
+  u_traceback     tb_sub_i[68]             910   50   60   10
+  u_traceback     tb_sub_i[69]             910   30   60   10
+  u_traceback     tb_sub_i[70]             910   50   60   10
+  u_traceback     tb_sub_i[71]             900   30   60   10
+  u_traceback     tb_sub_i[72]             920   50   50   10
+  u_traceback     tb_sub_i[73]             910   30   50   10
+  u_traceback     tb_sub_i[74]             920   50   50   10
+  u_traceback     tb_sub_i[75]             930   30   50   10
+  u_traceback     tb_sub_i[76]             920   50   50   10
+  u_traceback     tb_sub_i[77]             920   30   50   10
+  u_traceback     tb_sub_i[78]             920   50   50   10
+  u_traceback     tb_sub_i[79]             920   30   60   10
+  u_traceback     tb_sub_i[80]             920   50   50   10
+  u_traceback     tb_sub_i[81]             920   30   50   10
+  u_traceback     tb_sub_i[82]             930   50   50   10
+  u_traceback     tb_sub_i[83]             890   30   60   10
+  u_traceback     tb_sub_i[84]             930   50   50   10
+  u_traceback     tb_sub_i[85]             920   30   50   10
+  u_traceback     tb_sub_i[86]             920   50   50   10
+  u_traceback     tb_sub_i[87]             930   30   50   10
+  u_traceback     tb_sub_i[88]             920   50   50   10
+  u_traceback     tb_sub_i[89]             910   30   50   10
+  u_traceback     tb_sub_i[90]             920   50   60   10
+  u_traceback     tb_sub_i[91]             920   30   60   10
+  u_traceback     tb_sub_i[92]             920   50   60   10
+  u_traceback     tb_sub_i[93]             910   30   60   10
+  u_traceback     tb_sub_i[94]             920   50   60   10
+  u_traceback     tb_sub_i[95]             900   30   60   10
+  u_traceback     tb_sub_i[96]             930   50   50   10
+  u_traceback     tb_sub_i[97]             910   30   50   10
+  u_traceback     tb_sub_i[98]             920   50   50   10
+  u_traceback     tb_sub_i[99]             910   30   50   10
+  u_traceback     tb_sub_i[100]            920   50   50   10
+  u_traceback     tb_sub_i[101]            890   30   50   10
+  u_traceback     tb_sub_i[102]            930   50   60   10
+  u_traceback     tb_sub_i[103]            960   30   60   10
+  u_traceback     tb_sub_i[104]            930   50   60   10
+  u_traceback     tb_sub_i[105]            940   30   60   10
+  u_traceback     tb_sub_i[106]            930   50   60   10
+  u_traceback     tb_sub_i[107]            910   30   60   10
+  u_traceback     tb_sub_i[108]            890   50   50   10
+  u_traceback     tb_sub_i[109]            910   30   50   10
+  u_traceback     tb_sub_i[110]            890   50   50   10
+  u_traceback     tb_sub_i[111]            920   30   50   10
+  u_traceback     tb_sub_i[112]            900   50   50   10
+  u_traceback     tb_sub_i[113]            900   30   50   10
+  u_traceback     tb_sub_i[114]            930   50   50   10
+  u_traceback     tb_sub_i[115]            930   30   50   10
+  u_traceback     tb_sub_i[116]            930   50   50   10
+  u_traceback     tb_sub_i[117]            920   30   60   10
+  u_traceback     tb_sub_i[118]            930   50   50   10
+  u_traceback     tb_sub_i[119]            910   30   60   10
+  u_traceback     tb_sub_i[120]            920   50   50   10
+  u_traceback     tb_sub_i[121]            940   30   50   10
+  u_traceback     tb_sub_i[122]            930   50   50   10
+  u_traceback     tb_sub_i[123]            920   30   50   10
+  u_traceback     tb_sub_i[124]            920   50   50   10
+  u_traceback     tb_sub_i[125]            910   30   50   10
+  u_traceback     tb_sub_i[126]            930   50   50   10
+  u_traceback     tb_sub_i[127]            940   30   60   10
+  u_traceback     tb_sub_i[128]            930   50   50   10
+  u_traceback     tb_sub_i[129]            930   30   60   10
+  u_traceback     tb_sub_i[130]            930   50   50   10
+  u_traceback     tb_sub_i[131]            900   30   60   10
+  u_traceback     tb_sub_i[132]            930   50   50   10
+  u_traceback     tb_sub_i[133]            930   30   50   10
+  u_traceback     tb_sub_i[134]            920   50   50   10
+  u_traceback     tb_sub_i[135]            920   30   50   10
+  u_traceback     tb_sub_i[136]            920   50   50   10
+  u_traceback     tb_sub_i[137]            910   30   50   10
+  u_traceback     tb_sub_i[138]            910   50   50   10
+  u_traceback     tb_sub_i[139]            920   30   50   10
+  u_traceback     tb_sub_i[140]            910   50   50   10
+  u_traceback     tb_sub_i[141]            920   30   60   10
+  u_traceback     tb_sub_i[142]            910   50   50   10
+  u_traceback     tb_sub_i[143]            920   30   60   10
+  u_traceback     tb_sub_i[144]            920   50   50   10
+  u_traceback     tb_sub_i[145]            930   30   50   10
+  u_traceback     tb_sub_i[146]            930   50   50   10
+  u_traceback     tb_sub_i[147]            930   30   50   10
+  u_traceback     tb_sub_i[148]            920   50   50   10
+  u_traceback     tb_sub_i[149]            910   30   50   10
+  u_traceback     tb_sub_i[150]            930   50   50   10
+  u_traceback     tb_sub_i[151]            950   30   60   10
+  u_traceback     tb_sub_i[152]            930   50   50   10
+  u_traceback     tb_sub_i[153]            930   30   60   10
+  u_traceback     tb_sub_i[154]            920   50   50   10
+  u_traceback     tb_sub_i[155]            910   30   60   10
+  u_traceback     tb_sub_i[156]            930   50   50   10
+  u_traceback     tb_sub_i[157]            940   30   50   10
+  u_traceback     tb_sub_i[158]            930   50   50   10
+  u_traceback     tb_sub_i[159]            940   30   50   10
+  u_traceback     tb_sub_i[160]            930   50   50   10
+  u_traceback     tb_sub_i[161]            910   30   50   10
+  u_traceback     tb_sub_i[162]            920   50   50   10
+  u_traceback     tb_sub_i[163]            930   30   60   10
+  u_traceback     tb_sub_i[164]            920   50   50   10
+  u_traceback     tb_sub_i[165]            930   30   60   10
+  u_traceback     tb_sub_i[166]            920   50   50   10
+  u_traceback     tb_sub_i[167]            890   30   60   10
+  u_traceback     tb_sub_i[168]            920   50   50   10
+  u_traceback     tb_sub_i[169]            910   30   50   10
+  u_traceback     tb_sub_i[170]            920   50   50   10
+  u_traceback     tb_sub_i[171]            890   30   50   10
+  u_traceback     tb_sub_i[172]            920   50   50   10
+  u_traceback     tb_sub_i[173]            920   30   50   10
+  u_traceback     tb_sub_i[174]            910   50   50   10
+  u_traceback     tb_sub_i[175]            930   30   60   10
+  u_traceback     tb_sub_i[176]            910   50   50   10
+  u_traceback     tb_sub_i[177]            930   30   60   10
+  u_traceback     tb_sub_i[178]            910   50   50   10
+  u_traceback     tb_sub_i[179]            910   30   60   10
+  u_traceback     tb_sub_i[180]            920   50   50   10
+  u_traceback     tb_sub_i[181]            910   30   50   10
+  u_traceback     tb_sub_i[182]            920   50   50   10
+  u_traceback     tb_sub_i[183]            910   30   50   10
+  u_traceback     tb_sub_i[184]            920   50   50   10
+  u_traceback     tb_sub_i[185]            890   30   50   10
+  u_traceback     tb_sub_i[186]            930   50   50   10
+  u_traceback     tb_sub_i[187]            950   30   60   10
+  u_traceback     tb_sub_i[188]            930   50   50   10
+  u_traceback     tb_sub_i[189]            950   30   60   10
+  u_traceback     tb_sub_i[190]            930   50   50   10
+  u_traceback     tb_sub_i[191]            900   30   60   10
   u_traceback     wr_data_o[0]               -    -    -    -
   u_traceback     wr_data_o[1]             220   80  210    0
   u_traceback     wr_data_o[2:10]          220   80  210  -10
@@ -1704,44 +1721,47 @@ set partition_ports {
   u_traceback     wr_data_o[107:112]       220   70  210    0
   u_traceback     wr_data_o[113:122]       220   80  210  -10
   u_traceback     wr_data_o[123:128]       220   70  210    0
-  u_traceback     wr_data_ready_i          110  640   40  -20
-  u_traceback     wr_data_valid_o          460  500   50  -20
-  u_traceback     wr_req_o[0]              380   30   60   10
-  u_traceback     wr_req_o[1]              340   30   70   10
+  u_traceback     wr_data_ready_i          110  780   40  -10
+  u_traceback     wr_data_valid_o          500  500   50  -30
+  u_traceback     wr_req_o[0]              440   30   60   10
+  u_traceback     wr_req_o[1]              380   30   70   10
   u_traceback     wr_req_o[2]              390   30   70   10
   u_traceback     wr_req_o[3]              410   30   70   10
   u_traceback     wr_req_o[4:7]              -    -    -    -
-  u_traceback     wr_req_o[8]              370   80   60    0
-  u_traceback     wr_req_o[9]              330   80   70    0
-  u_traceback     wr_req_o[10]             390   80   70    0
-  u_traceback     wr_req_o[11]             390   80   60    0
-  u_traceback     wr_req_o[12:13]          460   80   70    0
-  u_traceback     wr_req_o[14]             490   80   70    0
-  u_traceback     wr_req_o[15]             480   80   70    0
-  u_traceback     wr_req_o[16]             570   80   60    0
-  u_traceback     wr_req_o[17]             580   80   60    0
-  u_traceback     wr_req_o[18]             620   80   70    0
+  u_traceback     wr_req_o[8]              440   80   60    0
+  u_traceback     wr_req_o[9]              400   80   70    0
+  u_traceback     wr_req_o[10]             440   80   70    0
+  u_traceback     wr_req_o[11]             400   80   60    0
+  u_traceback     wr_req_o[12]             470   80   70    0
+  u_traceback     wr_req_o[13]             490   80   70    0
+  u_traceback     wr_req_o[14]             500   80   70    0
+  u_traceback     wr_req_o[15]             490   80   70    0
+  u_traceback     wr_req_o[16]             580   80   60    0
+  u_traceback     wr_req_o[17]             590   80   60    0
+  u_traceback     wr_req_o[18]             640   80   70    0
   u_traceback     wr_req_o[19]             670   80   70    0
-  u_traceback     wr_req_o[20]             710   80   70    0
-  u_traceback     wr_req_o[21]             760   80   70    0
-  u_traceback     wr_req_o[22:25]          860   90   40    0
-  u_traceback     wr_req_o[26]             860   90   30    0
-  u_traceback     wr_req_o[27:29]          860   90   40    0
-  u_traceback     wr_req_o[30:31]          860   90   30    0
-  u_traceback     wr_req_o[32:33]          860   90   40    0
-  u_traceback     wr_req_o[34:35]          860   90   30    0
-  u_traceback     wr_req_o[36:38]          860   90   40    0
-  u_traceback     wr_req_o[39:41]          860   90   30    0
-  u_traceback     wr_req_o[42:43]          860   90   40    0
-  u_traceback     wr_req_o[44]             860   90   30    0
-  u_traceback     wr_req_o[45]             850   90   30    0
-  u_traceback     wr_req_o[46]             860   90   30    0
-  u_traceback     wr_req_o[47]             850   90   30    0
-  u_traceback     wr_req_o[48]             860   90   40    0
-  u_traceback     wr_req_o[49]             850   90   40    0
-  u_traceback     wr_req_o[50:51]          860   90   30    0
-  u_traceback     wr_req_ready_i           150  530   50    0
-  u_traceback     wr_req_valid_o           310   80   60    0
+  u_traceback     wr_req_o[20]             690   80   70    0
+  u_traceback     wr_req_o[21]             720   80   70    0
+  u_traceback     wr_req_o[22:27]          820   90   40    0
+  u_traceback     wr_req_o[28]             830   90   30    0
+  u_traceback     wr_req_o[29:30]          820   90   30    0
+  u_traceback     wr_req_o[31]             820   90   40    0
+  u_traceback     wr_req_o[32]             830   90   40    0
+  u_traceback     wr_req_o[33:36]          820   90   30    0
+  u_traceback     wr_req_o[37]             820   90   40    0
+  u_traceback     wr_req_o[38:39]          820   90   30    0
+  u_traceback     wr_req_o[40]             830   90   30    0
+  u_traceback     wr_req_o[41]             820   90   30    0
+  u_traceback     wr_req_o[42]             830   90   40    0
+  u_traceback     wr_req_o[43]             820   90   40    0
+  u_traceback     wr_req_o[44]             820   90   30    0
+  u_traceback     wr_req_o[45:46]          830   90   40    0
+  u_traceback     wr_req_o[47]             820   90   30    0
+  u_traceback     wr_req_o[48]             830   90   40    0
+  u_traceback     wr_req_o[49:50]          830   90   30    0
+  u_traceback     wr_req_o[51]             820   90   30    0
+  u_traceback     wr_req_ready_i           150  570   50    0
+  u_traceback     wr_req_valid_o           340   80   70    0
   u_traceback     wr_resp_i                310   60   70    0
   u_traceback     wr_resp_ready_o            -    -    -    -
   u_traceback     wr_resp_valid_i          330  390   60    0
@@ -1754,13 +1774,15 @@ set partition_ports {
   u_dma           axi_arcache_o[0:3]         -    -    -    -
   u_dma           axi_arid_o[0:2]          100    -   40    -
   u_dma           axi_arid_o[3]              -    -    -    -
-  u_dma           axi_arlen_o[0:2]         100    -   40    -
+  u_dma           axi_arlen_o[0]           100    -   40    -
+  u_dma           axi_arlen_o[1]           100    -   30    -
+  u_dma           axi_arlen_o[2]           100    -   40    -
   u_dma           axi_arlen_o[3]           100    -   30    -
   u_dma           axi_arlen_o[4:7]           -    -    -    -
   u_dma           axi_arlock_o               -    -    -    -
   u_dma           axi_arprot_o[0:2]          -    -    -    -
   u_dma           axi_arqos_o[0:3]           -    -    -    -
-  u_dma           axi_arready_i              -  330    -   10
+  u_dma           axi_arready_i              -  340    -   10
   u_dma           axi_arsize_o[0:2]          -    -    -    -
   u_dma           axi_arvalid_o            110    -   40    -
   u_dma           axi_awaddr_o[0]           90    -   30    -
@@ -1770,9 +1792,7 @@ set partition_ports {
   u_dma           axi_awcache_o[0:3]         -    -    -    -
   u_dma           axi_awid_o[0:1]          140    -   50    -
   u_dma           axi_awid_o[2:3]            -    -    -    -
-  u_dma           axi_awlen_o[0]           140    -   50    -
-  u_dma           axi_awlen_o[1]           130    -   50    -
-  u_dma           axi_awlen_o[2]           140    -   50    -
+  u_dma           axi_awlen_o[0:2]         140    -   50    -
   u_dma           axi_awlen_o[3]           130    -   50    -
   u_dma           axi_awlen_o[4:7]           -    -    -    -
   u_dma           axi_awlock_o               -    -    -    -
@@ -1786,64 +1806,65 @@ set partition_ports {
   u_dma           axi_bresp_i[0:1]           -   70    -    0
   u_dma           axi_bvalid_i               -  150    -  -10
   u_dma           axi_rdata_i[0:127]         -   50    -   50
-  u_dma           axi_rid_i[0]               -  830    -    0
-  u_dma           axi_rid_i[1]               -  840    -  -20
-  u_dma           axi_rid_i[2:3]             -  860    -  -30
+  u_dma           axi_rid_i[0]               -  820    -    0
+  u_dma           axi_rid_i[1]               -  830    -  -20
+  u_dma           axi_rid_i[2:3]             -  830    -  -30
   u_dma           axi_rlast_i                -  490    -    0
   u_dma           axi_rready_o               -    -    -    -
   u_dma           axi_rresp_i[0:1]           -   70    -    0
-  u_dma           axi_rvalid_i               -  850    -  -30
+  u_dma           axi_rvalid_i               -  830    -  -30
   u_dma           axi_wdata_o[0:127]       220    -  210    -
   u_dma           axi_wlast_o              100    -   40    -
-  u_dma           axi_wready_i               -  600    -   10
+  u_dma           axi_wready_i               -  590    -   10
   u_dma           axi_wstrb_o[0:15]          -    -    -    -
   u_dma           axi_wvalid_o             110    -   40    -
   u_dma           idle_o                   360  340   50  -20
   u_dma           rd_data_o[0]             120  320   40  -10
-  u_dma           rd_data_o[1]             110  530   40  -20
+  u_dma           rd_data_o[1]             110  470   40  -20
   u_dma           rd_data_o[2]             560  180  140   50
   u_dma           rd_data_o[3]             560  170  140   50
   u_dma           rd_data_o[4]             560  200  140   50
   u_dma           rd_data_o[5]             560  190  110   50
-  u_dma           rd_data_o[6]             580  150  140   50
+  u_dma           rd_data_o[6]             580  170  140   50
   u_dma           rd_data_o[7]             570  150  110   50
-  u_dma           rd_data_o[8]             570  170  140   50
-  u_dma           rd_data_o[9]             440  120  110   50
-  u_dma           rd_data_o[10]            580  170  140   50
-  u_dma           rd_data_o[11]            570  190  140   50
-  u_dma           rd_data_o[12]            580  170  140   50
-  u_dma           rd_data_o[13]            570  180  110   50
-  u_dma           rd_data_o[14:16]         570  170  140   50
-  u_dma           rd_data_o[17]            440  140  110   50
-  u_dma           rd_data_o[18]            570  200  160   50
+  u_dma           rd_data_o[8]             570  170  110   50
+  u_dma           rd_data_o[9]             440  140  110   50
+  u_dma           rd_data_o[10:11]         580  170  140   50
+  u_dma           rd_data_o[12]            570  190  140   50
+  u_dma           rd_data_o[13]            570  200  110   50
+  u_dma           rd_data_o[14]            570  200  140   50
+  u_dma           rd_data_o[15]            570  190  110   50
+  u_dma           rd_data_o[16]            570  200  110   50
+  u_dma           rd_data_o[17]            440  170  110   50
+  u_dma           rd_data_o[18]            580  170  170   50
   u_dma           rd_data_o[19]            570  180  170   50
-  u_dma           rd_data_o[20]            580  170  170   50
-  u_dma           rd_data_o[21]            570  200  140   50
-  u_dma           rd_data_o[22]            580  170  170   50
-  u_dma           rd_data_o[23:24]         570  180  140   50
-  u_dma           rd_data_o[25]            450  150  140   50
-  u_dma           rd_data_o[26:28]         570  190  160   50
-  u_dma           rd_data_o[29]            570  210  140   50
+  u_dma           rd_data_o[20]            570  200  160   50
+  u_dma           rd_data_o[21]            570  190  140   50
+  u_dma           rd_data_o[22]            570  190  160   50
+  u_dma           rd_data_o[23]            570  190  140   50
+  u_dma           rd_data_o[24]            570  240  140   50
+  u_dma           rd_data_o[25]            450  140  140   50
+  u_dma           rd_data_o[26]            570  200  160   50
+  u_dma           rd_data_o[27:28]         570  190  160   50
+  u_dma           rd_data_o[29]            570  150  140   50
   u_dma           rd_data_o[30]            570  210  160   50
-  u_dma           rd_data_o[31]            570  180  140   50
-  u_dma           rd_data_o[32]            560  170  140   50
-  u_dma           rd_data_o[33]            440  170  140   50
-  u_dma           rd_data_o[34]            570  170  160   50
-  u_dma           rd_data_o[35]            570  180  160   50
-  u_dma           rd_data_o[36]            570  190  160   50
-  u_dma           rd_data_o[37]            570  150  140   50
-  u_dma           rd_data_o[38]            570  170  160   50
-  u_dma           rd_data_o[39]            570  170  140   50
+  u_dma           rd_data_o[31]            570  210  140   50
+  u_dma           rd_data_o[32]            560  150  140   50
+  u_dma           rd_data_o[33]            430  150  140   50
+  u_dma           rd_data_o[34]            570  150  160   50
+  u_dma           rd_data_o[35:36]         570  180  160   50
+  u_dma           rd_data_o[37]            570  170  140   50
+  u_dma           rd_data_o[38]            570  210  160   50
+  u_dma           rd_data_o[39]            570  180  140   50
   u_dma           rd_data_o[40]            560  180  140   50
-  u_dma           rd_data_o[41]            440  170  140   50
-  u_dma           rd_data_o[42]            570  170  160   50
-  u_dma           rd_data_o[43]            570  180  160   50
-  u_dma           rd_data_o[44]            570  170  160   50
-  u_dma           rd_data_o[45]            570  150  140   50
-  u_dma           rd_data_o[46]            570  170  160   50
-  u_dma           rd_data_o[47]            570  180  140   50
-  u_dma           rd_data_o[48]            560  180  140   50
-  u_dma           rd_data_o[49]            430  170  140   50
+  u_dma           rd_data_o[41]            440  150  140   50
+  u_dma           rd_data_o[42:43]         570  190  160   50
+  u_dma           rd_data_o[44]            570  180  160   50
+  u_dma           rd_data_o[45]            570  180  140   50
+  u_dma           rd_data_o[46]            570  180  160   50
+  u_dma           rd_data_o[47]            570  150  140   50
+  u_dma           rd_data_o[48]            560  150  140   50
+  u_dma           rd_data_o[49]            440  140  140   50
   u_dma           rd_data_o[50:52]         550   90  160   50
   u_dma           rd_data_o[53]            550   90  130   50
   u_dma           rd_data_o[54]            540   90  160   50
@@ -1855,17 +1876,18 @@ set partition_ports {
   u_dma           rd_data_o[62]            540   50  160   50
   u_dma           rd_data_o[63:64]         540   50  130   50
   u_dma           rd_data_o[65]            410   50  130   50
-  u_dma           rd_data_o[66]            570  200  160   50
-  u_dma           rd_data_o[67:68]         560  200  160   50
-  u_dma           rd_data_o[69]            570  160  140   50
-  u_dma           rd_data_o[70]            570  200  160   50
-  u_dma           rd_data_o[71]            570  200  140   50
-  u_dma           rd_data_o[72]            560  200  140   50
-  u_dma           rd_data_o[73]            430  160  140   50
-  u_dma           rd_data_o[74:76]         570  200  160   50
-  u_dma           rd_data_o[77]            570  160  140   50
-  u_dma           rd_data_o[78]            570  200  160   50
-  u_dma           rd_data_o[79]            570  200  140   50
+  u_dma           rd_data_o[66]            570  150  160   50
+  u_dma           rd_data_o[67]            560  190  160   50
+  u_dma           rd_data_o[68]            560  200  160   50
+  u_dma           rd_data_o[69]            570  150  140   50
+  u_dma           rd_data_o[70]            570  150  160   50
+  u_dma           rd_data_o[71]            570  150  140   50
+  u_dma           rd_data_o[72]            560  150  140   50
+  u_dma           rd_data_o[73]            430  120  140   50
+  u_dma           rd_data_o[74:76]         570  150  160   50
+  u_dma           rd_data_o[77]            570  150  140   50
+  u_dma           rd_data_o[78]            570  150  160   50
+  u_dma           rd_data_o[79]            570  150  140   50
   u_dma           rd_data_o[80]            560   90  140   50
   u_dma           rd_data_o[81]            430   70  140   50
   u_dma           rd_data_o[82:84]         560   90  160   50
@@ -2200,134 +2222,128 @@ set partition_ports {
   u_dma           rd_data_o[646]            90   70   30   10
   u_dma           rd_data_o[647:648]        90   70   30    0
   u_dma           rd_data_o[649]            90   90   30  -10
-  u_dma           rd_data_o[650]            80  210   30  -30
-  u_dma           rd_data_o[651]            80  420   30  -10
+  u_dma           rd_data_o[650]            80  230   30  -20
+  u_dma           rd_data_o[651]            90  420   30  -10
   u_dma           rd_data_o[652:661]       180   50   70   50
   u_dma           rd_data_o[662:667]       150   50   50   50
   u_dma           rd_data_o[668:683]       180   50   70   50
   u_dma           rd_data_o[684:779]       150   50   50   50
   u_dma           rd_data_o[780:909]         -    -    -    -
   u_dma           rd_data_ready_i[0]         -    -    -    -
-  u_dma           rd_data_ready_i[1]       720  150   70    0
-  u_dma           rd_data_ready_i[2]       470  140   70   10
+  u_dma           rd_data_ready_i[1]       680  150   70    0
+  u_dma           rd_data_ready_i[2]       470  160   70   10
   u_dma           rd_data_ready_i[3]       240  150   70    0
   u_dma           rd_data_ready_i[4]       240  150   70   10
   u_dma           rd_data_ready_i[5:6]       -    -    -    -
   u_dma           rd_data_valid_o[0]       210  280   60  -20
   u_dma           rd_data_valid_o[1]       170  740   60  -20
-  u_dma           rd_data_valid_o[2]       160  430   60  -20
+  u_dma           rd_data_valid_o[2]       160  430   50  -20
   u_dma           rd_data_valid_o[3]       160  370   60  -20
   u_dma           rd_data_valid_o[4]       160  380   60  -10
   u_dma           rd_data_valid_o[5]       150  780   50   20
-  u_dma           rd_data_valid_o[6]       210  920   60  -20
+  u_dma           rd_data_valid_o[6]       200 1060   60  -20
   u_dma           rd_req_down_i[0:2]         -    -    -    -
   u_dma           rd_req_down_i[3]         520   90  200    0
   u_dma           rd_req_down_i[4]         550   90  210  -10
   u_dma           rd_req_down_i[5:6]         -    -    -    -
   u_dma           rd_req_i[0:9]              -    -    -    -
-  u_dma           rd_req_i[10]             110  130   40  -10
-  u_dma           rd_req_i[11]             110  130   40  -20
-  u_dma           rd_req_i[12]             110  130   40  -10
-  u_dma           rd_req_i[13:14]          110  130   40  -20
-  u_dma           rd_req_i[15]             110  130   40  -10
-  u_dma           rd_req_i[16]             110   80   40  -10
+  u_dma           rd_req_i[10:12]          110  130   40  -20
+  u_dma           rd_req_i[13]             110  130   40  -10
+  u_dma           rd_req_i[14]             110  130   40  -20
+  u_dma           rd_req_i[15:16]          110   80   40  -10
   u_dma           rd_req_i[17]             110  130   40  -10
-  u_dma           rd_req_i[18:19]          110  130   40  -20
-  u_dma           rd_req_i[20]             110  130   40  -10
+  u_dma           rd_req_i[18:20]          110  130   40  -20
   u_dma           rd_req_i[21]             110   80   40  -10
   u_dma           rd_req_i[22]             110  130   40  -10
   u_dma           rd_req_i[23]             110   80   40  -10
   u_dma           rd_req_i[24:25]          110  130   40  -10
   u_dma           rd_req_i[26]             420  130   40  -10
   u_dma           rd_req_i[27]             430  130   50  -10
-  u_dma           rd_req_i[28]             470  140   60  -10
-  u_dma           rd_req_i[29]             490  130   70  -20
-  u_dma           rd_req_i[30]             510  130   70  -10
-  u_dma           rd_req_i[31]             530  140   60  -10
+  u_dma           rd_req_i[28]             460  140   60  -20
+  u_dma           rd_req_i[29]             490  130   70  -10
+  u_dma           rd_req_i[30]             510  130   70  -20
+  u_dma           rd_req_i[31]             530   90   60  -10
   u_dma           rd_req_i[32]             580   90   60  -10
-  u_dma           rd_req_i[33]             590  140   60  -10
+  u_dma           rd_req_i[33]             590   90   60  -10
   u_dma           rd_req_i[34]             670  130   70  -10
   u_dma           rd_req_i[35]             630  140   70  -20
-  u_dma           rd_req_i[36]             670  130   70  -10
+  u_dma           rd_req_i[36]             670  140   70  -20
   u_dma           rd_req_i[37]             720  130   70  -10
   u_dma           rd_req_i[38]             730  130   70  -20
   u_dma           rd_req_i[39]             730   90   80  -10
   u_dma           rd_req_i[40]             770  130   70  -10
   u_dma           rd_req_i[41]             790  130   80  -10
-  u_dma           rd_req_i[42]             790  140   60  -10
-  u_dma           rd_req_i[43]             710  140   60  -20
-  u_dma           rd_req_i[44]             710  140   60  -10
-  u_dma           rd_req_i[45]             750  140   60  -20
+  u_dma           rd_req_i[42]             790  140   60  -20
+  u_dma           rd_req_i[43:44]          710  140   60  -20
+  u_dma           rd_req_i[45]             750  140   60  -10
   u_dma           rd_req_i[46]             730  140   60  -20
-  u_dma           rd_req_i[47]             760  130   70  -10
+  u_dma           rd_req_i[47]             760   90   70  -10
   u_dma           rd_req_i[48]             730   90   60  -10
   u_dma           rd_req_i[49]             730  140   60  -10
   u_dma           rd_req_i[50]             800  130   60  -20
-  u_dma           rd_req_i[51]             780  140   60  -10
+  u_dma           rd_req_i[51]             780  140   60  -20
   u_dma           rd_req_i[52]             130   40   40   10
   u_dma           rd_req_i[53]             180   40   50   10
   u_dma           rd_req_i[54]             200   30   60   10
   u_dma           rd_req_i[55]             220   30   50   10
   u_dma           rd_req_i[56:59]            -    -    -    -
-  u_dma           rd_req_i[60]             570   80   80  -10
-  u_dma           rd_req_i[61]             510   90   80  -10
-  u_dma           rd_req_i[62]             560  120   80  -10
-  u_dma           rd_req_i[63]             580   90   80  -10
-  u_dma           rd_req_i[64]             620  120   60  -10
-  u_dma           rd_req_i[65]             600  100   70  -10
-  u_dma           rd_req_i[66]             650   90   80  -10
-  u_dma           rd_req_i[67]             620  140   80  -10
-  u_dma           rd_req_i[68]             690  130   70  -20
-  u_dma           rd_req_i[69]             710  120   60  -10
-  u_dma           rd_req_i[70]             740   90   60  -10
-  u_dma           rd_req_i[71]             760   90   50  -10
-  u_dma           rd_req_i[72]             750  120   60  -10
-  u_dma           rd_req_i[73]             750  130   60  -20
-  u_dma           rd_req_i[74]             770  130   60  -10
-  u_dma           rd_req_i[75]             810  120   60  -20
-  u_dma           rd_req_i[76]             830  130   60  -10
-  u_dma           rd_req_i[77]             800  120   50  -10
-  u_dma           rd_req_i[78]             780  120   50  -10
-  u_dma           rd_req_i[79]             820  120   60  -10
-  u_dma           rd_req_i[80]             830  130   60  -10
-  u_dma           rd_req_i[81]             840   90   50  -10
-  u_dma           rd_req_i[82]             850  120   50  -10
-  u_dma           rd_req_i[83]             820  120   50  -10
-  u_dma           rd_req_i[84]             860  130   50  -20
-  u_dma           rd_req_i[85]             800  120   50  -10
-  u_dma           rd_req_i[86]             790  120   50  -10
-  u_dma           rd_req_i[87]             810   90   50  -10
-  u_dma           rd_req_i[88]             880  120   50  -10
-  u_dma           rd_req_i[89]             810  120   50  -10
-  u_dma           rd_req_i[90]             850   90   50  -10
-  u_dma           rd_req_i[91]             880  120   60  -20
-  u_dma           rd_req_i[92]             820  130   70  -10
-  u_dma           rd_req_i[93]             810  120   50  -10
-  u_dma           rd_req_i[94]             860  120   50  -10
-  u_dma           rd_req_i[95]             870   90   50  -10
-  u_dma           rd_req_i[96]             830  120   50  -10
-  u_dma           rd_req_i[97]             820   90   50  -10
-  u_dma           rd_req_i[98]             850   90   50  -10
-  u_dma           rd_req_i[99]             850  130   50  -10
-  u_dma           rd_req_i[100]            840  130   50  -20
-  u_dma           rd_req_i[101]            820  130   50  -10
-  u_dma           rd_req_i[102]            840   90   50  -10
-  u_dma           rd_req_i[103]            810  120   50  -10
+  u_dma           rd_req_i[60]             550   80   80  -10
+  u_dma           rd_req_i[61]             490   90   80  -10
+  u_dma           rd_req_i[62]             550   90   80  -10
+  u_dma           rd_req_i[63]             570   90   80  -10
+  u_dma           rd_req_i[64]             600   90   60  -10
+  u_dma           rd_req_i[65]             590  130   70  -10
+  u_dma           rd_req_i[66]             630   90   80  -10
+  u_dma           rd_req_i[67]             610  140   80  -20
+  u_dma           rd_req_i[68]             680  130   70  -20
+  u_dma           rd_req_i[69]             700  120   60  -10
+  u_dma           rd_req_i[70]             730   90   60  -10
+  u_dma           rd_req_i[71]             740   90   50  -10
+  u_dma           rd_req_i[72]             740   90   60  -10
+  u_dma           rd_req_i[73]             730  130   60  -20
+  u_dma           rd_req_i[74]             760  130   60  -10
+  u_dma           rd_req_i[75]             790  120   60  -20
+  u_dma           rd_req_i[76]             820  130   60  -10
+  u_dma           rd_req_i[77]             780  120   50  -10
+  u_dma           rd_req_i[78]             770  120   50  -10
+  u_dma           rd_req_i[79]             800  120   60  -10
+  u_dma           rd_req_i[80]             820   90   60  -10
+  u_dma           rd_req_i[81]             820  130   50  -10
+  u_dma           rd_req_i[82]             830   90   50  -10
+  u_dma           rd_req_i[83]             810  120   50  -20
+  u_dma           rd_req_i[84]             840  130   50  -20
+  u_dma           rd_req_i[85]             780  120   50  -20
+  u_dma           rd_req_i[86]             780  120   50  -10
+  u_dma           rd_req_i[87]             800   90   50  -10
+  u_dma           rd_req_i[88]             870   90   50  -10
+  u_dma           rd_req_i[89]             800  120   50  -10
+  u_dma           rd_req_i[90]             830   90   50  -10
+  u_dma           rd_req_i[91]             860  120   60  -20
+  u_dma           rd_req_i[92]             810  130   70  -10
+  u_dma           rd_req_i[93]             800  120   50  -10
+  u_dma           rd_req_i[94:95]          850   90   50  -10
+  u_dma           rd_req_i[96]             820   90   50  -10
+  u_dma           rd_req_i[97]             810  130   50  -10
+  u_dma           rd_req_i[98]             830   90   50  -10
+  u_dma           rd_req_i[99:100]         830  130   50  -20
+  u_dma           rd_req_i[101]            810  130   50  -10
+  u_dma           rd_req_i[102]            820   90   50  -10
+  u_dma           rd_req_i[103]            800   90   50  -10
   u_dma           rd_req_i[104:107]         90   30   30   10
   u_dma           rd_req_i[108:111]          -    -    -    -
   u_dma           rd_req_i[112:113]         80   90   30    0
-  u_dma           rd_req_i[114:119]         90  140   30  -20
-  u_dma           rd_req_i[120]             80  130   30  -20
+  u_dma           rd_req_i[114:118]         90  140   30  -20
+  u_dma           rd_req_i[119:120]         80  130   30  -20
   u_dma           rd_req_i[121:124]         90  140   30  -20
   u_dma           rd_req_i[125]             80  130   30  -20
   u_dma           rd_req_i[126]             90  140   30  -20
   u_dma           rd_req_i[127]             80  130   30  -20
-  u_dma           rd_req_i[128:135]         90  140   30  -20
-  u_dma           rd_req_i[136]             80  130   30  -20
-  u_dma           rd_req_i[137:142]         90  140   30  -20
+  u_dma           rd_req_i[128:134]         90  140   30  -20
+  u_dma           rd_req_i[135:137]         80  130   30  -20
+  u_dma           rd_req_i[138:142]         90  140   30  -20
   u_dma           rd_req_i[143]             80  130   30  -20
-  u_dma           rd_req_i[144:151]         90  140   30  -20
-  u_dma           rd_req_i[152]             80  130   30  -20
+  u_dma           rd_req_i[144:150]         90  140   30  -20
+  u_dma           rd_req_i[151:152]         80  130   30  -20
   u_dma           rd_req_i[153:155]         90  140   30  -20
   u_dma           rd_req_i[156]            500   40   60   10
   u_dma           rd_req_i[157]            570   30   60   10
@@ -2336,48 +2352,47 @@ set partition_ports {
   u_dma           rd_req_i[160:163]          -    -    -    -
   u_dma           rd_req_i[164]            580  100   40  -10
   u_dma           rd_req_i[165]            650   90   40  -10
-  u_dma           rd_req_i[166]            700  140   40  -20
+  u_dma           rd_req_i[166]            700  130   40  -20
   u_dma           rd_req_i[167]            730  130   40  -20
-  u_dma           rd_req_i[168]            770  140   40  -20
-  u_dma           rd_req_i[169]            770  130   40  -20
+  u_dma           rd_req_i[168]            770  120   40  -20
+  u_dma           rd_req_i[169]            770  150   40  -20
   u_dma           rd_req_i[170]            790  130   30  -20
-  u_dma           rd_req_i[171]            780  140   40  -20
+  u_dma           rd_req_i[171]            780  150   40  -20
   u_dma           rd_req_i[172]            160  140   40  -20
   u_dma           rd_req_i[173]            150  140   40  -20
   u_dma           rd_req_i[174:175]        140  120   40  -20
-  u_dma           rd_req_i[176]            130  140   40  -20
+  u_dma           rd_req_i[176]            130  120   40  -20
   u_dma           rd_req_i[177]            120  150   40  -20
   u_dma           rd_req_i[178]            130  140   30  -20
   u_dma           rd_req_i[179]            140  150   40  -20
   u_dma           rd_req_i[180:181]        140  140   40  -20
   u_dma           rd_req_i[182:183]        140  150   40  -20
-  u_dma           rd_req_i[184]            140  140   40  -20
-  u_dma           rd_req_i[185]            140  130   50  -20
-  u_dma           rd_req_i[186]            140  150   40  -20
-  u_dma           rd_req_i[187]            140  140   40  -20
-  u_dma           rd_req_i[188]            140  150   40  -20
-  u_dma           rd_req_i[189:190]        140  140   40  -20
-  u_dma           rd_req_i[191]            140  130   40  -20
-  u_dma           rd_req_i[192]            140  150   40  -20
+  u_dma           rd_req_i[184]            140  120   40  -20
+  u_dma           rd_req_i[185]            140  150   50  -20
+  u_dma           rd_req_i[186]            140  130   40  -20
+  u_dma           rd_req_i[187:189]        140  150   40  -20
+  u_dma           rd_req_i[190]            140  140   40  -20
+  u_dma           rd_req_i[191:192]        140  130   40  -20
   u_dma           rd_req_i[193]            150  150   50  -20
   u_dma           rd_req_i[194]            140  130   40  -20
   u_dma           rd_req_i[195]            140  150   40  -20
   u_dma           rd_req_i[196]            150  140   40  -20
   u_dma           rd_req_i[197]            140  140   40  -20
-  u_dma           rd_req_i[198]            150  140   30  -20
+  u_dma           rd_req_i[198]            150  120   30  -20
   u_dma           rd_req_i[199]            140  130   40  -20
-  u_dma           rd_req_i[200]            150  140   40  -20
-  u_dma           rd_req_i[201:202]        140  120   40  -20
-  u_dma           rd_req_i[203]            140  140   40  -20
+  u_dma           rd_req_i[200]            150  120   40  -20
+  u_dma           rd_req_i[201]            140  140   40  -20
+  u_dma           rd_req_i[202]            140  120   40  -20
+  u_dma           rd_req_i[203]            140  150   40  -20
   u_dma           rd_req_i[204:205]        150  140   40  -20
   u_dma           rd_req_i[206]            140  120   40  -20
-  u_dma           rd_req_i[207]            130  140   40  -20
+  u_dma           rd_req_i[207]            130  120   40  -20
   u_dma           rd_req_i[208]            470   40   60   10
   u_dma           rd_req_i[209]            570   30   80   10
   u_dma           rd_req_i[210]            610   30   80   10
   u_dma           rd_req_i[211]            620   30   90   10
   u_dma           rd_req_i[212:215]          -    -    -    -
-  u_dma           rd_req_i[216]            600  140   40  -20
+  u_dma           rd_req_i[216]            600  130   40  -20
   u_dma           rd_req_i[217]            660  140   40  -20
   u_dma           rd_req_i[218]            690  100   40  -10
   u_dma           rd_req_i[219]            730  100   40  -10
@@ -2403,63 +2418,62 @@ set partition_ports {
   u_dma           rd_req_i[264:267]          -    -    -    -
   u_dma           rd_req_i[268:269]        120  140   40  -20
   u_dma           rd_req_i[270:275]        120   90   40    0
-  u_dma           rd_req_i[276]            200  100   50  -10
-  u_dma           rd_req_i[277]            210  100   50    0
-  u_dma           rd_req_i[278]            240  100   50    0
-  u_dma           rd_req_i[279]            280  100   50    0
-  u_dma           rd_req_i[280]            320  100   50    0
+  u_dma           rd_req_i[276]            200  100   50    0
+  u_dma           rd_req_i[277]            250  100   50    0
+  u_dma           rd_req_i[278]            260  100   50    0
+  u_dma           rd_req_i[279]            300  100   50    0
+  u_dma           rd_req_i[280]            330  100   50    0
   u_dma           rd_req_i[281]            360  100   50    0
   u_dma           rd_req_i[282]            400  100   50  -10
   u_dma           rd_req_i[283]            480  100   60    0
-  u_dma           rd_req_i[284]            520  100   50    0
+  u_dma           rd_req_i[284]            520  100   50  -10
   u_dma           rd_req_i[285]            550  100   60    0
   u_dma           rd_req_i[286]            590  100   60    0
   u_dma           rd_req_i[287]            620  100   60    0
-  u_dma           rd_req_i[288]            640  100   60  -10
+  u_dma           rd_req_i[288]            640  100   60    0
   u_dma           rd_req_i[289]            690  100   60    0
   u_dma           rd_req_i[290]            680  100   60    0
-  u_dma           rd_req_i[291:292]        760  100   60    0
+  u_dma           rd_req_i[291]            760  100   60    0
+  u_dma           rd_req_i[292]            760  100   50  -10
   u_dma           rd_req_i[293]            820  100   60    0
   u_dma           rd_req_i[294]            800  100   60    0
-  u_dma           rd_req_i[295]            850  100   60    0
-  u_dma           rd_req_i[296]            850  100   60  -10
+  u_dma           rd_req_i[295]            850  100   50    0
+  u_dma           rd_req_i[296]            900  100   50  -10
   u_dma           rd_req_i[297]            970  100   50    0
   u_dma           rd_req_i[298]            980  100   50    0
   u_dma           rd_req_i[299]           1000  100   50    0
-  u_dma           rd_req_i[300]            980  100   40    0
-  u_dma           rd_req_i[301]            970  100   50    0
-  u_dma           rd_req_i[302]            970  100   40    0
+  u_dma           rd_req_i[300]            980  100   50    0
+  u_dma           rd_req_i[301:302]        970  100   40    0
   u_dma           rd_req_i[303]            990  100   40    0
-  u_dma           rd_req_i[304]            960  100   60  -10
+  u_dma           rd_req_i[304]            960  100   50    0
   u_dma           rd_req_i[305]            990  100   40    0
-  u_dma           rd_req_i[306]            950  100   40    0
+  u_dma           rd_req_i[306]            950  100   40  -10
   u_dma           rd_req_i[307]           1020  100   40    0
-  u_dma           rd_req_i[308]            970  100   50    0
+  u_dma           rd_req_i[308]            930  100   50    0
   u_dma           rd_req_i[309]           1000  100   40    0
-  u_dma           rd_req_i[310]            970  100   60    0
-  u_dma           rd_req_i[311]            940  100   60    0
-  u_dma           rd_req_i[312:315]        710   30   60   10
+  u_dma           rd_req_i[310]            980  100   60    0
+  u_dma           rd_req_i[311]            990  100   40    0
+  u_dma           rd_req_i[312:315]        820   30   60   10
   u_dma           rd_req_i[316:319]          -    -    -    -
-  u_dma           rd_req_i[320:321]        770  100   40  -10
-  u_dma           rd_req_i[322]            770   90   40    0
-  u_dma           rd_req_i[323:334]        840   90   40    0
-  u_dma           rd_req_i[335]            850   90   40    0
-  u_dma           rd_req_i[336:360]        840   90   40    0
-  u_dma           rd_req_i[361:362]        850   90   40    0
-  u_dma           rd_req_i[363]            770   90   40    0
+  u_dma           rd_req_i[320:321]        790   90   40  -10
+  u_dma           rd_req_i[322]            790   90   40    0
+  u_dma           rd_req_i[323:328]        870   90   40    0
+  u_dma           rd_req_i[329]            870   90   30    0
+  u_dma           rd_req_i[330:362]        870   90   40    0
+  u_dma           rd_req_i[363]            790   90   40    0
   u_dma           rd_req_ready_o[0]        120  300   40  -30
-  u_dma           rd_req_ready_o[1]        150  350   50    0
+  u_dma           rd_req_ready_o[1]        140  350   50    0
   u_dma           rd_req_ready_o[2]        140  540   50    0
   u_dma           rd_req_ready_o[3]        170  460   60    0
   u_dma           rd_req_ready_o[4]        170  530   60  -10
-  u_dma           rd_req_ready_o[5]        130  540   50  -30
+  u_dma           rd_req_ready_o[5]        130  510   50  -30
   u_dma           rd_req_ready_o[6]        140  680   50    0
   u_dma           rd_req_valid_i[0]        250   80   80    0
   u_dma           rd_req_valid_i[1]        360   70   50    0
   u_dma           rd_req_valid_i[2]        110   70   40    0
   u_dma           rd_req_valid_i[3:4]      150   70   50    0
   u_dma           rd_req_valid_i[5]        110   70   40    0
-  u_dma           rd_req_valid_i[6]        360   70   70    0
+  u_dma           rd_req_valid_i[6]        390   70   70    0
   u_dma           rst_ni                     -    -    -    -
   u_dma           wr_data_i[0]               -    -    -    -
   u_dma           wr_data_i[1:2]           260   90   70    0
@@ -2494,93 +2508,91 @@ set partition_ports {
   u_dma           wr_data_i[242:251]       220   80  210  -10
   u_dma           wr_data_i[252:257]       220   70  210    0
   u_dma           wr_data_i[258]             -    -    -    -
-  u_dma           wr_data_i[259:260]       770   80   50    0
-  u_dma           wr_data_i[261]           710   80   50    0
-  u_dma           wr_data_i[262]           670   70   60    0
-  u_dma           wr_data_i[263:268]       730   80   50    0
-  u_dma           wr_data_i[269]           660   80   40    0
-  u_dma           wr_data_i[270]           720   80   50    0
-  u_dma           wr_data_i[271:273]       730   80   50    0
-  u_dma           wr_data_i[274]           680   80   50    0
-  u_dma           wr_data_i[275:276]       730   80   50    0
-  u_dma           wr_data_i[277]           770   80   50    0
-  u_dma           wr_data_i[278]           720   80   50    0
-  u_dma           wr_data_i[279]           770   80   50    0
-  u_dma           wr_data_i[280]           730   80   50    0
-  u_dma           wr_data_i[281]           770   80   50    0
-  u_dma           wr_data_i[282:283]       730   80   50    0
-  u_dma           wr_data_i[284]           770   80   50    0
-  u_dma           wr_data_i[285]           720   80   50    0
-  u_dma           wr_data_i[286:288]       730   80   50    0
-  u_dma           wr_data_i[289]           720   80   50    0
-  u_dma           wr_data_i[290:306]       730   80   50    0
-  u_dma           wr_data_i[307:310]       770   80   50    0
-  u_dma           wr_data_i[311:320]       690   80   50    0
-  u_dma           wr_data_i[321:322]       770   80   50    0
-  u_dma           wr_data_i[323]           730   80   50    0
-  u_dma           wr_data_i[324]           700   80   50    0
-  u_dma           wr_data_i[325]           720   80   50    0
-  u_dma           wr_data_i[326]           700   80   50    0
-  u_dma           wr_data_i[327:330]       720   80   50    0
+  u_dma           wr_data_i[259:260]       810   80   50    0
+  u_dma           wr_data_i[261]           750   80   50    0
+  u_dma           wr_data_i[262]           710   70   60    0
+  u_dma           wr_data_i[263:266]       770   80   50    0
+  u_dma           wr_data_i[267:268]       760   80   50    0
+  u_dma           wr_data_i[269]           690   80   40    0
+  u_dma           wr_data_i[270:271]       760   80   50    0
+  u_dma           wr_data_i[272:273]       770   80   50    0
+  u_dma           wr_data_i[274]           720   80   50    0
+  u_dma           wr_data_i[275:276]       760   80   50    0
+  u_dma           wr_data_i[277]           810   80   50    0
+  u_dma           wr_data_i[278]           760   80   50    0
+  u_dma           wr_data_i[279]           810   80   50    0
+  u_dma           wr_data_i[280]           760   80   50    0
+  u_dma           wr_data_i[281]           810   80   50    0
+  u_dma           wr_data_i[282:283]       760   80   50    0
+  u_dma           wr_data_i[284]           810   80   50    0
+  u_dma           wr_data_i[285:293]       760   80   50    0
+  u_dma           wr_data_i[294:297]       770   80   50    0
+  u_dma           wr_data_i[298:306]       760   80   50    0
+  u_dma           wr_data_i[307:310]       800   80   50    0
+  u_dma           wr_data_i[311:320]       730   80   50    0
+  u_dma           wr_data_i[321:322]       810   80   50    0
+  u_dma           wr_data_i[323]           770   80   50    0
+  u_dma           wr_data_i[324]           740   80   50    0
+  u_dma           wr_data_i[325]           760   80   50    0
+  u_dma           wr_data_i[326]           740   80   50    0
+  u_dma           wr_data_i[327:329]       760   80   50    0
+  u_dma           wr_data_i[330]           740   80   50    0
   u_dma           wr_data_i[331]           770   80   50    0
-  u_dma           wr_data_i[332]           780   80   50    0
-  u_dma           wr_data_i[333]           860   80   50    0
-  u_dma           wr_data_i[334]           820   80   50    0
-  u_dma           wr_data_i[335]           940   80   40    0
-  u_dma           wr_data_i[336]          1020   80   50    0
-  u_dma           wr_data_i[337]          1050   80   40    0
-  u_dma           wr_data_i[338]          1050   80   50    0
-  u_dma           wr_data_i[339]           730   80   50    0
-  u_dma           wr_data_i[340]           700   80   50    0
-  u_dma           wr_data_i[341:342]       720   80   50    0
-  u_dma           wr_data_i[343]           700   80   50    0
-  u_dma           wr_data_i[344:345]       720   80   50    0
-  u_dma           wr_data_i[346]           730   80   50    0
-  u_dma           wr_data_i[347:354]       770   80   50    0
+  u_dma           wr_data_i[332]           810   80   50    0
+  u_dma           wr_data_i[333]           760   80   50    0
+  u_dma           wr_data_i[334]           860   80   50    0
+  u_dma           wr_data_i[335]           850   80   40    0
+  u_dma           wr_data_i[336]           950   80   50    0
+  u_dma           wr_data_i[337]          1000   80   40    0
+  u_dma           wr_data_i[338]           980   80   50    0
+  u_dma           wr_data_i[339]           770   80   50    0
+  u_dma           wr_data_i[340]           740   80   50    0
+  u_dma           wr_data_i[341:342]       760   80   50    0
+  u_dma           wr_data_i[343]           740   80   50    0
+  u_dma           wr_data_i[344:346]       760   80   50    0
+  u_dma           wr_data_i[347:354]       810   80   50    0
   u_dma           wr_data_i[355]           730   90   50    0
-  u_dma           wr_data_i[356:357]       690   90   40    0
-  u_dma           wr_data_i[358:360]       700   90   40    0
-  u_dma           wr_data_i[361]           760   90   40    0
-  u_dma           wr_data_i[362]           810   80   40    0
-  u_dma           wr_data_i[363]           840   80   40    0
-  u_dma           wr_data_i[364]           820   80   40    0
-  u_dma           wr_data_i[365]           910   80   40    0
-  u_dma           wr_data_i[366]           970   80   40    0
-  u_dma           wr_data_i[367]          1000   80   40    0
-  u_dma           wr_data_i[368]           980   80   40    0
-  u_dma           wr_data_i[369:378]       710   80   40    0
-  u_dma           wr_data_i[379:386]       710   70   50    0
+  u_dma           wr_data_i[356:361]       730   90   40    0
+  u_dma           wr_data_i[362]           750   80   40    0
+  u_dma           wr_data_i[363]           780   80   40    0
+  u_dma           wr_data_i[364]           840   80   40    0
+  u_dma           wr_data_i[365]           860   80   40    0
+  u_dma           wr_data_i[366]           920   80   40    0
+  u_dma           wr_data_i[367:368]       960   80   40    0
+  u_dma           wr_data_i[369:378]       750   80   40    0
+  u_dma           wr_data_i[379:386]       750   70   50    0
   u_dma           wr_data_ready_o[0]       110  820   40   10
-  u_dma           wr_data_ready_o[1]       110  640   40  -20
-  u_dma           wr_data_ready_o[2]       110  670   40  -20
-  u_dma           wr_data_valid_i[0]       120  540   40  -10
-  u_dma           wr_data_valid_i[1]       460  500   50  -20
-  u_dma           wr_data_valid_i[2]       860  440   60  -10
+  u_dma           wr_data_ready_o[1]       110  780   40  -10
+  u_dma           wr_data_ready_o[2]       110  690   40  -20
+  u_dma           wr_data_valid_i[0]       120  550   40  -20
+  u_dma           wr_data_valid_i[1]       500  500   50  -30
+  u_dma           wr_data_valid_i[2]       900  440   60  -10
   u_dma           wr_req_i[0:1]            470   30   50   10
   u_dma           wr_req_i[2]              490   30   50   10
   u_dma           wr_req_i[3]              540   30   50   10
   u_dma           wr_req_i[4:7]              -    -    -    -
   u_dma           wr_req_i[8]              530   70   50    0
   u_dma           wr_req_i[9:15]           530   80   50    0
-  u_dma           wr_req_i[16]             440   80   50    0
-  u_dma           wr_req_i[17:18]          460   80   60    0
+  u_dma           wr_req_i[16]             380   80   50    0
+  u_dma           wr_req_i[17]             410   80   60    0
+  u_dma           wr_req_i[18]             460   80   60    0
   u_dma           wr_req_i[19]             490   80   70    0
-  u_dma           wr_req_i[20]             540   80   60    0
+  u_dma           wr_req_i[20]             530   80   70    0
   u_dma           wr_req_i[21]             560   80   70    0
-  u_dma           wr_req_i[22]             580   80   70    0
-  u_dma           wr_req_i[23]             620   90   80    0
+  u_dma           wr_req_i[22]             600   80   70    0
+  u_dma           wr_req_i[23]             620   80   80    0
   u_dma           wr_req_i[24]             670   80   70    0
-  u_dma           wr_req_i[25]             630   80   70    0
-  u_dma           wr_req_i[26]             730   80   80    0
-  u_dma           wr_req_i[27]             680   80   80    0
-  u_dma           wr_req_i[28]             790   80   70    0
-  u_dma           wr_req_i[29]             720   80   80    0
-  u_dma           wr_req_i[30]             860   80   70    0
-  u_dma           wr_req_i[31]             770   80   70    0
-  u_dma           wr_req_i[32]             910   80   70    0
-  u_dma           wr_req_i[33]             830   80   70    0
-  u_dma           wr_req_i[34]             950   80   70    0
-  u_dma           wr_req_i[35]             820   80   80    0
+  u_dma           wr_req_i[25]             690   80   80    0
+  u_dma           wr_req_i[26]             700   80   80    0
+  u_dma           wr_req_i[27]             700   80   70    0
+  u_dma           wr_req_i[28]             780   80   70    0
+  u_dma           wr_req_i[29]             740   80   70    0
+  u_dma           wr_req_i[30]             820   80   70    0
+  u_dma           wr_req_i[31]             790   80   70    0
+  u_dma           wr_req_i[32]             820   80   70    0
+  u_dma           wr_req_i[33]             840   80   70    0
+  u_dma           wr_req_i[34]             910   80   80    0
+  u_dma           wr_req_i[35]             890   80   80    0
   u_dma           wr_req_i[36]             980   80   40    0
   u_dma           wr_req_i[37]             950   80   50    0
   u_dma           wr_req_i[38]            1000   80   40    0
@@ -2588,47 +2600,51 @@ set partition_ports {
   u_dma           wr_req_i[40]            1000   90   50    0
   u_dma           wr_req_i[41]            1010   90   50    0
   u_dma           wr_req_i[42]            1000   80   40    0
-  u_dma           wr_req_i[43:44]          970   80   40    0
-  u_dma           wr_req_i[45]             970   90   40    0
-  u_dma           wr_req_i[46]            1000   80   40    0
-  u_dma           wr_req_i[47]            1010   80   60    0
-  u_dma           wr_req_i[48]            1040   80   50    0
-  u_dma           wr_req_i[49]             990   80   40    0
-  u_dma           wr_req_i[50:51]         1000   80   60    0
-  u_dma           wr_req_i[52]             380   30   60   10
-  u_dma           wr_req_i[53]             340   30   70   10
+  u_dma           wr_req_i[43]             960   80   40    0
+  u_dma           wr_req_i[44]             970   80   50    0
+  u_dma           wr_req_i[45]            1010   90   50    0
+  u_dma           wr_req_i[46]            1000   80   50    0
+  u_dma           wr_req_i[47]            1010   80   50    0
+  u_dma           wr_req_i[48:49]         1040   80   50    0
+  u_dma           wr_req_i[50]            1000   80   60    0
+  u_dma           wr_req_i[51]            1000   80   40    0
+  u_dma           wr_req_i[52]             440   30   60   10
+  u_dma           wr_req_i[53]             380   30   70   10
   u_dma           wr_req_i[54]             390   30   70   10
   u_dma           wr_req_i[55]             410   30   70   10
   u_dma           wr_req_i[56:59]            -    -    -    -
-  u_dma           wr_req_i[60]             370   80   60    0
-  u_dma           wr_req_i[61]             330   80   70    0
-  u_dma           wr_req_i[62]             390   80   70    0
-  u_dma           wr_req_i[63]             390   80   60    0
-  u_dma           wr_req_i[64:65]          460   80   70    0
-  u_dma           wr_req_i[66]             490   80   70    0
-  u_dma           wr_req_i[67]             480   80   70    0
-  u_dma           wr_req_i[68]             570   80   60    0
-  u_dma           wr_req_i[69]             580   80   60    0
-  u_dma           wr_req_i[70]             620   80   70    0
+  u_dma           wr_req_i[60]             440   80   60    0
+  u_dma           wr_req_i[61]             400   80   70    0
+  u_dma           wr_req_i[62]             440   80   70    0
+  u_dma           wr_req_i[63]             400   80   60    0
+  u_dma           wr_req_i[64]             470   80   70    0
+  u_dma           wr_req_i[65]             490   80   70    0
+  u_dma           wr_req_i[66]             500   80   70    0
+  u_dma           wr_req_i[67]             490   80   70    0
+  u_dma           wr_req_i[68]             580   80   60    0
+  u_dma           wr_req_i[69]             590   80   60    0
+  u_dma           wr_req_i[70]             640   80   70    0
   u_dma           wr_req_i[71]             670   80   70    0
-  u_dma           wr_req_i[72]             710   80   70    0
-  u_dma           wr_req_i[73]             760   80   70    0
-  u_dma           wr_req_i[74:77]          860   90   40    0
-  u_dma           wr_req_i[78]             860   90   30    0
-  u_dma           wr_req_i[79:81]          860   90   40    0
-  u_dma           wr_req_i[82:83]          860   90   30    0
-  u_dma           wr_req_i[84:85]          860   90   40    0
-  u_dma           wr_req_i[86:87]          860   90   30    0
-  u_dma           wr_req_i[88:90]          860   90   40    0
-  u_dma           wr_req_i[91:93]          860   90   30    0
-  u_dma           wr_req_i[94:95]          860   90   40    0
-  u_dma           wr_req_i[96]             860   90   30    0
-  u_dma           wr_req_i[97]             850   90   30    0
-  u_dma           wr_req_i[98]             860   90   30    0
-  u_dma           wr_req_i[99]             850   90   30    0
-  u_dma           wr_req_i[100]            860   90   40    0
-  u_dma           wr_req_i[101]            850   90   40    0
-  u_dma           wr_req_i[102:103]        860   90   30    0
+  u_dma           wr_req_i[72]             690   80   70    0
+  u_dma           wr_req_i[73]             720   80   70    0
+  u_dma           wr_req_i[74:79]          820   90   40    0
+  u_dma           wr_req_i[80]             830   90   30    0
+  u_dma           wr_req_i[81:82]          820   90   30    0
+  u_dma           wr_req_i[83]             820   90   40    0
+  u_dma           wr_req_i[84]             830   90   40    0
+  u_dma           wr_req_i[85:88]          820   90   30    0
+  u_dma           wr_req_i[89]             820   90   40    0
+  u_dma           wr_req_i[90:91]          820   90   30    0
+  u_dma           wr_req_i[92]             830   90   30    0
+  u_dma           wr_req_i[93]             820   90   30    0
+  u_dma           wr_req_i[94]             830   90   40    0
+  u_dma           wr_req_i[95]             820   90   40    0
+  u_dma           wr_req_i[96]             820   90   30    0
+  u_dma           wr_req_i[97:98]          830   90   40    0
+  u_dma           wr_req_i[99]             820   90   30    0
+  u_dma           wr_req_i[100]            830   90   40    0
+  u_dma           wr_req_i[101:102]        830   90   30    0
+  u_dma           wr_req_i[103]            820   90   30    0
   u_dma           wr_req_i[104]              -    -    -    -
   u_dma           wr_req_i[105:106]        320   30   50   10
   u_dma           wr_req_i[107]            320   30   40   10
@@ -2658,7 +2674,7 @@ set partition_ports {
   u_dma           wr_req_i[138]            590   70   50  -10
   u_dma           wr_req_i[139]            610   70   50    0
   u_dma           wr_req_i[140]            600   80   60    0
-  u_dma           wr_req_i[141]            610   70   40    0
+  u_dma           wr_req_i[141]            610   70   50    0
   u_dma           wr_req_i[142]            640   70   40    0
   u_dma           wr_req_i[143]            630   70   40    0
   u_dma           wr_req_i[144]            530   70   60    0
@@ -2674,20 +2690,19 @@ set partition_ports {
   u_dma           wr_req_i[154]            630   70   40    0
   u_dma           wr_req_i[155]            610   80   40    0
   u_dma           wr_req_ready_o[0]        140  310   50  -10
-  u_dma           wr_req_ready_o[1]        150  530   50    0
-  u_dma           wr_req_ready_o[2]        150  410   50  -20
-  u_dma           wr_req_valid_i[0]        140   80   50    0
-  u_dma           wr_req_valid_i[1]        310   80   60    0
+  u_dma           wr_req_ready_o[1]        150  570   50    0
+  u_dma           wr_req_ready_o[2]        130  410   50  -20
+  u_dma           wr_req_valid_i[0]        160   80   50    0
+  u_dma           wr_req_valid_i[1]        340   80   70    0
   u_dma           wr_req_valid_i[2]        120   70   40    0
-  u_dma           wr_resp_o[0]             290  220   70  -20
+  u_dma           wr_resp_o[0]             300  240   70  -20
   u_dma           wr_resp_o[1]             310   60   70    0
-  u_dma           wr_resp_o[2]             290  120   60    0
+  u_dma           wr_resp_o[2]             290  120   70    0
   u_dma           wr_resp_ready_i[0:2]       -    -    -    -
-  u_dma           wr_resp_valid_o[0]       350  240   80  -10
+  u_dma           wr_resp_valid_o[0]       360  240   80  -10
   u_dma           wr_resp_valid_o[1]       330  390   60    0
   u_dma           wr_resp_valid_o[2]       330  330   80    0
-  u_boundary      advance_o[0]             150  310   50  -10
-  u_boundary      advance_o[1]             150  320   50  -10
+  u_boundary      advance_o[0:1]           150  320   50  -10
   u_boundary      advance_o[2]             150  300   50  -10
   u_boundary      advance_o[3]             150  380   50  -10
   u_boundary      advance_o[4]             150  290   50  -10
@@ -2716,42 +2731,42 @@ set partition_ports {
   u_boundary      err_o[12]                110  510   40  -20
   u_boundary      idle_o                   410  340   50  -20
   u_boundary      job_cfg_i[0:155]           -    -    -    -
-  u_boundary      job_cfg_i[156]           100  970   40    0
-  u_boundary      job_cfg_i[157]           100 1010   40   10
-  u_boundary      job_cfg_i[158]           110  900   40    0
-  u_boundary      job_cfg_i[159]           100  910   30    0
-  u_boundary      job_cfg_i[160]           110  820   40    0
-  u_boundary      job_cfg_i[161]           100  840   30    0
-  u_boundary      job_cfg_i[162]           100  800   30    0
-  u_boundary      job_cfg_i[163]           100  840   30  -10
-  u_boundary      job_cfg_i[164]           100  810   30   10
-  u_boundary      job_cfg_i[165]            90  830   30    0
-  u_boundary      job_cfg_i[166]            90  810   30    0
-  u_boundary      job_cfg_i[167]           100  790   30    0
-  u_boundary      job_cfg_i[168]            90  770   30   10
-  u_boundary      job_cfg_i[169]            90  660   30    0
+  u_boundary      job_cfg_i[156]           100  990   30    0
+  u_boundary      job_cfg_i[157]           100 1010   30   10
+  u_boundary      job_cfg_i[158]           100  900   40    0
+  u_boundary      job_cfg_i[159]           100  960   30    0
+  u_boundary      job_cfg_i[160]           110  990   30    0
+  u_boundary      job_cfg_i[161]           100  830   30    0
+  u_boundary      job_cfg_i[162]            90  800   30    0
+  u_boundary      job_cfg_i[163]           100  840   30    0
+  u_boundary      job_cfg_i[164]            90  810   30    0
+  u_boundary      job_cfg_i[165]           100  710   30    0
+  u_boundary      job_cfg_i[166]            90  740   30    0
+  u_boundary      job_cfg_i[167]           100  710   30    0
+  u_boundary      job_cfg_i[168]            90  660   30    0
+  u_boundary      job_cfg_i[169]            90  630   30   10
   u_boundary      job_cfg_i[170]           100  630   30    0
-  u_boundary      job_cfg_i[171]            90  610   30    0
-  u_boundary      job_cfg_i[172]            90  600   30    0
-  u_boundary      job_cfg_i[173]            90  610   30    0
-  u_boundary      job_cfg_i[174]            90  610   30  -10
+  u_boundary      job_cfg_i[171]           100  690   30    0
+  u_boundary      job_cfg_i[172]           100  560   30  -10
+  u_boundary      job_cfg_i[173]           100  610   30    0
+  u_boundary      job_cfg_i[174]            90  650   30  -10
   u_boundary      job_cfg_i[175]            90  570   30  -10
   u_boundary      job_cfg_i[176]            90  420   30  -20
   u_boundary      job_cfg_i[177]           100  450   30  -10
-  u_boundary      job_cfg_i[178]            90  460   30  -20
+  u_boundary      job_cfg_i[178]           100  460   30  -20
   u_boundary      job_cfg_i[179]            90  440   30  -20
   u_boundary      job_cfg_i[180]           100  360   30  -20
   u_boundary      job_cfg_i[181]           100  350   30  -20
-  u_boundary      job_cfg_i[182]           100  370   30  -10
-  u_boundary      job_cfg_i[183]           100  400   30  -10
-  u_boundary      job_cfg_i[184]            90  400   30  -20
-  u_boundary      job_cfg_i[185]           100  400   40  -10
-  u_boundary      job_cfg_i[186]           100  400   30  -10
-  u_boundary      job_cfg_i[187]           100  390   30  -10
-  u_boundary      job_cfg_i[188]           100  310   30  -10
-  u_boundary      job_cfg_i[189]           100  240   30  -10
+  u_boundary      job_cfg_i[182]            90  370   30  -10
+  u_boundary      job_cfg_i[183]            90  400   30  -10
+  u_boundary      job_cfg_i[184]            90  360   30  -30
+  u_boundary      job_cfg_i[185]           100  340   30  -10
+  u_boundary      job_cfg_i[186]           100  310   30  -10
+  u_boundary      job_cfg_i[187]           100  310   40  -10
+  u_boundary      job_cfg_i[188]           110  310   40  -10
+  u_boundary      job_cfg_i[189]           100  240   40  -10
   u_boundary      job_cfg_i[190]            90  240   30  -30
-  u_boundary      job_cfg_i[191]            80  180   30  -30
+  u_boundary      job_cfg_i[191]           100  180   30  -10
   u_boundary      job_cfg_i[192:463]         -    -    -    -
   u_boundary      job_cfg_i[464]           110  440   40  -20
   u_boundary      job_cfg_i[465]           120  440   40  -30
@@ -2760,49 +2775,51 @@ set partition_ports {
   u_boundary      job_cfg_i[468]           100  310   40  -20
   u_boundary      job_cfg_i[469]           110  270   40  -20
   u_boundary      job_cfg_i[470]           110  230   40  -30
-  u_boundary      job_cfg_i[471:472]       100  300   40    0
-  u_boundary      job_cfg_i[473]           100  310   40    0
-  u_boundary      job_cfg_i[474:477]       100  310   30    0
-  u_boundary      job_cfg_i[478]           110  480   40    0
-  u_boundary      job_cfg_i[479]           110  470   40    0
-  u_boundary      job_cfg_i[480]           110  350   40  -30
-  u_boundary      job_cfg_i[481]           120  340   40  -50
-  u_boundary      job_cfg_i[482]           110  320   40  -40
-  u_boundary      job_cfg_i[483]           110  300   40  -50
-  u_boundary      job_cfg_i[484]           130  310   40  -40
-  u_boundary      job_cfg_i[485]           330  640   50  -80
-  u_boundary      job_cfg_i[486]           290  660   70  -60
-  u_boundary      job_cfg_i[487]           230  770   60  -80
-  u_boundary      job_cfg_i[488]           220  760   50  -60
-  u_boundary      job_cfg_i[489]           240  260   80  -20
+  u_boundary      job_cfg_i[471:472]       100  280   40    0
+  u_boundary      job_cfg_i[473]           100  270   30    0
+  u_boundary      job_cfg_i[474:475]       100  290   30    0
+  u_boundary      job_cfg_i[476:477]       100  280   30    0
+  u_boundary      job_cfg_i[478]           100  470   40    0
+  u_boundary      job_cfg_i[479]           110  480   40    0
+  u_boundary      job_cfg_i[480]           110  420   40  -30
+  u_boundary      job_cfg_i[481]           110  470   40  -50
+  u_boundary      job_cfg_i[482]           110  430   40  -40
+  u_boundary      job_cfg_i[483]           120  390   40  -50
+  u_boundary      job_cfg_i[484]           130  320   40  -40
+  u_boundary      job_cfg_i[485]           300  710   40  -80
+  u_boundary      job_cfg_i[486]           260  740   70  -60
+  u_boundary      job_cfg_i[487]           230  750   60  -80
+  u_boundary      job_cfg_i[488]           220  740   50  -60
+  u_boundary      job_cfg_i[489]           220  280   70  -20
   u_boundary      job_cfg_i[490:549]         -    -    -    -
-  u_boundary      job_stop_i               160 1430   50  -20
+  u_boundary      job_stop_i               170 1430   50  -10
   u_boundary      packed_rows_i[0]         110   80   40    0
   u_boundary      packed_rows_i[1]         120   80   40    0
-  u_boundary      packed_rows_i[2:3]       130   80   50    0
+  u_boundary      packed_rows_i[2]         130   80   50    0
+  u_boundary      packed_rows_i[3]         130   80   50  -10
   u_boundary      packed_rows_i[4]         130   90   50    0
   u_boundary      packed_rows_i[5]         130   80   50    0
   u_boundary      packed_rows_i[6]         120   80   40    0
-  u_boundary      packed_rows_i[7]         110   90   40    0
+  u_boundary      packed_rows_i[7]         110   80   40    0
   u_boundary      packed_rows_i[8]         120   80   40    0
   u_boundary      packed_rows_i[9]         120   80   40  -10
   u_boundary      pass_done_o              100  400   40    0
   u_boundary      pass_start_i             150  980   40  -10
-  u_boundary      pass_strip_i[0]          120  550   40  -40
-  u_boundary      pass_strip_i[1]          130  520   40  -30
-  u_boundary      pass_strip_i[2]          130  390   40  -30
-  u_boundary      pass_strip_i[3]          140  340   50  -20
-  u_boundary      pass_strip_i[4]          140  370   40  -20
-  u_boundary      pass_strip_i[5]          140  350   40  -20
-  u_boundary      pass_strip_i[6]          130  360   50  -30
+  u_boundary      pass_strip_i[0]          120  530   40  -10
+  u_boundary      pass_strip_i[1]          130  510   50  -10
+  u_boundary      pass_strip_i[2]          120  450   40  -30
+  u_boundary      pass_strip_i[3]          140  450   50  -20
+  u_boundary      pass_strip_i[4]          140  480   40  -20
+  u_boundary      pass_strip_i[5]          150  380   40  -20
+  u_boundary      pass_strip_i[6]          140  320   50  -30
   u_boundary      perf_advance_o           260   70   80   10
   u_boundary      perf_cells_o[0:9]        390   50   40   10
   u_boundary      perf_in_pass_o           140   70   40    0
   u_boundary      perf_seq_done_o          100   40   40   10
   u_boundary      perf_stall_in_o          100   40   40   10
   u_boundary      perf_stall_out_o         100   40   40   10
-  u_boundary      refill_data_i[0]          80  210   30  -30
-  u_boundary      refill_data_i[1]          80  420   30  -10
+  u_boundary      refill_data_i[0]          80  230   30  -20
+  u_boundary      refill_data_i[1]          90  420   30  -10
   u_boundary      refill_data_i[2:11]      180   50   70   50
   u_boundary      refill_data_i[12:17]     150   50   50   50
   u_boundary      refill_data_i[18:33]     180   50   70   50
@@ -2813,59 +2830,60 @@ set partition_ports {
   u_boundary      refill_req_o[4:7]          -    -    -    -
   u_boundary      refill_req_o[8:9]        120  140   40  -20
   u_boundary      refill_req_o[10:15]      120   90   40    0
-  u_boundary      refill_req_o[16]         200  100   50  -10
-  u_boundary      refill_req_o[17]         210  100   50    0
-  u_boundary      refill_req_o[18]         240  100   50    0
-  u_boundary      refill_req_o[19]         280  100   50    0
-  u_boundary      refill_req_o[20]         320  100   50    0
+  u_boundary      refill_req_o[16]         200  100   50    0
+  u_boundary      refill_req_o[17]         250  100   50    0
+  u_boundary      refill_req_o[18]         260  100   50    0
+  u_boundary      refill_req_o[19]         300  100   50    0
+  u_boundary      refill_req_o[20]         330  100   50    0
   u_boundary      refill_req_o[21]         360  100   50    0
   u_boundary      refill_req_o[22]         400  100   50  -10
   u_boundary      refill_req_o[23]         480  100   60    0
-  u_boundary      refill_req_o[24]         520  100   50    0
+  u_boundary      refill_req_o[24]         520  100   50  -10
   u_boundary      refill_req_o[25]         550  100   60    0
   u_boundary      refill_req_o[26]         590  100   60    0
   u_boundary      refill_req_o[27]         620  100   60    0
-  u_boundary      refill_req_o[28]         640  100   60  -10
+  u_boundary      refill_req_o[28]         640  100   60    0
   u_boundary      refill_req_o[29]         690  100   60    0
   u_boundary      refill_req_o[30]         680  100   60    0
-  u_boundary      refill_req_o[31:32]      760  100   60    0
+  u_boundary      refill_req_o[31]         760  100   60    0
+  u_boundary      refill_req_o[32]         760  100   50  -10
   u_boundary      refill_req_o[33]         820  100   60    0
   u_boundary      refill_req_o[34]         800  100   60    0
-  u_boundary      refill_req_o[35]         850  100   60    0
-  u_boundary      refill_req_o[36]         850  100   60  -10
+  u_boundary      refill_req_o[35]         850  100   50    0
+  u_boundary      refill_req_o[36]         900  100   50  -10
   u_boundary      refill_req_o[37]         970  100   50    0
   u_boundary      refill_req_o[38]         980  100   50    0
   u_boundary      refill_req_o[39]        1000  100   50    0
-  u_boundary      refill_req_o[40]         980  100   40    0
-  u_boundary      refill_req_o[41]         970  100   50    0
-  u_boundary      refill_req_o[42]         970  100   40    0
+  u_boundary      refill_req_o[40]         980  100   50    0
+  u_boundary      refill_req_o[41:42]      970  100   40    0
   u_boundary      refill_req_o[43]         990  100   40    0
-  u_boundary      refill_req_o[44]         960  100   60  -10
+  u_boundary      refill_req_o[44]         960  100   50    0
   u_boundary      refill_req_o[45]         990  100   40    0
-  u_boundary      refill_req_o[46]         950  100   40    0
+  u_boundary      refill_req_o[46]         950  100   40  -10
   u_boundary      refill_req_o[47]        1020  100   40    0
-  u_boundary      refill_req_o[48]         970  100   50    0
+  u_boundary      refill_req_o[48]         930  100   50    0
   u_boundary      refill_req_o[49]        1000  100   40    0
-  u_boundary      refill_req_o[50]         970  100   60    0
-  u_boundary      refill_req_o[51]         940  100   60    0
-  u_boundary      refill_req_ready_i       130  540   50  -30
+  u_boundary      refill_req_o[50]         980  100   60    0
+  u_boundary      refill_req_o[51]         990  100   40    0
+  u_boundary      refill_req_ready_i       130  510   50  -30
   u_boundary      refill_req_valid_o       110   70   40    0
   u_boundary      res_i[0]                 390  520   70  -10
-  u_boundary      res_i[1]                 140  800   50    0
-  u_boundary      res_i[2]                 550  110   50  -20
-  u_boundary      res_i[3]                 620  110   70  -20
-  u_boundary      res_i[4]                 550  110   60  -20
-  u_boundary      res_i[5:6]               550  110   70  -20
-  u_boundary      res_i[7]                 410  490   70  -20
+  u_boundary      res_i[1]                 140  800   50  -10
+  u_boundary      res_i[2]                 550  110   50  -10
+  u_boundary      res_i[3]                 620  110   70    0
+  u_boundary      res_i[4]                 550  110   60  -10
+  u_boundary      res_i[5]                 550   80   70  -10
+  u_boundary      res_i[6]                 550   90   70  -10
+  u_boundary      res_i[7]                 410  500   70  -20
   u_boundary      res_i[8]                 140  810   50  -20
-  u_boundary      res_i[9]                 570   80   60    0
-  u_boundary      res_i[10]                550   80   70  -10
-  u_boundary      res_i[11]                530   90   70  -10
-  u_boundary      res_i[12]                520   80   50  -10
-  u_boundary      res_i[13]                530   90   60  -10
+  u_boundary      res_i[9]                 570  110   60    0
+  u_boundary      res_i[10]                550  110   70  -10
+  u_boundary      res_i[11]                530  110   70  -10
+  u_boundary      res_i[12]                530  110   50  -20
+  u_boundary      res_i[13]                530  110   60  -20
   u_boundary      res_ready_o[0]           690  470   70    0
   u_boundary      res_ready_o[1]           680  370   70    0
-  u_boundary      res_valid_i[0]           180  720   60  -40
+  u_boundary      res_valid_i[0]           180  770   60  -40
   u_boundary      res_valid_i[1]           200  760   60  -30
   u_boundary      result_o[0:3]              -    -    -    -
   u_boundary      result_o[4:79]           220   70  210    0
@@ -2884,30 +2902,29 @@ set partition_ports {
   u_boundary      result_o[124]            220 1010  210  -40
   u_boundary      result_o[125]            220  990  210  -30
   u_boundary      result_o[126]            220  950  210  -10
-  u_boundary      result_ready_i           700  630   60    0
+  u_boundary      result_ready_i           690  630   60    0
   u_boundary      result_valid_o           610  690   50  -20
   u_boundary      rst_ni                     -    -    -    -
   u_boundary      seq_i[0:3]                 -    -    -    -
-  u_boundary      seq_i[4:9]                90  200   30   20
-  u_boundary      seq_i[10]                 90  200   30   10
-  u_boundary      seq_i[11]                 90  200   30   20
+  u_boundary      seq_i[4:11]               90  200   30   20
   u_boundary      seq_i[12]                 90  740   30  -10
   u_boundary      seq_i[13]                 90  750   30    0
   u_boundary      seq_i[14]                 90  740   30  -10
   u_boundary      seq_i[15]                 90  690   30  -10
   u_boundary      seq_i[16]                 90  730   30  -10
   u_boundary      seq_i[17]                 90  700   30    0
-  u_boundary      seq_i[18]                 90  690   30    0
-  u_boundary      seq_i[19]                 90  680   30  -10
-  u_boundary      seq_i[20]                 90  720   30    0
-  u_boundary      seq_i[21:22]              90  680   30    0
-  u_boundary      seq_i[23:24]              90  560   30    0
-  u_boundary      seq_i[25]                 90  520   30    0
-  u_boundary      seq_i[26]                 90  540   30    0
-  u_boundary      seq_i[27]                 90  490   30  -10
-  u_boundary      seq_i[28]                 90  480   30  -10
-  u_boundary      seq_i[29]                 90  410   30    0
-  u_boundary      seq_i[30]                 90  380   30    0
+  u_boundary      seq_i[18]                 90  660   30    0
+  u_boundary      seq_i[19]                 90  650   30  -10
+  u_boundary      seq_i[20]                 90  620   30  -10
+  u_boundary      seq_i[21:22]              90  660   30    0
+  u_boundary      seq_i[23]                 90  570   30    0
+  u_boundary      seq_i[24]                 90  550   30  -10
+  u_boundary      seq_i[25]                 90  600   30    0
+  u_boundary      seq_i[26]                 90  580   30    0
+  u_boundary      seq_i[27]                 90  600   30  -10
+  u_boundary      seq_i[28]                 90  550   30  -20
+  u_boundary      seq_i[29]                 90  610   30    0
+  u_boundary      seq_i[30]                 90  590   30    0
   u_boundary      seq_i[31]                 90  310   30    0
   u_boundary      seq_i[32:51]               -    -    -    -
   u_boundary      seq_i[52]                110  150   30   20
@@ -2945,40 +2962,38 @@ set partition_ports {
   u_boundary      seq_i[91]                120  160   40   20
   u_boundary      seq_i[92:93]             110  160   40   20
   u_boundary      seq_i[94:95]             100  150   40   20
-  u_boundary      seq_i[96]                380  210   40   10
-  u_boundary      seq_i[97]                360  210   40   10
-  u_boundary      seq_i[98]                400  210   40   10
-  u_boundary      seq_i[99]                380  210   40   10
-  u_boundary      seq_i[100]               400  210   40   10
-  u_boundary      seq_i[101:103]           420  210   40   10
-  u_boundary      seq_i[104]               360  210   40   10
-  u_boundary      seq_i[105:110]           420  210   40   10
-  u_boundary      seq_i[111]               340  210   40   10
+  u_boundary      seq_i[96]                380  210   40   20
+  u_boundary      seq_i[97]                360  210   40   20
+  u_boundary      seq_i[98]                400  210   40   20
+  u_boundary      seq_i[99]                380  210   40   20
+  u_boundary      seq_i[100]               400  210   40   20
+  u_boundary      seq_i[101:103]           420  210   40   20
+  u_boundary      seq_i[104]               360  210   40   20
+  u_boundary      seq_i[105:110]           420  210   40   20
+  u_boundary      seq_i[111]               340  210   30   20
   u_boundary      seq_i[112]               520  150  200   20
   u_boundary      seq_i[113:144]            80  150   30   20
   u_boundary      seq_i[145:148]             -    -    -    -
-  u_boundary      seq_i[149:154]            90  180   30   30
-  u_boundary      seq_i[155]                90  180   30   20
-  u_boundary      seq_i[156]                90  180   30   30
-  u_boundary      seq_i[157]                90  780   30  -10
-  u_boundary      seq_i[158]                80  780   30  -10
-  u_boundary      seq_i[159]                80  770   30  -20
-  u_boundary      seq_i[160]                80  720   30  -20
-  u_boundary      seq_i[161:162]            80  750   30  -20
-  u_boundary      seq_i[163]                80  730   30  -10
-  u_boundary      seq_i[164]                80  720   30  -30
-  u_boundary      seq_i[165]                80  760   30  -10
-  u_boundary      seq_i[166]                80  730   30  -20
-  u_boundary      seq_i[167]                80  720   30  -10
-  u_boundary      seq_i[168]                80  610   30  -20
-  u_boundary      seq_i[169]                80  600   30  -10
-  u_boundary      seq_i[170]                80  570   30  -20
-  u_boundary      seq_i[171]                80  580   30  -10
-  u_boundary      seq_i[172]                80  540   30  -20
-  u_boundary      seq_i[173]                80  520   30  -20
-  u_boundary      seq_i[174]                80  440   30  -10
-  u_boundary      seq_i[175]                80  430   30  -20
-  u_boundary      seq_i[176]                90  280   30    0
+  u_boundary      seq_i[149:156]            90  200   30   20
+  u_boundary      seq_i[157]                90  780   30  -20
+  u_boundary      seq_i[158]                90  780   30  -10
+  u_boundary      seq_i[159]                90  770   30  -20
+  u_boundary      seq_i[160]                90  720   30  -10
+  u_boundary      seq_i[161]                90  750   30  -20
+  u_boundary      seq_i[162]                90  750   30  -10
+  u_boundary      seq_i[163]                90  700   30  -10
+  u_boundary      seq_i[164]                90  700   30  -20
+  u_boundary      seq_i[165]                90  650   30  -20
+  u_boundary      seq_i[166]                90  690   30  -20
+  u_boundary      seq_i[167]                90  680   30  -10
+  u_boundary      seq_i[168]                90  600   30  -20
+  u_boundary      seq_i[169]                90  580   30  -30
+  u_boundary      seq_i[170:171]            90  630   30  -10
+  u_boundary      seq_i[172]                90  630   30  -20
+  u_boundary      seq_i[173]                90  570   30  -20
+  u_boundary      seq_i[174]                90  630   30  -10
+  u_boundary      seq_i[175]                90  640   30  -10
+  u_boundary      seq_i[176]                90  330   30  -10
   u_boundary      seq_i[177:196]             -    -    -    -
   u_boundary      seq_i[197:198]           100  140   30   30
   u_boundary      seq_i[199:200]           100  140   40   30
@@ -3009,25 +3024,24 @@ set partition_ports {
   u_boundary      seq_i[236]               120  150   40   30
   u_boundary      seq_i[237:239]           110  140   40   30
   u_boundary      seq_i[240]               100  140   40   30
-  u_boundary      seq_i[241]               330  190   40   20
-  u_boundary      seq_i[242]               310  190   40   20
-  u_boundary      seq_i[243:244]           330  190   40   20
-  u_boundary      seq_i[245]               320  190   30   20
-  u_boundary      seq_i[246]               310  190   40   20
-  u_boundary      seq_i[247]               320  190   40   20
-  u_boundary      seq_i[248:249]           330  190   40   20
-  u_boundary      seq_i[250]               320  190   40   20
-  u_boundary      seq_i[251]               330  190   30   20
-  u_boundary      seq_i[252:253]           330  190   40   20
-  u_boundary      seq_i[254]               320  190   40   20
-  u_boundary      seq_i[255]               330  190   30   20
-  u_boundary      seq_i[256]               300  190   40   20
+  u_boundary      seq_i[241]               340  210   40   20
+  u_boundary      seq_i[242]               310  210   40   20
+  u_boundary      seq_i[243:244]           340  210   40   20
+  u_boundary      seq_i[245]               320  210   40   20
+  u_boundary      seq_i[246]               310  210   40   20
+  u_boundary      seq_i[247]               320  210   40   20
+  u_boundary      seq_i[248:249]           340  210   40   20
+  u_boundary      seq_i[250]               320  210   40   20
+  u_boundary      seq_i[251:253]           340  210   40   20
+  u_boundary      seq_i[254]               320  210   40   20
+  u_boundary      seq_i[255]               340  210   40   20
+  u_boundary      seq_i[256]               300  220   40   20
   u_boundary      seq_i[257]               550  140  210   30
   u_boundary      seq_i[258:289]            80  140   30   30
-  u_boundary      seq_ready_o[0]           380   90   70    0
-  u_boundary      seq_ready_o[1]           960   80  280    0
+  u_boundary      seq_ready_o[0]           390   90   60    0
+  u_boundary      seq_ready_o[1]           960   80  270    0
   u_boundary      seq_valid_i[0]           200  550   60  -30
-  u_boundary      seq_valid_i[1]           200  950   60  -30
+  u_boundary      seq_valid_i[1]           200  950   60  -40
   u_boundary      slot_i[0]                120   80   40    0
   u_boundary      slot_i[1]                130   80   50    0
   u_boundary      slot_i[2]                120   80   40    0
@@ -3079,7 +3093,7 @@ set partition_ports {
   u_boundary      slot_o[23]               100  920   40   10
   u_boundary      slot_o[24]               100  860   40   10
   u_boundary      slot_o[25]               140  720   50   10
-  u_boundary      slot_o[26]               150  920   60   10
+  u_boundary      slot_o[26]               150  920   50   10
   u_boundary      spill_data_o[0]            -    -    -    -
   u_boundary      spill_data_o[1:2]        260   90   70    0
   u_boundary      spill_data_o[3:10]       260   90   90    0
@@ -3098,32 +3112,33 @@ set partition_ports {
   u_boundary      spill_data_o[122]        260   90   70    0
   u_boundary      spill_data_o[123:128]      -    -    -    -
   u_boundary      spill_data_ready_i       110  820   40   10
-  u_boundary      spill_data_valid_o       120  540   40  -10
+  u_boundary      spill_data_valid_o       120  550   40  -20
   u_boundary      spill_req_o[0:1]         470   30   50   10
   u_boundary      spill_req_o[2]           490   30   50   10
   u_boundary      spill_req_o[3]           540   30   50   10
   u_boundary      spill_req_o[4:7]           -    -    -    -
   u_boundary      spill_req_o[8]           530   70   50    0
   u_boundary      spill_req_o[9:15]        530   80   50    0
-  u_boundary      spill_req_o[16]          440   80   50    0
-  u_boundary      spill_req_o[17:18]       460   80   60    0
+  u_boundary      spill_req_o[16]          380   80   50    0
+  u_boundary      spill_req_o[17]          410   80   60    0
+  u_boundary      spill_req_o[18]          460   80   60    0
   u_boundary      spill_req_o[19]          490   80   70    0
-  u_boundary      spill_req_o[20]          540   80   60    0
+  u_boundary      spill_req_o[20]          530   80   70    0
   u_boundary      spill_req_o[21]          560   80   70    0
-  u_boundary      spill_req_o[22]          580   80   70    0
-  u_boundary      spill_req_o[23]          620   90   80    0
+  u_boundary      spill_req_o[22]          600   80   70    0
+  u_boundary      spill_req_o[23]          620   80   80    0
   u_boundary      spill_req_o[24]          670   80   70    0
-  u_boundary      spill_req_o[25]          630   80   70    0
-  u_boundary      spill_req_o[26]          730   80   80    0
-  u_boundary      spill_req_o[27]          680   80   80    0
-  u_boundary      spill_req_o[28]          790   80   70    0
-  u_boundary      spill_req_o[29]          720   80   80    0
-  u_boundary      spill_req_o[30]          860   80   70    0
-  u_boundary      spill_req_o[31]          770   80   70    0
-  u_boundary      spill_req_o[32]          910   80   70    0
-  u_boundary      spill_req_o[33]          830   80   70    0
-  u_boundary      spill_req_o[34]          950   80   70    0
-  u_boundary      spill_req_o[35]          820   80   80    0
+  u_boundary      spill_req_o[25]          690   80   80    0
+  u_boundary      spill_req_o[26]          700   80   80    0
+  u_boundary      spill_req_o[27]          700   80   70    0
+  u_boundary      spill_req_o[28]          780   80   70    0
+  u_boundary      spill_req_o[29]          740   80   70    0
+  u_boundary      spill_req_o[30]          820   80   70    0
+  u_boundary      spill_req_o[31]          790   80   70    0
+  u_boundary      spill_req_o[32]          820   80   70    0
+  u_boundary      spill_req_o[33]          840   80   70    0
+  u_boundary      spill_req_o[34]          910   80   80    0
+  u_boundary      spill_req_o[35]          890   80   80    0
   u_boundary      spill_req_o[36]          980   80   40    0
   u_boundary      spill_req_o[37]          950   80   50    0
   u_boundary      spill_req_o[38]         1000   80   40    0
@@ -3131,143 +3146,172 @@ set partition_ports {
   u_boundary      spill_req_o[40]         1000   90   50    0
   u_boundary      spill_req_o[41]         1010   90   50    0
   u_boundary      spill_req_o[42]         1000   80   40    0
-  u_boundary      spill_req_o[43:44]       970   80   40    0
-  u_boundary      spill_req_o[45]          970   90   40    0
-  u_boundary      spill_req_o[46]         1000   80   40    0
-  u_boundary      spill_req_o[47]         1010   80   60    0
-  u_boundary      spill_req_o[48]         1040   80   50    0
-  u_boundary      spill_req_o[49]          990   80   40    0
-  u_boundary      spill_req_o[50:51]      1000   80   60    0
+  u_boundary      spill_req_o[43]          960   80   40    0
+  u_boundary      spill_req_o[44]          970   80   50    0
+  u_boundary      spill_req_o[45]         1010   90   50    0
+  u_boundary      spill_req_o[46]         1000   80   50    0
+  u_boundary      spill_req_o[47]         1010   80   50    0
+  u_boundary      spill_req_o[48:49]      1040   80   50    0
+  u_boundary      spill_req_o[50]         1000   80   60    0
+  u_boundary      spill_req_o[51]         1000   80   40    0
   u_boundary      spill_req_ready_i        140  310   50  -10
-  u_boundary      spill_req_valid_o        140   80   50    0
-  u_boundary      spill_resp_i             290  220   70  -20
+  u_boundary      spill_req_valid_o        160   80   50    0
+  u_boundary      spill_resp_i             300  240   70  -20
   u_boundary      spill_resp_ready_o         -    -    -    -
-  u_boundary      spill_resp_valid_i       350  240   80  -10
+  u_boundary      spill_resp_valid_i       360  240   80  -10
   u_boundary      stream_end_i[0]          130  760   50  -10
-  u_boundary      stream_end_i[1]          140  780   50  -10
-  u_boundary      tap_i[0]                 290  100   30    0
-  u_boundary      tap_i[1:3]               290  100   30  -10
-  u_boundary      tap_i[4]                 340  100   30  -10
-  u_boundary      tap_i[5]                 340  100   30    0
-  u_boundary      tap_i[6:9]               340  100   30  -10
-  u_boundary      tap_i[10]                340  100   30    0
-  u_boundary      tap_i[11:16]             340  100   30  -10
-  u_boundary      tap_i[17]                340  100   30    0
-  u_boundary      tap_i[18]                340  100   30  -10
-  u_boundary      tap_i[19]                340  100   30    0
-  u_boundary      tap_i[20]                340  100   30  -10
-  u_boundary      tap_i[21]                340  120   30  -10
-  u_boundary      tap_i[22]                340  100   30    0
-  u_boundary      tap_i[23:25]             340  100   30  -10
-  u_boundary      tap_i[26:29]             340  270   30  -20
-  u_boundary      tap_i[30]                330  280   30  -20
-  u_boundary      tap_i[31]                330  270   30  -20
-  u_boundary      tap_i[32:33]             340  100   30  -10
-  u_boundary      tap_i[34]                280  100   30  -10
+  u_boundary      stream_end_i[1]          130  780   50  -10
+  u_boundary      tap_i[0]                 290  120   30    0
+  u_boundary      tap_i[1:3]               290  120   30  -10
+  u_boundary      tap_i[4]                 340  130   30  -10
+  u_boundary      tap_i[5]                 340  130   30    0
+  u_boundary      tap_i[6:7]               340  130   30  -10
+  u_boundary      tap_i[8]                 340  120   30  -10
+  u_boundary      tap_i[9]                 340  130   30  -10
+  u_boundary      tap_i[10]                340  130   30    0
+  u_boundary      tap_i[11:12]             340  130   30  -10
+  u_boundary      tap_i[13]                340  120   30  -10
+  u_boundary      tap_i[14:15]             340  130   30  -10
+  u_boundary      tap_i[16]                340  120   30  -10
+  u_boundary      tap_i[17]                340  120   30    0
+  u_boundary      tap_i[18]                340  130   30  -10
+  u_boundary      tap_i[19]                340  130   30    0
+  u_boundary      tap_i[20:21]             340  130   30  -10
+  u_boundary      tap_i[22]                340  120   30    0
+  u_boundary      tap_i[23]                340  120   30  -10
+  u_boundary      tap_i[24]                340  130   30  -10
+  u_boundary      tap_i[25]                340  120   30  -10
+  u_boundary      tap_i[26]                340  280   30  -20
+  u_boundary      tap_i[27]                340  310   30  -20
+  u_boundary      tap_i[28]                340  280   30  -20
+  u_boundary      tap_i[29]                340  270   30  -20
+  u_boundary      tap_i[30]                330  270   30  -20
+  u_boundary      tap_i[31]                330  280   30  -20
+  u_boundary      tap_i[32:33]             340  130   30  -10
+  u_boundary      tap_i[34]                280  130   30  -10
   u_boundary      tap_i[35]                290  110   30  -10
-  u_boundary      tap_i[36:38]             290  100   30  -10
-  u_boundary      tap_i[39]                330  100   30  -10
-  u_boundary      tap_i[40]                330  120   30  -10
-  u_boundary      tap_i[41:44]             330  100   30  -10
-  u_boundary      tap_i[45]                330  120   30  -10
-  u_boundary      tap_i[46:51]             330  100   30  -10
-  u_boundary      tap_i[52]                330  120   30  -10
-  u_boundary      tap_i[53]                330  100   30  -10
-  u_boundary      tap_i[54]                330  120   30  -10
-  u_boundary      tap_i[55]                330  100   30  -10
-  u_boundary      tap_i[56]                330  100   30    0
-  u_boundary      tap_i[57]                330  120   30  -10
-  u_boundary      tap_i[58:60]             330  100   30  -10
-  u_boundary      tap_i[61:66]             330  280   30  -20
-  u_boundary      tap_i[67:68]             330  100   30  -10
-  u_boundary      tap_i[69]                280  100   30  -10
+  u_boundary      tap_i[36:38]             290  120   30  -10
+  u_boundary      tap_i[39:42]             330  130   30  -10
+  u_boundary      tap_i[43]                330  120   30  -10
+  u_boundary      tap_i[44:47]             330  130   30  -10
+  u_boundary      tap_i[48]                330  120   30  -10
+  u_boundary      tap_i[49]                330  130   30  -10
+  u_boundary      tap_i[50:52]             330  120   30  -10
+  u_boundary      tap_i[53:55]             330  130   30  -10
+  u_boundary      tap_i[56]                330  130   30    0
+  u_boundary      tap_i[57:58]             330  120   30  -10
+  u_boundary      tap_i[59]                330  130   30  -10
+  u_boundary      tap_i[60]                330  120   30  -10
+  u_boundary      tap_i[61]                330  300   30  -20
+  u_boundary      tap_i[62]                330  280   30  -20
+  u_boundary      tap_i[63]                330  300   30  -20
+  u_boundary      tap_i[64:66]             330  280   30  -20
+  u_boundary      tap_i[67]                330  130   30  -10
+  u_boundary      tap_i[68]                330  120   30  -10
+  u_boundary      tap_i[69]                280  130   30  -10
   u_boundary      tap_i[70]                300  140   30  -20
-  u_boundary      tap_i[71:73]             300  130   30  -20
-  u_boundary      tap_i[74]                370  130   30  -20
-  u_boundary      tap_i[75]                370  150   30  -20
-  u_boundary      tap_i[76:79]             370  130   30  -20
-  u_boundary      tap_i[80]                370  150   30  -20
-  u_boundary      tap_i[81:86]             370  130   30  -20
+  u_boundary      tap_i[71:73]             300  120   30  -10
+  u_boundary      tap_i[74]                380  130   30  -10
+  u_boundary      tap_i[75]                380  150   30  -10
+  u_boundary      tap_i[76:77]             380  130   30  -10
+  u_boundary      tap_i[78]                370  130   30  -20
+  u_boundary      tap_i[79]                380  130   30  -10
+  u_boundary      tap_i[80]                380  150   30  -10
+  u_boundary      tap_i[81:82]             380  130   30  -10
+  u_boundary      tap_i[83]                370  130   30  -20
+  u_boundary      tap_i[84:85]             380  130   30  -10
+  u_boundary      tap_i[86]                370  130   30  -20
   u_boundary      tap_i[87]                370  150   30  -20
-  u_boundary      tap_i[88]                370  130   30  -20
-  u_boundary      tap_i[89]                370  150   30  -20
-  u_boundary      tap_i[90]                370  130   30  -20
-  u_boundary      tap_i[91:92]             370  150   30  -20
-  u_boundary      tap_i[93:95]             370  130   30  -20
-  u_boundary      tap_i[96:99]             380  300   30  -20
-  u_boundary      tap_i[100]               380  290   30  -20
-  u_boundary      tap_i[101]               370  300   30  -20
-  u_boundary      tap_i[102:103]           370  130   30  -20
+  u_boundary      tap_i[88]                380  130   30  -10
+  u_boundary      tap_i[89]                380  150   30  -10
+  u_boundary      tap_i[90]                380  130   30  -10
+  u_boundary      tap_i[91]                380  150   30  -10
+  u_boundary      tap_i[92]                370  150   30  -20
+  u_boundary      tap_i[93]                370  130   30  -20
+  u_boundary      tap_i[94]                380  130   30  -10
+  u_boundary      tap_i[95]                370  130   30  -20
+  u_boundary      tap_i[96]                370  280   30  -20
+  u_boundary      tap_i[97]                380  290   30  -20
+  u_boundary      tap_i[98]                370  280   30  -20
+  u_boundary      tap_i[99]                380  290   30  -20
+  u_boundary      tap_i[100]               380  310   30  -20
+  u_boundary      tap_i[101]               380  310   30  -30
+  u_boundary      tap_i[102]               380  130   30  -20
+  u_boundary      tap_i[103]               380  130   30  -10
   u_boundary      tap_i[104]               300  130   30  -20
-  u_boundary      tap_i[105]               300  150   30  -20
-  u_boundary      tap_i[106:108]           300  130   30  -20
-  u_boundary      tap_i[109]               370  130   30  -20
-  u_boundary      tap_i[110]               370  150   30  -20
-  u_boundary      tap_i[111:114]           370  130   30  -20
-  u_boundary      tap_i[115]               370  150   30  -20
-  u_boundary      tap_i[116:121]           370  130   30  -20
-  u_boundary      tap_i[122]               370  150   30  -20
-  u_boundary      tap_i[123]               370  130   30  -20
-  u_boundary      tap_i[124]               370  150   30  -20
-  u_boundary      tap_i[125]               370  130   30  -20
-  u_boundary      tap_i[126:127]           370  150   30  -20
-  u_boundary      tap_i[128:130]           370  130   30  -20
-  u_boundary      tap_i[131:134]           370  280   30  -20
-  u_boundary      tap_i[135]               380  300   30  -30
+  u_boundary      tap_i[105]               300  150   30  -10
+  u_boundary      tap_i[106:108]           300  130   30  -10
+  u_boundary      tap_i[109]               370  130   30  -10
+  u_boundary      tap_i[110]               370  150   30  -10
+  u_boundary      tap_i[111:114]           370  130   30  -10
+  u_boundary      tap_i[115]               370  150   30  -10
+  u_boundary      tap_i[116:121]           370  130   30  -10
+  u_boundary      tap_i[122]               370  150   30  -10
+  u_boundary      tap_i[123]               370  130   30  -10
+  u_boundary      tap_i[124]               370  150   30  -10
+  u_boundary      tap_i[125]               370  130   30  -10
+  u_boundary      tap_i[126:127]           370  150   30  -10
+  u_boundary      tap_i[128:130]           370  130   30  -10
+  u_boundary      tap_i[131:133]           370  280   30  -20
+  u_boundary      tap_i[134]               370  300   30  -20
+  u_boundary      tap_i[135]               380  300   30  -20
   u_boundary      tap_i[136]               380  290   30  -20
-  u_boundary      tap_i[137:138]           370  130   30  -20
+  u_boundary      tap_i[137]               370  130   30  -20
+  u_boundary      tap_i[138]               370  130   30  -10
   u_boundary      tap_i[139]               300  130   30  -20
-  u_boundary      tap_i[140]               300  110   30  -10
-  u_boundary      tap_i[141:143]           300  120   30  -10
-  u_boundary      tap_i[144]               370  120   30  -10
-  u_boundary      tap_i[145]               380  120   30  -10
-  u_boundary      tap_i[146:149]           370  120   30  -10
-  u_boundary      tap_i[150]               380  120   30  -10
-  u_boundary      tap_i[151:156]           370  120   30  -10
-  u_boundary      tap_i[157]               380  120   30  -10
-  u_boundary      tap_i[158]               380  120   30    0
-  u_boundary      tap_i[159]               380  120   30  -10
-  u_boundary      tap_i[160]               370  120   30  -10
-  u_boundary      tap_i[161:162]           380  120   30  -10
-  u_boundary      tap_i[163]               370  120   30  -10
-  u_boundary      tap_i[164]               380  120   30  -10
-  u_boundary      tap_i[165]               370  120   30  -10
+  u_boundary      tap_i[140]               300  120   30  -10
+  u_boundary      tap_i[141:143]           300  130   30  -20
+  u_boundary      tap_i[144]               370  130   30  -20
+  u_boundary      tap_i[145]               380  130   30  -10
+  u_boundary      tap_i[146:149]           370  130   30  -20
+  u_boundary      tap_i[150]               380  130   30  -10
+  u_boundary      tap_i[151:156]           370  130   30  -20
+  u_boundary      tap_i[157]               380  130   30  -10
+  u_boundary      tap_i[158]               380  130   30    0
+  u_boundary      tap_i[159]               380  130   30  -10
+  u_boundary      tap_i[160]               370  130   30  -20
+  u_boundary      tap_i[161:162]           380  130   30  -10
+  u_boundary      tap_i[163]               370  130   30  -20
+  u_boundary      tap_i[164]               380  130   30  -10
+  u_boundary      tap_i[165]               370  130   30  -20
   u_boundary      tap_i[166:168]           380  280   30  -20
   u_boundary      tap_i[169]               370  270   30  -20
   u_boundary      tap_i[170:171]           370  280   30  -20
   u_boundary      tap_i[172]               380  110   30  -10
-  u_boundary      tap_i[173]               380  120   30  -10
-  u_boundary      tap_i[174:178]           300  120   30  -10
-  u_boundary      tap_i[179]               370  120   30  -10
-  u_boundary      tap_i[180]               380  120   30  -10
-  u_boundary      tap_i[181:184]           370  120   30  -10
-  u_boundary      tap_i[185]               380  120   30  -10
-  u_boundary      tap_i[186:191]           370  120   30  -10
-  u_boundary      tap_i[192:194]           380  120   30  -10
-  u_boundary      tap_i[195]               370  120   30  -10
-  u_boundary      tap_i[196:197]           380  120   30  -10
+  u_boundary      tap_i[173]               380  130   30  -10
+  u_boundary      tap_i[174:175]           300  120   30  -10
+  u_boundary      tap_i[176:178]           300  130   30  -10
+  u_boundary      tap_i[179]               370  130   30  -10
+  u_boundary      tap_i[180]               380  130   30  -10
+  u_boundary      tap_i[181:182]           370  130   30  -10
+  u_boundary      tap_i[183]               370  120   30  -10
+  u_boundary      tap_i[184]               370  130   30  -10
+  u_boundary      tap_i[185]               380  130   30  -10
+  u_boundary      tap_i[186:187]           370  130   30  -10
+  u_boundary      tap_i[188]               370  120   30  -10
+  u_boundary      tap_i[189:190]           370  130   30  -10
+  u_boundary      tap_i[191]               370  120   30  -10
+  u_boundary      tap_i[192]               380  120   30  -10
+  u_boundary      tap_i[193]               380  130   30  -20
+  u_boundary      tap_i[194]               380  130   30  -10
+  u_boundary      tap_i[195]               370  130   30  -10
+  u_boundary      tap_i[196]               380  130   30  -10
+  u_boundary      tap_i[197]               380  120   30  -10
   u_boundary      tap_i[198]               370  120   30  -10
-  u_boundary      tap_i[199]               380  120   30  -10
+  u_boundary      tap_i[199]               380  130   30  -10
   u_boundary      tap_i[200]               370  120   30  -10
   u_boundary      tap_i[201:203]           370  270   30  -20
   u_boundary      tap_i[204]               380  280   30  -20
-  u_boundary      tap_i[205]               370  270   30  -20
-  u_boundary      tap_i[206]               370  280   30  -20
+  u_boundary      tap_i[205:206]           370  270   30  -20
   u_boundary      tap_i[207]               380  110   30  -10
-  u_boundary      tap_i[208]               380  120   30  -10
+  u_boundary      tap_i[208]               380  130   30  -10
   u_boundary      tap_i[209]               300  120   30  -10
   u_boundary      tap_i[210:213]           290  120   30  -10
   u_boundary      tap_i[214]               330  120   30  -10
   u_boundary      tap_i[215]               330  130   30  -10
-  u_boundary      tap_i[216:217]           330  130   30  -20
-  u_boundary      tap_i[218:219]           330  120   30  -10
+  u_boundary      tap_i[216:219]           330  120   30  -10
   u_boundary      tap_i[220]               330  130   30  -10
-  u_boundary      tap_i[221]               330  120   30  -10
-  u_boundary      tap_i[222]               330  130   30  -20
-  u_boundary      tap_i[223]               330  120   30  -10
-  u_boundary      tap_i[224]               330  130   30  -20
-  u_boundary      tap_i[225]               330  120   30  -10
-  u_boundary      tap_i[226]               330  130   30  -20
+  u_boundary      tap_i[221:226]           330  120   30  -10
   u_boundary      tap_i[227]               330  130   30  -10
   u_boundary      tap_i[228]               330  150   30  -10
   u_boundary      tap_i[229]               330  130   30  -10
@@ -3279,54 +3323,50 @@ set partition_ports {
   u_boundary      tap_i[236]               330  280   30  -20
   u_boundary      tap_i[237]               330  300   30  -20
   u_boundary      tap_i[238:241]           330  280   30  -20
-  u_boundary      tap_i[242]               330  130   30  -20
-  u_boundary      tap_i[243]               330  130   30  -10
+  u_boundary      tap_i[242:243]           330  130   30  -10
   u_boundary      tap_i[244]               280  120   30  -10
-  u_boundary      tap_i[245]               330  130   30  -20
-  u_boundary      tap_i[246:248]           330  120   30  -20
-  u_boundary      tap_i[249]               370  120   30  -20
-  u_boundary      tap_i[250:252]           370  130   30  -20
-  u_boundary      tap_i[253:254]           370  120   30  -20
-  u_boundary      tap_i[255]               370  130   30  -20
-  u_boundary      tap_i[256]               370  120   30  -20
-  u_boundary      tap_i[257]               370  130   30  -20
-  u_boundary      tap_i[258]               370  120   30  -20
-  u_boundary      tap_i[259]               370  130   30  -20
-  u_boundary      tap_i[260]               370  120   30  -20
-  u_boundary      tap_i[261:262]           370  130   30  -20
-  u_boundary      tap_i[263]               370  150   30  -20
-  u_boundary      tap_i[264]               370  130   30  -20
-  u_boundary      tap_i[265]               370  120   30  -20
-  u_boundary      tap_i[266:267]           370  130   30  -20
-  u_boundary      tap_i[268]               370  120   30  -20
-  u_boundary      tap_i[269]               370  130   30  -20
-  u_boundary      tap_i[270]               370  120   30  -20
+  u_boundary      tap_i[245]               330  130   30  -10
+  u_boundary      tap_i[246:248]           330  120   30  -10
+  u_boundary      tap_i[249]               370  120   30  -10
+  u_boundary      tap_i[250]               370  130   30  -10
+  u_boundary      tap_i[251:254]           370  120   30  -10
+  u_boundary      tap_i[255]               370  130   30  -10
+  u_boundary      tap_i[256:261]           370  120   30  -10
+  u_boundary      tap_i[262]               370  130   30  -10
+  u_boundary      tap_i[263]               370  150   30  -10
+  u_boundary      tap_i[264]               370  130   30  -10
+  u_boundary      tap_i[265]               370  120   30  -10
+  u_boundary      tap_i[266:267]           370  130   30  -10
+  u_boundary      tap_i[268]               370  120   30  -10
+  u_boundary      tap_i[269]               370  130   30  -10
+  u_boundary      tap_i[270]               370  120   30  -10
   u_boundary      tap_i[271]               380  310   30  -20
   u_boundary      tap_i[272]               380  290   30  -20
   u_boundary      tap_i[273]               380  310   30  -20
   u_boundary      tap_i[274]               380  300   30  -20
   u_boundary      tap_i[275]               370  280   30  -20
-  u_boundary      tap_i[276]               370  300   30  -20
-  u_boundary      tap_i[277:278]           370  130   30  -20
-  u_boundary      tap_i[279]               300  120   30  -20
-  u_boundary      tap_on_o                 280 1300   70  -40
-  u_boundary      tap_ready_o[0]          1170  250   70  -10
+  u_boundary      tap_i[276]               370  270   30  -20
+  u_boundary      tap_i[277:278]           370  130   30  -10
+  u_boundary      tap_i[279]               300  120   30  -10
+  u_boundary      tap_on_o                 330 1300   80  -40
+  u_boundary      tap_ready_o[0]           900  260   70  -20
   u_boundary      tap_ready_o[1]          1330  250  150  -10
-  u_boundary      tap_ready_o[2]          1330  260  130    0
-  u_boundary      tap_ready_o[3]          1320  250  150  -10
-  u_boundary      tap_ready_o[4:5]        1210  250  130    0
-  u_boundary      tap_ready_o[6]          1210  260  130    0
-  u_boundary      tap_ready_o[7]          1210  250  110    0
-  u_boundary      tap_room_i               170  700   50  -10
-  u_boundary      tap_stream_o             440   70  170    0
-  u_boundary      tap_valid_i[0]           570  970   80  -20
-  u_boundary      tap_valid_i[1]           560  970   80  -30
+  u_boundary      tap_ready_o[2]          1330  260  150    0
+  u_boundary      tap_ready_o[3]          1320  250   80  -10
+  u_boundary      tap_ready_o[4]          1230  250  130    0
+  u_boundary      tap_ready_o[5]          1250  250  130    0
+  u_boundary      tap_ready_o[6]          1310  260  130    0
+  u_boundary      tap_ready_o[7]          1210  260   80    0
+  u_boundary      tap_room_i               160  720   50  -10
+  u_boundary      tap_stream_o             440   70  150    0
+  u_boundary      tap_valid_i[0]           610  970   80  -20
+  u_boundary      tap_valid_i[1]           610  970   80  -40
   u_boundary      tap_valid_i[2]           550  970   70  -30
-  u_boundary      tap_valid_i[3]           560  970   60  -30
-  u_boundary      tap_valid_i[4]           550  980   70  -40
-  u_boundary      tap_valid_i[5]           570  980   70  -20
-  u_boundary      tap_valid_i[6]           560  990   70  -40
-  u_boundary      tap_valid_i[7]           600  980   70  -30
+  u_boundary      tap_valid_i[3]           610  970   60  -30
+  u_boundary      tap_valid_i[4]           550  980   70  -50
+  u_boundary      tap_valid_i[5]           610  980   70  -40
+  u_boundary      tap_valid_i[6]           610  990   70  -50
+  u_boundary      tap_valid_i[7]           600  980   70  -50
   u_db_stream     err_o[0]                 100  100   40  -10
   u_db_stream     err_o[1]                 100  130   40  -20
   u_db_stream     err_o[2]                 100  140   40  -20
@@ -3369,23 +3409,23 @@ set partition_ports {
   u_db_stream     hd_data_i[96]             90  370   30   10
   u_db_stream     hd_data_i[97]             90  380   30   10
   u_db_stream     hd_data_i[98:129]          -    -    -    -
-  u_db_stream     hd_data_ready_o          470  140   70   10
-  u_db_stream     hd_data_valid_i          160  430   60  -20
+  u_db_stream     hd_data_ready_o          470  160   70   10
+  u_db_stream     hd_data_valid_i          160  430   50  -20
   u_db_stream     hd_req_o[0:3]             90   30   30   10
   u_db_stream     hd_req_o[4:7]              -    -    -    -
   u_db_stream     hd_req_o[8:9]             80   90   30    0
-  u_db_stream     hd_req_o[10:15]           90  140   30  -20
-  u_db_stream     hd_req_o[16]              80  130   30  -20
+  u_db_stream     hd_req_o[10:14]           90  140   30  -20
+  u_db_stream     hd_req_o[15:16]           80  130   30  -20
   u_db_stream     hd_req_o[17:20]           90  140   30  -20
   u_db_stream     hd_req_o[21]              80  130   30  -20
   u_db_stream     hd_req_o[22]              90  140   30  -20
   u_db_stream     hd_req_o[23]              80  130   30  -20
-  u_db_stream     hd_req_o[24:31]           90  140   30  -20
-  u_db_stream     hd_req_o[32]              80  130   30  -20
-  u_db_stream     hd_req_o[33:38]           90  140   30  -20
+  u_db_stream     hd_req_o[24:30]           90  140   30  -20
+  u_db_stream     hd_req_o[31:33]           80  130   30  -20
+  u_db_stream     hd_req_o[34:38]           90  140   30  -20
   u_db_stream     hd_req_o[39]              80  130   30  -20
-  u_db_stream     hd_req_o[40:47]           90  140   30  -20
-  u_db_stream     hd_req_o[48]              80  130   30  -20
+  u_db_stream     hd_req_o[40:46]           90  140   30  -20
+  u_db_stream     hd_req_o[47:48]           80  130   30  -20
   u_db_stream     hd_req_o[49:51]           90  140   30  -20
   u_db_stream     hd_req_ready_i           140  540   50    0
   u_db_stream     hd_req_valid_o           110   70   40    0
@@ -3412,34 +3452,36 @@ set partition_ports {
   u_db_stream     job_cfg_i[126]            90  470   30    0
   u_db_stream     job_cfg_i[127]            90  210   30    0
   u_db_stream     job_cfg_i[128:155]         -    -    -    -
-  u_db_stream     job_cfg_i[156]           100   90   40    0
-  u_db_stream     job_cfg_i[157]           100   80   40  -10
-  u_db_stream     job_cfg_i[158]           110   90   40    0
+  u_db_stream     job_cfg_i[156]           100   90   30    0
+  u_db_stream     job_cfg_i[157]           100   80   30    0
+  u_db_stream     job_cfg_i[158]           100   90   40    0
   u_db_stream     job_cfg_i[159]           100   80   30    0
-  u_db_stream     job_cfg_i[160]           110  100   40    0
-  u_db_stream     job_cfg_i[161]           100  100   30    0
-  u_db_stream     job_cfg_i[162]           100   90   30    0
+  u_db_stream     job_cfg_i[160]           110   90   30    0
+  u_db_stream     job_cfg_i[161]           100   90   30    0
+  u_db_stream     job_cfg_i[162]            90   90   30    0
   u_db_stream     job_cfg_i[163]           100   80   30    0
-  u_db_stream     job_cfg_i[164]           100   90   30    0
-  u_db_stream     job_cfg_i[165]            90   70   30    0
+  u_db_stream     job_cfg_i[164]            90   90   30    0
+  u_db_stream     job_cfg_i[165]           100   80   30    0
   u_db_stream     job_cfg_i[166]            90   90   30    0
   u_db_stream     job_cfg_i[167]           100   80   30    0
   u_db_stream     job_cfg_i[168]            90   80   30    0
   u_db_stream     job_cfg_i[169]            90   90   30    0
   u_db_stream     job_cfg_i[170]           100   90   30    0
-  u_db_stream     job_cfg_i[171:172]        90  100   30    0
-  u_db_stream     job_cfg_i[173]            90   80   30    0
+  u_db_stream     job_cfg_i[171:172]       100  100   30    0
+  u_db_stream     job_cfg_i[173]           100   80   30    0
   u_db_stream     job_cfg_i[174]            90  110   30  -10
   u_db_stream     job_cfg_i[175]            90   80   30    0
   u_db_stream     job_cfg_i[176]            90    -   30    -
-  u_db_stream     job_cfg_i[177]           100    -   30    -
-  u_db_stream     job_cfg_i[178:179]        90    -   30    -
-  u_db_stream     job_cfg_i[180:183]       100    -   30    -
-  u_db_stream     job_cfg_i[184]            90    -   30    -
-  u_db_stream     job_cfg_i[185]           100    -   40    -
-  u_db_stream     job_cfg_i[186:189]       100    -   30    -
+  u_db_stream     job_cfg_i[177:178]       100    -   30    -
+  u_db_stream     job_cfg_i[179]            90    -   30    -
+  u_db_stream     job_cfg_i[180:181]       100    -   30    -
+  u_db_stream     job_cfg_i[182:184]        90    -   30    -
+  u_db_stream     job_cfg_i[185:186]       100    -   30    -
+  u_db_stream     job_cfg_i[187]           100    -   40    -
+  u_db_stream     job_cfg_i[188]           110    -   40    -
+  u_db_stream     job_cfg_i[189]           100    -   40    -
   u_db_stream     job_cfg_i[190]            90    -   30    -
-  u_db_stream     job_cfg_i[191]            80    -   30    -
+  u_db_stream     job_cfg_i[191]           100    -   30    -
   u_db_stream     job_cfg_i[192:311]         -    -    -    -
   u_db_stream     job_cfg_i[312]           120  120   40    0
   u_db_stream     job_cfg_i[313:320]       120   90   40    0
@@ -3474,7 +3516,7 @@ set partition_ports {
   u_db_stream     job_cfg_i[465]           120  460   40  -30
   u_db_stream     job_cfg_i[466]           120  410   40  -20
   u_db_stream     job_cfg_i[467:468]       100  460   40  -30
-  u_db_stream     job_cfg_i[469]           110  410   40  -20
+  u_db_stream     job_cfg_i[469]           110  400   40  -20
   u_db_stream     job_cfg_i[470]           110  450   40  -30
   u_db_stream     job_cfg_i[471:489]         -    -    -    -
   u_db_stream     job_cfg_i[490]           100  350   40  -50
@@ -3485,7 +3527,7 @@ set partition_ports {
   u_db_stream     job_cfg_i[496]            90  330   30  -10
   u_db_stream     job_cfg_i[497]            90  340   30   10
   u_db_stream     job_cfg_i[498:549]         -    -    -    -
-  u_db_stream     job_stop_i               160  560   50    0
+  u_db_stream     job_stop_i               170  570   50    0
   u_db_stream     pass_start_i             150  500   40    0
   u_db_stream     res_data_i[0]             90  330   30  -20
   u_db_stream     res_data_i[1]             90  280   30  -30
@@ -3656,18 +3698,19 @@ set partition_ports {
   u_db_stream     res_data_valid_i[0]      160  370   60  -20
   u_db_stream     res_data_valid_i[1]      160  380   60  -10
   u_db_stream     res_o[0]                 390  520   70  -10
-  u_db_stream     res_o[1]                 140  800   50    0
-  u_db_stream     res_o[2]                 550  110   50  -20
-  u_db_stream     res_o[3]                 620  110   70  -20
-  u_db_stream     res_o[4]                 550  110   60  -20
-  u_db_stream     res_o[5:6]               550  110   70  -20
-  u_db_stream     res_o[7]                 410  490   70  -20
+  u_db_stream     res_o[1]                 140  800   50  -10
+  u_db_stream     res_o[2]                 550  110   50  -10
+  u_db_stream     res_o[3]                 620  110   70    0
+  u_db_stream     res_o[4]                 550  110   60  -10
+  u_db_stream     res_o[5]                 550   80   70  -10
+  u_db_stream     res_o[6]                 550   90   70  -10
+  u_db_stream     res_o[7]                 410  500   70  -20
   u_db_stream     res_o[8]                 140  810   50  -20
-  u_db_stream     res_o[9]                 570   80   60    0
-  u_db_stream     res_o[10]                550   80   70  -10
-  u_db_stream     res_o[11]                530   90   70  -10
-  u_db_stream     res_o[12]                520   80   50  -10
-  u_db_stream     res_o[13]                530   90   60  -10
+  u_db_stream     res_o[9]                 570  110   60    0
+  u_db_stream     res_o[10]                550  110   70  -10
+  u_db_stream     res_o[11]                530  110   70  -10
+  u_db_stream     res_o[12]                530  110   50  -20
+  u_db_stream     res_o[13]                530  110   60  -20
   u_db_stream     res_ready_i[0]           690  470   70    0
   u_db_stream     res_ready_i[1]           680  370   70    0
   u_db_stream     res_req_down_o[0]        520  150  200   20
@@ -3679,48 +3722,47 @@ set partition_ports {
   u_db_stream     res_req_o[4:7]             -    -    -    -
   u_db_stream     res_req_o[8]             580  100   40  -10
   u_db_stream     res_req_o[9]             650   90   40  -10
-  u_db_stream     res_req_o[10]            700  140   40  -20
+  u_db_stream     res_req_o[10]            700  130   40  -20
   u_db_stream     res_req_o[11]            730  130   40  -20
-  u_db_stream     res_req_o[12]            770  140   40  -20
-  u_db_stream     res_req_o[13]            770  130   40  -20
+  u_db_stream     res_req_o[12]            770  120   40  -20
+  u_db_stream     res_req_o[13]            770  150   40  -20
   u_db_stream     res_req_o[14]            790  130   30  -20
-  u_db_stream     res_req_o[15]            780  140   40  -20
+  u_db_stream     res_req_o[15]            780  150   40  -20
   u_db_stream     res_req_o[16]            160  140   40  -20
   u_db_stream     res_req_o[17]            150  140   40  -20
   u_db_stream     res_req_o[18:19]         140  120   40  -20
-  u_db_stream     res_req_o[20]            130  140   40  -20
+  u_db_stream     res_req_o[20]            130  120   40  -20
   u_db_stream     res_req_o[21]            120  150   40  -20
   u_db_stream     res_req_o[22]            130  140   30  -20
   u_db_stream     res_req_o[23]            140  150   40  -20
   u_db_stream     res_req_o[24:25]         140  140   40  -20
   u_db_stream     res_req_o[26:27]         140  150   40  -20
-  u_db_stream     res_req_o[28]            140  140   40  -20
-  u_db_stream     res_req_o[29]            140  130   50  -20
-  u_db_stream     res_req_o[30]            140  150   40  -20
-  u_db_stream     res_req_o[31]            140  140   40  -20
-  u_db_stream     res_req_o[32]            140  150   40  -20
-  u_db_stream     res_req_o[33:34]         140  140   40  -20
-  u_db_stream     res_req_o[35]            140  130   40  -20
-  u_db_stream     res_req_o[36]            140  150   40  -20
+  u_db_stream     res_req_o[28]            140  120   40  -20
+  u_db_stream     res_req_o[29]            140  150   50  -20
+  u_db_stream     res_req_o[30]            140  130   40  -20
+  u_db_stream     res_req_o[31:33]         140  150   40  -20
+  u_db_stream     res_req_o[34]            140  140   40  -20
+  u_db_stream     res_req_o[35:36]         140  130   40  -20
   u_db_stream     res_req_o[37]            150  150   50  -20
   u_db_stream     res_req_o[38]            140  130   40  -20
   u_db_stream     res_req_o[39]            140  150   40  -20
   u_db_stream     res_req_o[40]            150  140   40  -20
   u_db_stream     res_req_o[41]            140  140   40  -20
-  u_db_stream     res_req_o[42]            150  140   30  -20
+  u_db_stream     res_req_o[42]            150  120   30  -20
   u_db_stream     res_req_o[43]            140  130   40  -20
-  u_db_stream     res_req_o[44]            150  140   40  -20
-  u_db_stream     res_req_o[45:46]         140  120   40  -20
-  u_db_stream     res_req_o[47]            140  140   40  -20
+  u_db_stream     res_req_o[44]            150  120   40  -20
+  u_db_stream     res_req_o[45]            140  140   40  -20
+  u_db_stream     res_req_o[46]            140  120   40  -20
+  u_db_stream     res_req_o[47]            140  150   40  -20
   u_db_stream     res_req_o[48:49]         150  140   40  -20
   u_db_stream     res_req_o[50]            140  120   40  -20
-  u_db_stream     res_req_o[51]            130  140   40  -20
+  u_db_stream     res_req_o[51]            130  120   40  -20
   u_db_stream     res_req_o[52]            470   40   60   10
   u_db_stream     res_req_o[53]            570   30   80   10
   u_db_stream     res_req_o[54]            610   30   80   10
   u_db_stream     res_req_o[55]            620   30   90   10
   u_db_stream     res_req_o[56:59]           -    -    -    -
-  u_db_stream     res_req_o[60]            600  140   40  -20
+  u_db_stream     res_req_o[60]            600  130   40  -20
   u_db_stream     res_req_o[61]            660  140   40  -20
   u_db_stream     res_req_o[62]            690  100   40  -10
   u_db_stream     res_req_o[63]            730  100   40  -10
@@ -3745,30 +3787,29 @@ set partition_ports {
   u_db_stream     res_req_ready_i[0]       170  460   60    0
   u_db_stream     res_req_ready_i[1]       170  530   60  -10
   u_db_stream     res_req_valid_o[0:1]     150   70   50    0
-  u_db_stream     res_valid_o[0]           180  720   60  -40
+  u_db_stream     res_valid_o[0]           180  770   60  -40
   u_db_stream     res_valid_o[1]           200  760   60  -30
   u_db_stream     rst_ni                     -    -    -    -
   u_db_stream     seq_o[0:3]                 -    -    -    -
-  u_db_stream     seq_o[4:9]                90  200   30   20
-  u_db_stream     seq_o[10]                 90  200   30   10
-  u_db_stream     seq_o[11]                 90  200   30   20
+  u_db_stream     seq_o[4:11]               90  200   30   20
   u_db_stream     seq_o[12]                 90  740   30  -10
   u_db_stream     seq_o[13]                 90  750   30    0
   u_db_stream     seq_o[14]                 90  740   30  -10
   u_db_stream     seq_o[15]                 90  690   30  -10
   u_db_stream     seq_o[16]                 90  730   30  -10
   u_db_stream     seq_o[17]                 90  700   30    0
-  u_db_stream     seq_o[18]                 90  690   30    0
-  u_db_stream     seq_o[19]                 90  680   30  -10
-  u_db_stream     seq_o[20]                 90  720   30    0
-  u_db_stream     seq_o[21:22]              90  680   30    0
-  u_db_stream     seq_o[23:24]              90  560   30    0
-  u_db_stream     seq_o[25]                 90  520   30    0
-  u_db_stream     seq_o[26]                 90  540   30    0
-  u_db_stream     seq_o[27]                 90  490   30  -10
-  u_db_stream     seq_o[28]                 90  480   30  -10
-  u_db_stream     seq_o[29]                 90  410   30    0
-  u_db_stream     seq_o[30]                 90  380   30    0
+  u_db_stream     seq_o[18]                 90  660   30    0
+  u_db_stream     seq_o[19]                 90  650   30  -10
+  u_db_stream     seq_o[20]                 90  620   30  -10
+  u_db_stream     seq_o[21:22]              90  660   30    0
+  u_db_stream     seq_o[23]                 90  570   30    0
+  u_db_stream     seq_o[24]                 90  550   30  -10
+  u_db_stream     seq_o[25]                 90  600   30    0
+  u_db_stream     seq_o[26]                 90  580   30    0
+  u_db_stream     seq_o[27]                 90  600   30  -10
+  u_db_stream     seq_o[28]                 90  550   30  -20
+  u_db_stream     seq_o[29]                 90  610   30    0
+  u_db_stream     seq_o[30]                 90  590   30    0
   u_db_stream     seq_o[31]                 90  310   30    0
   u_db_stream     seq_o[32:51]               -    -    -    -
   u_db_stream     seq_o[52]                110  150   30   20
@@ -3806,40 +3847,38 @@ set partition_ports {
   u_db_stream     seq_o[91]                120  160   40   20
   u_db_stream     seq_o[92:93]             110  160   40   20
   u_db_stream     seq_o[94:95]             100  150   40   20
-  u_db_stream     seq_o[96]                380  210   40   10
-  u_db_stream     seq_o[97]                360  210   40   10
-  u_db_stream     seq_o[98]                400  210   40   10
-  u_db_stream     seq_o[99]                380  210   40   10
-  u_db_stream     seq_o[100]               400  210   40   10
-  u_db_stream     seq_o[101:103]           420  210   40   10
-  u_db_stream     seq_o[104]               360  210   40   10
-  u_db_stream     seq_o[105:110]           420  210   40   10
-  u_db_stream     seq_o[111]               340  210   40   10
+  u_db_stream     seq_o[96]                380  210   40   20
+  u_db_stream     seq_o[97]                360  210   40   20
+  u_db_stream     seq_o[98]                400  210   40   20
+  u_db_stream     seq_o[99]                380  210   40   20
+  u_db_stream     seq_o[100]               400  210   40   20
+  u_db_stream     seq_o[101:103]           420  210   40   20
+  u_db_stream     seq_o[104]               360  210   40   20
+  u_db_stream     seq_o[105:110]           420  210   40   20
+  u_db_stream     seq_o[111]               340  210   30   20
   u_db_stream     seq_o[112]                 -    -    -    -
   u_db_stream     seq_o[113:144]            80  150   30   20
   u_db_stream     seq_o[145:148]             -    -    -    -
-  u_db_stream     seq_o[149:154]            90  180   30   30
-  u_db_stream     seq_o[155]                90  180   30   20
-  u_db_stream     seq_o[156]                90  180   30   30
-  u_db_stream     seq_o[157]                90  780   30  -10
-  u_db_stream     seq_o[158]                80  780   30  -10
-  u_db_stream     seq_o[159]                80  770   30  -20
-  u_db_stream     seq_o[160]                80  720   30  -20
-  u_db_stream     seq_o[161:162]            80  750   30  -20
-  u_db_stream     seq_o[163]                80  730   30  -10
-  u_db_stream     seq_o[164]                80  720   30  -30
-  u_db_stream     seq_o[165]                80  760   30  -10
-  u_db_stream     seq_o[166]                80  730   30  -20
-  u_db_stream     seq_o[167]                80  720   30  -10
-  u_db_stream     seq_o[168]                80  610   30  -20
-  u_db_stream     seq_o[169]                80  600   30  -10
-  u_db_stream     seq_o[170]                80  570   30  -20
-  u_db_stream     seq_o[171]                80  580   30  -10
-  u_db_stream     seq_o[172]                80  540   30  -20
-  u_db_stream     seq_o[173]                80  520   30  -20
-  u_db_stream     seq_o[174]                80  440   30  -10
-  u_db_stream     seq_o[175]                80  430   30  -20
-  u_db_stream     seq_o[176]                90  280   30    0
+  u_db_stream     seq_o[149:156]            90  200   30   20
+  u_db_stream     seq_o[157]                90  780   30  -20
+  u_db_stream     seq_o[158]                90  780   30  -10
+  u_db_stream     seq_o[159]                90  770   30  -20
+  u_db_stream     seq_o[160]                90  720   30  -10
+  u_db_stream     seq_o[161]                90  750   30  -20
+  u_db_stream     seq_o[162]                90  750   30  -10
+  u_db_stream     seq_o[163]                90  700   30  -10
+  u_db_stream     seq_o[164]                90  700   30  -20
+  u_db_stream     seq_o[165]                90  650   30  -20
+  u_db_stream     seq_o[166]                90  690   30  -20
+  u_db_stream     seq_o[167]                90  680   30  -10
+  u_db_stream     seq_o[168]                90  600   30  -20
+  u_db_stream     seq_o[169]                90  580   30  -30
+  u_db_stream     seq_o[170:171]            90  630   30  -10
+  u_db_stream     seq_o[172]                90  630   30  -20
+  u_db_stream     seq_o[173]                90  570   30  -20
+  u_db_stream     seq_o[174]                90  630   30  -10
+  u_db_stream     seq_o[175]                90  640   30  -10
+  u_db_stream     seq_o[176]                90  330   30  -10
   u_db_stream     seq_o[177:196]             -    -    -    -
   u_db_stream     seq_o[197:198]           100  140   30   30
   u_db_stream     seq_o[199:200]           100  140   40   30
@@ -3870,27 +3909,26 @@ set partition_ports {
   u_db_stream     seq_o[236]               120  150   40   30
   u_db_stream     seq_o[237:239]           110  140   40   30
   u_db_stream     seq_o[240]               100  140   40   30
-  u_db_stream     seq_o[241]               330  190   40   20
-  u_db_stream     seq_o[242]               310  190   40   20
-  u_db_stream     seq_o[243:244]           330  190   40   20
-  u_db_stream     seq_o[245]               320  190   30   20
-  u_db_stream     seq_o[246]               310  190   40   20
-  u_db_stream     seq_o[247]               320  190   40   20
-  u_db_stream     seq_o[248:249]           330  190   40   20
-  u_db_stream     seq_o[250]               320  190   40   20
-  u_db_stream     seq_o[251]               330  190   30   20
-  u_db_stream     seq_o[252:253]           330  190   40   20
-  u_db_stream     seq_o[254]               320  190   40   20
-  u_db_stream     seq_o[255]               330  190   30   20
-  u_db_stream     seq_o[256]               300  190   40   20
+  u_db_stream     seq_o[241]               340  210   40   20
+  u_db_stream     seq_o[242]               310  210   40   20
+  u_db_stream     seq_o[243:244]           340  210   40   20
+  u_db_stream     seq_o[245]               320  210   40   20
+  u_db_stream     seq_o[246]               310  210   40   20
+  u_db_stream     seq_o[247]               320  210   40   20
+  u_db_stream     seq_o[248:249]           340  210   40   20
+  u_db_stream     seq_o[250]               320  210   40   20
+  u_db_stream     seq_o[251:253]           340  210   40   20
+  u_db_stream     seq_o[254]               320  210   40   20
+  u_db_stream     seq_o[255]               340  210   40   20
+  u_db_stream     seq_o[256]               300  220   40   20
   u_db_stream     seq_o[257]                 -    -    -    -
   u_db_stream     seq_o[258:289]            80  140   30   30
-  u_db_stream     seq_ready_i[0]           380   90   70    0
-  u_db_stream     seq_ready_i[1]           960   80  280    0
+  u_db_stream     seq_ready_i[0]           390   90   60    0
+  u_db_stream     seq_ready_i[1]           960   80  270    0
   u_db_stream     seq_valid_o[0]           200  550   60  -30
-  u_db_stream     seq_valid_o[1]           200  950   60  -30
+  u_db_stream     seq_valid_o[1]           200  950   60  -40
   u_db_stream     stream_end_o[0]          130  760   50  -10
-  u_db_stream     stream_end_o[1]          140  780   50  -10
+  u_db_stream     stream_end_o[1]          130  780   50  -10
   u_regs          active_queue_i[0]        210  360   70  -40
   u_regs          active_queue_i[1]        240  400   90  -50
   u_regs          busy_i                   340  440  110   10
@@ -3927,7 +3965,7 @@ set partition_ports {
   u_regs          paddr_i[9]                 -  730    -  -40
   u_regs          paddr_i[10:11]             -  720    -  -30
   u_regs          penable_i                  -  440    -    0
-  u_regs          perf_i[0]                360   50   90   10
+  u_regs          perf_i[0]                410   50   80   10
   u_regs          perf_i[1:2]              100   40   40   10
   u_regs          perf_i[3:12]             390   50   40   10
   u_regs          perf_i[13:14]            100   40   40   10
@@ -4013,26 +4051,25 @@ set partition_ports {
   u_regs          queue_cfg_o[55]          100  650   40  -40
   u_regs          queue_cfg_o[56]          100  620   40  -40
   u_regs          queue_cfg_o[57]          100  610   40  -50
-  u_regs          queue_cfg_o[58]          110  600   40  -40
-  u_regs          queue_cfg_o[59]          100  520   40  -40
-  u_regs          queue_cfg_o[60]          100  520   40  -30
+  u_regs          queue_cfg_o[58]          110  600   40  -50
+  u_regs          queue_cfg_o[59:60]       100  520   40  -30
   u_regs          queue_cfg_o[61]          100  530   40  -30
   u_regs          queue_cfg_o[62]          100  520   40  -50
   u_regs          queue_cfg_o[63]          100  480   40  -50
-  u_regs          queue_cfg_o[64]          100  440   40  -40
+  u_regs          queue_cfg_o[64]          100  440   40  -50
   u_regs          queue_cfg_o[65]          100  420   40  -50
-  u_regs          queue_cfg_o[66:67]       100  380   40  -50
+  u_regs          queue_cfg_o[66]          100  410   40  -50
+  u_regs          queue_cfg_o[67]          100  380   40  -50
   u_regs          queue_cfg_o[68]          100  360   40  -40
-  u_regs          queue_cfg_o[69]          100  400   40  -50
-  u_regs          queue_cfg_o[70]          100  390   40  -30
+  u_regs          queue_cfg_o[69]          100  410   40  -50
+  u_regs          queue_cfg_o[70]          100  400   40  -40
   u_regs          queue_cfg_o[71]          100  380   40  -40
-  u_regs          queue_cfg_o[72]          100  370   40  -30
-  u_regs          queue_cfg_o[73:74]       100  370   40  -40
+  u_regs          queue_cfg_o[72:74]       100  370   40  -40
   u_regs          queue_cfg_o[75]          100  370   40  -50
   u_regs          queue_cfg_o[76]          100  360   40  -30
   u_regs          queue_cfg_o[77]          100  350   40  -30
-  u_regs          queue_cfg_o[78]          100  280   40  -40
-  u_regs          queue_cfg_o[79]          100  210   40  -30
+  u_regs          queue_cfg_o[78]          100  290   40  -40
+  u_regs          queue_cfg_o[79]          100  220   40  -40
   u_regs          queue_cfg_o[80]          130  190   50   10
   u_regs          queue_cfg_o[81]          130  180   50   10
   u_regs          queue_cfg_o[82]          130  190   40   10
@@ -4079,28 +4116,27 @@ set partition_ports {
   u_regs          queue_cfg_o[134]         100  670   40  -40
   u_regs          queue_cfg_o[135]         100  650   40  -40
   u_regs          queue_cfg_o[136]         100  620   40  -40
-  u_regs          queue_cfg_o[137]         100  610   40  -50
-  u_regs          queue_cfg_o[138]         100  610   40  -40
-  u_regs          queue_cfg_o[139]         100  530   40  -40
-  u_regs          queue_cfg_o[140]         100  530   40  -30
-  u_regs          queue_cfg_o[141]         100  540   40  -40
+  u_regs          queue_cfg_o[137:138]     100  610   40  -50
+  u_regs          queue_cfg_o[139:140]     100  530   40  -30
+  u_regs          queue_cfg_o[141]         100  540   40  -30
   u_regs          queue_cfg_o[142]         100  520   40  -50
   u_regs          queue_cfg_o[143]         100  480   40  -50
-  u_regs          queue_cfg_o[144]         100  440   40  -50
+  u_regs          queue_cfg_o[144]         100  440   40  -60
   u_regs          queue_cfg_o[145]         100  420   40  -50
-  u_regs          queue_cfg_o[146:147]     100  390   40  -50
+  u_regs          queue_cfg_o[146]         100  410   40  -50
+  u_regs          queue_cfg_o[147]         100  390   40  -50
   u_regs          queue_cfg_o[148]         100  360   40  -40
-  u_regs          queue_cfg_o[149]         100  400   40  -50
-  u_regs          queue_cfg_o[150]         100  390   40  -30
+  u_regs          queue_cfg_o[149]         100  410   40  -50
+  u_regs          queue_cfg_o[150]         100  400   40  -40
   u_regs          queue_cfg_o[151]         110  380   40  -40
-  u_regs          queue_cfg_o[152]         100  370   40  -30
+  u_regs          queue_cfg_o[152]         100  370   40  -40
   u_regs          queue_cfg_o[153]         100  380   40  -40
   u_regs          queue_cfg_o[154]         100  370   40  -40
   u_regs          queue_cfg_o[155]         100  370   40  -50
   u_regs          queue_cfg_o[156]         100  360   40  -30
   u_regs          queue_cfg_o[157]         100  350   40  -30
-  u_regs          queue_cfg_o[158]         100  280   40  -40
-  u_regs          queue_cfg_o[159]         100  220   40  -30
+  u_regs          queue_cfg_o[158]         100  290   40  -40
+  u_regs          queue_cfg_o[159]         100  230   40  -40
   u_regs          queue_cfg_o[160]         130  180   50   10
   u_regs          queue_cfg_o[161:162]     130  190   50   10
   u_regs          queue_cfg_o[163]         120  220   40   10
@@ -4144,24 +4180,25 @@ set partition_ports {
   u_regs          queue_cfg_o[215]         100  650   40  -40
   u_regs          queue_cfg_o[216]         100  650   40  -50
   u_regs          queue_cfg_o[217:218]     100  640   40  -60
-  u_regs          queue_cfg_o[219]         100  550   40  -50
+  u_regs          queue_cfg_o[219]         100  550   40  -40
   u_regs          queue_cfg_o[220:221]     100  560   40  -40
   u_regs          queue_cfg_o[222]         100  550   40  -60
   u_regs          queue_cfg_o[223]         100  490   40  -50
-  u_regs          queue_cfg_o[224]         100  480   40  -50
+  u_regs          queue_cfg_o[224]         100  480   40  -60
   u_regs          queue_cfg_o[225]         100  470   40  -60
-  u_regs          queue_cfg_o[226]         100  430   40  -60
+  u_regs          queue_cfg_o[226]         100  440   40  -60
   u_regs          queue_cfg_o[227]         100  380   40  -50
-  u_regs          queue_cfg_o[228:229]     100  400   40  -50
-  u_regs          queue_cfg_o[230]         100  440   40  -40
+  u_regs          queue_cfg_o[228]         100  400   40  -50
+  u_regs          queue_cfg_o[229]         100  410   40  -50
+  u_regs          queue_cfg_o[230]         100  440   40  -50
   u_regs          queue_cfg_o[231]         100  430   40  -50
-  u_regs          queue_cfg_o[232]         100  420   40  -40
+  u_regs          queue_cfg_o[232]         100  420   40  -50
   u_regs          queue_cfg_o[233]         100  410   40  -50
   u_regs          queue_cfg_o[234]         100  400   40  -50
-  u_regs          queue_cfg_o[235]         100  370   40  -60
+  u_regs          queue_cfg_o[235]         100  370   40  -50
   u_regs          queue_cfg_o[236:237]     100  390   40  -40
-  u_regs          queue_cfg_o[238]         100  280   40  -40
-  u_regs          queue_cfg_o[239]         100  250   40  -30
+  u_regs          queue_cfg_o[238]         100  290   40  -40
+  u_regs          queue_cfg_o[239]         100  250   40  -40
   u_regs          queue_cfg_o[240:243]     130  190   50   10
   u_regs          queue_cfg_o[244:245]     130  190   40   10
   u_regs          queue_cfg_o[246]         130  220   40   10
@@ -4205,26 +4242,25 @@ set partition_ports {
   u_regs          queue_cfg_o[295]         100  640   40  -40
   u_regs          queue_cfg_o[296]         100  650   40  -50
   u_regs          queue_cfg_o[297:298]     100  640   40  -60
-  u_regs          queue_cfg_o[299]         100  550   40  -50
-  u_regs          queue_cfg_o[300]         100  550   40  -40
+  u_regs          queue_cfg_o[299:300]     100  550   40  -40
   u_regs          queue_cfg_o[301]         100  560   40  -40
   u_regs          queue_cfg_o[302]         100  550   40  -60
   u_regs          queue_cfg_o[303]         100  490   40  -50
-  u_regs          queue_cfg_o[304]         100  480   40  -50
+  u_regs          queue_cfg_o[304]         100  480   40  -60
   u_regs          queue_cfg_o[305]         100  470   40  -60
-  u_regs          queue_cfg_o[306]         100  430   40  -60
+  u_regs          queue_cfg_o[306]         100  440   40  -60
   u_regs          queue_cfg_o[307]         100  380   40  -50
-  u_regs          queue_cfg_o[308]         100  410   40  -50
-  u_regs          queue_cfg_o[309]         100  400   40  -50
-  u_regs          queue_cfg_o[310]         100  440   40  -40
+  u_regs          queue_cfg_o[308:309]     100  410   40  -50
+  u_regs          queue_cfg_o[310]         100  440   40  -50
   u_regs          queue_cfg_o[311]         100  430   40  -50
-  u_regs          queue_cfg_o[312]         100  420   40  -40
-  u_regs          queue_cfg_o[313:314]     100  400   40  -50
-  u_regs          queue_cfg_o[315]         100  370   40  -60
+  u_regs          queue_cfg_o[312]         100  420   40  -50
+  u_regs          queue_cfg_o[313]         100  400   40  -40
+  u_regs          queue_cfg_o[314]         100  400   40  -50
+  u_regs          queue_cfg_o[315]         100  370   40  -50
   u_regs          queue_cfg_o[316]         100  390   40  -40
   u_regs          queue_cfg_o[317]         100  380   40  -40
-  u_regs          queue_cfg_o[318]         100  280   40  -40
-  u_regs          queue_cfg_o[319]         100  260   40  -30
+  u_regs          queue_cfg_o[318]         100  290   40  -40
+  u_regs          queue_cfg_o[319]         100  260   40  -40
   u_regs          queue_resume_o[0:3]      100   70   30   10
   u_regs          queue_ring_reset_o[0]    220  440   80  -10
   u_regs          queue_ring_reset_o[1]    220  440   90  -10
@@ -4378,63 +4414,63 @@ set partition_ports {
   u_cmd           cmpl_o[1]                130   80   50    0
   u_cmd           cmpl_o[2]                120   80   40    0
   u_cmd           cmpl_o[3:7]                -    -    -    -
-  u_cmd           cmpl_ready_i             530  500   40  -10
+  u_cmd           cmpl_ready_i             570  500   40  -10
   u_cmd           cmpl_valid_o             270  630   80  -20
   u_cmd           enable_i                 110  410   40  -10
   u_cmd           job_cfg_o[0:11]            -    -    -    -
-  u_cmd           job_cfg_o[12]             90  460   30  -40
-  u_cmd           job_cfg_o[13:14]          90  420   30  -60
-  u_cmd           job_cfg_o[15]             90  510   30  -60
-  u_cmd           job_cfg_o[16]            100  450   30  -60
-  u_cmd           job_cfg_o[17]             90  470   30  -60
-  u_cmd           job_cfg_o[18]             90  490   30  -50
-  u_cmd           job_cfg_o[19]             90  510   30  -50
-  u_cmd           job_cfg_o[20]             90  410   30  -60
+  u_cmd           job_cfg_o[12]             90  450   30  -60
+  u_cmd           job_cfg_o[13]             90  470   30  -60
+  u_cmd           job_cfg_o[14]             90  460   30  -60
+  u_cmd           job_cfg_o[15:16]          90  490   30  -60
+  u_cmd           job_cfg_o[17]             90  580   30  -60
+  u_cmd           job_cfg_o[18]             90  590   30  -60
+  u_cmd           job_cfg_o[19]             90  600   30  -50
+  u_cmd           job_cfg_o[20]            100  380   30  -40
   u_cmd           job_cfg_o[21]             90  400   30  -60
-  u_cmd           job_cfg_o[22]             90  410   30  -60
-  u_cmd           job_cfg_o[23]            100  410   30  -50
-  u_cmd           job_cfg_o[24]             90  400   30  -50
-  u_cmd           job_cfg_o[25]             90  440   30  -50
-  u_cmd           job_cfg_o[26]            100  410   30  -50
-  u_cmd           job_cfg_o[27:28]          90  410   30  -50
-  u_cmd           job_cfg_o[29]            100  390   30  -40
-  u_cmd           job_cfg_o[30:31]          80  460   30  -60
+  u_cmd           job_cfg_o[22]             90  370   30  -60
+  u_cmd           job_cfg_o[23]            100  390   30  -50
+  u_cmd           job_cfg_o[24]             90  390   30  -50
+  u_cmd           job_cfg_o[25]            100  380   30  -40
+  u_cmd           job_cfg_o[26]             90  380   30  -50
+  u_cmd           job_cfg_o[27:28]          90  380   30  -40
+  u_cmd           job_cfg_o[29]            100  370   30  -40
+  u_cmd           job_cfg_o[30]             90  380   30  -40
+  u_cmd           job_cfg_o[31]             90  380   30  -50
   u_cmd           job_cfg_o[32:59]           -    -    -    -
-  u_cmd           job_cfg_o[60]            100  860   30    0
-  u_cmd           job_cfg_o[61]            100  810   30  -10
-  u_cmd           job_cfg_o[62]            100  810   30    0
-  u_cmd           job_cfg_o[63]            100  730   30    0
-  u_cmd           job_cfg_o[64]             90  720   30    0
-  u_cmd           job_cfg_o[65]             90  710   30    0
-  u_cmd           job_cfg_o[66]            100  760   30  -10
-  u_cmd           job_cfg_o[67:68]         100  730   30    0
-  u_cmd           job_cfg_o[69]            100  660   30  -10
-  u_cmd           job_cfg_o[70]             90  690   30    0
-  u_cmd           job_cfg_o[71]             90  660   30    0
-  u_cmd           job_cfg_o[72]            100  640   30  -10
-  u_cmd           job_cfg_o[73]             90  650   30    0
-  u_cmd           job_cfg_o[74]             90  550   30  -10
-  u_cmd           job_cfg_o[75]            100  530   30    0
-  u_cmd           job_cfg_o[76]            100  450   30    0
-  u_cmd           job_cfg_o[77]            110  420   40    0
-  u_cmd           job_cfg_o[78]            100  450   40    0
-  u_cmd           job_cfg_o[79]            110  470   30    0
-  u_cmd           job_cfg_o[80]            100  420   30    0
-  u_cmd           job_cfg_o[81]             90  440   30   10
-  u_cmd           job_cfg_o[82]            100  390   40    0
-  u_cmd           job_cfg_o[83]             90  390   30    0
-  u_cmd           job_cfg_o[84]            100  380   40    0
-  u_cmd           job_cfg_o[85]            100  390   30    0
-  u_cmd           job_cfg_o[86]            100  350   30    0
-  u_cmd           job_cfg_o[87]            100  350   30  -10
-  u_cmd           job_cfg_o[88]            100  350   30    0
-  u_cmd           job_cfg_o[89]            100  360   30    0
-  u_cmd           job_cfg_o[90]            100  310   30    0
-  u_cmd           job_cfg_o[91]            100  370   30    0
-  u_cmd           job_cfg_o[92]            100  360   30    0
-  u_cmd           job_cfg_o[93]            100  330   30    0
-  u_cmd           job_cfg_o[94]             90  320   30   10
-  u_cmd           job_cfg_o[95]             90  210   30  -10
+  u_cmd           job_cfg_o[60]            100  790   30    0
+  u_cmd           job_cfg_o[61]            100  740   30    0
+  u_cmd           job_cfg_o[62]            100  780   30  -10
+  u_cmd           job_cfg_o[63]             90  720   30    0
+  u_cmd           job_cfg_o[64]            100  710   30  -10
+  u_cmd           job_cfg_o[65]             90  650   30    0
+  u_cmd           job_cfg_o[66]            100  770   30  -10
+  u_cmd           job_cfg_o[67:68]          90  730   30  -10
+  u_cmd           job_cfg_o[69]            100  690   30    0
+  u_cmd           job_cfg_o[70:71]         100  610   30    0
+  u_cmd           job_cfg_o[72]            100  580   30    0
+  u_cmd           job_cfg_o[73]             90  510   30    0
+  u_cmd           job_cfg_o[74]            110  470   30    0
+  u_cmd           job_cfg_o[75]            100  440   30  -10
+  u_cmd           job_cfg_o[76]            100  390   30    0
+  u_cmd           job_cfg_o[77]            100  480   40    0
+  u_cmd           job_cfg_o[78]             90  440   30    0
+  u_cmd           job_cfg_o[79]             90  470   30    0
+  u_cmd           job_cfg_o[80]             90  460   30    0
+  u_cmd           job_cfg_o[81]             90  420   30    0
+  u_cmd           job_cfg_o[82]             90  410   30    0
+  u_cmd           job_cfg_o[83]            100  390   30    0
+  u_cmd           job_cfg_o[84]             90  450   30    0
+  u_cmd           job_cfg_o[85]            100  340   30    0
+  u_cmd           job_cfg_o[86]            100  370   30    0
+  u_cmd           job_cfg_o[87]            100  360   30    0
+  u_cmd           job_cfg_o[88]            100  370   40    0
+  u_cmd           job_cfg_o[89]             90  370   30    0
+  u_cmd           job_cfg_o[90]            100  350   30    0
+  u_cmd           job_cfg_o[91]            100  360   30    0
+  u_cmd           job_cfg_o[92]             90  360   30  -10
+  u_cmd           job_cfg_o[93]            100  300   30    0
+  u_cmd           job_cfg_o[94]            100  320   30    0
+  u_cmd           job_cfg_o[95]             90  210   30    0
   u_cmd           job_cfg_o[96:107]          -    -    -    -
   u_cmd           job_cfg_o[108]            90  500   30    0
   u_cmd           job_cfg_o[109]            90  550   30    0
@@ -4457,69 +4493,69 @@ set partition_ports {
   u_cmd           job_cfg_o[126]            90  470   30    0
   u_cmd           job_cfg_o[127]            90  210   30    0
   u_cmd           job_cfg_o[128:155]         -    -    -    -
-  u_cmd           job_cfg_o[156]           100  970   40    0
-  u_cmd           job_cfg_o[157]           100 1010   40   10
-  u_cmd           job_cfg_o[158]           110  900   40    0
-  u_cmd           job_cfg_o[159]           100  910   30    0
-  u_cmd           job_cfg_o[160]           110  820   40    0
-  u_cmd           job_cfg_o[161]           100  840   30    0
-  u_cmd           job_cfg_o[162]           100  800   30    0
+  u_cmd           job_cfg_o[156]           100  990   30    0
+  u_cmd           job_cfg_o[157]           100 1010   30   10
+  u_cmd           job_cfg_o[158]           100  900   40    0
+  u_cmd           job_cfg_o[159]           100  960   30    0
+  u_cmd           job_cfg_o[160]           110  990   30    0
+  u_cmd           job_cfg_o[161]           100  830   30    0
+  u_cmd           job_cfg_o[162]            90  800   30    0
   u_cmd           job_cfg_o[163]           100  840   30    0
-  u_cmd           job_cfg_o[164]           100  810   30   10
-  u_cmd           job_cfg_o[165]            90  830   30    0
-  u_cmd           job_cfg_o[166]            90  810   30    0
-  u_cmd           job_cfg_o[167]           100  790   30    0
-  u_cmd           job_cfg_o[168]            90  770   30   10
-  u_cmd           job_cfg_o[169]            90  660   30    0
+  u_cmd           job_cfg_o[164]            90  810   30    0
+  u_cmd           job_cfg_o[165]           100  710   30    0
+  u_cmd           job_cfg_o[166]            90  740   30    0
+  u_cmd           job_cfg_o[167]           100  710   30    0
+  u_cmd           job_cfg_o[168]            90  660   30    0
+  u_cmd           job_cfg_o[169]            90  630   30   10
   u_cmd           job_cfg_o[170]           100  630   30    0
-  u_cmd           job_cfg_o[171]            90  610   30    0
-  u_cmd           job_cfg_o[172]            90  600   30    0
-  u_cmd           job_cfg_o[173]            90  610   30    0
-  u_cmd           job_cfg_o[174]            90  610   30  -10
+  u_cmd           job_cfg_o[171]           100  690   30    0
+  u_cmd           job_cfg_o[172]           100  560   30    0
+  u_cmd           job_cfg_o[173]           100  610   30    0
+  u_cmd           job_cfg_o[174]            90  650   30  -10
   u_cmd           job_cfg_o[175]            90  570   30    0
   u_cmd           job_cfg_o[176]            90  420   30  -20
   u_cmd           job_cfg_o[177]           100  450   30  -10
-  u_cmd           job_cfg_o[178]            90  460   30  -20
+  u_cmd           job_cfg_o[178]           100  460   30  -20
   u_cmd           job_cfg_o[179]            90  440   30  -20
   u_cmd           job_cfg_o[180]           100  360   30  -20
   u_cmd           job_cfg_o[181]           100  350   30  -20
-  u_cmd           job_cfg_o[182]           100  370   30  -10
-  u_cmd           job_cfg_o[183]           100  400   30  -10
-  u_cmd           job_cfg_o[184]            90  400   30  -20
-  u_cmd           job_cfg_o[185]           100  400   40  -10
-  u_cmd           job_cfg_o[186]           100  400   30  -10
-  u_cmd           job_cfg_o[187]           100  390   30  -10
-  u_cmd           job_cfg_o[188]           100  310   30  -10
-  u_cmd           job_cfg_o[189]           100  240   30  -10
+  u_cmd           job_cfg_o[182]            90  370   30  -10
+  u_cmd           job_cfg_o[183]            90  400   30  -10
+  u_cmd           job_cfg_o[184]            90  360   30  -30
+  u_cmd           job_cfg_o[185]           100  340   30  -10
+  u_cmd           job_cfg_o[186]           100  310   30  -10
+  u_cmd           job_cfg_o[187]           100  310   40  -10
+  u_cmd           job_cfg_o[188]           110  310   40  -10
+  u_cmd           job_cfg_o[189]           100  240   40  -10
   u_cmd           job_cfg_o[190]            90  240   30  -30
-  u_cmd           job_cfg_o[191]            80  180   30  -30
-  u_cmd           job_cfg_o[192]           100  890   40 -100
-  u_cmd           job_cfg_o[193]           110  900   40  -90
-  u_cmd           job_cfg_o[194]           110  840   40  -70
-  u_cmd           job_cfg_o[195]           100  840   40  -80
-  u_cmd           job_cfg_o[196:197]       100  840   40  -70
-  u_cmd           job_cfg_o[198]           110  830   40  -70
-  u_cmd           job_cfg_o[199]           100  860   30  -70
-  u_cmd           job_cfg_o[200]           100  850   40  -70
-  u_cmd           job_cfg_o[201]           120  820   40  -60
-  u_cmd           job_cfg_o[202]           100  850   40  -70
-  u_cmd           job_cfg_o[203]           110  850   40  -50
-  u_cmd           job_cfg_o[204]            90  860   30  -80
-  u_cmd           job_cfg_o[205]           110  830   40  -50
-  u_cmd           job_cfg_o[206]           100  870   40  -70
-  u_cmd           job_cfg_o[207]           110  870   40  -50
-  u_cmd           job_cfg_o[208]           100  850   40  -50
-  u_cmd           job_cfg_o[209]           110  850   40  -60
-  u_cmd           job_cfg_o[210]           110  860   40  -60
-  u_cmd           job_cfg_o[211]           110  860   40  -50
-  u_cmd           job_cfg_o[212]           100  860   40  -50
-  u_cmd           job_cfg_o[213]           110  880   40  -60
-  u_cmd           job_cfg_o[214]           100  860   40  -50
-  u_cmd           job_cfg_o[215]           100  870   40  -40
+  u_cmd           job_cfg_o[191]           100  180   30  -10
+  u_cmd           job_cfg_o[192]           100  910   40 -100
+  u_cmd           job_cfg_o[193]           110  920   40  -90
+  u_cmd           job_cfg_o[194]           110  850   40  -70
+  u_cmd           job_cfg_o[195]           100  860   40  -80
+  u_cmd           job_cfg_o[196:197]       100  860   40  -70
+  u_cmd           job_cfg_o[198]           110  850   40  -70
+  u_cmd           job_cfg_o[199]           100  880   30  -70
+  u_cmd           job_cfg_o[200]           100  870   40  -70
+  u_cmd           job_cfg_o[201]           120  840   40  -60
+  u_cmd           job_cfg_o[202]           100  870   40  -70
+  u_cmd           job_cfg_o[203]           110  860   40  -50
+  u_cmd           job_cfg_o[204]            90  880   30  -80
+  u_cmd           job_cfg_o[205]           110  850   40  -50
+  u_cmd           job_cfg_o[206]           100  890   40  -70
+  u_cmd           job_cfg_o[207]           110  890   40  -50
+  u_cmd           job_cfg_o[208]           100  870   40  -50
+  u_cmd           job_cfg_o[209]           110  870   40  -60
+  u_cmd           job_cfg_o[210]           110  880   40  -60
+  u_cmd           job_cfg_o[211]           110  880   40  -50
+  u_cmd           job_cfg_o[212]           100  880   40  -50
+  u_cmd           job_cfg_o[213]           110  900   40  -60
+  u_cmd           job_cfg_o[214]           100  880   40  -50
+  u_cmd           job_cfg_o[215]           100  890   40  -40
   u_cmd           job_cfg_o[216:220]         -    -    -    -
-  u_cmd           job_cfg_o[221]           110  590   40  -10
+  u_cmd           job_cfg_o[221]           110  590   40    0
   u_cmd           job_cfg_o[222]           120  590   40    0
-  u_cmd           job_cfg_o[223]           110  500   40    0
+  u_cmd           job_cfg_o[223]           110  500   40  -10
   u_cmd           job_cfg_o[224]           110  540   40    0
   u_cmd           job_cfg_o[225:226]       100  590   40    0
   u_cmd           job_cfg_o[227]           110  560   40    0
@@ -4540,7 +4576,7 @@ set partition_ports {
   u_cmd           job_cfg_o[246]           100  250   40    0
   u_cmd           job_cfg_o[247]           100  360   30    0
   u_cmd           job_cfg_o[248]           100  350   40    0
-  u_cmd           job_cfg_o[249]           100  380   30    0
+  u_cmd           job_cfg_o[249]           100  390   30    0
   u_cmd           job_cfg_o[250]           100  380   40    0
   u_cmd           job_cfg_o[251]           100  330   40    0
   u_cmd           job_cfg_o[252]           100  290   30    0
@@ -4557,12 +4593,13 @@ set partition_ports {
   u_cmd           job_cfg_o[269]            90  640   30  -50
   u_cmd           job_cfg_o[270]            90  590   30  -60
   u_cmd           job_cfg_o[271]            90  620   30  -50
-  u_cmd           job_cfg_o[272]            90  640   30  -50
-  u_cmd           job_cfg_o[273]            90  640   30  -60
+  u_cmd           job_cfg_o[272]            90  640   30  -60
+  u_cmd           job_cfg_o[273]            90  630   30  -60
   u_cmd           job_cfg_o[274]            90  600   30  -60
-  u_cmd           job_cfg_o[275]            90  560   30  -60
+  u_cmd           job_cfg_o[275]            90  560   30  -70
   u_cmd           job_cfg_o[276]            90  600   30  -50
-  u_cmd           job_cfg_o[277:278]        90  500   30  -40
+  u_cmd           job_cfg_o[277]            90  510   30  -40
+  u_cmd           job_cfg_o[278]            90  500   30  -40
   u_cmd           job_cfg_o[279]            90  500   30  -30
   u_cmd           job_cfg_o[280]            90  490   30  -30
   u_cmd           job_cfg_o[281]            90  470   30  -50
@@ -4572,27 +4609,29 @@ set partition_ports {
   u_cmd           job_cfg_o[285]            90  510   30  -40
   u_cmd           job_cfg_o[286]            90  490   30  -40
   u_cmd           job_cfg_o[287]            90  470   30  -40
-  u_cmd           job_cfg_o[288]            90  520   30  -50
-  u_cmd           job_cfg_o[289]            90  500   30  -30
-  u_cmd           job_cfg_o[290:291]        90  470   30  -40
+  u_cmd           job_cfg_o[288]            90  480   30  -40
+  u_cmd           job_cfg_o[289]            90  470   30  -40
+  u_cmd           job_cfg_o[290]            90  450   30  -30
+  u_cmd           job_cfg_o[291]            90  450   30  -40
   u_cmd           job_cfg_o[292:293]        90  460   30  -40
   u_cmd           job_cfg_o[294]            90  450   30  -40
   u_cmd           job_cfg_o[295]            90  450   30  -30
-  u_cmd           job_cfg_o[296:297]        90  410   30  -30
-  u_cmd           job_cfg_o[298]            90  430   30  -30
-  u_cmd           job_cfg_o[299]            90  440   30  -60
+  u_cmd           job_cfg_o[296]            90  430   30  -30
+  u_cmd           job_cfg_o[297]            90  410   30  -30
+  u_cmd           job_cfg_o[298]            90  400   30  -30
+  u_cmd           job_cfg_o[299]            90  410   30  -60
   u_cmd           job_cfg_o[300]            90  420   30  -50
   u_cmd           job_cfg_o[301]            90  410   30  -40
   u_cmd           job_cfg_o[302]            90  410   30  -30
-  u_cmd           job_cfg_o[303]            90  380   30  -30
-  u_cmd           job_cfg_o[304]            90  360   30  -30
-  u_cmd           job_cfg_o[305]            90  340   30  -30
+  u_cmd           job_cfg_o[303]            90  370   30  -30
+  u_cmd           job_cfg_o[304]            90  350   30  -30
+  u_cmd           job_cfg_o[305]            90  320   30  -30
   u_cmd           job_cfg_o[306]            90  370   30  -30
   u_cmd           job_cfg_o[307]            90  370   30  -40
-  u_cmd           job_cfg_o[308]            90  340   30  -40
-  u_cmd           job_cfg_o[309]            90  310   30  -30
-  u_cmd           job_cfg_o[310]            90  300   30  -30
-  u_cmd           job_cfg_o[311]            90  190   30  -30
+  u_cmd           job_cfg_o[308]            90  310   30  -40
+  u_cmd           job_cfg_o[309]            90  300   30  -30
+  u_cmd           job_cfg_o[310]            90  270   30  -30
+  u_cmd           job_cfg_o[311]            90  160   30  -30
   u_cmd           job_cfg_o[312]           120  120   40    0
   u_cmd           job_cfg_o[313:320]       120   90   40    0
   u_cmd           job_cfg_o[321]           120  120   40    0
@@ -4622,46 +4661,49 @@ set partition_ports {
   u_cmd           job_cfg_o[374]           110   90   40    0
   u_cmd           job_cfg_o[375]           110  130   40    0
   u_cmd           job_cfg_o[376:379]         -    -    -    -
-  u_cmd           job_cfg_o[380]           120 1020   40  -20
-  u_cmd           job_cfg_o[381]           120 1020   50  -20
-  u_cmd           job_cfg_o[382]           120 1060   40  -20
-  u_cmd           job_cfg_o[383]           120 1000   40  -20
-  u_cmd           job_cfg_o[384]           120 1020   40  -10
-  u_cmd           job_cfg_o[385]           120  950   40  -10
-  u_cmd           job_cfg_o[386]           120 1010   40  -20
-  u_cmd           job_cfg_o[387:388]       120  900   40  -20
-  u_cmd           job_cfg_o[389]           120  860   40    0
-  u_cmd           job_cfg_o[390]           110  840   40  -30
-  u_cmd           job_cfg_o[391]           110  720   40  -10
-  u_cmd           job_cfg_o[392]           120  720   40  -10
-  u_cmd           job_cfg_o[393]           120  710   40    0
-  u_cmd           job_cfg_o[394]           120  680   40  -10
-  u_cmd           job_cfg_o[395]           120  640   40    0
+  u_cmd           job_cfg_o[380]           110 1040   40  -20
+  u_cmd           job_cfg_o[381]           120  990   40  -20
+  u_cmd           job_cfg_o[382]           110 1090   40  -40
+  u_cmd           job_cfg_o[383]           120  910   40  -20
+  u_cmd           job_cfg_o[384]           120  960   40  -20
+  u_cmd           job_cfg_o[385]           120  940   40  -10
+  u_cmd           job_cfg_o[386]           110  950   40  -20
+  u_cmd           job_cfg_o[387:388]       120  880   40    0
+  u_cmd           job_cfg_o[389]           110  940   40    0
+  u_cmd           job_cfg_o[390]           120  930   40    0
+  u_cmd           job_cfg_o[391]           120  950   40    0
+  u_cmd           job_cfg_o[392]           110  940   40    0
+  u_cmd           job_cfg_o[393]           120  770   40    0
+  u_cmd           job_cfg_o[394]           120  690   40  -10
+  u_cmd           job_cfg_o[395]           120  700   40  -20
   u_cmd           job_cfg_o[396]           110  650   40  -10
-  u_cmd           job_cfg_o[397]           120  630   40  -20
-  u_cmd           job_cfg_o[398:399]       120  680   40  -10
-  u_cmd           job_cfg_o[400]           110  620   40  -20
-  u_cmd           job_cfg_o[401]           120  550   40  -20
-  u_cmd           job_cfg_o[402]           120  520   40  -10
-  u_cmd           job_cfg_o[403:404]       120  600   40  -10
-  u_cmd           job_cfg_o[405]           120  530   40    0
-  u_cmd           job_cfg_o[406]           120  540   40    0
-  u_cmd           job_cfg_o[407]           120  500   40  -20
-  u_cmd           job_cfg_o[408]           120  460   40  -20
-  u_cmd           job_cfg_o[409]           120  460   40    0
-  u_cmd           job_cfg_o[410]           120  470   40    0
-  u_cmd           job_cfg_o[411]           120  490   40    0
-  u_cmd           job_cfg_o[412]           120  480   40  -20
-  u_cmd           job_cfg_o[413:414]       120  460   40    0
-  u_cmd           job_cfg_o[415]           120  430   50    0
-  u_cmd           job_cfg_o[416]           120  410   50  -10
-  u_cmd           job_cfg_o[417]           120  390   50    0
+  u_cmd           job_cfg_o[397]           120  650   40  -10
+  u_cmd           job_cfg_o[398]           120  640   40    0
+  u_cmd           job_cfg_o[399]           120  650   40    0
+  u_cmd           job_cfg_o[400]           120  640   40    0
+  u_cmd           job_cfg_o[401]           120  560   40    0
+  u_cmd           job_cfg_o[402]           120  570   40  -10
+  u_cmd           job_cfg_o[403]           120  520   40    0
+  u_cmd           job_cfg_o[404]           120  520   40  -10
+  u_cmd           job_cfg_o[405]           120  510   40    0
+  u_cmd           job_cfg_o[406]           120  500   40  -20
+  u_cmd           job_cfg_o[407]           120  500   40    0
+  u_cmd           job_cfg_o[408]           120  480   40    0
+  u_cmd           job_cfg_o[409]           110  460   40  -10
+  u_cmd           job_cfg_o[410]           110  450   40  -10
+  u_cmd           job_cfg_o[411]           120  460   40    0
+  u_cmd           job_cfg_o[412]           120  480   40  -10
+  u_cmd           job_cfg_o[413]           120  460   50  -10
+  u_cmd           job_cfg_o[414]           120  460   40  -10
+  u_cmd           job_cfg_o[415]           120  420   50    0
+  u_cmd           job_cfg_o[416]           120  400   50    0
+  u_cmd           job_cfg_o[417]           120  380   40  -10
   u_cmd           job_cfg_o[418]           120  420   40  -10
   u_cmd           job_cfg_o[419]           120  410   40    0
-  u_cmd           job_cfg_o[420]           110  390   40  -10
-  u_cmd           job_cfg_o[421]           110  360   40  -10
-  u_cmd           job_cfg_o[422]           120  360   40    0
-  u_cmd           job_cfg_o[423]           120  240   40  -10
+  u_cmd           job_cfg_o[420]           120  360   40  -20
+  u_cmd           job_cfg_o[421]           120  360   50    0
+  u_cmd           job_cfg_o[422]           120  330   40    0
+  u_cmd           job_cfg_o[423]           120  210   40  -10
   u_cmd           job_cfg_o[424]           120   40   30   10
   u_cmd           job_cfg_o[425]            90   80   30   10
   u_cmd           job_cfg_o[426]           120   40   30   10
@@ -4707,23 +4749,24 @@ set partition_ports {
   u_cmd           job_cfg_o[466]           120  430   40  -20
   u_cmd           job_cfg_o[467]           100  460   40  -30
   u_cmd           job_cfg_o[468]           100  460   40  -20
-  u_cmd           job_cfg_o[469]           110  410   40  -20
+  u_cmd           job_cfg_o[469]           110  400   40  -20
   u_cmd           job_cfg_o[470]           110  450   40  -30
-  u_cmd           job_cfg_o[471:472]       100  300   40    0
-  u_cmd           job_cfg_o[473]           100  310   40    0
-  u_cmd           job_cfg_o[474:477]       100  310   30    0
-  u_cmd           job_cfg_o[478]           110  530   40    0
+  u_cmd           job_cfg_o[471:472]       100  280   40    0
+  u_cmd           job_cfg_o[473]           100  270   30    0
+  u_cmd           job_cfg_o[474:475]       100  290   30    0
+  u_cmd           job_cfg_o[476:477]       100  280   30    0
+  u_cmd           job_cfg_o[478]           100  530   40    0
   u_cmd           job_cfg_o[479]           110  540   40    0
   u_cmd           job_cfg_o[480]           110  550   40  -20
-  u_cmd           job_cfg_o[481]           120  540   40  -10
+  u_cmd           job_cfg_o[481]           110  540   40  -10
   u_cmd           job_cfg_o[482]           110  480   40  -20
-  u_cmd           job_cfg_o[483]           110  450   40  -10
-  u_cmd           job_cfg_o[484]           130  390   40  -10
-  u_cmd           job_cfg_o[485]           330  640   50  -10
-  u_cmd           job_cfg_o[486]           290  660   70  -20
-  u_cmd           job_cfg_o[487]           230  770   60  -10
-  u_cmd           job_cfg_o[488]           220  760   50  -10
-  u_cmd           job_cfg_o[489]           240 1060   80  -20
+  u_cmd           job_cfg_o[483]           120  450   40  -20
+  u_cmd           job_cfg_o[484]           130  390   40  -20
+  u_cmd           job_cfg_o[485]           300  710   40  -10
+  u_cmd           job_cfg_o[486]           260  740   70  -20
+  u_cmd           job_cfg_o[487]           230  750   60  -10
+  u_cmd           job_cfg_o[488]           220  740   50  -10
+  u_cmd           job_cfg_o[489]           220 1060   70  -20
   u_cmd           job_cfg_o[490]           100  440   40  -40
   u_cmd           job_cfg_o[491]           110  450   40  -40
   u_cmd           job_cfg_o[492]           100  450   40  -40
@@ -4766,28 +4809,28 @@ set partition_ports {
   u_cmd           job_end_o[29]            260  780   90   10
   u_cmd           job_end_o[30]            280  780  110   10
   u_cmd           job_end_valid_o          210  260   70  -20
-  u_cmd           job_start_o              130  770   40    0
-  u_cmd           job_stop_o               160 1430   50   10
+  u_cmd           job_start_o              130  780   40    0
+  u_cmd           job_stop_o               170 1430   50   10
   u_cmd           list_done_i              100  280   40    0
   u_cmd           list_start_o             100  110   30  -20
   u_cmd           pass_done_i              100  400   40    0
   u_cmd           pass_start_o             150  980   40    0
-  u_cmd           pass_strip_o[0]          120  550   40  -40
-  u_cmd           pass_strip_o[1]          130  520   40  -30
-  u_cmd           pass_strip_o[2]          130  390   40  -30
-  u_cmd           pass_strip_o[3]          140  340   50  -20
-  u_cmd           pass_strip_o[4]          140  370   40  -20
-  u_cmd           pass_strip_o[5]          140  350   40  -20
-  u_cmd           pass_strip_o[6]          130  360   50  -30
+  u_cmd           pass_strip_o[0]          120  530   40  -10
+  u_cmd           pass_strip_o[1]          130  510   50  -10
+  u_cmd           pass_strip_o[2]          120  450   40  -30
+  u_cmd           pass_strip_o[3]          140  450   50  -20
+  u_cmd           pass_strip_o[4]          140  480   40  -20
+  u_cmd           pass_strip_o[5]          150  380   40  -20
+  u_cmd           pass_strip_o[6]          140  320   50  -30
   u_cmd           prof_done_i              100  270   40    0
   u_cmd           prof_start_o             100  520   40    0
-  u_cmd           prof_strip_o[0]          160  580   50  -10
+  u_cmd           prof_strip_o[0]          160  580   60  -10
   u_cmd           prof_strip_o[1]          170  590   60  -10
   u_cmd           prof_strip_o[2]          170  550   60  -10
   u_cmd           prof_strip_o[3]          170  490   60    0
   u_cmd           prof_strip_o[4]          180  520   60  -20
-  u_cmd           prof_strip_o[5]          170  470   60  -10
-  u_cmd           prof_strip_o[6]          170  420   60  -10
+  u_cmd           prof_strip_o[5]          190  470   60  -10
+  u_cmd           prof_strip_o[6]          180  420   60  -10
   u_cmd           queue_abort_i[0]         100  560   40  -10
   u_cmd           queue_abort_i[1:3]       100  550   40  -10
   u_cmd           queue_busy_o[0]          430  300  100  -30
@@ -4837,26 +4880,25 @@ set partition_ports {
   u_cmd           queue_cfg_i[55]          100  650   40  -40
   u_cmd           queue_cfg_i[56]          100  620   40  -40
   u_cmd           queue_cfg_i[57]          100  610   40  -50
-  u_cmd           queue_cfg_i[58]          110  600   40  -40
-  u_cmd           queue_cfg_i[59]          100  520   40  -40
-  u_cmd           queue_cfg_i[60]          100  520   40  -30
+  u_cmd           queue_cfg_i[58]          110  600   40  -50
+  u_cmd           queue_cfg_i[59:60]       100  520   40  -30
   u_cmd           queue_cfg_i[61]          100  530   40  -30
   u_cmd           queue_cfg_i[62]          100  520   40  -50
   u_cmd           queue_cfg_i[63]          100  480   40  -50
-  u_cmd           queue_cfg_i[64]          100  440   40  -40
+  u_cmd           queue_cfg_i[64]          100  440   40  -50
   u_cmd           queue_cfg_i[65]          100  420   40  -50
-  u_cmd           queue_cfg_i[66:67]       100  380   40  -50
+  u_cmd           queue_cfg_i[66]          100  410   40  -50
+  u_cmd           queue_cfg_i[67]          100  380   40  -50
   u_cmd           queue_cfg_i[68]          100  360   40  -40
-  u_cmd           queue_cfg_i[69]          100  400   40  -50
-  u_cmd           queue_cfg_i[70]          100  390   40  -30
+  u_cmd           queue_cfg_i[69]          100  410   40  -50
+  u_cmd           queue_cfg_i[70]          100  400   40  -40
   u_cmd           queue_cfg_i[71]          100  380   40  -40
-  u_cmd           queue_cfg_i[72]          100  370   40  -30
-  u_cmd           queue_cfg_i[73:74]       100  370   40  -40
+  u_cmd           queue_cfg_i[72:74]       100  370   40  -40
   u_cmd           queue_cfg_i[75]          100  370   40  -50
   u_cmd           queue_cfg_i[76]          100  360   40  -30
   u_cmd           queue_cfg_i[77]          100  350   40  -30
-  u_cmd           queue_cfg_i[78]          100  280   40  -40
-  u_cmd           queue_cfg_i[79]          100  210   40  -30
+  u_cmd           queue_cfg_i[78]          100  290   40  -40
+  u_cmd           queue_cfg_i[79]          100  220   40  -40
   u_cmd           queue_cfg_i[80]          130  190   50   10
   u_cmd           queue_cfg_i[81]          130  180   50   10
   u_cmd           queue_cfg_i[82]          130  190   40   10
@@ -4903,28 +4945,27 @@ set partition_ports {
   u_cmd           queue_cfg_i[134]         100  670   40  -40
   u_cmd           queue_cfg_i[135]         100  650   40  -40
   u_cmd           queue_cfg_i[136]         100  620   40  -40
-  u_cmd           queue_cfg_i[137]         100  610   40  -50
-  u_cmd           queue_cfg_i[138]         100  610   40  -40
-  u_cmd           queue_cfg_i[139]         100  530   40  -40
-  u_cmd           queue_cfg_i[140]         100  530   40  -30
-  u_cmd           queue_cfg_i[141]         100  540   40  -40
+  u_cmd           queue_cfg_i[137:138]     100  610   40  -50
+  u_cmd           queue_cfg_i[139:140]     100  530   40  -30
+  u_cmd           queue_cfg_i[141]         100  540   40  -30
   u_cmd           queue_cfg_i[142]         100  520   40  -50
   u_cmd           queue_cfg_i[143]         100  480   40  -50
-  u_cmd           queue_cfg_i[144]         100  440   40  -50
+  u_cmd           queue_cfg_i[144]         100  440   40  -60
   u_cmd           queue_cfg_i[145]         100  420   40  -50
-  u_cmd           queue_cfg_i[146:147]     100  390   40  -50
+  u_cmd           queue_cfg_i[146]         100  410   40  -50
+  u_cmd           queue_cfg_i[147]         100  390   40  -50
   u_cmd           queue_cfg_i[148]         100  360   40  -40
-  u_cmd           queue_cfg_i[149]         100  400   40  -50
-  u_cmd           queue_cfg_i[150]         100  390   40  -30
+  u_cmd           queue_cfg_i[149]         100  410   40  -50
+  u_cmd           queue_cfg_i[150]         100  400   40  -40
   u_cmd           queue_cfg_i[151]         110  380   40  -40
-  u_cmd           queue_cfg_i[152]         100  370   40  -30
+  u_cmd           queue_cfg_i[152]         100  370   40  -40
   u_cmd           queue_cfg_i[153]         100  380   40  -40
   u_cmd           queue_cfg_i[154]         100  370   40  -40
   u_cmd           queue_cfg_i[155]         100  370   40  -50
   u_cmd           queue_cfg_i[156]         100  360   40  -30
   u_cmd           queue_cfg_i[157]         100  350   40  -30
-  u_cmd           queue_cfg_i[158]         100  280   40  -40
-  u_cmd           queue_cfg_i[159]         100  220   40  -30
+  u_cmd           queue_cfg_i[158]         100  290   40  -40
+  u_cmd           queue_cfg_i[159]         100  230   40  -40
   u_cmd           queue_cfg_i[160]         130  180   50   10
   u_cmd           queue_cfg_i[161:162]     130  190   50   10
   u_cmd           queue_cfg_i[163]         120  220   40   10
@@ -4968,24 +5009,25 @@ set partition_ports {
   u_cmd           queue_cfg_i[215]         100  650   40  -40
   u_cmd           queue_cfg_i[216]         100  650   40  -50
   u_cmd           queue_cfg_i[217:218]     100  640   40  -60
-  u_cmd           queue_cfg_i[219]         100  550   40  -50
+  u_cmd           queue_cfg_i[219]         100  550   40  -40
   u_cmd           queue_cfg_i[220:221]     100  560   40  -40
   u_cmd           queue_cfg_i[222]         100  550   40  -60
   u_cmd           queue_cfg_i[223]         100  490   40  -50
-  u_cmd           queue_cfg_i[224]         100  480   40  -50
+  u_cmd           queue_cfg_i[224]         100  480   40  -60
   u_cmd           queue_cfg_i[225]         100  470   40  -60
-  u_cmd           queue_cfg_i[226]         100  430   40  -60
+  u_cmd           queue_cfg_i[226]         100  440   40  -60
   u_cmd           queue_cfg_i[227]         100  380   40  -50
-  u_cmd           queue_cfg_i[228:229]     100  400   40  -50
-  u_cmd           queue_cfg_i[230]         100  440   40  -40
+  u_cmd           queue_cfg_i[228]         100  400   40  -50
+  u_cmd           queue_cfg_i[229]         100  410   40  -50
+  u_cmd           queue_cfg_i[230]         100  440   40  -50
   u_cmd           queue_cfg_i[231]         100  430   40  -50
-  u_cmd           queue_cfg_i[232]         100  420   40  -40
+  u_cmd           queue_cfg_i[232]         100  420   40  -50
   u_cmd           queue_cfg_i[233]         100  410   40  -50
   u_cmd           queue_cfg_i[234]         100  400   40  -50
-  u_cmd           queue_cfg_i[235]         100  370   40  -60
+  u_cmd           queue_cfg_i[235]         100  370   40  -50
   u_cmd           queue_cfg_i[236:237]     100  390   40  -40
-  u_cmd           queue_cfg_i[238]         100  280   40  -40
-  u_cmd           queue_cfg_i[239]         100  250   40  -30
+  u_cmd           queue_cfg_i[238]         100  290   40  -40
+  u_cmd           queue_cfg_i[239]         100  250   40  -40
   u_cmd           queue_cfg_i[240:243]     130  190   50   10
   u_cmd           queue_cfg_i[244:245]     130  190   40   10
   u_cmd           queue_cfg_i[246]         130  220   40   10
@@ -5029,26 +5071,25 @@ set partition_ports {
   u_cmd           queue_cfg_i[295]         100  640   40  -40
   u_cmd           queue_cfg_i[296]         100  650   40  -50
   u_cmd           queue_cfg_i[297:298]     100  640   40  -60
-  u_cmd           queue_cfg_i[299]         100  550   40  -50
-  u_cmd           queue_cfg_i[300]         100  550   40  -40
+  u_cmd           queue_cfg_i[299:300]     100  550   40  -40
   u_cmd           queue_cfg_i[301]         100  560   40  -40
   u_cmd           queue_cfg_i[302]         100  550   40  -60
   u_cmd           queue_cfg_i[303]         100  490   40  -50
-  u_cmd           queue_cfg_i[304]         100  480   40  -50
+  u_cmd           queue_cfg_i[304]         100  480   40  -60
   u_cmd           queue_cfg_i[305]         100  470   40  -60
-  u_cmd           queue_cfg_i[306]         100  430   40  -60
+  u_cmd           queue_cfg_i[306]         100  440   40  -60
   u_cmd           queue_cfg_i[307]         100  380   40  -50
-  u_cmd           queue_cfg_i[308]         100  410   40  -50
-  u_cmd           queue_cfg_i[309]         100  400   40  -50
-  u_cmd           queue_cfg_i[310]         100  440   40  -40
+  u_cmd           queue_cfg_i[308:309]     100  410   40  -50
+  u_cmd           queue_cfg_i[310]         100  440   40  -50
   u_cmd           queue_cfg_i[311]         100  430   40  -50
-  u_cmd           queue_cfg_i[312]         100  420   40  -40
-  u_cmd           queue_cfg_i[313:314]     100  400   40  -50
-  u_cmd           queue_cfg_i[315]         100  370   40  -60
+  u_cmd           queue_cfg_i[312]         100  420   40  -50
+  u_cmd           queue_cfg_i[313]         100  400   40  -40
+  u_cmd           queue_cfg_i[314]         100  400   40  -50
+  u_cmd           queue_cfg_i[315]         100  370   40  -50
   u_cmd           queue_cfg_i[316]         100  390   40  -40
   u_cmd           queue_cfg_i[317]         100  380   40  -40
-  u_cmd           queue_cfg_i[318]         100  280   40  -40
-  u_cmd           queue_cfg_i[319]         100  260   40  -30
+  u_cmd           queue_cfg_i[318]         100  290   40  -40
+  u_cmd           queue_cfg_i[319]         100  260   40  -40
   u_cmd           queue_resume_i[0:3]      100   70   30   10
   u_cmd           queue_ring_reset_i[0]    220  440   80  -10
   u_cmd           queue_ring_reset_i[1]    220  440   90  -10
@@ -5189,21 +5230,19 @@ set partition_ports {
   u_cmd           rd_data_i[4]             560  200  140    0
   u_cmd           rd_data_i[5]             560  190  110   10
   u_cmd           rd_data_i[6]             580   90  140    0
-  u_cmd           rd_data_i[7]             570   90  110   10
-  u_cmd           rd_data_i[8]             570   90  140   10
+  u_cmd           rd_data_i[7:8]           570   90  110   10
   u_cmd           rd_data_i[9]             440   70  110   10
-  u_cmd           rd_data_i[10]            580   90  140    0
-  u_cmd           rd_data_i[11]            570   90  140    0
-  u_cmd           rd_data_i[12]            580   90  140    0
+  u_cmd           rd_data_i[10:11]         580   90  140    0
+  u_cmd           rd_data_i[12]            570   90  140    0
   u_cmd           rd_data_i[13]            570   90  110   10
   u_cmd           rd_data_i[14]            570   90  140    0
-  u_cmd           rd_data_i[15:16]         570   90  140   10
+  u_cmd           rd_data_i[15:16]         570   90  110   10
   u_cmd           rd_data_i[17]            440   70  110   10
-  u_cmd           rd_data_i[18]            570   90  160    0
+  u_cmd           rd_data_i[18]            580   90  170    0
   u_cmd           rd_data_i[19]            570   90  170    0
-  u_cmd           rd_data_i[20]            580   90  170    0
+  u_cmd           rd_data_i[20]            570   90  160    0
   u_cmd           rd_data_i[21]            570   90  140   10
-  u_cmd           rd_data_i[22]            580   90  170    0
+  u_cmd           rd_data_i[22]            570   90  160    0
   u_cmd           rd_data_i[23:24]         570   90  140   10
   u_cmd           rd_data_i[25]            450   70  140   10
   u_cmd           rd_data_i[26:28]         570   90  160    0
@@ -5211,7 +5250,7 @@ set partition_ports {
   u_cmd           rd_data_i[30]            570   90  160    0
   u_cmd           rd_data_i[31]            570   90  140   10
   u_cmd           rd_data_i[32]            560   90  140   10
-  u_cmd           rd_data_i[33]            440   70  140   10
+  u_cmd           rd_data_i[33]            430   70  140   10
   u_cmd           rd_data_i[34:36]         570   90  160    0
   u_cmd           rd_data_i[37]            570   90  140   10
   u_cmd           rd_data_i[38]            570   90  160    0
@@ -5223,7 +5262,7 @@ set partition_ports {
   u_cmd           rd_data_i[46]            570   90  160    0
   u_cmd           rd_data_i[47]            570   90  140   10
   u_cmd           rd_data_i[48]            560   90  140   10
-  u_cmd           rd_data_i[49]            430   70  140   10
+  u_cmd           rd_data_i[49]            440   70  140   10
   u_cmd           rd_data_i[50:52]         550   90  160    0
   u_cmd           rd_data_i[53]            550   90  130   10
   u_cmd           rd_data_i[54]            540   90  160    0
@@ -5279,45 +5318,41 @@ set partition_ports {
   u_cmd           rd_data_ready_o            -    -    -    -
   u_cmd           rd_data_valid_i          210  280   60  -20
   u_cmd           rd_req_o[0:9]              -    -    -    -
-  u_cmd           rd_req_o[10]             110  130   40  -10
-  u_cmd           rd_req_o[11]             110  130   40  -20
-  u_cmd           rd_req_o[12]             110  130   40  -10
-  u_cmd           rd_req_o[13:14]          110  130   40  -20
-  u_cmd           rd_req_o[15]             110  130   40  -10
-  u_cmd           rd_req_o[16]             110   80   40  -10
+  u_cmd           rd_req_o[10:12]          110  130   40  -20
+  u_cmd           rd_req_o[13]             110  130   40  -10
+  u_cmd           rd_req_o[14]             110  130   40  -20
+  u_cmd           rd_req_o[15:16]          110   80   40  -10
   u_cmd           rd_req_o[17]             110  130   40  -10
-  u_cmd           rd_req_o[18:19]          110  130   40  -20
-  u_cmd           rd_req_o[20]             110  130   40  -10
+  u_cmd           rd_req_o[18:20]          110  130   40  -20
   u_cmd           rd_req_o[21]             110   80   40  -10
   u_cmd           rd_req_o[22]             110  130   40  -10
   u_cmd           rd_req_o[23]             110   80   40  -10
   u_cmd           rd_req_o[24:25]          110  130   40  -10
   u_cmd           rd_req_o[26]             420  130   40  -10
   u_cmd           rd_req_o[27]             430  130   50  -10
-  u_cmd           rd_req_o[28]             470  140   60  -10
-  u_cmd           rd_req_o[29]             490  130   70  -20
-  u_cmd           rd_req_o[30]             510  130   70  -10
-  u_cmd           rd_req_o[31]             530  140   60  -10
+  u_cmd           rd_req_o[28]             460  140   60  -20
+  u_cmd           rd_req_o[29]             490  130   70  -10
+  u_cmd           rd_req_o[30]             510  130   70  -20
+  u_cmd           rd_req_o[31]             530   90   60  -10
   u_cmd           rd_req_o[32]             580   90   60  -10
-  u_cmd           rd_req_o[33]             590  140   60  -10
+  u_cmd           rd_req_o[33]             590   90   60  -10
   u_cmd           rd_req_o[34]             670  130   70  -10
   u_cmd           rd_req_o[35]             630  140   70  -20
-  u_cmd           rd_req_o[36]             670  130   70  -10
+  u_cmd           rd_req_o[36]             670  140   70  -20
   u_cmd           rd_req_o[37]             720  130   70  -10
   u_cmd           rd_req_o[38]             730  130   70  -20
   u_cmd           rd_req_o[39]             730   90   80  -10
   u_cmd           rd_req_o[40]             770  130   70  -10
   u_cmd           rd_req_o[41]             790  130   80  -10
-  u_cmd           rd_req_o[42]             790  140   60  -10
-  u_cmd           rd_req_o[43]             710  140   60  -20
-  u_cmd           rd_req_o[44]             710  140   60  -10
-  u_cmd           rd_req_o[45]             750  140   60  -20
+  u_cmd           rd_req_o[42]             790  140   60  -20
+  u_cmd           rd_req_o[43:44]          710  140   60  -20
+  u_cmd           rd_req_o[45]             750  140   60  -10
   u_cmd           rd_req_o[46]             730  140   60  -20
-  u_cmd           rd_req_o[47]             760  130   70  -10
+  u_cmd           rd_req_o[47]             760   90   70  -10
   u_cmd           rd_req_o[48]             730   90   60  -10
   u_cmd           rd_req_o[49]             730  140   60  -10
   u_cmd           rd_req_o[50]             800  130   60  -20
-  u_cmd           rd_req_o[51]             780  140   60  -10
+  u_cmd           rd_req_o[51]             780  140   60  -20
   u_cmd           rd_req_ready_i           120  300   40  -30
   u_cmd           rd_req_valid_o           250   80   80    0
   u_cmd           rst_ni                     -    -    -    -
@@ -5331,8 +5366,8 @@ set partition_ports {
   u_cmd           spill_size_i[0:11]         -    -    -    -
   u_cmd           spill_size_i[12:31]      130   30   50   10
   u_cmd           spill_size_i[32:47]        -    -    -    -
-  u_cmd           tb_done_i                200  280   40  -20
-  u_cmd           tb_start_o               100  440   30  -20
+  u_cmd           tb_done_i                210  280   40  -20
+  u_cmd           tb_start_o               100  430   30  -30
   u_cmd           unit_err_i[0:3]            -    -    -    -
   u_cmd           unit_err_i[4]            100  140   40  -20
   u_cmd           unit_err_i[5:6]          110  130   40  -20
@@ -5372,7 +5407,7 @@ set partition_ports {
   u_cmd           unit_idle_i[3]           270  340   50  -20
   u_cmd           unit_idle_i[4]           320  340   60  -20
   u_cmd           unit_idle_i[5]           360  340   50  -20
-  u_cmd           unit_idle_i[6]           680  330   50  -20
+  u_cmd           unit_idle_i[6]           590  340   50  -20
   u_profile       done_o                   100  270   40    0
   u_profile       err_o[0:3]                 -    -    -    -
   u_profile       err_o[4]                 100  140   40  -20
@@ -5397,12 +5432,13 @@ set partition_ports {
   u_profile       job_cfg_i[269]            90  640   30  -50
   u_profile       job_cfg_i[270]            90  590   30  -60
   u_profile       job_cfg_i[271]            90  620   30  -50
-  u_profile       job_cfg_i[272]            90  640   30  -50
-  u_profile       job_cfg_i[273]            90  640   30  -60
+  u_profile       job_cfg_i[272]            90  640   30  -60
+  u_profile       job_cfg_i[273]            90  630   30  -60
   u_profile       job_cfg_i[274]            90  600   30  -60
-  u_profile       job_cfg_i[275]            90  560   30  -60
+  u_profile       job_cfg_i[275]            90  560   30  -70
   u_profile       job_cfg_i[276]            90  600   30  -50
-  u_profile       job_cfg_i[277:278]        90  500   30  -40
+  u_profile       job_cfg_i[277]            90  510   30  -40
+  u_profile       job_cfg_i[278]            90  500   30  -40
   u_profile       job_cfg_i[279]            90  500   30  -30
   u_profile       job_cfg_i[280]            90  490   30  -30
   u_profile       job_cfg_i[281]            90  470   30  -50
@@ -5412,85 +5448,88 @@ set partition_ports {
   u_profile       job_cfg_i[285]            90  510   30  -40
   u_profile       job_cfg_i[286]            90  490   30  -40
   u_profile       job_cfg_i[287]            90  470   30  -40
-  u_profile       job_cfg_i[288]            90  520   30  -50
-  u_profile       job_cfg_i[289]            90  500   30  -30
-  u_profile       job_cfg_i[290:291]        90  470   30  -40
+  u_profile       job_cfg_i[288]            90  480   30  -40
+  u_profile       job_cfg_i[289]            90  470   30  -40
+  u_profile       job_cfg_i[290]            90  450   30  -30
+  u_profile       job_cfg_i[291]            90  450   30  -40
   u_profile       job_cfg_i[292:293]        90  460   30  -40
   u_profile       job_cfg_i[294]            90  450   30  -40
   u_profile       job_cfg_i[295]            90  450   30  -30
-  u_profile       job_cfg_i[296:297]        90  410   30  -30
-  u_profile       job_cfg_i[298]            90  430   30  -30
-  u_profile       job_cfg_i[299]            90  440   30  -60
+  u_profile       job_cfg_i[296]            90  430   30  -30
+  u_profile       job_cfg_i[297]            90  410   30  -30
+  u_profile       job_cfg_i[298]            90  400   30  -30
+  u_profile       job_cfg_i[299]            90  410   30  -60
   u_profile       job_cfg_i[300]            90  420   30  -50
   u_profile       job_cfg_i[301]            90  410   30  -40
   u_profile       job_cfg_i[302]            90  410   30  -30
-  u_profile       job_cfg_i[303]            90  380   30  -30
-  u_profile       job_cfg_i[304]            90  360   30  -30
-  u_profile       job_cfg_i[305]            90  340   30  -30
+  u_profile       job_cfg_i[303]            90  370   30  -30
+  u_profile       job_cfg_i[304]            90  350   30  -30
+  u_profile       job_cfg_i[305]            90  320   30  -30
   u_profile       job_cfg_i[306]            90  370   30  -30
   u_profile       job_cfg_i[307]            90  370   30  -40
-  u_profile       job_cfg_i[308]            90  340   30  -40
-  u_profile       job_cfg_i[309]            90  310   30  -30
-  u_profile       job_cfg_i[310]            90  300   30  -30
-  u_profile       job_cfg_i[311]            90  190   30  -30
+  u_profile       job_cfg_i[308]            90  310   30  -40
+  u_profile       job_cfg_i[309]            90  300   30  -30
+  u_profile       job_cfg_i[310]            90  270   30  -30
+  u_profile       job_cfg_i[311]            90  160   30  -30
   u_profile       job_cfg_i[312:379]         -    -    -    -
-  u_profile       job_cfg_i[380]           120  650   40  -60
-  u_profile       job_cfg_i[381]           120  660   50  -60
-  u_profile       job_cfg_i[382]           120  630   40  -70
-  u_profile       job_cfg_i[383]           120  660   40  -70
-  u_profile       job_cfg_i[384]           120  670   40  -60
-  u_profile       job_cfg_i[385]           120  670   40  -70
-  u_profile       job_cfg_i[386]           120  640   40  -70
-  u_profile       job_cfg_i[387]           120  600   40  -70
-  u_profile       job_cfg_i[388]           120  640   40  -70
-  u_profile       job_cfg_i[389]           120  550   40  -60
-  u_profile       job_cfg_i[390]           110  540   40  -50
-  u_profile       job_cfg_i[391]           110  550   40  -50
-  u_profile       job_cfg_i[392]           120  540   40  -50
+  u_profile       job_cfg_i[380]           110  650   40  -60
+  u_profile       job_cfg_i[381]           120  660   40  -60
+  u_profile       job_cfg_i[382]           110  630   40  -70
+  u_profile       job_cfg_i[383]           120  660   40  -60
+  u_profile       job_cfg_i[384]           120  670   40  -70
+  u_profile       job_cfg_i[385]           120  660   40  -70
+  u_profile       job_cfg_i[386]           110  640   40  -70
+  u_profile       job_cfg_i[387]           120  600   40  -80
+  u_profile       job_cfg_i[388]           120  630   40  -70
+  u_profile       job_cfg_i[389]           110  550   40  -60
+  u_profile       job_cfg_i[390:391]       120  550   40  -50
+  u_profile       job_cfg_i[392]           110  540   40  -50
   u_profile       job_cfg_i[393]           120  510   40  -60
   u_profile       job_cfg_i[394]           120  530   40  -60
   u_profile       job_cfg_i[395]           120  520   40  -70
-  u_profile       job_cfg_i[396]           110  530   40  -50
-  u_profile       job_cfg_i[397]           120  550   40  -60
-  u_profile       job_cfg_i[398:399]       120  530   40  -60
-  u_profile       job_cfg_i[400]           110  560   40  -60
-  u_profile       job_cfg_i[401]           120  550   40  -40
-  u_profile       job_cfg_i[402]           120  520   40  -60
-  u_profile       job_cfg_i[403]           120  520   40  -50
-  u_profile       job_cfg_i[404:406]       120  500   40  -60
+  u_profile       job_cfg_i[396]           110  540   40  -50
+  u_profile       job_cfg_i[397]           120  560   40  -60
+  u_profile       job_cfg_i[398:400]       120  530   40  -60
+  u_profile       job_cfg_i[401]           120  520   40  -60
+  u_profile       job_cfg_i[402]           120  510   40  -40
+  u_profile       job_cfg_i[403]           120  500   40  -60
+  u_profile       job_cfg_i[404:405]       120  510   40  -60
+  u_profile       job_cfg_i[406]           120  500   40  -60
   u_profile       job_cfg_i[407]           120  500   40  -50
-  u_profile       job_cfg_i[408:409]       120  460   40  -50
-  u_profile       job_cfg_i[410]           120  470   40  -40
-  u_profile       job_cfg_i[411]           120  490   40  -70
-  u_profile       job_cfg_i[412]           120  480   40  -60
-  u_profile       job_cfg_i[413]           120  460   40  -60
+  u_profile       job_cfg_i[408]           120  480   40  -50
+  u_profile       job_cfg_i[409]           110  460   40  -50
+  u_profile       job_cfg_i[410]           110  450   40  -40
+  u_profile       job_cfg_i[411]           120  460   40  -70
+  u_profile       job_cfg_i[412]           120  480   40  -70
+  u_profile       job_cfg_i[413]           120  460   50  -60
   u_profile       job_cfg_i[414]           120  460   40  -40
-  u_profile       job_cfg_i[415]           120  430   50  -50
-  u_profile       job_cfg_i[416]           120  410   50  -50
-  u_profile       job_cfg_i[417]           120  390   50  -50
+  u_profile       job_cfg_i[415]           120  420   50  -50
+  u_profile       job_cfg_i[416]           120  400   50  -50
+  u_profile       job_cfg_i[417]           120  380   40  -50
   u_profile       job_cfg_i[418]           120  420   40  -50
-  u_profile       job_cfg_i[419]           120  410   40  -50
-  u_profile       job_cfg_i[420]           110  390   40  -60
-  u_profile       job_cfg_i[421]           110  360   40  -50
-  u_profile       job_cfg_i[422]           120  360   40  -50
-  u_profile       job_cfg_i[423]           120  240   40  -40
+  u_profile       job_cfg_i[419]           120  410   40  -60
+  u_profile       job_cfg_i[420]           120  360   40  -60
+  u_profile       job_cfg_i[421]           120  360   50  -50
+  u_profile       job_cfg_i[422]           120  330   40  -50
+  u_profile       job_cfg_i[423]           120  210   40  -40
   u_profile       job_cfg_i[424:470]         -    -    -    -
-  u_profile       job_cfg_i[471:473]       100  240   40  -10
-  u_profile       job_cfg_i[474]           100  250   30    0
+  u_profile       job_cfg_i[471:472]       100  240   40  -10
+  u_profile       job_cfg_i[473]           100  240   30  -10
+  u_profile       job_cfg_i[474]           100  260   30    0
   u_profile       job_cfg_i[475:476]       100  250   30  -10
   u_profile       job_cfg_i[477]           100  250   30    0
-  u_profile       job_cfg_i[478]           110  530   40    0
+  u_profile       job_cfg_i[478]           100  530   40    0
   u_profile       job_cfg_i[479]           110  540   40    0
   u_profile       job_cfg_i[480]           110  550   40  -40
-  u_profile       job_cfg_i[481]           120  540   40  -40
+  u_profile       job_cfg_i[481]           110  540   40  -40
   u_profile       job_cfg_i[482]           110  480   40  -40
-  u_profile       job_cfg_i[483]           110  450   40  -40
+  u_profile       job_cfg_i[483]           120  450   40  -40
   u_profile       job_cfg_i[484]           130  390   40  -30
-  u_profile       job_cfg_i[485]           330  640   50  -10
-  u_profile       job_cfg_i[486]           290  630   70  -20
+  u_profile       job_cfg_i[485]           300  630   40  -10
+  u_profile       job_cfg_i[486]           260  630   70  -20
   u_profile       job_cfg_i[487]           230  600   60  -10
-  u_profile       job_cfg_i[488]           220  600   50  -10
-  u_profile       job_cfg_i[489]           240  750   80  -20
+  u_profile       job_cfg_i[488]           220  590   50  -10
+  u_profile       job_cfg_i[489]           220  750   70  -20
   u_profile       job_cfg_i[490]           100  440   40  -40
   u_profile       job_cfg_i[491]           110  450   40  -40
   u_profile       job_cfg_i[492]           100  450   40  -40
@@ -5498,14 +5537,15 @@ set partition_ports {
   u_profile       job_cfg_i[494]           110  450   40  -40
   u_profile       job_cfg_i[495]           110  510   40  -40
   u_profile       job_cfg_i[496:549]         -    -    -    -
-  u_profile       job_stop_i               160  580   50  -20
+  u_profile       job_stop_i               170  580   50  -20
   u_profile       packed_rows_o[0]         110   80   40    0
   u_profile       packed_rows_o[1]         120   80   40    0
-  u_profile       packed_rows_o[2:3]       130   80   50    0
+  u_profile       packed_rows_o[2]         130   80   50    0
+  u_profile       packed_rows_o[3]         130   80   50  -10
   u_profile       packed_rows_o[4]         130   90   50    0
   u_profile       packed_rows_o[5]         130   80   50    0
   u_profile       packed_rows_o[6]         120   80   40    0
-  u_profile       packed_rows_o[7]         110   90   40    0
+  u_profile       packed_rows_o[7]         110   80   40    0
   u_profile       packed_rows_o[8]         120   80   40    0
   u_profile       packed_rows_o[9]         120   80   40  -10
   u_profile       rd_data_i[0]             100  520   40    0
@@ -5610,58 +5650,56 @@ set partition_ports {
   u_profile       rd_data_i[127]           120  570   30   50
   u_profile       rd_data_i[128]            80  560   30  -70
   u_profile       rd_data_i[129]            90  560   30  -80
-  u_profile       rd_data_ready_o          720  150   70    0
+  u_profile       rd_data_ready_o          680  150   70    0
   u_profile       rd_data_valid_i          170  740   60  -20
   u_profile       rd_req_o[0]              130   40   40   10
   u_profile       rd_req_o[1]              180   40   50   10
   u_profile       rd_req_o[2]              200   30   60   10
   u_profile       rd_req_o[3]              220   30   50   10
   u_profile       rd_req_o[4:7]              -    -    -    -
-  u_profile       rd_req_o[8]              570   80   80  -10
-  u_profile       rd_req_o[9]              510   90   80  -10
-  u_profile       rd_req_o[10]             560  120   80  -10
-  u_profile       rd_req_o[11]             580   90   80  -10
-  u_profile       rd_req_o[12]             620  120   60  -10
-  u_profile       rd_req_o[13]             600  100   70  -10
-  u_profile       rd_req_o[14]             650   90   80  -10
-  u_profile       rd_req_o[15]             620  140   80  -10
-  u_profile       rd_req_o[16]             690  130   70  -20
-  u_profile       rd_req_o[17]             710  120   60  -10
-  u_profile       rd_req_o[18]             740   90   60  -10
-  u_profile       rd_req_o[19]             760   90   50  -10
-  u_profile       rd_req_o[20]             750  120   60  -10
-  u_profile       rd_req_o[21]             750  130   60  -20
-  u_profile       rd_req_o[22]             770  130   60  -10
-  u_profile       rd_req_o[23]             810  120   60  -20
-  u_profile       rd_req_o[24]             830  130   60  -10
-  u_profile       rd_req_o[25]             800  120   50  -10
-  u_profile       rd_req_o[26]             780  120   50  -10
-  u_profile       rd_req_o[27]             820  120   60  -10
-  u_profile       rd_req_o[28]             830  130   60  -10
-  u_profile       rd_req_o[29]             840   90   50  -10
-  u_profile       rd_req_o[30]             850  120   50  -10
-  u_profile       rd_req_o[31]             820  120   50  -10
-  u_profile       rd_req_o[32]             860  130   50  -20
-  u_profile       rd_req_o[33]             800  120   50  -10
-  u_profile       rd_req_o[34]             790  120   50  -10
-  u_profile       rd_req_o[35]             810   90   50  -10
-  u_profile       rd_req_o[36]             880  120   50  -10
-  u_profile       rd_req_o[37]             810  120   50  -10
-  u_profile       rd_req_o[38]             850   90   50  -10
-  u_profile       rd_req_o[39]             880  120   60  -20
-  u_profile       rd_req_o[40]             820  130   70  -10
-  u_profile       rd_req_o[41]             810  120   50  -10
-  u_profile       rd_req_o[42]             860  120   50  -10
-  u_profile       rd_req_o[43]             870   90   50  -10
-  u_profile       rd_req_o[44]             830  120   50  -10
-  u_profile       rd_req_o[45]             820   90   50  -10
-  u_profile       rd_req_o[46]             850   90   50  -10
-  u_profile       rd_req_o[47]             850  130   50  -10
-  u_profile       rd_req_o[48]             840  130   50  -20
-  u_profile       rd_req_o[49]             820  130   50  -10
-  u_profile       rd_req_o[50]             840   90   50  -10
-  u_profile       rd_req_o[51]             810  120   50  -10
-  u_profile       rd_req_ready_i           150  350   50    0
+  u_profile       rd_req_o[8]              550   80   80  -10
+  u_profile       rd_req_o[9]              490   90   80  -10
+  u_profile       rd_req_o[10]             550   90   80  -10
+  u_profile       rd_req_o[11]             570   90   80  -10
+  u_profile       rd_req_o[12]             600   90   60  -10
+  u_profile       rd_req_o[13]             590  130   70  -10
+  u_profile       rd_req_o[14]             630   90   80  -10
+  u_profile       rd_req_o[15]             610  140   80  -20
+  u_profile       rd_req_o[16]             680  130   70  -20
+  u_profile       rd_req_o[17]             700  120   60  -10
+  u_profile       rd_req_o[18]             730   90   60  -10
+  u_profile       rd_req_o[19]             740   90   50  -10
+  u_profile       rd_req_o[20]             740   90   60  -10
+  u_profile       rd_req_o[21]             730  130   60  -20
+  u_profile       rd_req_o[22]             760  130   60  -10
+  u_profile       rd_req_o[23]             790  120   60  -20
+  u_profile       rd_req_o[24]             820  130   60  -10
+  u_profile       rd_req_o[25]             780  120   50  -10
+  u_profile       rd_req_o[26]             770  120   50  -10
+  u_profile       rd_req_o[27]             800  120   60  -10
+  u_profile       rd_req_o[28]             820   90   60  -10
+  u_profile       rd_req_o[29]             820  130   50  -10
+  u_profile       rd_req_o[30]             830   90   50  -10
+  u_profile       rd_req_o[31]             810  120   50  -20
+  u_profile       rd_req_o[32]             840  130   50  -20
+  u_profile       rd_req_o[33]             780  120   50  -20
+  u_profile       rd_req_o[34]             780  120   50  -10
+  u_profile       rd_req_o[35]             800   90   50  -10
+  u_profile       rd_req_o[36]             870   90   50  -10
+  u_profile       rd_req_o[37]             800  120   50  -10
+  u_profile       rd_req_o[38]             830   90   50  -10
+  u_profile       rd_req_o[39]             860  120   60  -20
+  u_profile       rd_req_o[40]             810  130   70  -10
+  u_profile       rd_req_o[41]             800  120   50  -10
+  u_profile       rd_req_o[42:43]          850   90   50  -10
+  u_profile       rd_req_o[44]             820   90   50  -10
+  u_profile       rd_req_o[45]             810  130   50  -10
+  u_profile       rd_req_o[46]             830   90   50  -10
+  u_profile       rd_req_o[47:48]          830  130   50  -20
+  u_profile       rd_req_o[49]             810  130   50  -10
+  u_profile       rd_req_o[50]             820   90   50  -10
+  u_profile       rd_req_o[51]             800   90   50  -10
+  u_profile       rd_req_ready_i           140  350   50    0
   u_profile       rd_req_valid_o           360   70   50    0
   u_profile       row_o[0:2]               220   70   30   10
   u_profile       row_o[3]                 220   50   50   10
@@ -5854,22 +5892,25 @@ set partition_ports {
   u_profile       row_o[190]               220   30  210   10
   u_profile       row_o[191]               220   40  210   10
   u_profile       row_o[192]               120   30   50   10
-  u_profile       row_shift_o              280   70   40    0
+  u_profile       row_shift_o              300   70   40    0
   u_profile       rst_ni                     -    -    -    -
   u_profile       start_i                  100  520   40    0
-  u_profile       strip_i[0]               160  580   50  -10
+  u_profile       strip_i[0]               160  580   60  -10
   u_profile       strip_i[1]               170  590   60  -10
   u_profile       strip_i[2]               170  550   60  -10
   u_profile       strip_i[3]               170  490   60    0
   u_profile       strip_i[4]               180  520   60  -20
-  u_profile       strip_i[5]               170  470   60  -10
-  u_profile       strip_i[6]               170  420   60  -10
-  u_profile       tb_row_active_i          560  100   60    0
-  u_profile       tb_row_code_i[0]         620  300   60    0
-  u_profile       tb_row_code_i[1:4]       620  300   60  -10
-  u_profile       tb_row_ready_o           120  550   40  -10
-  u_profile       tb_row_shifted_o         280  250   40    0
-  u_profile       tb_row_valid_i           620  450   50  -20
+  u_profile       strip_i[5]               190  470   60  -10
+  u_profile       strip_i[6]               180  420   60  -10
+  u_profile       tb_row_active_i          410  110   50    0
+  u_profile       tb_row_code_i[0]         510  300   70    0
+  u_profile       tb_row_code_i[1]         510  290   70    0
+  u_profile       tb_row_code_i[2]         500  300   70  -10
+  u_profile       tb_row_code_i[3]         500  300   60  -10
+  u_profile       tb_row_code_i[4]         500  300   70  -10
+  u_profile       tb_row_ready_o           120  610   40  -20
+  u_profile       tb_row_shifted_o         310  220   40    0
+  u_profile       tb_row_valid_i           450  460   40  -20
   u_profile       threshold_query_o[0]     120  150   40  -20
   u_profile       threshold_query_o[1]     130  150   40  -20
   u_profile       threshold_query_o[2]     110  160   40  -30
@@ -5889,11 +5930,11 @@ set partition_ports {
   u_hit_filter    job_cfg_i[450]            80  850   30  -70
   u_hit_filter    job_cfg_i[451]            80  890   30  -60
   u_hit_filter    job_cfg_i[452:484]         -    -    -    -
-  u_hit_filter    job_cfg_i[485]           330  410   50  -50
-  u_hit_filter    job_cfg_i[486]           290  360   70  -50
+  u_hit_filter    job_cfg_i[485]           300  400   40  -50
+  u_hit_filter    job_cfg_i[486]           260  360   70  -50
   u_hit_filter    job_cfg_i[487]           230  390   60  -70
   u_hit_filter    job_cfg_i[488]             -    -    -    -
-  u_hit_filter    job_cfg_i[489]           240 1060   80  -40
+  u_hit_filter    job_cfg_i[489]           220 1050   70  -30
   u_hit_filter    job_cfg_i[490:499]         -    -    -    -
   u_hit_filter    job_cfg_i[500:503]        90  140   30  -30
   u_hit_filter    job_cfg_i[504]            90  180   30  -40
@@ -5908,7 +5949,7 @@ set partition_ports {
   u_hit_filter    job_cfg_i[530:531]        90  140   30  -30
   u_hit_filter    job_cfg_i[532:549]         -    -    -    -
   u_hit_filter    job_start_i              130  410   40    0
-  u_hit_filter    job_stop_i               160  710   50  -20
+  u_hit_filter    job_stop_i               170  710   50  -20
   u_hit_filter    list_done_o              100  280   40    0
   u_hit_filter    list_start_i             100  110   30  -20
   u_hit_filter    perf_hit_o               100   40   40   10
@@ -5961,12 +6002,11 @@ set partition_ports {
   u_hit_filter    rec_o[87]                320  130   40  -20
   u_hit_filter    rec_o[88:89]             320  120   40  -20
   u_hit_filter    rec_o[90:95]             320  120   40  -10
-  u_hit_filter    rec_o[96]                670  130  120  -20
-  u_hit_filter    rec_o[97:98]             610  130   80  -20
-  u_hit_filter    rec_o[99]                620  130   80  -20
-  u_hit_filter    rec_o[100]               620  130   90  -20
-  u_hit_filter    rec_o[101]               640  130   90  -20
-  u_hit_filter    rec_o[102]               600  130   90  -20
+  u_hit_filter    rec_o[96]                660  130  120  -20
+  u_hit_filter    rec_o[97:99]             600  130   80  -20
+  u_hit_filter    rec_o[100]               600  130   90  -20
+  u_hit_filter    rec_o[101]               630  130   90  -20
+  u_hit_filter    rec_o[102]               590  130   90  -20
   u_hit_filter    rec_o[103:131]             -    -    -    -
   u_hit_filter    rec_o[132:134]           320  130   40  -20
   u_hit_filter    rec_o[135]               330  130   40  -20
@@ -6002,8 +6042,8 @@ set partition_ports {
   u_hit_filter    rec_o[215]               120  120   40  -20
   u_hit_filter    rec_o[216:223]           120  110   40  -10
   u_hit_filter    rec_o[224:255]             -    -    -    -
-  u_hit_filter    rec_ready_i              820  110   60  -10
-  u_hit_filter    rec_valid_o              140  840   50  -30
+  u_hit_filter    rec_ready_i              860  110   70  -10
+  u_hit_filter    rec_valid_o              140  860   50  -30
   u_hit_filter    result_i[0:3]              -    -    -    -
   u_hit_filter    result_i[4:79]           220   70  210    0
   u_hit_filter    result_i[80]               -    -    -    -
@@ -6021,7 +6061,7 @@ set partition_ports {
   u_hit_filter    result_i[124]            220 1010  210  -40
   u_hit_filter    result_i[125]            220  990  210  -30
   u_hit_filter    result_i[126]            220  950  210  -10
-  u_hit_filter    result_ready_o           700  630   60    0
+  u_hit_filter    result_ready_o           690  630   60    0
   u_hit_filter    result_valid_i           610  690   50  -20
   u_hit_filter    rst_ni                     -    -    -    -
   u_hit_filter    threshold_query_i[0]     120  150   40  -20
@@ -6036,7 +6076,7 @@ set partition_ports {
   u_result_writer cmpl_i[1]                130   80   50    0
   u_result_writer cmpl_i[2]                120   80   40    0
   u_result_writer cmpl_i[3:7]                -    -    -    -
-  u_result_writer cmpl_ready_o             530  500   40  -10
+  u_result_writer cmpl_ready_o             570  500   40  -10
   u_result_writer cmpl_valid_i             270  630   80  -20
   u_result_writer err_o[0:4]                 -    -    -    -
   u_result_writer err_o[5]                 120  140   50  -20
@@ -6045,29 +6085,29 @@ set partition_ports {
   u_result_writer flush_i                  100   90   40    0
   u_result_writer idle_o                   320  340   60  -20
   u_result_writer job_cfg_i[0:191]           -    -    -    -
-  u_result_writer job_cfg_i[192]           100  890   40 -100
-  u_result_writer job_cfg_i[193]           110  900   40  -90
-  u_result_writer job_cfg_i[194]           110  840   40  -70
-  u_result_writer job_cfg_i[195]           100  840   40  -80
-  u_result_writer job_cfg_i[196:197]       100  840   40  -70
-  u_result_writer job_cfg_i[198]           110  830   40  -70
-  u_result_writer job_cfg_i[199]           100  860   30  -70
-  u_result_writer job_cfg_i[200]           100  850   40  -70
-  u_result_writer job_cfg_i[201]           120  820   40  -60
-  u_result_writer job_cfg_i[202]           100  850   40  -70
-  u_result_writer job_cfg_i[203]           110  850   40  -50
-  u_result_writer job_cfg_i[204]            90  860   30  -80
-  u_result_writer job_cfg_i[205]           110  830   40  -50
-  u_result_writer job_cfg_i[206]           100  870   40  -70
-  u_result_writer job_cfg_i[207]           110  870   40  -50
-  u_result_writer job_cfg_i[208]           100  850   40  -50
-  u_result_writer job_cfg_i[209]           110  850   40  -60
-  u_result_writer job_cfg_i[210]           110  860   40  -60
-  u_result_writer job_cfg_i[211]           110  860   40  -50
-  u_result_writer job_cfg_i[212]           100  860   40  -50
-  u_result_writer job_cfg_i[213]           110  880   40  -60
-  u_result_writer job_cfg_i[214]           100  860   40  -50
-  u_result_writer job_cfg_i[215]           100  870   40  -40
+  u_result_writer job_cfg_i[192]           100  910   40 -100
+  u_result_writer job_cfg_i[193]           110  920   40  -90
+  u_result_writer job_cfg_i[194]           110  850   40  -70
+  u_result_writer job_cfg_i[195]           100  860   40  -80
+  u_result_writer job_cfg_i[196:197]       100  860   40  -70
+  u_result_writer job_cfg_i[198]           110  850   40  -70
+  u_result_writer job_cfg_i[199]           100  880   30  -70
+  u_result_writer job_cfg_i[200]           100  870   40  -70
+  u_result_writer job_cfg_i[201]           120  840   40  -60
+  u_result_writer job_cfg_i[202]           100  870   40  -70
+  u_result_writer job_cfg_i[203]           110  860   40  -50
+  u_result_writer job_cfg_i[204]            90  880   30  -80
+  u_result_writer job_cfg_i[205]           110  850   40  -50
+  u_result_writer job_cfg_i[206]           100  890   40  -70
+  u_result_writer job_cfg_i[207]           110  890   40  -50
+  u_result_writer job_cfg_i[208]           100  870   40  -50
+  u_result_writer job_cfg_i[209]           110  870   40  -60
+  u_result_writer job_cfg_i[210]           110  880   40  -60
+  u_result_writer job_cfg_i[211]           110  880   40  -50
+  u_result_writer job_cfg_i[212]           100  880   40  -50
+  u_result_writer job_cfg_i[213]           110  900   40  -60
+  u_result_writer job_cfg_i[214]           100  880   40  -50
+  u_result_writer job_cfg_i[215]           100  890   40  -40
   u_result_writer job_cfg_i[216:220]         -    -    -    -
   u_result_writer job_cfg_i[221]           110  590   40  -10
   u_result_writer job_cfg_i[222]           120  590   40  -30
@@ -6092,7 +6132,7 @@ set partition_ports {
   u_result_writer job_cfg_i[246]           100  250   40  -20
   u_result_writer job_cfg_i[247]           100  360   30  -20
   u_result_writer job_cfg_i[248]           100  350   40  -20
-  u_result_writer job_cfg_i[249]           100  380   30  -20
+  u_result_writer job_cfg_i[249]           100  390   30  -20
   u_result_writer job_cfg_i[250]           100  380   40  -10
   u_result_writer job_cfg_i[251]           100  330   40  -10
   u_result_writer job_cfg_i[252]           100  290   30  -30
@@ -6124,30 +6164,30 @@ set partition_ports {
   u_result_writer job_cfg_i[547]           370  130   70  -20
   u_result_writer job_cfg_i[548]           260  120   90  -20
   u_result_writer job_cfg_i[549]           280  120  110  -20
-  u_result_writer job_start_i              130  770   40    0
-  u_result_writer job_stop_i               160  800   50  -30
-  u_result_writer rec_count_o[0]           160  180   60  -10
+  u_result_writer job_start_i              130  780   40    0
+  u_result_writer job_stop_i               170  830   50  -30
+  u_result_writer rec_count_o[0]           160  170   60  -10
   u_result_writer rec_count_o[1]           140  110   50  -10
-  u_result_writer rec_count_o[2]           130  170   50  -10
-  u_result_writer rec_count_o[3]           130  150   40  -10
+  u_result_writer rec_count_o[2]           130  110   50  -10
+  u_result_writer rec_count_o[3]           130  110   40  -10
   u_result_writer rec_count_o[4:6]         130  110   50  -10
   u_result_writer rec_count_o[7]           130  160   50  -10
-  u_result_writer rec_count_o[8]           140  120   50  -10
+  u_result_writer rec_count_o[8]           140  140   50  -10
   u_result_writer rec_count_o[9]           130  160   50  -10
-  u_result_writer rec_count_o[10]          140  110   50  -10
-  u_result_writer rec_count_o[11]          120  160   40  -10
-  u_result_writer rec_count_o[12]          130  110   40  -10
-  u_result_writer rec_count_o[13]          120  110   40  -10
-  u_result_writer rec_count_o[14]          130  110   50    0
-  u_result_writer rec_count_o[15]          140  140   50    0
-  u_result_writer rec_count_o[16]          140  170   50  -10
-  u_result_writer rec_count_o[17]          130  130   50  -10
-  u_result_writer rec_count_o[18]          140  130   50  -20
-  u_result_writer rec_count_o[19]          130  130   50  -20
+  u_result_writer rec_count_o[10]          130  170   50  -10
+  u_result_writer rec_count_o[11]          120  140   40  -10
+  u_result_writer rec_count_o[12]          120  150   40  -10
+  u_result_writer rec_count_o[13]          120  110   40    0
+  u_result_writer rec_count_o[14]          130  110   40  -10
+  u_result_writer rec_count_o[15]          130  150   50  -10
+  u_result_writer rec_count_o[16]          140  130   50  -20
+  u_result_writer rec_count_o[17]          130  150   50  -10
+  u_result_writer rec_count_o[18]          140  150   50    0
+  u_result_writer rec_count_o[19]          130  160   50  -20
   u_result_writer rec_count_o[20]          130  130   40  -20
   u_result_writer rec_count_o[21]          130  160   50  -20
-  u_result_writer rec_count_o[22]          130  150   50  -20
-  u_result_writer rec_count_o[23]          130  180   50  -10
+  u_result_writer rec_count_o[22]          130  130   50  -20
+  u_result_writer rec_count_o[23]          130  150   50  -10
   u_result_writer rec_i[0]                  90  350   30  -20
   u_result_writer rec_i[1]                 310  330  110  -10
   u_result_writer rec_i[2:7]                 -    -    -    -
@@ -6197,12 +6237,11 @@ set partition_ports {
   u_result_writer rec_i[87]                320  130   40  -20
   u_result_writer rec_i[88:89]             320  120   40  -20
   u_result_writer rec_i[90:95]             320  120   40  -10
-  u_result_writer rec_i[96]                670  130  120  -20
-  u_result_writer rec_i[97:98]             610  130   80  -20
-  u_result_writer rec_i[99]                620  130   80  -20
-  u_result_writer rec_i[100]               620  130   90  -20
-  u_result_writer rec_i[101]               640  130   90  -20
-  u_result_writer rec_i[102]               600  130   90  -20
+  u_result_writer rec_i[96]                660  130  120  -20
+  u_result_writer rec_i[97:99]             600  130   80  -20
+  u_result_writer rec_i[100]               600  130   90  -20
+  u_result_writer rec_i[101]               630  130   90  -20
+  u_result_writer rec_i[102]               590  130   90  -20
   u_result_writer rec_i[103:131]             -    -    -    -
   u_result_writer rec_i[132:134]           320  130   40  -20
   u_result_writer rec_i[135]               330  130   40  -20
@@ -6238,185 +6277,174 @@ set partition_ports {
   u_result_writer rec_i[215]               120  120   40  -20
   u_result_writer rec_i[216:223]           120  110   40  -10
   u_result_writer rec_i[224:255]             -    -    -    -
-  u_result_writer rec_idle_o               280  370   50  -10
-  u_result_writer rec_ready_o              820  110   60  -10
-  u_result_writer rec_valid_i              140  840   50  -30
+  u_result_writer rec_idle_o               280  330   60    0
+  u_result_writer rec_ready_o              860  110   70  -10
+  u_result_writer rec_valid_i              140  860   50  -30
   u_result_writer rst_ni                     -    -    -    -
-  u_result_writer tb_fill_i                180  830   40  -40
-  u_result_writer tb_rec_i[0]              110  360   40  -20
+  u_result_writer tb_fill_i                130  830   40  -40
+  u_result_writer tb_rec_i[0]              110  360   30  -20
   u_result_writer tb_rec_i[1]              160  330   50  -10
-  u_result_writer tb_rec_i[2]              430  330  140  -20
+  u_result_writer tb_rec_i[2]              430  330  160  -20
   u_result_writer tb_rec_i[3:7]              -    -    -    -
-  u_result_writer tb_rec_i[8]              400  130   40  -20
+  u_result_writer tb_rec_i[8]              410  130   40  -20
   u_result_writer tb_rec_i[9]              340  130   40  -20
-  u_result_writer tb_rec_i[10]             390  130   40  -20
+  u_result_writer tb_rec_i[10]             420  130   40  -20
   u_result_writer tb_rec_i[11]             350  120   40  -10
-  u_result_writer tb_rec_i[12]             410  120   40  -20
-  u_result_writer tb_rec_i[13]             410  120   50  -20
-  u_result_writer tb_rec_i[14]             410  120   40  -20
+  u_result_writer tb_rec_i[12]             420  120   40  -20
+  u_result_writer tb_rec_i[13]             420  120   50  -20
+  u_result_writer tb_rec_i[14]             420  120   40  -20
   u_result_writer tb_rec_i[15]               -    -    -    -
-  u_result_writer tb_rec_i[16]             400  130   30  -20
-  u_result_writer tb_rec_i[17:19]          400  120   30  -20
-  u_result_writer tb_rec_i[20:21]          400  130   30  -20
-  u_result_writer tb_rec_i[22]             400  120   30  -20
-  u_result_writer tb_rec_i[23]             400  130   30  -20
-  u_result_writer tb_rec_i[24:25]          420  120   30  -20
-  u_result_writer tb_rec_i[26]             400  130   30  -20
-  u_result_writer tb_rec_i[27]             420  120   30  -20
-  u_result_writer tb_rec_i[28:30]          400  130   30  -20
-  u_result_writer tb_rec_i[31]             360  120   30  -20
-  u_result_writer tb_rec_i[32:47]          370  120   40  -20
-  u_result_writer tb_rec_i[48:57]          340  120   40  -20
-  u_result_writer tb_rec_i[58]             360  120   40  -10
-  u_result_writer tb_rec_i[59:63]          410  120   40  -10
-  u_result_writer tb_rec_i[64]             550  120   50  -20
-  u_result_writer tb_rec_i[65]             630  110   50  -20
-  u_result_writer tb_rec_i[66]             630  120   50  -20
-  u_result_writer tb_rec_i[67]             630  110   50  -20
-  u_result_writer tb_rec_i[68]             630  120   50  -20
-  u_result_writer tb_rec_i[69]             620  120   30  -20
-  u_result_writer tb_rec_i[70]             640  130   30  -20
-  u_result_writer tb_rec_i[71]             680  120   30  -20
-  u_result_writer tb_rec_i[72]             720  130   30  -20
-  u_result_writer tb_rec_i[73]             740  110   50  -20
-  u_result_writer tb_rec_i[74]             810  120   30  -20
-  u_result_writer tb_rec_i[75]             770  120   40  -20
-  u_result_writer tb_rec_i[76]             900  120   50  -20
-  u_result_writer tb_rec_i[77]             980  120   50  -20
-  u_result_writer tb_rec_i[78]            1000  130   50  -20
-  u_result_writer tb_rec_i[79]            1000  130   30  -20
-  u_result_writer tb_rec_i[80]             590  130   30  -20
-  u_result_writer tb_rec_i[81]             590  120   30  -20
-  u_result_writer tb_rec_i[82:83]          590  130   30  -20
-  u_result_writer tb_rec_i[84]             590  120   30  -20
-  u_result_writer tb_rec_i[85]             600  130   30  -20
-  u_result_writer tb_rec_i[86]             590  130   30  -20
-  u_result_writer tb_rec_i[87]             590  120   30  -20
-  u_result_writer tb_rec_i[88:95]          590  120   30  -10
-  u_result_writer tb_rec_i[96:97]          630  130   50  -20
-  u_result_writer tb_rec_i[98]             630  120   50  -20
-  u_result_writer tb_rec_i[99:101]         630  130   50  -20
-  u_result_writer tb_rec_i[102]            710  130   50  -20
-  u_result_writer tb_rec_i[103]            760  120   50  -20
-  u_result_writer tb_rec_i[104]            790  130   30  -20
-  u_result_writer tb_rec_i[105]            780  130   30  -20
-  u_result_writer tb_rec_i[106]            860  120   50  -20
-  u_result_writer tb_rec_i[107]            930  120   50  -20
-  u_result_writer tb_rec_i[108]            950  130   30  -20
-  u_result_writer tb_rec_i[109]            930  130   30  -20
-  u_result_writer tb_rec_i[110:111]        360  130   30  -20
-  u_result_writer tb_rec_i[112:119]        590  130   30  -20
-  u_result_writer tb_rec_i[120:125]        590  110   30  -10
-  u_result_writer tb_rec_i[126:127]        360  110   40  -10
-  u_result_writer tb_rec_i[128:130]        460  130   30  -20
-  u_result_writer tb_rec_i[131]            460  140   30  -30
-  u_result_writer tb_rec_i[132:134]        460  130   30  -20
-  u_result_writer tb_rec_i[135]            550  120   30  -20
-  u_result_writer tb_rec_i[136:138]        550  130   30  -20
-  u_result_writer tb_rec_i[139]            550  120   30  -10
-  u_result_writer tb_rec_i[140]            550  130   30  -20
-  u_result_writer tb_rec_i[141]            550  120   30  -20
-  u_result_writer tb_rec_i[142:143]        550  130   30  -20
-  u_result_writer tb_rec_i[144]            550  120   30  -20
-  u_result_writer tb_rec_i[145:146]        350  120   30  -20
-  u_result_writer tb_rec_i[147]            350  120   30  -10
-  u_result_writer tb_rec_i[148]            350  120   30  -20
-  u_result_writer tb_rec_i[149]            350  120   30  -10
-  u_result_writer tb_rec_i[150]            350  120   30  -20
-  u_result_writer tb_rec_i[151:153]        350  120   30  -10
-  u_result_writer tb_rec_i[154:166]        350  120   30  -20
-  u_result_writer tb_rec_i[167:172]        420  120   30  -20
-  u_result_writer tb_rec_i[173]            350  120   30  -20
-  u_result_writer tb_rec_i[174]            420  120   30  -20
-  u_result_writer tb_rec_i[175]            350  120   30  -20
-  u_result_writer tb_rec_i[176:185]        420  120   30  -20
-  u_result_writer tb_rec_i[186]            420  120   30  -10
-  u_result_writer tb_rec_i[187:188]        420  120   30  -20
+  u_result_writer tb_rec_i[16:17]          420  120   30  -20
+  u_result_writer tb_rec_i[18]             420  130   30  -20
+  u_result_writer tb_rec_i[19]             420  120   30  -20
+  u_result_writer tb_rec_i[20]             410  130   30  -20
+  u_result_writer tb_rec_i[21]             410  120   30  -20
+  u_result_writer tb_rec_i[22]             410  130   30  -20
+  u_result_writer tb_rec_i[23]             410  120   30  -20
+  u_result_writer tb_rec_i[24:25]          430  120   30  -20
+  u_result_writer tb_rec_i[26]             430  130   30  -20
+  u_result_writer tb_rec_i[27]             430  120   30  -20
+  u_result_writer tb_rec_i[28:29]          400  120   30  -20
+  u_result_writer tb_rec_i[30]             420  130   30  -20
+  u_result_writer tb_rec_i[31]             410  120   30  -20
+  u_result_writer tb_rec_i[32:47]          340  120   40  -20
+  u_result_writer tb_rec_i[48:57]          410  120   40  -20
+  u_result_writer tb_rec_i[58:63]          410  120   40  -10
+  u_result_writer tb_rec_i[64]             620  120   50  -20
+  u_result_writer tb_rec_i[65]             620  110   50  -20
+  u_result_writer tb_rec_i[66]             620  120   50  -20
+  u_result_writer tb_rec_i[67]             620  110   50  -20
+  u_result_writer tb_rec_i[68]             620  120   50  -20
+  u_result_writer tb_rec_i[69]             630  130   40  -20
+  u_result_writer tb_rec_i[70]             610  130   30  -20
+  u_result_writer tb_rec_i[71]             700  120   40  -20
+  u_result_writer tb_rec_i[72]             680  120   50  -20
+  u_result_writer tb_rec_i[73]             770  110   50  -20
+  u_result_writer tb_rec_i[74]             720  120   40  -20
+  u_result_writer tb_rec_i[75]             810  130   40  -20
+  u_result_writer tb_rec_i[76]             810  120   50  -20
+  u_result_writer tb_rec_i[77]             910  120   50  -20
+  u_result_writer tb_rec_i[78]             950  120   50  -20
+  u_result_writer tb_rec_i[79]             930  130   30  -20
+  u_result_writer tb_rec_i[80]             580  130   30  -20
+  u_result_writer tb_rec_i[81]             580  120   30  -20
+  u_result_writer tb_rec_i[82:83]          580  130   30  -20
+  u_result_writer tb_rec_i[84]             580  120   30  -20
+  u_result_writer tb_rec_i[85:86]          580  130   30  -20
+  u_result_writer tb_rec_i[87]             580  120   30  -20
+  u_result_writer tb_rec_i[88:95]          580  120   30  -10
+  u_result_writer tb_rec_i[96:97]          620  130   50  -20
+  u_result_writer tb_rec_i[98]             620  120   50  -20
+  u_result_writer tb_rec_i[99:101]         620  130   50  -20
+  u_result_writer tb_rec_i[102]            650  130   50  -20
+  u_result_writer tb_rec_i[103]            710  120   50  -20
+  u_result_writer tb_rec_i[104]            740  130   30  -20
+  u_result_writer tb_rec_i[105]            790  120   40  -20
+  u_result_writer tb_rec_i[106]            820  120   50  -20
+  u_result_writer tb_rec_i[107]            880  130   30  -20
+  u_result_writer tb_rec_i[108:109]        920  130   50  -20
+  u_result_writer tb_rec_i[110:111]        410  130   30  -20
+  u_result_writer tb_rec_i[112:119]        580  130   30  -20
+  u_result_writer tb_rec_i[120:125]        580  110   30  -10
+  u_result_writer tb_rec_i[126:127]        410  110   40  -10
+  u_result_writer tb_rec_i[128:130]        500  130   30  -20
+  u_result_writer tb_rec_i[131]            500  140   30  -30
+  u_result_writer tb_rec_i[132:134]        500  130   30  -20
+  u_result_writer tb_rec_i[135]            590  120   30  -20
+  u_result_writer tb_rec_i[136:138]        590  130   30  -20
+  u_result_writer tb_rec_i[139]            590  120   30  -10
+  u_result_writer tb_rec_i[140]            590  130   30  -20
+  u_result_writer tb_rec_i[141]            590  120   30  -20
+  u_result_writer tb_rec_i[142:143]        590  130   30  -20
+  u_result_writer tb_rec_i[144]            590  120   30  -20
+  u_result_writer tb_rec_i[145:146]        400  120   30  -20
+  u_result_writer tb_rec_i[147]            400  120   30  -10
+  u_result_writer tb_rec_i[148]            400  120   30  -20
+  u_result_writer tb_rec_i[149]            400  120   30  -10
+  u_result_writer tb_rec_i[150]            400  120   30  -20
+  u_result_writer tb_rec_i[151:153]        400  120   30  -10
+  u_result_writer tb_rec_i[154:184]        400  120   30  -20
+  u_result_writer tb_rec_i[185]            360  120   30  -20
+  u_result_writer tb_rec_i[186]            360  120   30  -10
+  u_result_writer tb_rec_i[187:188]        360  120   30  -20
   u_result_writer tb_rec_i[189]            350  120   30  -10
-  u_result_writer tb_rec_i[190]            420  120   30  -20
+  u_result_writer tb_rec_i[190]            360  120   30  -20
   u_result_writer tb_rec_i[191]            350  120   30  -20
-  u_result_writer tb_rec_i[192:195]        370  120   40  -20
-  u_result_writer tb_rec_i[196]            370  130   40  -20
-  u_result_writer tb_rec_i[197:203]        370  120   40  -20
-  u_result_writer tb_rec_i[204]            370  130   40  -20
-  u_result_writer tb_rec_i[205]            370  120   40  -20
-  u_result_writer tb_rec_i[206:207]        370  130   40  -20
-  u_result_writer tb_rec_i[208:212]        370  120   40  -20
-  u_result_writer tb_rec_i[213]            370  130   40  -20
-  u_result_writer tb_rec_i[214:215]        370  120   40  -20
-  u_result_writer tb_rec_i[216:218]        370  120   40  -10
-  u_result_writer tb_rec_i[219:223]        360  120   40  -10
-  u_result_writer tb_rec_i[224:230]        420  130   30  -20
-  u_result_writer tb_rec_i[231:233]        420  120   30  -20
-  u_result_writer tb_rec_i[234:236]        420  130   30  -20
-  u_result_writer tb_rec_i[237]            350  120   30  -20
-  u_result_writer tb_rec_i[238]            420  120   30  -20
-  u_result_writer tb_rec_i[239]            350  120   30  -20
-  u_result_writer tb_rec_i[240:247]        420  120   30  -20
-  u_result_writer tb_rec_i[248:254]        420  110   40  -10
+  u_result_writer tb_rec_i[192:195]        420  120   40  -20
+  u_result_writer tb_rec_i[196]            420  130   40  -20
+  u_result_writer tb_rec_i[197:203]        420  120   40  -20
+  u_result_writer tb_rec_i[204]            420  130   40  -20
+  u_result_writer tb_rec_i[205]            420  120   40  -20
+  u_result_writer tb_rec_i[206:207]        420  130   40  -20
+  u_result_writer tb_rec_i[208:212]        420  120   40  -20
+  u_result_writer tb_rec_i[213]            420  130   40  -20
+  u_result_writer tb_rec_i[214:215]        420  120   40  -20
+  u_result_writer tb_rec_i[216:223]        420  120   40  -10
+  u_result_writer tb_rec_i[224:230]        360  130   30  -20
+  u_result_writer tb_rec_i[231:233]        360  120   30  -20
+  u_result_writer tb_rec_i[234:236]        360  130   30  -20
+  u_result_writer tb_rec_i[237:247]        360  120   30  -20
+  u_result_writer tb_rec_i[248:254]        360  110   40  -10
   u_result_writer tb_rec_i[255]            350  110   40  -10
-  u_result_writer tb_rec_ready_o           830  460   90  -20
-  u_result_writer tb_rec_valid_i           390  900   60  -10
-  u_result_writer tb_reserve_i             260  670   70  -10
+  u_result_writer tb_rec_ready_o           860  480   90  -20
+  u_result_writer tb_rec_valid_i           430  910   60  -10
+  u_result_writer tb_reserve_i             310  690   70  -10
   u_result_writer wr_data_o[0]               -    -    -    -
-  u_result_writer wr_data_o[1:2]           770   80   50    0
-  u_result_writer wr_data_o[3]             710   80   50    0
-  u_result_writer wr_data_o[4]             670   70   60    0
-  u_result_writer wr_data_o[5:10]          730   80   50    0
-  u_result_writer wr_data_o[11]            660   80   40    0
-  u_result_writer wr_data_o[12]            720   80   50    0
-  u_result_writer wr_data_o[13:15]         730   80   50    0
-  u_result_writer wr_data_o[16]            680   80   50    0
-  u_result_writer wr_data_o[17:18]         730   80   50    0
-  u_result_writer wr_data_o[19]            770   80   50    0
-  u_result_writer wr_data_o[20]            720   80   50    0
-  u_result_writer wr_data_o[21]            770   80   50    0
-  u_result_writer wr_data_o[22]            730   80   50    0
-  u_result_writer wr_data_o[23]            770   80   50    0
-  u_result_writer wr_data_o[24:25]         730   80   50    0
-  u_result_writer wr_data_o[26]            770   80   50    0
-  u_result_writer wr_data_o[27]            720   80   50    0
-  u_result_writer wr_data_o[28:30]         730   80   50    0
-  u_result_writer wr_data_o[31]            720   80   50    0
-  u_result_writer wr_data_o[32:48]         730   80   50    0
-  u_result_writer wr_data_o[49:52]         770   80   50    0
-  u_result_writer wr_data_o[53:62]         690   80   50    0
-  u_result_writer wr_data_o[63:64]         770   80   50    0
-  u_result_writer wr_data_o[65]            730   80   50    0
-  u_result_writer wr_data_o[66]            700   80   50    0
-  u_result_writer wr_data_o[67]            720   80   50    0
-  u_result_writer wr_data_o[68]            700   80   50    0
-  u_result_writer wr_data_o[69:72]         720   80   50    0
+  u_result_writer wr_data_o[1:2]           810   80   50    0
+  u_result_writer wr_data_o[3]             750   80   50    0
+  u_result_writer wr_data_o[4]             710   70   60    0
+  u_result_writer wr_data_o[5:8]           770   80   50    0
+  u_result_writer wr_data_o[9:10]          760   80   50    0
+  u_result_writer wr_data_o[11]            690   80   40    0
+  u_result_writer wr_data_o[12:13]         760   80   50    0
+  u_result_writer wr_data_o[14:15]         770   80   50    0
+  u_result_writer wr_data_o[16]            720   80   50    0
+  u_result_writer wr_data_o[17:18]         760   80   50    0
+  u_result_writer wr_data_o[19]            810   80   50    0
+  u_result_writer wr_data_o[20]            760   80   50    0
+  u_result_writer wr_data_o[21]            810   80   50    0
+  u_result_writer wr_data_o[22]            760   80   50    0
+  u_result_writer wr_data_o[23]            810   80   50    0
+  u_result_writer wr_data_o[24:25]         760   80   50    0
+  u_result_writer wr_data_o[26]            810   80   50    0
+  u_result_writer wr_data_o[27:35]         760   80   50    0
+  u_result_writer wr_data_o[36:39]         770   80   50    0
+  u_result_writer wr_data_o[40:48]         760   80   50    0
+  u_result_writer wr_data_o[49:52]         800   80   50    0
+  u_result_writer wr_data_o[53:62]         730   80   50    0
+  u_result_writer wr_data_o[63:64]         810   80   50    0
+  u_result_writer wr_data_o[65]            770   80   50    0
+  u_result_writer wr_data_o[66]            740   80   50    0
+  u_result_writer wr_data_o[67]            760   80   50    0
+  u_result_writer wr_data_o[68]            740   80   50    0
+  u_result_writer wr_data_o[69:71]         760   80   50    0
+  u_result_writer wr_data_o[72]            740   80   50    0
   u_result_writer wr_data_o[73]            770   80   50    0
-  u_result_writer wr_data_o[74]            780   80   50    0
-  u_result_writer wr_data_o[75]            860   80   50    0
-  u_result_writer wr_data_o[76]            820   80   50    0
-  u_result_writer wr_data_o[77]            940   80   40    0
-  u_result_writer wr_data_o[78]           1020   80   50    0
-  u_result_writer wr_data_o[79]           1050   80   40    0
-  u_result_writer wr_data_o[80]           1050   80   50    0
-  u_result_writer wr_data_o[81]            730   80   50    0
-  u_result_writer wr_data_o[82]            700   80   50    0
-  u_result_writer wr_data_o[83:84]         720   80   50    0
-  u_result_writer wr_data_o[85]            700   80   50    0
-  u_result_writer wr_data_o[86:87]         720   80   50    0
-  u_result_writer wr_data_o[88]            730   80   50    0
-  u_result_writer wr_data_o[89:96]         770   80   50    0
+  u_result_writer wr_data_o[74]            810   80   50    0
+  u_result_writer wr_data_o[75]            760   80   50    0
+  u_result_writer wr_data_o[76]            860   80   50    0
+  u_result_writer wr_data_o[77]            850   80   40    0
+  u_result_writer wr_data_o[78]            950   80   50    0
+  u_result_writer wr_data_o[79]           1000   80   40    0
+  u_result_writer wr_data_o[80]            980   80   50    0
+  u_result_writer wr_data_o[81]            770   80   50    0
+  u_result_writer wr_data_o[82]            740   80   50    0
+  u_result_writer wr_data_o[83:84]         760   80   50    0
+  u_result_writer wr_data_o[85]            740   80   50    0
+  u_result_writer wr_data_o[86:88]         760   80   50    0
+  u_result_writer wr_data_o[89:96]         810   80   50    0
   u_result_writer wr_data_o[97]            730   90   50    0
-  u_result_writer wr_data_o[98:99]         690   90   40    0
-  u_result_writer wr_data_o[100:102]       700   90   40    0
-  u_result_writer wr_data_o[103]           760   90   40    0
-  u_result_writer wr_data_o[104]           810   80   40    0
-  u_result_writer wr_data_o[105]           840   80   40    0
-  u_result_writer wr_data_o[106]           820   80   40    0
-  u_result_writer wr_data_o[107]           910   80   40    0
-  u_result_writer wr_data_o[108]           970   80   40    0
-  u_result_writer wr_data_o[109]          1000   80   40    0
-  u_result_writer wr_data_o[110]           980   80   40    0
-  u_result_writer wr_data_o[111:120]       710   80   40    0
-  u_result_writer wr_data_o[121:128]       710   70   50    0
-  u_result_writer wr_data_ready_i          110  670   40  -20
-  u_result_writer wr_data_valid_o          860  440   60  -10
+  u_result_writer wr_data_o[98:103]        730   90   40    0
+  u_result_writer wr_data_o[104]           750   80   40    0
+  u_result_writer wr_data_o[105]           780   80   40    0
+  u_result_writer wr_data_o[106]           840   80   40    0
+  u_result_writer wr_data_o[107]           860   80   40    0
+  u_result_writer wr_data_o[108]           920   80   40    0
+  u_result_writer wr_data_o[109:110]       960   80   40    0
+  u_result_writer wr_data_o[111:120]       750   80   40    0
+  u_result_writer wr_data_o[121:128]       750   70   50    0
+  u_result_writer wr_data_ready_i          110  690   40  -20
+  u_result_writer wr_data_valid_o          900  440   60  -10
   u_result_writer wr_req_o[0]                -    -    -    -
   u_result_writer wr_req_o[1:2]            320   30   50   10
   u_result_writer wr_req_o[3]              320   30   40   10
@@ -6446,7 +6474,7 @@ set partition_ports {
   u_result_writer wr_req_o[34]             590   70   50  -10
   u_result_writer wr_req_o[35]             610   70   50    0
   u_result_writer wr_req_o[36]             600   80   60    0
-  u_result_writer wr_req_o[37]             610   70   40    0
+  u_result_writer wr_req_o[37]             610   70   50    0
   u_result_writer wr_req_o[38]             640   70   40    0
   u_result_writer wr_req_o[39]             630   70   40    0
   u_result_writer wr_req_o[40]             530   70   60    0
@@ -6461,192 +6489,186 @@ set partition_ports {
   u_result_writer wr_req_o[49]             550   70   50    0
   u_result_writer wr_req_o[50]             630   70   40    0
   u_result_writer wr_req_o[51]             610   80   40    0
-  u_result_writer wr_req_ready_i           150  410   50  -20
+  u_result_writer wr_req_ready_i           130  410   50  -20
   u_result_writer wr_req_valid_o           120   70   40    0
-  u_result_writer wr_resp_i                290  120   60    0
+  u_result_writer wr_resp_i                290  120   70    0
   u_result_writer wr_resp_ready_o            -    -    -    -
   u_result_writer wr_resp_valid_i          330  330   80    0
   u_sweep         best_col_o[0]            120  740   40    0
   u_sweep         best_col_o[1]            130  760   40  -10
-  u_sweep         best_col_o[2]            130  680   40  -10
-  u_sweep         best_col_o[3]            140  670   40  -10
-  u_sweep         best_col_o[4]            130  710   40  -10
+  u_sweep         best_col_o[2]            130  680   50    0
+  u_sweep         best_col_o[3]            130  670   50  -10
+  u_sweep         best_col_o[4]            120  700   40  -10
   u_sweep         best_col_o[5]            120  690   40    0
-  u_sweep         best_col_o[6]            120  700   40    0
-  u_sweep         best_col_o[7:8]          120  720   40    0
-  u_sweep         best_col_o[9]            120  730   40    0
-  u_sweep         best_col_o[10]           120  740   40  -10
-  u_sweep         best_col_o[11]           130  740   40  -10
+  u_sweep         best_col_o[6:8]          120  720   40    0
+  u_sweep         best_col_o[9]            130  730   40    0
+  u_sweep         best_col_o[10:11]        130  740   40  -10
   u_sweep         best_col_o[12]           120  720   40    0
   u_sweep         best_col_o[13]           130  680   40    0
   u_sweep         best_col_o[14]           130  540   40    0
-  u_sweep         best_col_o[15]           130  550   40  -10
-  u_sweep         best_o[0]                130  390   40  -10
-  u_sweep         best_o[1]                120  390   40  -10
-  u_sweep         best_o[2]                130  390   40  -10
-  u_sweep         best_o[3:4]              120  400   40  -10
-  u_sweep         best_o[5]                130  390   40  -10
-  u_sweep         best_o[6]                130  420   40  -10
-  u_sweep         best_o[7]                140  410   40  -10
+  u_sweep         best_col_o[15]           130  550   40    0
+  u_sweep         best_o[0]                130  410   40  -10
+  u_sweep         best_o[1]                120  410   40  -10
+  u_sweep         best_o[2]                140  410   40  -10
+  u_sweep         best_o[3]                130  420   40  -10
+  u_sweep         best_o[4]                120  420   40    0
+  u_sweep         best_o[5:6]              130  420   40  -10
+  u_sweep         best_o[7]                120  410   40  -10
   u_sweep         best_o[8:9]              140  370   50  -10
-  u_sweep         best_o[10]               140  340   50  -10
-  u_sweep         best_o[11]               130  370   40  -10
-  u_sweep         best_o[12]               130  360   40  -10
-  u_sweep         best_o[13]               130  360   50  -10
-  u_sweep         best_o[14]               130  360   40  -10
-  u_sweep         best_o[15]               120  410   40  -10
+  u_sweep         best_o[10]               140  350   40  -10
+  u_sweep         best_o[11]               130  390   40  -10
+  u_sweep         best_o[12:14]            130  380   40  -10
+  u_sweep         best_o[15]               120  430   40  -10
   u_sweep         best_row_o[0]            110  750   40    0
   u_sweep         best_row_o[1:2]          120  720   40    0
   u_sweep         best_row_o[3]            120  640   40  -10
   u_sweep         best_row_o[4:5]          110  700   40    0
-  u_sweep         best_row_o[6]            110  690   40    0
+  u_sweep         best_row_o[6]            110  710   40    0
   u_sweep         best_row_o[7]            120  710   40    0
   u_sweep         best_row_o[8]            110  700   40    0
   u_sweep         best_row_o[9]            110  720   40    0
-  u_sweep         best_row_o[10]           110  730   40    0
-  u_sweep         best_row_o[11]           120  720   40    0
+  u_sweep         best_row_o[10]           120  730   40    0
+  u_sweep         best_row_o[11]           110  720   40    0
   u_sweep         best_row_o[12]           110  750   40    0
   u_sweep         best_row_o[13]           110  670   40    0
   u_sweep         ckpt_base_i[0:11]          -    -    -    -
   u_sweep         ckpt_base_i[12]           90 1070   30  -20
-  u_sweep         ckpt_base_i[13]          100 1130   30  -10
-  u_sweep         ckpt_base_i[14]          100  990   30  -20
-  u_sweep         ckpt_base_i[15]          100 1090   40  -20
-  u_sweep         ckpt_base_i[16]          100 1040   30  -30
-  u_sweep         ckpt_base_i[17]          100 1030   30  -30
-  u_sweep         ckpt_base_i[18]          100 1060   30  -40
-  u_sweep         ckpt_base_i[19]           90 1020   30  -50
-  u_sweep         ckpt_base_i[20]           90 1020   30  -40
-  u_sweep         ckpt_base_i[21]           90 1070   30  -50
-  u_sweep         ckpt_base_i[22]           90 1060   30  -40
-  u_sweep         ckpt_base_i[23]           90  940   30  -40
-  u_sweep         ckpt_base_i[24]           90  960   30  -40
-  u_sweep         ckpt_base_i[25]           90  950   30  -40
-  u_sweep         ckpt_base_i[26]           90  960   30  -50
+  u_sweep         ckpt_base_i[13]          100 1090   30  -10
+  u_sweep         ckpt_base_i[14]          100 1010   30  -20
+  u_sweep         ckpt_base_i[15]          100 1080   30  -20
+  u_sweep         ckpt_base_i[16]          100 1010   30  -20
+  u_sweep         ckpt_base_i[17]          100  910   30  -20
+  u_sweep         ckpt_base_i[18]          100  970   30  -30
+  u_sweep         ckpt_base_i[19]           90 1040   30  -40
+  u_sweep         ckpt_base_i[20]           90 1030   30  -40
+  u_sweep         ckpt_base_i[21]           90 1030   30  -50
+  u_sweep         ckpt_base_i[22]           90 1070   30  -50
+  u_sweep         ckpt_base_i[23]           90  950   30  -30
+  u_sweep         ckpt_base_i[24]           90  970   30  -40
+  u_sweep         ckpt_base_i[25]           90  940   30  -40
+  u_sweep         ckpt_base_i[26]           90  910   30  -40
   u_sweep         ckpt_base_i[27]           90  950   30  -40
   u_sweep         ckpt_base_i[28]           90  940   30  -40
-  u_sweep         ckpt_base_i[29]           80  780   30  -50
-  u_sweep         ckpt_base_i[30]          100  700   30  -20
-  u_sweep         ckpt_base_i[31]           90  690   30  -30
-  u_sweep         ckpt_base_i[32]          100  660   30  -30
-  u_sweep         ckpt_base_i[33]           90  710   30  -20
-  u_sweep         ckpt_base_i[34]           90  700   30  -20
+  u_sweep         ckpt_base_i[29]           90  730   30  -30
+  u_sweep         ckpt_base_i[30]           90  710   30  -40
+  u_sweep         ckpt_base_i[31]           90  710   30  -30
+  u_sweep         ckpt_base_i[32]           90  710   30  -20
+  u_sweep         ckpt_base_i[33]          100  710   30  -30
+  u_sweep         ckpt_base_i[34]           90  690   30  -30
   u_sweep         ckpt_base_i[35]           90  700   30  -30
-  u_sweep         ckpt_base_i[36]           90  660   30  -20
-  u_sweep         ckpt_base_i[37]           90  660   30  -30
-  u_sweep         ckpt_base_i[38]           90  570   30  -20
-  u_sweep         ckpt_base_i[39]           90  570   30  -40
-  u_sweep         ckpt_base_i[40]          100  530   40  -30
-  u_sweep         ckpt_base_i[41]          100  520   30  -10
-  u_sweep         ckpt_base_i[42]           90  540   30  -20
-  u_sweep         ckpt_base_i[43]          100  450   30  -20
-  u_sweep         ckpt_base_i[44]          100  480   30  -20
-  u_sweep         ckpt_base_i[45]           90  420   30  -10
-  u_sweep         ckpt_base_i[46]           90  370   30  -10
-  u_sweep         ckpt_base_i[47]          100  250   30  -10
-  u_sweep         ckpt_pages_i[0]          100 1050   30  -30
-  u_sweep         ckpt_pages_i[1]          110 1100   40  -10
-  u_sweep         ckpt_pages_i[2]          100 1100   40  -10
-  u_sweep         ckpt_pages_i[3]          130 1110   40  -20
-  u_sweep         ckpt_pages_i[4]          100 1040   40  -40
-  u_sweep         ckpt_pages_i[5]          110 1110   40  -30
-  u_sweep         ckpt_pages_i[6]          110 1100   40  -40
+  u_sweep         ckpt_base_i[36]           90  680   30  -20
+  u_sweep         ckpt_base_i[37]           90  680   30  -30
+  u_sweep         ckpt_base_i[38]           90  670   30  -30
+  u_sweep         ckpt_base_i[39]           90  670   30  -20
+  u_sweep         ckpt_base_i[40]          100  580   30  -30
+  u_sweep         ckpt_base_i[41]          100  580   30  -20
+  u_sweep         ckpt_base_i[42]          100  620   30  -30
+  u_sweep         ckpt_base_i[43]          100  500   30  -20
+  u_sweep         ckpt_base_i[44]           90  520   30  -10
+  u_sweep         ckpt_base_i[45]          100  400   30  -20
+  u_sweep         ckpt_base_i[46]           90  380   30  -20
+  u_sweep         ckpt_base_i[47]          100  270   30  -10
+  u_sweep         ckpt_pages_i[0]          120  980   40    0
+  u_sweep         ckpt_pages_i[1]          110 1030   40  -10
+  u_sweep         ckpt_pages_i[2]          110 1070   40  -10
+  u_sweep         ckpt_pages_i[3]          120 1090   30  -30
+  u_sweep         ckpt_pages_i[4]          110 1010   40  -30
+  u_sweep         ckpt_pages_i[5]          110 1040   40  -30
+  u_sweep         ckpt_pages_i[6]          100 1050   40  -30
   u_sweep         dir_addr_o[0:1]           80  460   30  -60
   u_sweep         dir_addr_o[2:7]           80  440   30  -60
   u_sweep         dir_addr_o[8:9]           80  290   30   10
   u_sweep         dir_addr_o[10]            80  310   30  -10
   u_sweep         dir_data_o[0:127]        340   50  120   50
   u_sweep         dir_we_o                 360  720  130   50
-  u_sweep         done_o                   110  360   40    0
-  u_sweep         flush_i                  360 1340  110  -30
-  u_sweep         idle_o                   450  610   40    0
+  u_sweep         done_o                   100  360   40    0
+  u_sweep         flush_i                  380 1390  120  -30
+  u_sweep         idle_o                   430  620   40    0
   u_sweep         job_cfg_i[0:51]            -    -    -    -
-  u_sweep         job_cfg_i[52]              -  410    -  -10
-  u_sweep         job_cfg_i[53:54]           -  420    -  -10
-  u_sweep         job_cfg_i[55]              -  430    -    0
-  u_sweep         job_cfg_i[56]              -  470    -  -20
+  u_sweep         job_cfg_i[52]              -  390    -  -10
+  u_sweep         job_cfg_i[53]              -  440    -    0
+  u_sweep         job_cfg_i[54]              -  450    -  -20
+  u_sweep         job_cfg_i[55]              -  410    -  -10
+  u_sweep         job_cfg_i[56]              -  400    -  -10
   u_sweep         job_cfg_i[57]              -  430    -  -10
-  u_sweep         job_cfg_i[58]              -  440    -  -20
-  u_sweep         job_cfg_i[59]              -  400    -  -10
-  u_sweep         job_cfg_i[60]            100  420   30    0
-  u_sweep         job_cfg_i[61]            100  390   30    0
-  u_sweep         job_cfg_i[62:63]         100  420   30    0
-  u_sweep         job_cfg_i[64]             90  390   30    0
-  u_sweep         job_cfg_i[65]             90  410   30    0
-  u_sweep         job_cfg_i[66]            100  810   30    0
-  u_sweep         job_cfg_i[67]            100  760   30    0
-  u_sweep         job_cfg_i[68]            100  740   30  -20
-  u_sweep         job_cfg_i[69]            100  730   30    0
-  u_sweep         job_cfg_i[70]             90  690   30    0
-  u_sweep         job_cfg_i[71]             90  660   30    0
+  u_sweep         job_cfg_i[58:59]           -  450    -  -20
+  u_sweep         job_cfg_i[60]            100  410   30    0
+  u_sweep         job_cfg_i[61]            100  420   30    0
+  u_sweep         job_cfg_i[62]            100  440   30    0
+  u_sweep         job_cfg_i[63]             90  440   30    0
+  u_sweep         job_cfg_i[64]            100  420   30    0
+  u_sweep         job_cfg_i[65]             90  420   30    0
+  u_sweep         job_cfg_i[66]            100  720   30    0
+  u_sweep         job_cfg_i[67]             90  720   30    0
+  u_sweep         job_cfg_i[68]             90  690   30    0
+  u_sweep         job_cfg_i[69]            100  690   30    0
+  u_sweep         job_cfg_i[70]            100  650   30    0
+  u_sweep         job_cfg_i[71]            100  680   30    0
   u_sweep         job_cfg_i[72]            100  630   30    0
-  u_sweep         job_cfg_i[73]             90  610   30    0
-  u_sweep         job_cfg_i[74]             90  570   30  -10
-  u_sweep         job_cfg_i[75]            100  520   30  -10
-  u_sweep         job_cfg_i[76]            100  510   30  -20
-  u_sweep         job_cfg_i[77]            110  500   40    0
-  u_sweep         job_cfg_i[78]            100  490   40  -20
-  u_sweep         job_cfg_i[79]            110  470   30  -20
-  u_sweep         job_cfg_i[80]            100  470   30  -10
-  u_sweep         job_cfg_i[81]             90  450   30  -10
-  u_sweep         job_cfg_i[82]            100  460   40  -10
-  u_sweep         job_cfg_i[83]             90  480   30  -10
-  u_sweep         job_cfg_i[84]            100  460   40    0
-  u_sweep         job_cfg_i[85]            100  390   30  -10
-  u_sweep         job_cfg_i[86]            100  430   30  -10
-  u_sweep         job_cfg_i[87]            100  420   30  -20
-  u_sweep         job_cfg_i[88]            100  370   30  -10
-  u_sweep         job_cfg_i[89]            100  310   30  -10
-  u_sweep         job_cfg_i[90]            100  330   30  -10
-  u_sweep         job_cfg_i[91]            100  310   30  -10
-  u_sweep         job_cfg_i[92]            100  300   30    0
-  u_sweep         job_cfg_i[93]            100  260   30    0
-  u_sweep         job_cfg_i[94]             90  260   30  -10
-  u_sweep         job_cfg_i[95]             90  200   30    0
+  u_sweep         job_cfg_i[73]             90  630   30    0
+  u_sweep         job_cfg_i[74]            110  540   30    0
+  u_sweep         job_cfg_i[75]            100  540   30    0
+  u_sweep         job_cfg_i[76]            100  460   30  -10
+  u_sweep         job_cfg_i[77]            100  440   40    0
+  u_sweep         job_cfg_i[78]             90  430   30    0
+  u_sweep         job_cfg_i[79]             90  410   30  -10
+  u_sweep         job_cfg_i[80:81]          90  410   30    0
+  u_sweep         job_cfg_i[82]             90  350   30  -10
+  u_sweep         job_cfg_i[83]            100  380   30    0
+  u_sweep         job_cfg_i[84]             90  390   30    0
+  u_sweep         job_cfg_i[85]            100  420   30  -10
+  u_sweep         job_cfg_i[86:87]         100  370   30  -10
+  u_sweep         job_cfg_i[88]            100  420   40  -20
+  u_sweep         job_cfg_i[89]             90  330   30    0
+  u_sweep         job_cfg_i[90]            100  340   30  -10
+  u_sweep         job_cfg_i[91]            100  310   30    0
+  u_sweep         job_cfg_i[92]             90  310   30  -10
+  u_sweep         job_cfg_i[93]            100  320   30  -20
+  u_sweep         job_cfg_i[94]            100  310   30    0
+  u_sweep         job_cfg_i[95]             90  190   30    0
   u_sweep         job_cfg_i[96:379]          -    -    -    -
-  u_sweep         job_cfg_i[380]           580 1080   40  -20
-  u_sweep         job_cfg_i[381]           570 1120   40  -30
-  u_sweep         job_cfg_i[382:383]       550 1100   40  -40
-  u_sweep         job_cfg_i[384]           550 1020   40  -30
-  u_sweep         job_cfg_i[385]           500 1080   30  -40
-  u_sweep         job_cfg_i[386]           510 1010   40  -30
-  u_sweep         job_cfg_i[387]           500 1030   30  -40
-  u_sweep         job_cfg_i[388]           510  970   40  -30
-  u_sweep         job_cfg_i[389]           510  880   40  -10
-  u_sweep         job_cfg_i[390]           500  880   40  -10
-  u_sweep         job_cfg_i[391]           510  790   40  -10
-  u_sweep         job_cfg_i[392]           510  780   40    0
-  u_sweep         job_cfg_i[393]           510  780   40  -10
-  u_sweep         job_cfg_i[394]           510  800   40  -20
-  u_sweep         job_cfg_i[395]           520  680   40  -10
-  u_sweep         job_cfg_i[396]           520  670   40    0
-  u_sweep         job_cfg_i[397]           520  660   40  -10
-  u_sweep         job_cfg_i[398]           510  650   40  -20
-  u_sweep         job_cfg_i[399]           510  660   40  -20
-  u_sweep         job_cfg_i[400]           540  600   50  -10
-  u_sweep         job_cfg_i[401]           530  560   40  -20
-  u_sweep         job_cfg_i[402]           590  550   40  -10
-  u_sweep         job_cfg_i[403]           600  480   40    0
-  u_sweep         job_cfg_i[404]           600  580   50  -10
-  u_sweep         job_cfg_i[405]           590  590   40  -10
-  u_sweep         job_cfg_i[406]           590  470   40  -10
-  u_sweep         job_cfg_i[407]           600  430   40  -10
-  u_sweep         job_cfg_i[408]           590  440   40  -10
-  u_sweep         job_cfg_i[409]           580  450   30  -10
-  u_sweep         job_cfg_i[410]           580  450   40  -10
-  u_sweep         job_cfg_i[411]           600  440   40  -10
-  u_sweep         job_cfg_i[412]           600  440   40  -20
-  u_sweep         job_cfg_i[413]           600  420   40  -20
-  u_sweep         job_cfg_i[414]           600  370   40  -20
-  u_sweep         job_cfg_i[415]           600  310   40  -10
-  u_sweep         job_cfg_i[416]           580  330   40  -20
-  u_sweep         job_cfg_i[417]           600  310   40  -10
-  u_sweep         job_cfg_i[418]           600  320   40  -10
-  u_sweep         job_cfg_i[419]           600  230   40    0
-  u_sweep         job_cfg_i[420]           590  220   40  -10
-  u_sweep         job_cfg_i[421]           590  230   40    0
-  u_sweep         job_cfg_i[422]           600  220   40  -10
-  u_sweep         job_cfg_i[423]           580  110   40  -10
+  u_sweep         job_cfg_i[380]           560 1040   40  -20
+  u_sweep         job_cfg_i[381]           560 1080   40  -20
+  u_sweep         job_cfg_i[382]           550 1090   40  -20
+  u_sweep         job_cfg_i[383]           530 1090   40  -40
+  u_sweep         job_cfg_i[384]           530 1040   40  -40
+  u_sweep         job_cfg_i[385]           480 1040   30  -40
+  u_sweep         job_cfg_i[386]           490  970   40  -40
+  u_sweep         job_cfg_i[387]           480  950   30  -30
+  u_sweep         job_cfg_i[388]           480  920   40  -30
+  u_sweep         job_cfg_i[389]           490  830   40  -20
+  u_sweep         job_cfg_i[390]           490  800   40  -10
+  u_sweep         job_cfg_i[391]           490  720   40    0
+  u_sweep         job_cfg_i[392]           490  720   30  -10
+  u_sweep         job_cfg_i[393]           480  710   30  -20
+  u_sweep         job_cfg_i[394]           490  640   40  -20
+  u_sweep         job_cfg_i[395]           490  680   30  -10
+  u_sweep         job_cfg_i[396]           490  680   40  -10
+  u_sweep         job_cfg_i[397]           490  630   30  -10
+  u_sweep         job_cfg_i[398]           510  540   40    0
+  u_sweep         job_cfg_i[399]           500  530   40    0
+  u_sweep         job_cfg_i[400]           500  480   40  -10
+  u_sweep         job_cfg_i[401]           510  500   40  -10
+  u_sweep         job_cfg_i[402]           570  500   40  -10
+  u_sweep         job_cfg_i[403]           560  500   40  -10
+  u_sweep         job_cfg_i[404]           560  500   40  -20
+  u_sweep         job_cfg_i[405]           560  460   40  -10
+  u_sweep         job_cfg_i[406]           570  450   40  -10
+  u_sweep         job_cfg_i[407]           570  410   40    0
+  u_sweep         job_cfg_i[408]           560  410   30  -10
+  u_sweep         job_cfg_i[409]           570  440   40  -10
+  u_sweep         job_cfg_i[410]           560  440   40    0
+  u_sweep         job_cfg_i[411:412]       570  420   40  -10
+  u_sweep         job_cfg_i[413]           560  380   40  -10
+  u_sweep         job_cfg_i[414]           570  370   40  -10
+  u_sweep         job_cfg_i[415:416]       570  350   40  -20
+  u_sweep         job_cfg_i[417]           580  340   40  -10
+  u_sweep         job_cfg_i[418]           570  340   40  -20
+  u_sweep         job_cfg_i[419]           570  250   40  -10
+  u_sweep         job_cfg_i[420]           570  240   40    0
+  u_sweep         job_cfg_i[421]           570  200   40  -10
+  u_sweep         job_cfg_i[422]           570  160   40  -20
+  u_sweep         job_cfg_i[423]           550  150   30  -20
   u_sweep         job_cfg_i[424]           120   30   50   10
   u_sweep         job_cfg_i[425]            90   70   30    0
   u_sweep         job_cfg_i[426]           120   30   50   10
@@ -6682,20 +6704,19 @@ set partition_ports {
   u_sweep         land_data_i[0:2]         560   50  140   50
   u_sweep         land_data_i[3]           560   50  110   50
   u_sweep         land_data_i[4]           580   50  140   50
-  u_sweep         land_data_i[5]           570   50  110   50
-  u_sweep         land_data_i[6]           570   50  140   50
+  u_sweep         land_data_i[5:6]         570   50  110   50
   u_sweep         land_data_i[7]           440   50  110   50
-  u_sweep         land_data_i[8]           580   50  140   50
-  u_sweep         land_data_i[9]           570   50  140   50
-  u_sweep         land_data_i[10]          580   50  140   50
+  u_sweep         land_data_i[8:9]         580   50  140   50
+  u_sweep         land_data_i[10]          570   50  140   50
   u_sweep         land_data_i[11]          570   50  110   50
-  u_sweep         land_data_i[12:14]       570   50  140   50
+  u_sweep         land_data_i[12]          570   50  140   50
+  u_sweep         land_data_i[13:14]       570   50  110   50
   u_sweep         land_data_i[15]          440   50  110   50
-  u_sweep         land_data_i[16]          570   50  160   50
+  u_sweep         land_data_i[16]          580   50  170   50
   u_sweep         land_data_i[17]          570   50  170   50
-  u_sweep         land_data_i[18]          580   50  170   50
+  u_sweep         land_data_i[18]          570   50  160   50
   u_sweep         land_data_i[19]          570   50  140   50
-  u_sweep         land_data_i[20]          580   50  170   50
+  u_sweep         land_data_i[20]          570   50  160   50
   u_sweep         land_data_i[21:22]       570   50  140   50
   u_sweep         land_data_i[23]          450   50  140   50
   u_sweep         land_data_i[24:26]       570   50  160   50
@@ -6703,7 +6724,7 @@ set partition_ports {
   u_sweep         land_data_i[28]          570   50  160   50
   u_sweep         land_data_i[29]          570   50  140   50
   u_sweep         land_data_i[30]          560   50  140   50
-  u_sweep         land_data_i[31]          440   50  140   50
+  u_sweep         land_data_i[31]          430   50  140   50
   u_sweep         land_data_i[32:34]       570   50  160   50
   u_sweep         land_data_i[35]          570   50  140   50
   u_sweep         land_data_i[36]          570   50  160   50
@@ -6715,7 +6736,7 @@ set partition_ports {
   u_sweep         land_data_i[44]          570   50  160   50
   u_sweep         land_data_i[45]          570   50  140   50
   u_sweep         land_data_i[46]          560   50  140   50
-  u_sweep         land_data_i[47]          430   50  140   50
+  u_sweep         land_data_i[47]          440   50  140   50
   u_sweep         land_data_i[48:50]       550   50  160   50
   u_sweep         land_data_i[51]          550   50  130   50
   u_sweep         land_data_i[52]          540   50  160   50
@@ -6770,341 +6791,334 @@ set partition_ports {
   u_sweep         land_data_i[125]         550   50  130   50
   u_sweep         land_data_i[126]         550   50  110   50
   u_sweep         land_data_i[127]         420   50  110   50
-  u_sweep         land_valid_i[0]          720  670  140   50
-  u_sweep         land_valid_i[1]          730  670  140   50
-  u_sweep         land_valid_i[2]          620  690  100   50
-  u_sweep         pass_i[0]                260 1090   70    0
-  u_sweep         pass_i[1]                260 1100   60  -10
-  u_sweep         pass_i[2]                260 1090   60  -30
-  u_sweep         pass_i[3]                250 1080   60  -50
-  u_sweep         pass_i[4]                260 1070   60  -30
-  u_sweep         pass_i[5]                260 1010   60  -30
-  u_sweep         pass_i[6]                260  990   60  -40
-  u_sweep         pass_i[7]                250  960   60  -70
-  u_sweep         pass_i[8]                260  930   60  -60
-  u_sweep         pass_i[9]                260  820   50  -30
+  u_sweep         land_valid_i[0]          720  610  150   50
+  u_sweep         land_valid_i[1]          730  670  150   50
+  u_sweep         land_valid_i[2]          630  820  100   50
+  u_sweep         pass_i[0]                260  980   70    0
+  u_sweep         pass_i[1]                260 1030   60  -10
+  u_sweep         pass_i[2]                260 1040   60  -30
+  u_sweep         pass_i[3]                250 1030   60  -50
+  u_sweep         pass_i[4]                260 1040   60  -30
+  u_sweep         pass_i[5]                260  980   60  -30
+  u_sweep         pass_i[6]                260  940   60  -30
+  u_sweep         pass_i[7]                250  930   60  -70
+  u_sweep         pass_i[8]                260  900   60  -60
+  u_sweep         pass_i[9]                260  800   60  -30
   u_sweep         pass_i[10]               260  130   50    0
-  u_sweep         pass_i[11]               260  150   50  -10
-  u_sweep         pass_i[12]               260  120   60    0
-  u_sweep         pass_i[13]               260  130   60    0
-  u_sweep         pass_i[14]               260  120   50    0
-  u_sweep         pass_i[15]               260  120   60    0
-  u_sweep         pass_i[16:20]            260  120   50    0
-  u_sweep         pass_i[21]               250  120   60    0
-  u_sweep         pass_i[22]               250  120   50    0
-  u_sweep         pass_i[23:24]            250  120   60    0
-  u_sweep         pass_i[25:27]            250  120   50    0
-  u_sweep         pass_i[28:29]            260  120   50  -10
-  u_sweep         pass_i[30:34]            250  120   50    0
-  u_sweep         pass_i[35]               260 1100   50    0
-  u_sweep         pass_i[36]               260 1150   50    0
-  u_sweep         pass_i[37]               260 1120   50  -10
-  u_sweep         pass_i[38:39]            260 1090   50    0
-  u_sweep         pass_i[40:41]            260 1100   50  -30
-  u_sweep         pass_i[42]               260 1080   50    0
-  u_sweep         pass_i[43]               260 1080   50  -20
-  u_sweep         pass_i[44]               260 1080   50    0
-  u_sweep         pass_i[45]               230  750   50  -70
-  u_sweep         pass_i[46]               230  820   50  -70
-  u_sweep         pass_i[47]               240  820   50  -80
-  u_sweep         pass_i[48]               240  830   50  -70
-  u_sweep         pass_i[49]               230  760   50  -70
-  u_sweep         pass_i[50]               240  720   50  -50
-  u_sweep         pass_i[51]               330  710   50  -50
-  u_sweep         pass_i[52]               320  710   50  -50
-  u_sweep         pass_i[53]               320  710   50  -40
-  u_sweep         pass_i[54]               330  720   50  -50
-  u_sweep         pass_i[55]               320  750   50  -50
-  u_sweep         pass_i[56]               330  800   50  -50
-  u_sweep         pass_i[57]               340  740   70  -50
-  u_sweep         pass_i[58]               330  750   70  -50
-  u_sweep         pass_i[59]               330  780   70  -50
-  u_sweep         pass_i[60]               330  740   70  -60
-  u_sweep         pass_i[61]               350  780   70  -50
-  u_sweep         pass_i[62]               390  750   70  -50
-  u_sweep         pass_i[63]               420  780   70  -40
-  u_sweep         pass_i[64]               450  760   70  -40
-  u_sweep         pass_i[65]               480  760   70  -40
-  u_sweep         pass_i[66]               540  750   70  -20
-  u_sweep         pass_i[67]               560  760   70  -20
-  u_sweep         pass_i[68]               570  750   70  -20
-  u_sweep         pass_i[69]               560  750   60  -20
-  u_sweep         pass_i[70]               250  350   60  -50
-  u_sweep         pass_i[71]               250  350   60  -60
-  u_sweep         pass_i[72]               250  320   60  -60
-  u_sweep         pass_i[73]               260  260   60  -40
-  u_sweep         pass_i[74]               260  220   60  -40
-  u_sweep         pass_i[75]               260  290   70  -50
-  u_sweep         pass_i[76]               260  260   60  -30
-  u_sweep         pass_i[77]               260  260   60  -40
-  u_sweep         pass_i[78]               260  210   60  -20
-  u_sweep         pass_i[79]               260  280   60  -30
-  u_sweep         pass_i[80]               260  220   70  -40
-  u_sweep         pass_i[81]               260  490   60  -40
-  u_sweep         pass_i[82]               260  490   50  -40
-  u_sweep         pass_i[83]               260  480   60  -40
-  u_sweep         pass_i[84]               260  520   60  -30
-  u_sweep         pass_i[85]               340  530   50  -30
-  u_sweep         pass_i[86]               340  530   50  -20
-  u_sweep         pass_i[87]               340  460   50  -40
-  u_sweep         pass_i[88:89]            340  510   50  -40
-  u_sweep         pass_i[90]               340  520   50  -40
-  u_sweep         pass_i[91]               340  480   60  -40
-  u_sweep         pass_i[92]               340  490   60  -40
-  u_sweep         pass_i[93]               340  470   60  -40
-  u_sweep         pass_i[94]               340  450   60  -30
-  u_sweep         pass_i[95]               160  790   50    0
+  u_sweep         pass_i[11]               250  150   60  -10
+  u_sweep         pass_i[12]               260  130   60  -10
+  u_sweep         pass_i[13]               260  130   50    0
+  u_sweep         pass_i[14:16]            260  120   50    0
+  u_sweep         pass_i[17]               260  120   60    0
+  u_sweep         pass_i[18]               260  150   50  -10
+  u_sweep         pass_i[19:20]            260  120   60    0
+  u_sweep         pass_i[21:26]            260  110   50    0
+  u_sweep         pass_i[27]               260  110   60    0
+  u_sweep         pass_i[28]               260  110   50    0
+  u_sweep         pass_i[29]               260  120   50    0
+  u_sweep         pass_i[30:31]            260  110   60    0
+  u_sweep         pass_i[32:33]            260  110   50    0
+  u_sweep         pass_i[34]               260   90   50    0
+  u_sweep         pass_i[35]               260 1100   50  -10
+  u_sweep         pass_i[36]               260 1110   50    0
+  u_sweep         pass_i[37]               260 1080   50    0
+  u_sweep         pass_i[38]               260 1070   50    0
+  u_sweep         pass_i[39]               260 1060   50    0
+  u_sweep         pass_i[40:41]            260 1050   50    0
+  u_sweep         pass_i[42]               260 1040   50    0
+  u_sweep         pass_i[43:44]            260 1020   50    0
+  u_sweep         pass_i[45]               230  730   50  -80
+  u_sweep         pass_i[46]               240  760   50  -80
+  u_sweep         pass_i[47]               240  770   50  -80
+  u_sweep         pass_i[48]               240  790   50  -60
+  u_sweep         pass_i[49]               240  760   50  -80
+  u_sweep         pass_i[50]               240  750   50  -60
+  u_sweep         pass_i[51]               320  710   50  -60
+  u_sweep         pass_i[52]               330  710   50  -50
+  u_sweep         pass_i[53]               320  660   50  -40
+  u_sweep         pass_i[54]               320  730   60  -50
+  u_sweep         pass_i[55]               330  740   50  -50
+  u_sweep         pass_i[56]               320  770   50  -50
+  u_sweep         pass_i[57]               340  750   70  -50
+  u_sweep         pass_i[58]               330  760   70  -40
+  u_sweep         pass_i[59]               320  760   60  -50
+  u_sweep         pass_i[60]               330  760   70  -40
+  u_sweep         pass_i[61]               350  770   70  -30
+  u_sweep         pass_i[62]               380  710   70  -30
+  u_sweep         pass_i[63]               400  740   70  -20
+  u_sweep         pass_i[64]               440  760   70  -10
+  u_sweep         pass_i[65]               480  790   60  -10
+  u_sweep         pass_i[66]               520  720   70  -10
+  u_sweep         pass_i[67]               550  760   70  -10
+  u_sweep         pass_i[68]               550  720   70  -10
+  u_sweep         pass_i[69]               540  750   60  -20
+  u_sweep         pass_i[70]               250  380   60  -80
+  u_sweep         pass_i[71]               260  380   60  -80
+  u_sweep         pass_i[72]               260  330   70  -70
+  u_sweep         pass_i[73]               260  320   60  -50
+  u_sweep         pass_i[74]               260  290   60  -50
+  u_sweep         pass_i[75]               260  330   70  -50
+  u_sweep         pass_i[76]               260  350   60  -60
+  u_sweep         pass_i[77]               260  250   60  -30
+  u_sweep         pass_i[78]               260  240   60  -30
+  u_sweep         pass_i[79]               260  310   60  -30
+  u_sweep         pass_i[80]               260  260   70  -40
+  u_sweep         pass_i[81:82]            260  530   50  -40
+  u_sweep         pass_i[83:84]            260  520   60  -40
+  u_sweep         pass_i[85]               340  580   50  -40
+  u_sweep         pass_i[86]               340  600   50  -30
+  u_sweep         pass_i[87]               340  520   60  -50
+  u_sweep         pass_i[88]               340  530   60  -40
+  u_sweep         pass_i[89]               340  530   50  -40
+  u_sweep         pass_i[90]               340  540   60  -30
+  u_sweep         pass_i[91]               340  550   60  -50
+  u_sweep         pass_i[92]               340  570   50  -50
+  u_sweep         pass_i[93]               340  530   50  -40
+  u_sweep         pass_i[94]               340  540   60  -30
+  u_sweep         pass_i[95]               170  770   50  -10
   u_sweep         pass_i[96:99]              -    -    -    -
-  u_sweep         pass_i[100]              120 1110   40  -20
-  u_sweep         pass_i[101]              170 1140   50  -20
-  u_sweep         pass_i[102]              220 1060   60  -30
-  u_sweep         pass_i[103]              230 1060   50  -30
-  u_sweep         pass_i[104]              290 1070   50  -30
-  u_sweep         pass_i[105]              300 1080   50  -50
-  u_sweep         pass_i[106]              340  970   50  -30
-  u_sweep         pass_i[107]              360 1030   50  -30
-  u_sweep         pass_i[108]              390 1030   50  -40
-  u_sweep         pass_i[109]              400 1030   50  -30
-  u_sweep         pass_i[110]              410  920   50  -40
-  u_sweep         pass_i[111]              470  910   50  -30
-  u_sweep         pass_i[112]              400  840   40  -30
-  u_sweep         pass_i[113]              350  810   60  -20
-  u_sweep         pass_i[114]              530  690   50  -10
-  u_sweep         pass_i[115]              470  680   60  -20
-  u_sweep         pass_i[116]              610  600   50  -10
-  u_sweep         pass_i[117]              610  650   50  -10
-  u_sweep         pass_i[118]              630  650   50    0
-  u_sweep         pass_i[119]              600  640   60    0
-  u_sweep         pass_i[120]              640  580   40  -20
-  u_sweep         pass_i[121]              660  510   50  -10
-  u_sweep         pass_i[122]              730  500   50  -10
-  u_sweep         pass_i[123]              740  450   50  -10
-  u_sweep         pass_i[124]              760  540   50  -10
-  u_sweep         pass_i[125]              710  530   50    0
-  u_sweep         pass_i[126]              580  380   50  -10
-  u_sweep         pass_i[127]              560  430   50  -10
-  u_sweep         pass_i[128]              630  410   60    0
-  u_sweep         pass_i[129]              750  410   50  -10
-  u_sweep         pass_i[130]              620  410   50    0
-  u_sweep         pass_i[131]              630  380   50  -10
-  u_sweep         pass_i[132]              710  380   50    0
-  u_sweep         pass_i[133]              530  310   50    0
-  u_sweep         pass_i[134]              580  310   50    0
-  u_sweep         pass_i[135]              630  280   50  -10
-  u_sweep         pass_i[136]              740  260   50  -10
-  u_sweep         pass_i[137]              520  310   40  -10
-  u_sweep         pass_i[138]              670  290   50    0
+  u_sweep         pass_i[100]              120 1070   40  -20
+  u_sweep         pass_i[101]              180 1100   50  -30
+  u_sweep         pass_i[102]              230 1050   60  -20
+  u_sweep         pass_i[103]              240 1040   50  -30
+  u_sweep         pass_i[104]              290 1080   50  -40
+  u_sweep         pass_i[105]              310 1070   50  -40
+  u_sweep         pass_i[106]              340  960   50  -30
+  u_sweep         pass_i[107]              360  990   50  -40
+  u_sweep         pass_i[108]              400  940   50  -40
+  u_sweep         pass_i[109]              410  960   50  -30
+  u_sweep         pass_i[110]              420  910   50  -20
+  u_sweep         pass_i[111]              470  900   50  -30
+  u_sweep         pass_i[112]              400  880   40  -40
+  u_sweep         pass_i[113]              360  810   60  -10
+  u_sweep         pass_i[114]              530  740   50  -10
+  u_sweep         pass_i[115]              480  670   70  -10
+  u_sweep         pass_i[116]              620  670   50    0
+  u_sweep         pass_i[117]              610  720   50  -10
+  u_sweep         pass_i[118]              630  710   40  -20
+  u_sweep         pass_i[119]              600  710   60  -20
+  u_sweep         pass_i[120]              650  700   40  -10
+  u_sweep         pass_i[121]              660  590   60  -10
+  u_sweep         pass_i[122]              730  530   50    0
+  u_sweep         pass_i[123]              730  470   40  -10
+  u_sweep         pass_i[124]              770  460   50  -10
+  u_sweep         pass_i[125]              700  450   50  -10
+  u_sweep         pass_i[126]              590  380   50  -10
+  u_sweep         pass_i[127]              570  410   50    0
+  u_sweep         pass_i[128]              620  400   50  -20
+  u_sweep         pass_i[129]              740  430   50  -10
+  u_sweep         pass_i[130]              620  420   50  -20
+  u_sweep         pass_i[131]              620  370   50  -10
+  u_sweep         pass_i[132]              700  340   40  -10
+  u_sweep         pass_i[133]              530  300   50  -10
+  u_sweep         pass_i[134]              590  280   50  -10
+  u_sweep         pass_i[135]              640  280   50  -20
+  u_sweep         pass_i[136]              730  280   50  -10
+  u_sweep         pass_i[137]              530  260   50  -10
+  u_sweep         pass_i[138]              660  250   40  -20
   u_sweep         pass_i[139]              640  240   60  -10
-  u_sweep         pass_i[140]              780  240   50    0
-  u_sweep         pass_i[141]              510  200   50  -20
-  u_sweep         pass_i[142]              650  170   40    0
-  u_sweep         pass_i[143]              700  120   50  -10
-  u_sweep         pass_i[144]              140   30   50   10
-  u_sweep         pass_i[145]              400 1050   90   10
-  u_sweep         pass_i[146]              370  910   60    0
-  u_sweep         pass_i[147]              360  900   50  -30
-  u_sweep         pass_i[148]              360  820   60  -20
-  u_sweep         pass_i[149]              430  830   50  -30
-  u_sweep         pass_i[150]              480  690   50  -40
-  u_sweep         pass_i[151]              530  630   70  -30
-  u_sweep         pass_i[152]              520  680   60  -40
-  u_sweep         pass_i[153]              570  660   50  -40
-  u_sweep         pass_i[154]              540  630   50  -40
-  u_sweep         pass_i[155]              620  600   50  -40
-  u_sweep         pass_i[156]              580  520   60  -50
-  u_sweep         pass_i[157]              680  450   60  -50
-  u_sweep         pass_i[158]              670  430   60  -50
-  u_sweep         pass_i[159]              730  410   60  -40
-  u_sweep         pass_i[160]              760  340   60  -30
-  u_sweep         pass_i[161]              770  280   50  -40
-  u_sweep         pass_i[162]              250 1050   80   10
-  u_sweep         pass_i[163]              280  930   60   10
-  u_sweep         pass_i[164]              240  990   50   10
-  u_sweep         pass_i[165]              300 1010   60   10
-  u_sweep         pass_i[166]              290  970   70   10
-  u_sweep         pass_i[167]              350  890   60   10
-  u_sweep         pass_i[168]              400  890   60  -30
+  u_sweep         pass_i[140]              780  250   50  -10
+  u_sweep         pass_i[141]              520  200   50    0
+  u_sweep         pass_i[142]              660  160   50    0
+  u_sweep         pass_i[143]              700  130   40  -10
+  u_sweep         pass_i[144]              150   30   50   10
+  u_sweep         pass_i[145]              390  960   90   10
+  u_sweep         pass_i[146]              390  810   60    0
+  u_sweep         pass_i[147]              360  830   50  -30
+  u_sweep         pass_i[148]              380  760   60  -20
+  u_sweep         pass_i[149]              420  720   70  -30
+  u_sweep         pass_i[150]              500  690   60  -30
+  u_sweep         pass_i[151]              550  630   70  -30
+  u_sweep         pass_i[152]              500  650   60  -40
+  u_sweep         pass_i[153]              590  610   60  -40
+  u_sweep         pass_i[154]              530  590   50  -40
+  u_sweep         pass_i[155]              650  520   50  -40
+  u_sweep         pass_i[156]              610  500   60  -40
+  u_sweep         pass_i[157]              700  450   60  -20
+  u_sweep         pass_i[158]              650  440   60  -30
+  u_sweep         pass_i[159]              730  360   70  -30
+  u_sweep         pass_i[160]              760  290   40  -30
+  u_sweep         pass_i[161]              790  270   50  -30
+  u_sweep         pass_i[162]              280  960   90   10
+  u_sweep         pass_i[163]              270  860   60   10
+  u_sweep         pass_i[164]              230  870   60   10
+  u_sweep         pass_i[165]              350  870   60   10
+  u_sweep         pass_i[166]              290  840   70   10
+  u_sweep         pass_i[167]              350  810   60   10
+  u_sweep         pass_i[168]              400  900   60  -30
   u_sweep         pass_i[169]              470  830   70  -40
   u_sweep         pass_i[170]              500  760   50  -40
-  u_sweep         pass_i[171]              550  650   60  -50
-  u_sweep         pass_i[172]              570  660   50  -50
-  u_sweep         pass_i[173]              610  590   60  -50
-  u_sweep         pass_i[174]              680  520   60  -40
+  u_sweep         pass_i[171]              550  670   60  -40
+  u_sweep         pass_i[172]              570  690   50  -40
+  u_sweep         pass_i[173]              620  560   60  -40
+  u_sweep         pass_i[174]              680  490   60  -50
   u_sweep         pass_i[175]              750  450   60  -40
-  u_sweep         pass_i[176]              760  340   60  -20
-  u_sweep         pass_i[177]              110 1130   40  -30
-  u_sweep         pass_i[178]              120 1140   40  -30
-  u_sweep         pass_i[179]              110 1070   40  -40
-  u_sweep         pass_i[180]              110 1010   40  -30
-  u_sweep         pass_i[181]              120  980   30  -40
-  u_sweep         pass_i[182]              110  990   40  -60
-  u_sweep         pass_i[183]              120  930   40  -50
-  u_sweep         pass_i[184]              140  850   40  -40
-  u_sweep         pass_i[185]              110  850   40  -40
-  u_sweep         pass_i[186]              110  880   40  -40
-  u_sweep         pass_i[187]              130  830   40  -40
-  u_sweep         pass_i[188]              110  820   40  -50
-  u_sweep         pass_i[189]              120  800   40  -50
-  u_sweep         pass_i[190]              120  690   40  -50
-  u_sweep         pass_i[191]              120  700   40  -50
-  u_sweep         pass_i[192]              120  560   40  -50
-  u_sweep         pass_i[193]              110  590   40  -50
-  u_sweep         pass_i[194]              120 1130   40  -10
-  u_sweep         pass_i[195]              130 1140   40  -10
-  u_sweep         pass_i[196]              120 1080   40  -10
-  u_sweep         pass_i[197]              130 1020   50  -10
-  u_sweep         pass_i[198]              140  970   40  -10
-  u_sweep         pass_i[199]              120 1130   40  -30
-  u_sweep         pass_i[200]              140 1130   50  -40
-  u_sweep         pass_i[201]              140 1140   50  -40
-  u_sweep         pass_i[202]              140 1070   50  -30
-  u_sweep         pass_i[203]              150 1040   50  -30
-  u_sweep         pass_i[204]              140 1000   40  -40
-  u_sweep         pass_i[205]              120  930   40  -40
-  u_sweep         pass_i[206]              120  950   40  -20
-  u_sweep         pass_i[207]              110  930   40  -20
-  u_sweep         pass_i[208]              120  840   40  -30
-  u_sweep         pass_i[209]              110  730   40  -30
-  u_sweep         pass_i[210]              110  670   40  -40
+  u_sweep         pass_i[176]              760  350   60  -30
+  u_sweep         pass_i[177]              110 1090   40  -30
+  u_sweep         pass_i[178]              120 1080   30  -50
+  u_sweep         pass_i[179]              120 1060   40  -40
+  u_sweep         pass_i[180]              120 1000   40  -40
+  u_sweep         pass_i[181]              110 1040   30  -40
+  u_sweep         pass_i[182]              110  980   40  -50
+  u_sweep         pass_i[183]              120  920   40  -50
+  u_sweep         pass_i[184]              110  880   30  -50
+  u_sweep         pass_i[185]              110  900   40  -40
+  u_sweep         pass_i[186]              110  860   40  -40
+  u_sweep         pass_i[187]              120  880   40  -40
+  u_sweep         pass_i[188]              120  830   40  -40
+  u_sweep         pass_i[189]              120  740   40  -40
+  u_sweep         pass_i[190]              120  730   40  -40
+  u_sweep         pass_i[191]              120  670   40  -50
+  u_sweep         pass_i[192]              120  640   40  -50
+  u_sweep         pass_i[193]              110  580   40  -50
+  u_sweep         pass_i[194]              120 1110   40  -10
+  u_sweep         pass_i[195]              140 1070   40  -20
+  u_sweep         pass_i[196]              140 1060   50  -20
+  u_sweep         pass_i[197]              140 1010   50  -20
+  u_sweep         pass_i[198]              130 1080   40  -10
+  u_sweep         pass_i[199]              130 1100   50  -20
+  u_sweep         pass_i[200]              140 1110   50  -20
+  u_sweep         pass_i[201]              140 1110   50  -40
+  u_sweep         pass_i[202]              150 1130   50  -30
+  u_sweep         pass_i[203]              140 1120   50  -30
+  u_sweep         pass_i[204]              130 1110   40  -40
+  u_sweep         pass_i[205]              130  970   40  -30
+  u_sweep         pass_i[206]              130  970   50  -40
+  u_sweep         pass_i[207]              130  980   40  -40
+  u_sweep         pass_i[208]              130  870   40  -30
+  u_sweep         pass_i[209]              120  750   40  -10
+  u_sweep         pass_i[210]              110  660   40  -30
   u_sweep         pass_i[211]                -    -    -    -
-  u_sweep         pass_i[212]              120  670   40    0
-  u_sweep         pass_i[213]              130  630   40    0
-  u_sweep         pass_i[214]              130  600   40    0
-  u_sweep         pass_i[215]              140  630   50    0
-  u_sweep         pass_i[216]              140  630   40    0
-  u_sweep         pass_i[217]              150  610   50  -10
-  u_sweep         pass_i[218]              140  610   40  -10
-  u_sweep         pass_i[219]              120  610   40    0
-  u_sweep         pass_i[220]              150  520   50  -10
-  u_sweep         pass_i[221]              130  480   40    0
-  u_sweep         pass_i[222]              140  440   50  -10
-  u_sweep         pass_i[223]              130  460   40    0
-  u_sweep         pass_i[224]              150  460   50  -10
-  u_sweep         pass_i[225]              130  410   40  -10
-  u_sweep         pass_i[226]              130  450   50  -10
-  u_sweep         pass_i[227]              140  410   50  -10
-  u_sweep         pass_i[228]              120  900   40  -20
-  u_sweep         pass_i[229]              140  890   50  -20
-  u_sweep         pass_i[230]              140  860   40  -20
-  u_sweep         pass_i[231]              140  870   50  -20
-  u_sweep         pass_i[232]              140  830   50  -20
-  u_sweep         pass_i[233]              140 1130   40  -10
-  u_sweep         pass_i[234]              150 1140   50  -10
-  u_sweep         pass_i[235]              160 1140   50  -10
-  u_sweep         pass_i[236]              160 1080   50  -10
-  u_sweep         pass_i[237]              140 1110   50  -10
-  u_sweep         pass_i[238]              160 1140   50  -10
-  u_sweep         pass_i[239]              150 1130   50    0
-  u_sweep         pass_i[240]              150 1160   50  -10
-  u_sweep         pass_i[241]              140 1100   50    0
-  u_sweep         pass_i[242]              250 1050   80   10
-  u_sweep         rd_req_held_i[0]         240 1160   60  -20
-  u_sweep         rd_req_held_i[1]         240 1160   50  -20
-  u_sweep         rd_req_held_i[2]         240 1180   50  -10
+  u_sweep         pass_i[212]              120  570   40    0
+  u_sweep         pass_i[213]              120  580   40    0
+  u_sweep         pass_i[214]              140  560   40    0
+  u_sweep         pass_i[215]              150  550   50  -10
+  u_sweep         pass_i[216]              130  520   50    0
+  u_sweep         pass_i[217]              140  500   50    0
+  u_sweep         pass_i[218]              130  530   40    0
+  u_sweep         pass_i[219]              130  490   50    0
+  u_sweep         pass_i[220]              150  490   50  -10
+  u_sweep         pass_i[221]              140  480   50    0
+  u_sweep         pass_i[222]              140  430   50    0
+  u_sweep         pass_i[223]              130  480   40    0
+  u_sweep         pass_i[224]              150  430   50    0
+  u_sweep         pass_i[225]              140  430   50    0
+  u_sweep         pass_i[226]              140  410   50    0
+  u_sweep         pass_i[227]              140  420   50    0
+  u_sweep         pass_i[228]              120  870   40  -20
+  u_sweep         pass_i[229]              130  860   50  -20
+  u_sweep         pass_i[230]              140  870   40  -20
+  u_sweep         pass_i[231]              140  880   50  -20
+  u_sweep         pass_i[232]              150  850   50  -10
+  u_sweep         pass_i[233]              130 1150   40  -10
+  u_sweep         pass_i[234]              160 1100   50  -10
+  u_sweep         pass_i[235]              170 1150   50  -10
+  u_sweep         pass_i[236]              150 1120   50  -10
+  u_sweep         pass_i[237]              160 1130   50  -10
+  u_sweep         pass_i[238]              150 1130   50  -10
+  u_sweep         pass_i[239]              140 1130   50  -10
+  u_sweep         pass_i[240]              140 1100   50  -10
+  u_sweep         pass_i[241]              140 1040   50    0
+  u_sweep         pass_i[242]              280  960   90   10
+  u_sweep         rd_req_held_i[0]         240 1190   60  -20
+  u_sweep         rd_req_held_i[1]         240 1200   50  -20
+  u_sweep         rd_req_held_i[2]         240 1200   50  -10
   u_sweep         rd_req_o[0:3]            110  260   40  -10
   u_sweep         rd_req_o[4:7]              -    -    -    -
-  u_sweep         rd_req_o[8:9]             90  340   30  -30
+  u_sweep         rd_req_o[8:9]             90  330   30  -30
   u_sweep         rd_req_o[10:15]           90  330   30  -20
   u_sweep         rd_req_o[16]             100  330   40  -20
   u_sweep         rd_req_o[17:18]          110  330   40  -20
-  u_sweep         rd_req_o[19]             100  330   40  -30
-  u_sweep         rd_req_o[20]             110  330   30  -20
-  u_sweep         rd_req_o[21]             100  330   40  -20
-  u_sweep         rd_req_o[22]             110  340   40  -20
-  u_sweep         rd_req_o[23]             110  330   40  -30
-  u_sweep         rd_req_o[24]             100  330   40  -20
-  u_sweep         rd_req_o[25:26]          110  330   40  -20
-  u_sweep         rd_req_o[27]             120  330   40  -20
-  u_sweep         rd_req_o[28]             110  330   40  -20
-  u_sweep         rd_req_o[29]             120  330   40  -20
+  u_sweep         rd_req_o[19]             110  330   40  -30
+  u_sweep         rd_req_o[20:21]          110  330   40  -20
+  u_sweep         rd_req_o[22:23]          110  340   40  -30
+  u_sweep         rd_req_o[24]             110  330   30  -20
+  u_sweep         rd_req_o[25]             120  340   40  -20
+  u_sweep         rd_req_o[26:28]          110  330   40  -20
+  u_sweep         rd_req_o[29]             120  340   40  -20
   u_sweep         rd_req_o[30]             110  330   40  -20
-  u_sweep         rd_req_o[31]             120  340   40  -30
+  u_sweep         rd_req_o[31]             120  330   40  -30
   u_sweep         rd_req_o[32]             110  330   40  -30
   u_sweep         rd_req_o[33]             120  330   40  -30
-  u_sweep         rd_req_o[34:35]          110  330   40  -30
+  u_sweep         rd_req_o[34]             110  340   40  -30
+  u_sweep         rd_req_o[35]             120  330   40  -20
   u_sweep         rd_req_o[36]             110  330   40  -20
   u_sweep         rd_req_o[37]             120  330   40  -20
   u_sweep         rd_req_o[38]             110  330   40  -20
   u_sweep         rd_req_o[39]             120  330   40  -20
-  u_sweep         rd_req_o[40]             110  330   40  -20
-  u_sweep         rd_req_o[41]             120  330   40  -30
-  u_sweep         rd_req_o[42]             110  330   40  -20
+  u_sweep         rd_req_o[40]             110  330   40  -30
+  u_sweep         rd_req_o[41]             120  330   40  -20
+  u_sweep         rd_req_o[42]             110  330   40  -30
   u_sweep         rd_req_o[43]             120  330   40  -20
-  u_sweep         rd_req_o[44]             110  330   40  -20
-  u_sweep         rd_req_o[45]             110  340   40  -30
-  u_sweep         rd_req_o[46:50]          110  330   40  -20
+  u_sweep         rd_req_o[44:50]          110  330   40  -20
   u_sweep         rd_req_o[51]             100  330   40  -20
   u_sweep         rd_req_o[52]             110  260   40  -20
   u_sweep         rd_req_o[53:55]          110  260   40  -10
   u_sweep         rd_req_o[56:59]            -    -    -    -
-  u_sweep         rd_req_o[60:61]           90  340   30  -30
+  u_sweep         rd_req_o[60:61]           90  330   30  -30
   u_sweep         rd_req_o[62:67]           90  330   30  -20
-  u_sweep         rd_req_o[68:76]          110  330   40  -20
-  u_sweep         rd_req_o[77]             120  330   40  -20
-  u_sweep         rd_req_o[78]             100  330   40  -20
-  u_sweep         rd_req_o[79]             110  340   40  -20
+  u_sweep         rd_req_o[68]             100  330   40  -20
+  u_sweep         rd_req_o[69:70]          110  330   40  -20
+  u_sweep         rd_req_o[71]             100  330   40  -20
+  u_sweep         rd_req_o[72]             100  330   30  -20
+  u_sweep         rd_req_o[73:76]          110  330   40  -20
+  u_sweep         rd_req_o[77:78]          110  340   40  -20
+  u_sweep         rd_req_o[79]             120  330   40  -20
   u_sweep         rd_req_o[80]             110  330   40  -20
-  u_sweep         rd_req_o[81]             120  330   40  -20
+  u_sweep         rd_req_o[81]             110  340   40  -20
   u_sweep         rd_req_o[82]             110  330   40  -20
-  u_sweep         rd_req_o[83]             120  330   40  -30
-  u_sweep         rd_req_o[84]             110  330   40  -30
-  u_sweep         rd_req_o[85]             120  330   40  -30
-  u_sweep         rd_req_o[86]             110  330   40  -30
-  u_sweep         rd_req_o[87]             120  330   40  -20
-  u_sweep         rd_req_o[88]             110  330   40  -20
-  u_sweep         rd_req_o[89]             120  330   40  -20
-  u_sweep         rd_req_o[90]             110  330   40  -20
-  u_sweep         rd_req_o[91]             120  330   40  -20
-  u_sweep         rd_req_o[92]             110  330   40  -20
-  u_sweep         rd_req_o[93]             120  330   40  -20
-  u_sweep         rd_req_o[94]             110  330   40  -20
-  u_sweep         rd_req_o[95]             120  340   40  -20
-  u_sweep         rd_req_o[96]             110  330   40  -20
-  u_sweep         rd_req_o[97]             120  330   40  -20
-  u_sweep         rd_req_o[98:102]         110  330   40  -20
-  u_sweep         rd_req_o[103]            100  330   30  -20
-  u_sweep         rd_req_o[104:105]        130  240   50    0
-  u_sweep         rd_req_o[106]            130  230   50    0
-  u_sweep         rd_req_o[107]            130  240   50    0
+  u_sweep         rd_req_o[83]             110  340   40  -20
+  u_sweep         rd_req_o[84]             100  330   40  -30
+  u_sweep         rd_req_o[85:86]          110  330   40  -30
+  u_sweep         rd_req_o[87]             110  340   40  -20
+  u_sweep         rd_req_o[88:90]          110  330   40  -20
+  u_sweep         rd_req_o[91]             110  340   40  -20
+  u_sweep         rd_req_o[92:102]         110  330   40  -20
+  u_sweep         rd_req_o[103]            100  330   40  -20
+  u_sweep         rd_req_o[104]            130  240   50    0
+  u_sweep         rd_req_o[105]            130  240   50  -10
+  u_sweep         rd_req_o[106:107]        130  240   50    0
   u_sweep         rd_req_o[108:111]          -    -    -    -
-  u_sweep         rd_req_o[112:113]         90  340   30  -30
+  u_sweep         rd_req_o[112:113]         90  330   30  -30
   u_sweep         rd_req_o[114:119]         90  330   30  -20
   u_sweep         rd_req_o[120]            150  330   60  -20
   u_sweep         rd_req_o[121]            110  340   40  -30
-  u_sweep         rd_req_o[122:123]        110  330   40  -30
-  u_sweep         rd_req_o[124]            110  340   40  -30
-  u_sweep         rd_req_o[125]            110  330   40  -30
-  u_sweep         rd_req_o[126]            110  340   40  -30
-  u_sweep         rd_req_o[127]            120  340   40  -30
-  u_sweep         rd_req_o[128:130]        110  340   40  -30
-  u_sweep         rd_req_o[131]            110  340   30  -30
-  u_sweep         rd_req_o[132:135]        110  340   40  -30
-  u_sweep         rd_req_o[136:137]        110  330   40  -30
-  u_sweep         rd_req_o[138]            110  340   40  -30
-  u_sweep         rd_req_o[139]            100  340   30  -30
-  u_sweep         rd_req_o[140]            110  340   40  -30
-  u_sweep         rd_req_o[141]            120  340   40  -30
-  u_sweep         rd_req_o[142:146]        110  340   40  -30
-  u_sweep         rd_req_o[147]            110  340   30  -30
-  u_sweep         rd_req_o[148:150]        110  340   40  -30
-  u_sweep         rd_req_o[151:152]        110  330   40  -30
-  u_sweep         rd_req_o[153]            100  340   40  -30
-  u_sweep         rd_req_o[154]            110  340   40  -30
-  u_sweep         rd_req_o[155]            100  330   40  -30
-  u_sweep         rd_req_ready_i[0]        950  660   80    0
-  u_sweep         rd_req_ready_i[1]        960  750   90    0
-  u_sweep         rd_req_ready_i[2]        970  690   90    0
-  u_sweep         rd_req_valid_o[0]        620 1070   50  -30
-  u_sweep         rd_req_valid_o[1]        630 1070   50  -30
-  u_sweep         rd_req_valid_o[2]        620 1080   70  -30
+  u_sweep         rd_req_o[122]            110  330   40  -30
+  u_sweep         rd_req_o[123:125]        110  340   40  -30
+  u_sweep         rd_req_o[126:127]        120  340   40  -30
+  u_sweep         rd_req_o[128]            110  340   40  -30
+  u_sweep         rd_req_o[129]            120  340   40  -30
+  u_sweep         rd_req_o[130]            110  340   40  -30
+  u_sweep         rd_req_o[131]            100  340   40  -30
+  u_sweep         rd_req_o[132:133]        110  340   40  -30
+  u_sweep         rd_req_o[134]            120  340   40  -30
+  u_sweep         rd_req_o[135:140]        110  340   40  -30
+  u_sweep         rd_req_o[141:142]        110  330   40  -30
+  u_sweep         rd_req_o[143]            110  330   40  -20
+  u_sweep         rd_req_o[144]            110  340   40  -20
+  u_sweep         rd_req_o[145]            110  340   40  -30
+  u_sweep         rd_req_o[146]            110  340   30  -30
+  u_sweep         rd_req_o[147]            120  340   40  -30
+  u_sweep         rd_req_o[148:149]        110  340   40  -30
+  u_sweep         rd_req_o[150]            110  340   30  -30
+  u_sweep         rd_req_o[151:152]        110  340   40  -30
+  u_sweep         rd_req_o[153]            110  330   40  -30
+  u_sweep         rd_req_o[154:155]        110  340   40  -30
+  u_sweep         rd_req_ready_i[0]        970  790   80    0
+  u_sweep         rd_req_ready_i[1]        980  690   90    0
+  u_sweep         rd_req_ready_i[2]       1000  720   90    0
+  u_sweep         rd_req_valid_o[0]        640 1100   50  -30
+  u_sweep         rd_req_valid_o[1]        650 1110   50  -30
+  u_sweep         rd_req_valid_o[2]        640 1110   50  -30
   u_sweep         rst_ni                    80    -   30    -
-  u_sweep         start_i                  570 1170   50   10
-  u_sweep         tb_row_active_o          500  100   60    0
-  u_sweep         tb_row_code_o[0]         550  300   60    0
-  u_sweep         tb_row_code_o[1:4]       550  300   60  -10
-  u_sweep         tb_row_ready_i           120  620   40  -20
-  u_sweep         tb_row_shifted_i         280  300   40    0
-  u_sweep         tb_row_valid_o           580  450   40  -20
+  u_sweep         start_i                  580 1170   60   10
+  u_sweep         tb_row_active_o          550  110   60    0
+  u_sweep         tb_row_code_o[0]         600  300   60    0
+  u_sweep         tb_row_code_o[1]         600  290   60    0
+  u_sweep         tb_row_code_o[2:4]       600  300   60  -10
+  u_sweep         tb_row_ready_i           120  590   40  -10
+  u_sweep         tb_row_shifted_i         310  250   40    0
+  u_sweep         tb_row_valid_o           610  460   50  -20
   u_sweep         tb_sel_code_o[0]         140  990   40  -80
   u_sweep         tb_sel_code_o[1]         140 1090   40  -90
   u_sweep         tb_sel_code_o[2]         140 1090   40  -70
@@ -7264,223 +7278,220 @@ set partition_ports {
   u_sweep         tb_sel_code_o[157]        80 1040   20  -70
   u_sweep         tb_sel_code_o[158]        60  960   20  -60
   u_sweep         tb_sel_code_o[159]        60  860   20  -40
-  u_sweep         tb_sel_o                 210 1190   80  -80
-  u_sweep         tb_sub_i[0]              840   40   50   10
-  u_sweep         tb_sub_i[1]              830   30   50   10
-  u_sweep         tb_sub_i[2]              840   40   50   10
-  u_sweep         tb_sub_i[3]              820   30   50   10
-  u_sweep         tb_sub_i[4]              840   40   50   10
-  u_sweep         tb_sub_i[5]              800   30   50   10
-  u_sweep         tb_sub_i[6]              840   40   60   10
-  u_sweep         tb_sub_i[7]              810   30   60   10
-  u_sweep         tb_sub_i[8]              840   40   60   10
-  u_sweep         tb_sub_i[9]              830   30   60   10
-  u_sweep         tb_sub_i[10]             840   40   60   10
-  u_sweep         tb_sub_i[11]             780   30   60   10
-  u_sweep         tb_sub_i[12]             810   40   50   10
-  u_sweep         tb_sub_i[13]             830   30   50   10
-  u_sweep         tb_sub_i[14]             800   40   50   10
-  u_sweep         tb_sub_i[15]             840   30   50   10
-  u_sweep         tb_sub_i[16]             800   40   50   10
-  u_sweep         tb_sub_i[17]             810   30   50   10
-  u_sweep         tb_sub_i[18]             830   40   60   10
-  u_sweep         tb_sub_i[19]             800   30   60   10
-  u_sweep         tb_sub_i[20]             830   40   60   10
-  u_sweep         tb_sub_i[21]             810   30   60   10
-  u_sweep         tb_sub_i[22]             830   40   60   10
-  u_sweep         tb_sub_i[23]             780   30   60   10
-  u_sweep         tb_sub_i[24]             800   40   50   10
-  u_sweep         tb_sub_i[25]             830   30   50   10
-  u_sweep         tb_sub_i[26]             800   40   50   10
-  u_sweep         tb_sub_i[27]             810   30   50   10
-  u_sweep         tb_sub_i[28]             800   40   50   10
-  u_sweep         tb_sub_i[29]             800   30   50   10
-  u_sweep         tb_sub_i[30]             840   40   60   10
-  u_sweep         tb_sub_i[31]             820   30   60   10
-  u_sweep         tb_sub_i[32]             840   40   60   10
-  u_sweep         tb_sub_i[33]             840   30   60   10
-  u_sweep         tb_sub_i[34]             830   40   60   10
-  u_sweep         tb_sub_i[35]             800   30   60   10
-  u_sweep         tb_sub_i[36]             830   40   50   10
-  u_sweep         tb_sub_i[37]             810   30   50   10
-  u_sweep         tb_sub_i[38]             830   40   50   10
-  u_sweep         tb_sub_i[39]             820   30   50   10
-  u_sweep         tb_sub_i[40]             830   40   50   10
-  u_sweep         tb_sub_i[41]             800   30   50   10
-  u_sweep         tb_sub_i[42]             820   40   50   10
-  u_sweep         tb_sub_i[43]             830   30   50   10
-  u_sweep         tb_sub_i[44]             820   40   50   10
-  u_sweep         tb_sub_i[45]             820   30   60   10
-  u_sweep         tb_sub_i[46]             810   40   50   10
-  u_sweep         tb_sub_i[47]             800   30   60   10
-  u_sweep         tb_sub_i[48]             830   40   50   10
-  u_sweep         tb_sub_i[49]             830   30   50   10
-  u_sweep         tb_sub_i[50]             830   40   50   10
-  u_sweep         tb_sub_i[51]             830   30   50   10
-  u_sweep         tb_sub_i[52]             830   40   50   10
-  u_sweep         tb_sub_i[53]             800   30   50   10
-  u_sweep         tb_sub_i[54]             810   40   60   10
-  u_sweep         tb_sub_i[55]             830   30   60   10
-  u_sweep         tb_sub_i[56]             820   40   60   10
-  u_sweep         tb_sub_i[57]             830   30   60   10
-  u_sweep         tb_sub_i[58]             820   40   60   10
-  u_sweep         tb_sub_i[59]             810   30   60   10
-  u_sweep         tb_sub_i[60]             800   40   50   10
-  u_sweep         tb_sub_i[61]             810   30   50   10
-  u_sweep         tb_sub_i[62]             790   40   50   10
-  u_sweep         tb_sub_i[63]             820   30   50   10
-  u_sweep         tb_sub_i[64]             800   40   50   10
-  u_sweep         tb_sub_i[65]             800   30   50   10
-  u_sweep         tb_sub_i[66]             810   40   60   10
-  u_sweep         tb_sub_i[67]             820   30   60   10
-  u_sweep         tb_sub_i[68]             800   40   60   10
-  u_sweep         tb_sub_i[69]             810   30   60   10
-  u_sweep         tb_sub_i[70]             810   40   60   10
-  u_sweep         tb_sub_i[71]             800   30   60   10
-  u_sweep         tb_sub_i[72]             820   40   50   10
-  u_sweep         tb_sub_i[73]             810   30   50   10
-  u_sweep         tb_sub_i[74]             820   40   50   10
-  u_sweep         tb_sub_i[75]             830   30   50   10
-  u_sweep         tb_sub_i[76]             820   40   50   10
-  u_sweep         tb_sub_i[77]             810   30   50   10
-  u_sweep         tb_sub_i[78]             820   40   50   10
-  u_sweep         tb_sub_i[79]             810   30   60   10
-  u_sweep         tb_sub_i[80]             820   40   50   10
-  u_sweep         tb_sub_i[81]             810   30   50   10
-  u_sweep         tb_sub_i[82]             820   40   50   10
-  u_sweep         tb_sub_i[83]             790   30   60   10
-  u_sweep         tb_sub_i[84]             820   40   50   10
-  u_sweep         tb_sub_i[85]             810   30   50   10
-  u_sweep         tb_sub_i[86]             820   40   50   10
-  u_sweep         tb_sub_i[87]             820   30   50   10
-  u_sweep         tb_sub_i[88]             820   40   50   10
-  u_sweep         tb_sub_i[89]             810   30   50   10
-  u_sweep         tb_sub_i[90]             810   40   60   10
-  u_sweep         tb_sub_i[91]             810   30   60   10
-  u_sweep         tb_sub_i[92]             810   40   60   10
-  u_sweep         tb_sub_i[93]             810   30   60   10
-  u_sweep         tb_sub_i[94]             810   40   60   10
-  u_sweep         tb_sub_i[95]             790   30   60   10
-  u_sweep         tb_sub_i[96]             830   40   50   10
-  u_sweep         tb_sub_i[97]             800   30   50   10
-  u_sweep         tb_sub_i[98]             820   40   50   10
-  u_sweep         tb_sub_i[99]             810   30   50   10
-  u_sweep         tb_sub_i[100]            820   40   50   10
-  u_sweep         tb_sub_i[101]            780   30   50   10
-  u_sweep         tb_sub_i[102]            830   40   60   10
-  u_sweep         tb_sub_i[103]            860   30   60   10
-  u_sweep         tb_sub_i[104]            830   40   60   10
-  u_sweep         tb_sub_i[105]            840   30   60   10
-  u_sweep         tb_sub_i[106]            830   40   60   10
-  u_sweep         tb_sub_i[107]            810   30   60   10
-  u_sweep         tb_sub_i[108]            790   40   50   10
-  u_sweep         tb_sub_i[109]            810   30   50   10
-  u_sweep         tb_sub_i[110]            790   40   50   10
-  u_sweep         tb_sub_i[111]            820   30   50   10
-  u_sweep         tb_sub_i[112]            800   40   50   10
-  u_sweep         tb_sub_i[113]            800   30   50   10
-  u_sweep         tb_sub_i[114]            830   40   50   10
-  u_sweep         tb_sub_i[115]            830   30   50   10
-  u_sweep         tb_sub_i[116]            830   40   50   10
-  u_sweep         tb_sub_i[117]            810   30   60   10
-  u_sweep         tb_sub_i[118]            830   40   50   10
-  u_sweep         tb_sub_i[119]            810   30   60   10
-  u_sweep         tb_sub_i[120]            820   40   50   10
-  u_sweep         tb_sub_i[121]            830   30   50   10
-  u_sweep         tb_sub_i[122]            820   40   50   10
-  u_sweep         tb_sub_i[123]            820   30   50   10
-  u_sweep         tb_sub_i[124]            820   40   50   10
-  u_sweep         tb_sub_i[125]            810   30   50   10
-  u_sweep         tb_sub_i[126]            820   40   50   10
-  u_sweep         tb_sub_i[127]            830   30   60   10
-  u_sweep         tb_sub_i[128]            820   40   50   10
-  u_sweep         tb_sub_i[129]            830   30   60   10
-  u_sweep         tb_sub_i[130]            820   40   50   10
-  u_sweep         tb_sub_i[131]            790   30   60   10
-  u_sweep         tb_sub_i[132]            820   40   50   10
-  u_sweep         tb_sub_i[133]            820   30   50   10
-  u_sweep         tb_sub_i[134]            820   40   50   10
-  u_sweep         tb_sub_i[135]            820   30   50   10
-  u_sweep         tb_sub_i[136]            820   40   50   10
-  u_sweep         tb_sub_i[137]            810   30   50   10
-  u_sweep         tb_sub_i[138]            800   40   50   10
-  u_sweep         tb_sub_i[139]            820   30   50   10
-  u_sweep         tb_sub_i[140]            800   40   50   10
-  u_sweep         tb_sub_i[141]            820   30   60   10
-  u_sweep         tb_sub_i[142]            800   40   50   10
-  u_sweep         tb_sub_i[143]            820   30   60   10
-  u_sweep         tb_sub_i[144]            820   40   50   10
-  u_sweep         tb_sub_i[145]            830   30   50   10
-  u_sweep         tb_sub_i[146]            830   40   50   10
-  u_sweep         tb_sub_i[147]            830   30   50   10
-  u_sweep         tb_sub_i[148]            820   40   50   10
-  u_sweep         tb_sub_i[149]            810   30   50   10
-  u_sweep         tb_sub_i[150]            820   40   50   10
-  u_sweep         tb_sub_i[151]            840   30   60   10
-  u_sweep         tb_sub_i[152]            830   40   50   10
-  u_sweep         tb_sub_i[153]            830   30   60   10
-  u_sweep         tb_sub_i[154]            820   40   50   10
-  u_sweep         tb_sub_i[155]            810   30   60   10
-  u_sweep         tb_sub_i[156]            830   40   50   10
-  u_sweep         tb_sub_i[157]            830   30   50   10
-  u_sweep         tb_sub_i[158]            830   40   50   10
-  u_sweep         tb_sub_i[159]            830   30   50   10
-  u_sweep         tb_sub_i[160]            830   40   50   10
-  u_sweep         tb_sub_i[161]            810   30   50   10
-  u_sweep         tb_sub_i[162]            820   40   50   10
-  u_sweep         tb_sub_i[163]            820   30   60   10
-  u_sweep         tb_sub_i[164]            820   40   50   10
-  u_sweep         tb_sub_i[165]            820   30   60   10
-  u_sweep         tb_sub_i[166]            820   40   50   10
-  u_sweep         tb_sub_i[167]            790   30   60   10
-  u_sweep         tb_sub_i[168]            820   40   50   10
-  u_sweep         tb_sub_i[169]            800   30   50   10
-  u_sweep         tb_sub_i[170]            820   40   50   10
-  u_sweep         tb_sub_i[171]            790   30   50   10
-  u_sweep         tb_sub_i[172]            820   40   50   10
-  u_sweep         tb_sub_i[173]            810   30   50   10
-  u_sweep         tb_sub_i[174]            800   40   50   10
-  u_sweep         tb_sub_i[175]            830   30   60   10
-  u_sweep         tb_sub_i[176]            810   40   50   10
-  u_sweep         tb_sub_i[177]            830   30   60   10
-  u_sweep         tb_sub_i[178]            810   40   50   10
-  u_sweep         tb_sub_i[179]            800   30   60   10
-  u_sweep         tb_sub_i[180]            810   40   50   10
-  u_sweep         tb_sub_i[181]            810   30   50   10
-  u_sweep         tb_sub_i[182]            820   40   50   10
-  u_sweep         tb_sub_i[183]            810   30   50   10
-  u_sweep         tb_sub_i[184]            810   40   50   10
-  u_sweep         tb_sub_i[185]            790   30   50   10
-  u_sweep         tb_sub_i[186]            830   40   50   10
-  u_sweep         tb_sub_i[187]            840   30   60   10
-  u_sweep         tb_sub_i[188]            830   40   50   10
-  u_sweep         tb_sub_i[189]            840   30   60   10
-  u_sweep         tb_sub_i[190]            830   40   50   10
-  u_sweep         tb_sub_i[191]            800   30   60   10
-  u_sweep         words_o[0]               140  370   40    0
-  u_sweep         words_o[1]               140  370   50    0
-  u_sweep         words_o[2]               140  380   40    0
-  u_sweep         words_o[3]               150  380   50    0
-  u_sweep         words_o[4]               140  420   50    0
-  u_sweep         words_o[5]               140  430   50    0
-  u_sweep         words_o[6]               130  430   40    0
-  u_sweep         words_o[7]               130  430   50    0
-  u_sweep         words_o[8]               120  380   40    0
-  u_sweep         words_o[9]               130  380   40    0
-  u_sweep         words_o[10]              130  370   40    0
-  u_sweep         words_o[11]              140  480   40    0
-  u_sweep         words_o[12]              120  540   40    0
-  u_sweep         words_o[13]              120  550   40    0
-  u_sweep         words_o[14:15]           120  540   40    0
-  u_sweep         words_o[16]              130  480   40  -10
-  u_sweep         words_o[17]              120  470   40    0
-  u_sweep         words_o[18]              150  450   50  -10
-  u_sweep         words_o[19]              160  450   50  -10
-  u_sweep         words_o[20]              150  470   50  -10
-  u_sweep         words_o[21]              140  460   50  -10
-  u_sweep         words_o[22]              150  460   50  -10
-  u_sweep         words_o[23]              130  450   50  -10
-  u_sweep         words_o[24]              120  370   40  -30
+  u_sweep         tb_sel_o                 210 1190   70  -80
+  u_sweep         tb_sub_i[0]              940   40   50   10
+  u_sweep         tb_sub_i[1]              930   30   50   10
+  u_sweep         tb_sub_i[2]              940   40   50   10
+  u_sweep         tb_sub_i[3]              920   30   50   10
+  u_sweep         tb_sub_i[4]              940   40   50   10
+  u_sweep         tb_sub_i[5]              910   30   50   10
+  u_sweep         tb_sub_i[6]              940   40   60   10
+  u_sweep         tb_sub_i[7]              920   30   60   10
+  u_sweep         tb_sub_i[8]              940   40   60   10
+  u_sweep         tb_sub_i[9]              940   30   60   10
+  u_sweep         tb_sub_i[10]             940   40   60   10
+  u_sweep         tb_sub_i[11]             880   30   60   10
+  u_sweep         tb_sub_i[12]             910   40   50   10
+  u_sweep         tb_sub_i[13]             930   30   50   10
+  u_sweep         tb_sub_i[14]             910   40   50   10
+  u_sweep         tb_sub_i[15]             940   30   50   10
+  u_sweep         tb_sub_i[16]             910   40   50   10
+  u_sweep         tb_sub_i[17]             910   30   50   10
+  u_sweep         tb_sub_i[18]             930   40   60   10
+  u_sweep         tb_sub_i[19]             900   30   60   10
+  u_sweep         tb_sub_i[20]             930   40   60   10
+  u_sweep         tb_sub_i[21]             910   30   60   10
+  u_sweep         tb_sub_i[22]             930   40   60   10
+  u_sweep         tb_sub_i[23]             890   30   60   10
+  u_sweep         tb_sub_i[24]             910   40   50   10
+  u_sweep         tb_sub_i[25]             930   30   50   10
+  u_sweep         tb_sub_i[26]             910   40   50   10
+  u_sweep         tb_sub_i[27]             920   30   50   10
+  u_sweep         tb_sub_i[28]             900   40   50   10
+  u_sweep         tb_sub_i[29]             900   30   50   10
+  u_sweep         tb_sub_i[30]             940   40   60   10
+  u_sweep         tb_sub_i[31]             920   30   60   10
+  u_sweep         tb_sub_i[32]             940   40   60   10
+  u_sweep         tb_sub_i[33]             940   30   60   10
+  u_sweep         tb_sub_i[34]             940   40   60   10
+  u_sweep         tb_sub_i[35]             900   30   60   10
+  u_sweep         tb_sub_i[36]             930   40   50   10
+  u_sweep         tb_sub_i[37]             920   30   50   10
+  u_sweep         tb_sub_i[38]             940   40   50   10
+  u_sweep         tb_sub_i[39]             930   30   50   10
+  u_sweep         tb_sub_i[40]             930   40   50   10
+  u_sweep         tb_sub_i[41]             900   30   50   10
+  u_sweep         tb_sub_i[42]             920   40   50   10
+  u_sweep         tb_sub_i[43]             940   30   50   10
+  u_sweep         tb_sub_i[44]             920   40   50   10
+  u_sweep         tb_sub_i[45]             920   30   60   10
+  u_sweep         tb_sub_i[46]             910   40   50   10
+  u_sweep         tb_sub_i[47]             910   30   60   10
+  u_sweep         tb_sub_i[48]             930   40   50   10
+  u_sweep         tb_sub_i[49]             930   30   50   10
+  u_sweep         tb_sub_i[50]             930   40   50   10
+  u_sweep         tb_sub_i[51]             930   30   50   10
+  u_sweep         tb_sub_i[52]             930   40   50   10
+  u_sweep         tb_sub_i[53]             900   30   50   10
+  u_sweep         tb_sub_i[54]             920   40   60   10
+  u_sweep         tb_sub_i[55]             930   30   60   10
+  u_sweep         tb_sub_i[56]             920   40   60   10
+  u_sweep         tb_sub_i[57]             930   30   60   10
+  u_sweep         tb_sub_i[58]             920   40   60   10
+  u_sweep         tb_sub_i[59]             920   30   60   10
+  u_sweep         tb_sub_i[60]             900   40   50   10
+  u_sweep         tb_sub_i[61]             920   30   50   10
+  u_sweep         tb_sub_i[62]             890   40   50   10
+  u_sweep         tb_sub_i[63]             920   30   50   10
+  u_sweep         tb_sub_i[64]             900   40   50   10
+  u_sweep         tb_sub_i[65]             900   30   50   10
+  u_sweep         tb_sub_i[66]             910   40   60   10
+  u_sweep         tb_sub_i[67]             920   30   60   10
+  u_sweep         tb_sub_i[68]             910   40   60   10
+  u_sweep         tb_sub_i[69]             910   30   60   10
+  u_sweep         tb_sub_i[70]             910   40   60   10
+  u_sweep         tb_sub_i[71]             900   30   60   10
+  u_sweep         tb_sub_i[72]             920   40   50   10
+  u_sweep         tb_sub_i[73]             910   30   50   10
+  u_sweep         tb_sub_i[74]             920   40   50   10
+  u_sweep         tb_sub_i[75]             930   30   50   10
+  u_sweep         tb_sub_i[76]             920   40   50   10
+  u_sweep         tb_sub_i[77]             920   30   50   10
+  u_sweep         tb_sub_i[78]             920   40   50   10
+  u_sweep         tb_sub_i[79]             920   30   60   10
+  u_sweep         tb_sub_i[80]             920   40   50   10
+  u_sweep         tb_sub_i[81]             920   30   50   10
+  u_sweep         tb_sub_i[82]             930   40   50   10
+  u_sweep         tb_sub_i[83]             890   30   60   10
+  u_sweep         tb_sub_i[84]             930   40   50   10
+  u_sweep         tb_sub_i[85]             920   30   50   10
+  u_sweep         tb_sub_i[86]             920   40   50   10
+  u_sweep         tb_sub_i[87]             930   30   50   10
+  u_sweep         tb_sub_i[88]             920   40   50   10
+  u_sweep         tb_sub_i[89]             910   30   50   10
+  u_sweep         tb_sub_i[90]             920   40   60   10
+  u_sweep         tb_sub_i[91]             920   30   60   10
+  u_sweep         tb_sub_i[92]             920   40   60   10
+  u_sweep         tb_sub_i[93]             910   30   60   10
+  u_sweep         tb_sub_i[94]             920   40   60   10
+  u_sweep         tb_sub_i[95]             900   30   60   10
+  u_sweep         tb_sub_i[96]             930   40   50   10
+  u_sweep         tb_sub_i[97]             910   30   50   10
+  u_sweep         tb_sub_i[98]             920   40   50   10
+  u_sweep         tb_sub_i[99]             910   30   50   10
+  u_sweep         tb_sub_i[100]            920   40   50   10
+  u_sweep         tb_sub_i[101]            890   30   50   10
+  u_sweep         tb_sub_i[102]            930   40   60   10
+  u_sweep         tb_sub_i[103]            960   30   60   10
+  u_sweep         tb_sub_i[104]            930   40   60   10
+  u_sweep         tb_sub_i[105]            940   30   60   10
+  u_sweep         tb_sub_i[106]            930   40   60   10
+  u_sweep         tb_sub_i[107]            910   30   60   10
+  u_sweep         tb_sub_i[108]            890   40   50   10
+  u_sweep         tb_sub_i[109]            910   30   50   10
+  u_sweep         tb_sub_i[110]            890   40   50   10
+  u_sweep         tb_sub_i[111]            920   30   50   10
+  u_sweep         tb_sub_i[112]            900   40   50   10
+  u_sweep         tb_sub_i[113]            900   30   50   10
+  u_sweep         tb_sub_i[114]            930   40   50   10
+  u_sweep         tb_sub_i[115]            930   30   50   10
+  u_sweep         tb_sub_i[116]            930   40   50   10
+  u_sweep         tb_sub_i[117]            920   30   60   10
+  u_sweep         tb_sub_i[118]            930   40   50   10
+  u_sweep         tb_sub_i[119]            910   30   60   10
+  u_sweep         tb_sub_i[120]            920   40   50   10
+  u_sweep         tb_sub_i[121]            940   30   50   10
+  u_sweep         tb_sub_i[122]            930   40   50   10
+  u_sweep         tb_sub_i[123]            920   30   50   10
+  u_sweep         tb_sub_i[124]            920   40   50   10
+  u_sweep         tb_sub_i[125]            910   30   50   10
+  u_sweep         tb_sub_i[126]            930   40   50   10
+  u_sweep         tb_sub_i[127]            940   30   60   10
+  u_sweep         tb_sub_i[128]            930   40   50   10
+  u_sweep         tb_sub_i[129]            930   30   60   10
+  u_sweep         tb_sub_i[130]            930   40   50   10
+  u_sweep         tb_sub_i[131]            900   30   60   10
+  u_sweep         tb_sub_i[132]            930   40   50   10
+  u_sweep         tb_sub_i[133]            930   30   50   10
+  u_sweep         tb_sub_i[134]            920   40   50   10
+  u_sweep         tb_sub_i[135]            920   30   50   10
+  u_sweep         tb_sub_i[136]            920   40   50   10
+  u_sweep         tb_sub_i[137]            910   30   50   10
+  u_sweep         tb_sub_i[138]            910   40   50   10
+  u_sweep         tb_sub_i[139]            920   30   50   10
+  u_sweep         tb_sub_i[140]            910   40   50   10
+  u_sweep         tb_sub_i[141]            920   30   60   10
+  u_sweep         tb_sub_i[142]            910   40   50   10
+  u_sweep         tb_sub_i[143]            920   30   60   10
+  u_sweep         tb_sub_i[144]            920   40   50   10
+  u_sweep         tb_sub_i[145]            930   30   50   10
+  u_sweep         tb_sub_i[146]            930   40   50   10
+  u_sweep         tb_sub_i[147]            930   30   50   10
+  u_sweep         tb_sub_i[148]            920   40   50   10
+  u_sweep         tb_sub_i[149]            910   30   50   10
+  u_sweep         tb_sub_i[150]            930   40   50   10
+  u_sweep         tb_sub_i[151]            950   30   60   10
+  u_sweep         tb_sub_i[152]            930   40   50   10
+  u_sweep         tb_sub_i[153]            930   30   60   10
+  u_sweep         tb_sub_i[154]            920   40   50   10
+  u_sweep         tb_sub_i[155]            910   30   60   10
+  u_sweep         tb_sub_i[156]            930   40   50   10
+  u_sweep         tb_sub_i[157]            940   30   50   10
+  u_sweep         tb_sub_i[158]            930   40   50   10
+  u_sweep         tb_sub_i[159]            940   30   50   10
+  u_sweep         tb_sub_i[160]            930   40   50   10
+  u_sweep         tb_sub_i[161]            910   30   50   10
+  u_sweep         tb_sub_i[162]            920   40   50   10
+  u_sweep         tb_sub_i[163]            930   30   60   10
+  u_sweep         tb_sub_i[164]            920   40   50   10
+  u_sweep         tb_sub_i[165]            930   30   60   10
+  u_sweep         tb_sub_i[166]            920   40   50   10
+  u_sweep         tb_sub_i[167]            890   30   60   10
+  u_sweep         tb_sub_i[168]            920   40   50   10
+  u_sweep         tb_sub_i[169]            910   30   50   10
+  u_sweep         tb_sub_i[170]            920   40   50   10
+  u_sweep         tb_sub_i[171]            890   30   50   10
+  u_sweep         tb_sub_i[172]            920   40   50   10
+  u_sweep         tb_sub_i[173]            920   30   50   10
+  u_sweep         tb_sub_i[174]            910   40   50   10
+  u_sweep         tb_sub_i[175]            930   30   60   10
+  u_sweep         tb_sub_i[176]            910   40   50   10
+  u_sweep         tb_sub_i[177]            930   30   60   10
+  u_sweep         tb_sub_i[178]            910   40   50   10
+  u_sweep         tb_sub_i[179]            910   30   60   10
+  u_sweep         tb_sub_i[180]            920   40   50   10
+  u_sweep         tb_sub_i[181]            910   30   50   10
+  u_sweep         tb_sub_i[182]            920   40   50   10
+  u_sweep         tb_sub_i[183]            910   30   50   10
+  u_sweep         tb_sub_i[184]            920   40   50   10
+  u_sweep         tb_sub_i[185]            890   30   50   10
+  u_sweep         tb_sub_i[186]            930   40   50   10
+  u_sweep         tb_sub_i[187]            950   30   60   10
+  u_sweep         tb_sub_i[188]            930   40   50   10
+  u_sweep         tb_sub_i[189]            950   30   60   10
+  u_sweep         tb_sub_i[190]            930   40   50   10
+  u_sweep         tb_sub_i[191]            900   30   60   10
+  u_sweep         words_o[0]               130  360   50    0
+  u_sweep         words_o[1:2]             140  360   50    0
+  u_sweep         words_o[3]               150  360   50    0
+  u_sweep         words_o[4]               150  360   40    0
+  u_sweep         words_o[5:6]             140  360   50    0
+  u_sweep         words_o[7]               130  360   40    0
+  u_sweep         words_o[8:9]             130  370   40    0
+  u_sweep         words_o[10]              140  360   50    0
+  u_sweep         words_o[11]              140  450   50  -10
+  u_sweep         words_o[12:13]           130  490   40    0
+  u_sweep         words_o[14]              130  490   50  -10
+  u_sweep         words_o[15]              130  490   40  -10
+  u_sweep         words_o[16]              130  430   50  -10
+  u_sweep         words_o[17]              130  430   40  -10
+  u_sweep         words_o[18]              150  420   50  -10
+  u_sweep         words_o[19]              140  420   50    0
+  u_sweep         words_o[20]              140  440   50  -10
+  u_sweep         words_o[21]              140  450   50  -10
+  u_sweep         words_o[22]              150  370   50  -10
+  u_sweep         words_o[23]              140  370   50  -10
+  u_sweep         words_o[24]              130  340   50  -10
   u_sweep         wr_data_o[0]             220    -  210    -
   u_sweep         wr_data_o[1]             220   80  210    0
   u_sweep         wr_data_o[2:10]          220   80  210  -10
@@ -7497,46 +7508,44 @@ set partition_ports {
   u_sweep         wr_data_o[107:112]       220   70  210    0
   u_sweep         wr_data_o[113:122]       220   80  210  -10
   u_sweep         wr_data_o[123:128]       220   70  210    0
-  u_sweep         wr_data_ready_i          110  650   40  -20
-  u_sweep         wr_data_valid_o          630  500   50  -20
+  u_sweep         wr_data_ready_i          110  650   40  -10
+  u_sweep         wr_data_valid_o          710  500   50  -30
   u_sweep         wr_err_o                 100  270   30  -10
-  u_sweep         wr_req_o[0]              410   30   60   10
-  u_sweep         wr_req_o[1]              370   30   70   10
-  u_sweep         wr_req_o[2]              410   30   70   10
-  u_sweep         wr_req_o[3]              390   30   70   10
+  u_sweep         wr_req_o[0]              350   30   70   10
+  u_sweep         wr_req_o[1:2]            370   30   70   10
+  u_sweep         wr_req_o[3]              460   30   70   10
   u_sweep         wr_req_o[4:7]              -    -    -    -
-  u_sweep         wr_req_o[8]              400   80   60    0
-  u_sweep         wr_req_o[9]              420   80   70    0
-  u_sweep         wr_req_o[10]             390   80   70    0
-  u_sweep         wr_req_o[11]             340   80   70    0
-  u_sweep         wr_req_o[12]             490   80   70    0
-  u_sweep         wr_req_o[13]             470   80   70    0
+  u_sweep         wr_req_o[8]              420   80   60    0
+  u_sweep         wr_req_o[9]              430   80   70    0
+  u_sweep         wr_req_o[10]             420   80   70    0
+  u_sweep         wr_req_o[11]             430   80   70    0
+  u_sweep         wr_req_o[12]             510   80   70    0
+  u_sweep         wr_req_o[13]             500   80   70    0
   u_sweep         wr_req_o[14]             510   80   70    0
-  u_sweep         wr_req_o[15]             430   80   70    0
-  u_sweep         wr_req_o[16]             570   80   60    0
-  u_sweep         wr_req_o[17]             590   80   60    0
-  u_sweep         wr_req_o[18]             630   80   70    0
-  u_sweep         wr_req_o[19]             680   80   70    0
-  u_sweep         wr_req_o[20]             720   80   70    0
-  u_sweep         wr_req_o[21]             770   80   80    0
-  u_sweep         wr_req_o[22]             870   90   30    0
-  u_sweep         wr_req_o[23:26]          860   90   30    0
-  u_sweep         wr_req_o[27:28]          870   90   30    0
-  u_sweep         wr_req_o[29]             860   90   30    0
-  u_sweep         wr_req_o[30]             870   90   30    0
-  u_sweep         wr_req_o[31]             860   90   30    0
-  u_sweep         wr_req_o[32]             870   90   30    0
-  u_sweep         wr_req_o[33:40]          860   90   30    0
-  u_sweep         wr_req_o[41:42]          870   90   30    0
-  u_sweep         wr_req_o[43]             860   90   30    0
-  u_sweep         wr_req_o[44:45]          870   90   30    0
-  u_sweep         wr_req_o[46]             860   90   30    0
-  u_sweep         wr_req_o[47:48]          870   90   30    0
-  u_sweep         wr_req_o[49]             860   90   30    0
-  u_sweep         wr_req_o[50]             870   90   30    0
-  u_sweep         wr_req_o[51]             860   90   30    0
-  u_sweep         wr_req_ready_i           150  520   50   10
-  u_sweep         wr_req_valid_o           540   80   60    0
+  u_sweep         wr_req_o[15]             590   80   70    0
+  u_sweep         wr_req_o[16]             600   80   60    0
+  u_sweep         wr_req_o[17]             650   80   60    0
+  u_sweep         wr_req_o[18]             710   80   70    0
+  u_sweep         wr_req_o[19]             760   80   70    0
+  u_sweep         wr_req_o[20]             800   80   70    0
+  u_sweep         wr_req_o[21]             850   80   80    0
+  u_sweep         wr_req_o[22:27]          940   90   30    0
+  u_sweep         wr_req_o[28:29]          950   90   30    0
+  u_sweep         wr_req_o[30]             940   90   30    0
+  u_sweep         wr_req_o[31:32]          950   90   30    0
+  u_sweep         wr_req_o[33:34]          940   90   30    0
+  u_sweep         wr_req_o[35]             950   90   30    0
+  u_sweep         wr_req_o[36:40]          940   90   30    0
+  u_sweep         wr_req_o[41]             950   90   30    0
+  u_sweep         wr_req_o[42]             940   90   30    0
+  u_sweep         wr_req_o[43]             950   90   30    0
+  u_sweep         wr_req_o[44]             940   90   30    0
+  u_sweep         wr_req_o[45]             950   90   30    0
+  u_sweep         wr_req_o[46:49]          940   90   30    0
+  u_sweep         wr_req_o[50]             950   90   30    0
+  u_sweep         wr_req_o[51]             940   90   30    0
+  u_sweep         wr_req_ready_i           150  510   50   10
+  u_sweep         wr_req_valid_o           630   80   60    0
   u_sweep         wr_resp_i                310   60   70    0
   u_sweep         wr_resp_ready_o            -    -    -    -
   u_sweep         wr_resp_valid_i          330  410   60    0
