@@ -1560,49 +1560,49 @@ elements, and the worst to an output from the scratch base to the spill's
 write address.
 
 After the cuts of the control (see Area below) and with the partition table's
-budgets, the protein engine keeps +295.7 ps from its inputs, +305.3 ps from
-register to register and +91.5 ps to its outputs (``make
-engine_timing-protein``). The nucleotide engine keeps +287.0 ps from its
-inputs, +289.5 ps from register to register and +308.3 ps to its outputs
-(``make engine_timing-nucleotide``). In the protein build the worst path from
-an input starts at the record ready (``rec_ready_i``) and the worst to an
-output ends at the select to the array (``tb_sel_o``). In the nucleotide
-build the worst from an input starts at the job configuration and the worst
-to an output ends at the record valid (``rec_valid_o``).
+budgets, the protein engine keeps +225.4 ps from its inputs, +286.8 ps from
+register to register and +98.2 ps to its outputs (``make
+engine_timing-protein``). The nucleotide engine keeps +226.0 ps from its
+inputs, +288.2 ps from register to register and +360.0 ps to its outputs
+(``make engine_timing-nucleotide``). No endpoint fails in either build. In
+both builds the worst path from an input starts at the record ready
+(``rec_ready_i``). The worst to an output ends at the select to the array
+(``tb_sel_o``) in the protein build and at the record valid (``rec_valid_o``)
+in the nucleotide build.
 
 Area
 ~~~~
 
 ``make engine_timing`` maps the engine alone twice, flat for its total and
 with its modules kept apart for the split below. The protein engine has
-6,033.01 um^2 of standard cells flat, with +91.5 ps of setup slack at the slow
-corner. Kept apart, its modules add up to about 6,900 um^2, because no logic is
-shared or simplified across their edges, so the split shows where the area
-sits rather than exact shares.
+6,047.84 um^2 of standard cells flat and the nucleotide engine 6,142.76 um^2.
+Kept apart, the protein engine's modules add up to about 6,900 um^2, because
+no logic is shared or simplified across their edges, so the split shows where
+the area sits rather than exact shares.
 
 ================================== ========= ===========================================
 Submodule                          um^2      Contents
 ================================== ========= ===========================================
-32 elements with their cells       3,201     chain of ``uv_tb_pe`` and the adder,
+32 elements with their cells       3,205     chain of ``uv_tb_pe`` and the adder,
                                              majority and clock-gate cells inside them
-Read streams' readers (4)          500       burst queues and landing control
+Read streams' readers (4)          505       burst queues and landing control
 FIFOs (9)                          285       burst and tag queues, the spill's request
                                              and response queues, unpack commands
 ``uv_traceback``                   248       pass and checkpoint registers, the state
                                              machine, the scratch checks and the header
 ``uv_traceback_list``              157       work list read and the pair register
-``uv_traceback_sweep``             599       strip control, feed, direction writes, row
+``uv_traceback_sweep``             583       strip control, feed, direction writes, row
                                              routing
-``uv_traceback_walk``              365       walk, runs and operation records
+``uv_traceback_walk``              374       walk, runs and operation records
 Fetch, boundary fetch, plan        651       stream commands, strip geometry and the
                                              checkpoint rule (one plan, shared)
 ``uv_traceback_seek``              189       strip walk for the scratch need and reruns
-Row buffer, spill, unpack,         703       row buffer control, spill packing and
+Row buffer, spill, unpack,         704       row buffer control, spill packing and
 RAM wrappers, read mux, other                addresses, code unpacking, macro ports,
                                              the array's constant copies
 ================================== ========= ===========================================
 
-Without the elements the engine's control is about 2,830 um^2 of the flat
+Without the elements the engine's control is about 2,840 um^2 of the flat
 figure, against a budget of about 1,500. Before the cuts below it was about
 4,830 (8,003.78 um^2 flat). The checkpoints, the seek and the split of wide
 strips added to it, and the single walk removed the run RAM (four
