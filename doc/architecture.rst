@@ -1462,29 +1462,25 @@ this strip waits about 180 cycles a rerun (729 in all). With the bench seeds
 alder, birch, cedar and dune at 200 cycles the widest band takes 97,612 to
 98,459 cycles.
 
-A direction RAM of 1,024 words would take four ``fakeram_256x128`` macros
-(5,616 um^2 against 11,172 for four ``fakeram7_256x256``) and bring the
-engine's macros to about 7,200 um^2, within their budget. It doubles the
-windows and the checkpoints, though, and the reruns then decide the count. We
-ran ``make traceback_cycles`` with ``TbDirDepth`` at each depth, before and
-after the checkpoint rows went to the row buffer and the reruns learned to end
-mid-strip. The first row is the earlier figure of the design, and the other
-rows were run for this comparison on the sweep's changes alone, before the
-cuts in the other engine modules, all with read latency random up to 200
-cycles.
+The direction RAM of 2,048 words maps to eight ``fakeram_256x128`` macros
+(11,236 um^2 by their footprints). At 1,024 words it would take four (5,618
+um^2) and bring the engine's macros to about 7,300 um^2, within their budget.
+It doubles the windows and the checkpoints, though, and the reruns then decide
+the count. We ran ``make traceback_cycles`` with ``TbDirDepth`` and the
+model's window size at each depth. The table gives the totals with every read
+at 200 cycles, and in parentheses with read latency random up to 200 cycles.
 
-======================== ======== ======== ======= ======= =========== ========
-Direction RAM            Windows  Near     Long    Widest  799 runs    RAM
-                         (widest) diagonal gaps    band                (um^2)
-======================== ======== ======== ======= ======= =========== ========
-2,048 words, before      5        86,928   88,647  98,316  87,404      11,172
-1,024 words, before      10       88,452   91,736  104,884 88,780      5,616
-1,024 words, after       10       87,241   89,080  100,610 87,532      5,616
-2,048 words, after       5        86,388   87,205  96,413  86,672      11,172
-======================== ======== ======== ======= ======= =========== ========
+================ ======== ================= ================= ================== =================
+Direction RAM    Windows  Near diagonal     Long gaps         Widest band        799 runs
+                 (widest)
+================ ======== ================= ================= ================== =================
+2,048 words      5        87,005 (86,390)   87,673 (86,927)   97,612 (96,597)    87,759 (87,092)
+1,024 words      10       87,787 (86,984)   89,846 (88,315)   103,240 (100,187)  88,536 (87,768)
+================ ======== ================= ================= ================== =================
 
-At 1,024 words the widest band still misses the target by 610 cycles, so the
-RAM stays at 2,048 words, and the engine's macros stay above their budget.
+At 1,024 words the widest band misses the target at both latencies, with its
+reruns at 17,378 cycles against 11,797, so the RAM stays at 2,048 words, and
+the engine's macros stay above their budget.
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -1970,10 +1966,10 @@ Unit               Protein   Protein Nucleotide Nucl.   Budget          Protein,
                    std cells macros  std cells  macros                  release
 ================== ========= ======= ========== ======= =============== ==========
 Alignment array       18,454       0     30,146       0                     17,565
-Traceback engine       5,998  12,841      6,142  13,006 5,000                5,950
+Traceback engine       6,023  12,932      6,160  13,097 5,000                5,950
 Database streamer        981       0      1,121       0 950 and 1,200          990
-Boundary manager       1,245   2,347      1,244   2,347 1,200                1,120
-DMA                    1,115   1,559      1,190   1,559 850                  1,060
+Boundary manager       1,240   2,347      1,244   2,347 1,200                1,120
+DMA                    1,120   1,559      1,189   1,559 850                  1,060
 Registers                733       0        736       0 450                    724
 Command processor        419       0        414       0 350                    409
 Hit filter               327   2,752        327   2,752 200                    231
@@ -1981,62 +1977,55 @@ Result writer            167       0        167       0 150                    1
 Profile loader           236     309        227       0 250                    122
 Reset synchronizer         1       0          1       0                          1
 Top level                  5       0          5       0                          5
-Total                 29,682  19,808     41,718  19,664                     28,328
+Total                 29,706  19,900     41,735  19,755                     28,328
 ================== ========= ======= ========== ======= =============== ==========
 
 ===================== =========== =========== ============ =========================
 Figure                Protein     Nucleotide  Target       Make target
 ===================== =========== =========== ============ =========================
-Array share           62.2%       72.3%       at least 65% ``make area-<build>``
-Outside the array     11,228 um^2 11,573 um^2              ``make area-<build>``
+Array share           62.1%       72.2%       at least 65% ``make area-<build>``
+Outside the array     11,252 um^2 11,590 um^2              ``make area-<build>``
 Outside limit (35/65) 9,937 um^2  16,232 um^2              ``make area-<build>``
-Worst setup slack     +163.0 ps   +124.7 ps   at least 0   ``make timing-<build>``
+Worst setup slack     +138.8 ps   +124.7 ps   at least 0   ``make timing-<build>``
 Worst hold slack      +37.0 ps    +37.0 ps    at least 0   ``make timing-<build>``
 ===================== =========== =========== ============ =========================
 
-No path fails. In the protein build the worst path runs from a gap register
-of the traceback elements' first group into the stage register of element 4
-(+163.0 ps), and in the nucleotide build from a group register of the pass
+No path fails. In the protein build the worst path runs from the traceback
+sweep's state register through the select to the array (``tb_sel``) into a
+stage register of element 5 (+138.8 ps), and in the nucleotide build from a group register of the pass
 constants into element 384 (+124.7 ps). The command processor drives
 ``job_stop_o`` and ``job_start_o`` from flops of their own, which removed the
 nucleotide build's earlier miss of 58.8 ps on the stop net.
 
 The outside figure is everything but the array, and its limit is 35/65 of the
 array, which keeps the array at 65% of the standard-cell area. In the protein
-build the outside is 1,291 um^2 over that limit. The traceback engine is 998
+build the outside is 1,315 um^2 over that limit. The traceback engine is 1,023
 um^2 over its budget, and the streamer, the boundary manager, the DMA, the
 registers, the command processor, the hit filter and the result writer are
 over theirs by about 840 um^2 together. The profile loader is within its
-budget. The nucleotide build meets the share with 4,659 um^2 to spare.
+budget. The nucleotide build meets the share with 4,643 um^2 to spare.
 
 Both full builds are placed with ``make place-<build>``, which runs the
 flow's timing repair after placement, and the figures use wires estimated from
-the placement. On the current RTL an array element takes 128.38 um^2
-(protein) and 55.39 um^2 (nucleotide) of its own cells, averaged over the
-array, against targets of 180 and 60 um^2. The array share after placement is
-60.02% in the protein build (18,376 of 30,616 um^2) and 70.56% in the
-nucleotide build (30,291 of 42,929 um^2), against 60.22% and 71.00% before
-packed queries. Placement adds buffers and sized-up cells outside the array,
-so the protein share drops from 62.2% before placement. In the placement of
-the release RTL these grew everything outside the array by about 920 um^2.
+the placement. An array element takes 128.25 um^2 (protein) and 55.38 um^2
+(nucleotide) of its own cells, averaged over the array, against targets of 180
+and 60 um^2. The array share after placement is 60.35% in the protein build
+(18,326 of 30,365 um^2) and 70.71% in the nucleotide build (30,272 of 42,809
+um^2). Placement adds buffers and sized-up cells outside the array, so the
+protein share drops from 62.1% before placement.
 
-After the timing repair the worst setup slack is -10.3 ps (total -91.0 ps) in
-the protein build and -2.5 ps (total -4.6 ps) in the nucleotide build, and the
-worst hold slack is +52.5 ps in both (``make place-<build>``). The nucleotide
-path runs from the direction RAM's read row register through a buffer tree of
-more than 100 loads to the walk's direction word. The protein run's path
-reports were removed before they were read, so its endpoints are not known.
-In earlier placements the repair took the worst setup slack from -313.6 to
--8.0 ps (protein) and from -138.8 to -18.4 ps (nucleotide), and what failed
-then was the APB read data, the traceback walk's column and run-length
-registers and, in the nucleotide build, two stage registers of traceback
-elements. The APB read data, the walk's direction bits and the DMA's staging
-and tag writes were moved into registers after those runs. The arrays laid
-out alone are routed with ``make pnr-<build>-small`` and meet setup and hold
-at both corners.
-The rest of the design is laid out in four more partitions, two groups of
-the units around the array, the traceback engine without its sweep and the
-sweep, as the README describes under Place and route.
+After the timing repair the worst setup slack is +7.9 ps in the protein build
+and +3.4 ps in the nucleotide build, with no failing endpoint, and the worst
+hold slack at the slow corner is +52.5 ps in both (``make place-<build>``).
+Before the repair the flow's report after detailed placement gives -55.5 and
+-175.8 ps. In earlier placements what failed was the APB read data, the
+traceback walk's column, run-length and direction registers, two stage
+registers of traceback elements and the DMA's staging and tag writes, and each
+of those was moved into registers or given a flop of its own.
+For routing, the design is cut into partitions: the array at 32 or 64
+elements, two groups of the units around the array, the traceback engine
+without its sweep, and the sweep, as the README describes under Place and
+route.
 
 The measures below aim at what placement adds, long wires and buffer trees:
 

@@ -108,14 +108,14 @@ DR-9  major    Gap open 1, extend 10: a run of  Gap extend above gap open is a  
 DR-10 major    The nucleotide element counted   Element squeezed and measured    ``make element_area`` gives the
                with x1 cells is about 62 um^2   early, target kept               element's area before placement,
                before placement, against 60                                      and ``make place-nucleotide``
-               after                                                             after placement (55.39 um^2). The
-                                                                                 report fails on the placement's
-                                                                                 setup slack, not on the area
+               after                                                             after placement (55.38 um^2). The
+                                                                                 report fails on a negative setup
+                                                                                 slack, and the area passes
 DR-11 major    The protein array is about       Macros from about 1 kbit,        ``make area-protein`` fails when
                17,400 um^2, so everything else  single-stream traceback element, the array share before placement
                must stay under 9,400 um^2       every unit budgeted              is below 65%, and it fails today
-                                                                                 (62.2%). ``make place-protein``
-                                                                                 measures the placed share (60.02%,
+                                                                                 (62.1%). ``make place-protein``
+                                                                                 measures the placed share (60.35%,
                                                                                  failing)
 DR-12 minor    Strip 0 reaches 50 at column 80  Each strip tracks from zero and  ``top_<build>_strips``: ties
                and strip 1 reaches 50 at column then merges by higher score,     between strip 0 and strip 1 and
@@ -234,7 +234,7 @@ DR-19 major    Protein build with 110 um^2      Budget the engine's control at  
                um^2, and the array share stays  shrink the macros that the       area-protein`` (the share before
                near 61% even with every other   checkpoints and the single walk  placement). ``make place-protein``
                unit at its budget               allow                            measures the share after placement
-                                                                                 (60.02%, failing)
+                                                                                 (60.35%, failing)
 DR-20 major    L = 512, alignment from (1, 1)   Scratch need of B + C x R, with  Every seed of
                to (502, 512): two windows, so   C the checkpoint strips, checked ``traceback_<build>`` (a 64 x
                a checkpoint row goes to the     after the reverse pass and       1,114 pair of two windows with a
@@ -316,9 +316,9 @@ DR-26 serious  Protein share on the plan's      Taps and entry gates are array  
                on the design as built           the protein share must not fall  placement, and from 60.22% to
                                                 below its release 1.0 figure     59.70% and from 71.00% to 70.46%
                                                                                  after it, with about 530 and 555
-                                                                                 um^2 added outside the array. On
-                                                                                 the current RTL, after the second
-                                                                                 pass, the share goes from 61.9% to
+                                                                                 um^2 added outside the array.
+                                                                                 After the second pass of cuts the
+                                                                                 share goes from 61.9% to
                                                                                  62.2% (protein) and from 72.33% to
                                                                                  72.26% (nucleotide) before
                                                                                  placement, and from 60.22% to

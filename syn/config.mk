@@ -73,9 +73,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # The full builds take a wider macro halo. At 2 um the macro placer left an
 # M2 channel under 1 um wide among the RAMs, which the power grid could not
-# repair (PDN-0179), in the protein build and on the current RTL also in the
-# nucleotide build. At 4 um the protein grid is built. The partitions of
-# units hold the same RAMs and take the same halo.
+# repair (PDN-0179), in both builds. At 4 um both grids are built. The
+# partitions of units hold the same RAMs and take the same halo.
 UV_MACRO_HALO_protein := 4 4
 UV_MACRO_HALO_nucleotide := 4 4
 UV_MACRO_HALO_protein_stream := 4 4

@@ -7579,7 +7579,7 @@ proc ports_matching {ports pattern match} {
 # The budgets come from ideal clocks, so they hold relative to the clock at
 # the flops on both sides, which in the chip would share one insertion delay.
 # Against the clock at the port every output would lose the partition's own
-# insertion delay (about 470 ps in the units partition) and every input gain it.
+# insertion delay (about 470 ps in a partition of the units) and every input gain it.
 proc partition_clock_pin {} {
   set pins {}
   foreach pin [all_registers -clock_pins] {

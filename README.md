@@ -168,21 +168,21 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932 (100), 0.990 and 0.983 (400), 0.995 and 0.993 (1,000); nucleotide 0.974 and 0.932, 0.994 and 0.983, 0.997 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
 | Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | nucleotide 0.987 and 0.964 (100), 0.997 and 0.991 (400), 0.999 and 0.996 (1,000) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
 | Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.585 (100), 0.897 to 0.907 and 0.649 to 0.657 (400), 0.891 to 0.907 and 0.809 to 0.817 (1,000); nucleotide 0.906 to 0.909 and 0.707 to 0.713 (100), 0.928 to 0.930 and 0.719 to 0.720 (400), 0.925 to 0.929 and 0.805 to 0.807 (1,000); only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
-| Protein element area after placement | 128.38 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
-| Nucleotide element area after placement | 55.39 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
-| Array share of standard-cell area after placement | protein 60.02% (18,376 of 30,616 um^2) and nucleotide 70.56% (30,291 of 42,929 um^2), with packed queries; 60.22% and 71.00% before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
-| Array share of standard-cell area before placement | protein 62.2% and nucleotide 72.26% with packed queries, 61.9% and 72.33% before them | | `make synth-<build> area-<build>` |
+| Protein element area after placement | 128.25 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
+| Nucleotide element area after placement | 55.38 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
+| Array share of standard-cell area after placement | protein 60.35% (18,326 of 30,365 um^2) and nucleotide 70.71% (30,272 of 42,809 um^2), with packed queries; 60.22% and 71.00% in the last placement before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
+| Array share of standard-cell area before placement | protein 62.1% and nucleotide 72.2% with packed queries, 61.9% and 72.33% before them | | `make synth-<build> area-<build>` |
 | Protein element area before placement | 140.33 um^2 (141.86 um^2 for elements 0 to 31, which carry the traceback select) | | `make element_area` |
 | Nucleotide element area before placement | 58.86 um^2 | | `make element_area` |
 | Element chain slack, four elements, slow corner | protein 345.2 ps (461.7 ps register to register), nucleotide 395.0 ps | at least 0 at 575 MHz | `make element_area` |
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | with every read at 200 cycles, 87,005 cycles near-diagonal, 87,673 with long gaps, 97,612 for the widest band, 87,759 for a transcript of 799 runs; with read latency random up to 200 cycles, 86,390, 86,927, 96,597 and 87,092 | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | both reduced arrays pass; the protein units partition ran out of memory in detailed routing in both runs (best 2,640 violations left) and was split. The protein traceback engine is routed with every net routed and 0 DRC violations, hold met, but setup misses by 388.3 ps (slow corner) and 173.1 ps (fast corner) on the sweep's read request handshake, which passes through the engine's read mux. The protein control units were stopped in detailed routing (898 violations left, -19.65 ps after global routing), and the stream units and sweep are not run yet, each with its figures in Place and route | no violation, no negative slack | `make pnr-<build>-<partition>` |
-| Setup slack after placement and the flow's timing repair after placement, slow corner, with packed queries | protein -10.3 ps (total -91.0 ps); nucleotide -2.5 ps (total -4.6 ps), on the traceback walk's direction word, read from the direction RAM through the read row register's buffer tree; hold +52.5 ps in both | at least 0 | `make place-<build>` |
-| Standard-cell and macro area | protein 29,682 um^2 of standard cells (array 18,454, traceback engine 5,998) and 19,808 um^2 of macros (traceback engine 12,841, hit filter 2,752); nucleotide 41,718 um^2 of standard cells (array 30,146, traceback engine 6,142) and 19,664 um^2 of macros (traceback engine 13,006, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 6,033.01 um^2 of standard cells in the protein build, +91.5 ps of setup slack with the partition table's port budgets (+305.3 ps register to register), of which the 32 elements take about 3,201 and the control about 2,830; nucleotide 6,138.97 um^2, +287.0 ps (+289.5 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
-| Worst setup slack, slow corner, before placement | protein +163.0 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
+| Routed partitions | not routed on the current RTL and partition table, except as Place and route gives; the earlier runs are listed there | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Setup slack after placement and the flow's timing repair after placement, slow corner | protein +7.9 ps and nucleotide +3.4 ps, no failing endpoint (-55.5 and -175.8 ps before the repair); hold +52.5 ps in both | at least 0 | `make place-<build>` |
+| Standard-cell and macro area | protein 29,706 um^2 of standard cells (array 18,454, traceback engine 6,023) and 19,900 um^2 of macros (traceback engine 12,932, hit filter 2,752); nucleotide 41,735 um^2 of standard cells (array 30,146, traceback engine 6,160) and 19,755 um^2 of macros (traceback engine 13,097, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
+| Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +226.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Worst setup slack, slow corner, before placement | protein +138.8 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
 | Traceback of the longest pair, 8,192 x 65,535 (first seed) | passed, both records checked against the model (4,481,785 checks), 69,956,616 cycles from the first sequence read to the last record's B response (294 reruns from checkpoints in 17,409,372 of them), 69 minutes of simulation | every reported hit can be traced, within the specification's bound of about 3 x 10^8 cycles for this pair | `make traceback_longest` |
@@ -213,10 +213,10 @@ row gives the totals with read latency random up to 200 cycles.
 
 The placed figures come from `make place-<build>`, after the flow's timing
 repair that follows placement, with wires estimated from the placement. The
-floorplan and placement took 1 hour 52 minutes and 2.8 GB at most in the
-protein build and 2 hours 57 minutes and 3.7 GB in the nucleotide build, and
-the timing repair 8 and 15 minutes, with other jobs sharing the machine
-(41 and 42 minutes on a quieter machine in earlier runs). The element figures come from Yosys with the ASAP7
+floorplan and placement took 1 hour 2 minutes and 2.8 GB at most in the
+protein build and 1 hour 20 minutes and 3.7 GB in the nucleotide build, and
+the timing repair 5 and 8 minutes, with both builds and other jobs sharing the
+machine. The element figures come from Yosys with the ASAP7
 slow-corner Liberty and the mapping settings of `syn/config.mk`,
 before placement. Timing of the synthesized netlist is before placement, with
 ideal clocks, no wire load and the reset arcs left out. The throughput runs use
@@ -247,8 +247,8 @@ hold the array (`STALL_OUT`).
 ## Place and route
 
 The whole design is too large to route on our machine (8 cores and 23 GB
-shared with other jobs), so we route it in partitions of at most about 30,000
-cells, which should take about 10 GB or less in detailed routing. Every
+shared with other jobs), so we route it in partitions, aiming at about 30,000
+cells each. The partitions routed so far took 9 to 12 GB in detailed routing. Every
 partition is a flow variant of its own under `build/orfs`, built from the same
 `syn/config.mk` and `syn/constraint.sdc`, and runs through floorplan,
 placement, clock tree synthesis, global and detailed routing and the final
@@ -256,15 +256,15 @@ reports at the slow (WC) and fast (BC) corners.
 
 | Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
-| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,342 (32,249 when it was routed), about 25,000 when it was routed | `make pnr-<build>-small` | routed |
-| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,812, about 16,800 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
-| Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 33,135, about 35,200 | `make pnr-<build>-stream` | not run yet |
-| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,143, about 16,000 | `make pnr-<build>-engine` | protein routed with negative setup slack, nucleotide not run |
-| Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 46,164, about 43,200 | `make pnr-<build>-sweep` | not run yet |
-| Full build | the whole design with 128 or 512 elements | 214,564, 298,723 | `make place-<build>` | placed only |
+| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,965, 36,577 | `make pnr-<build>-small` | routed on earlier RTL and constraints |
+| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,605, 18,546 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
+| Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 31,832, 35,106 | `make pnr-<build>-stream` | not run |
+| Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,020, 16,012 | `make pnr-<build>-engine` | protein routed on earlier RTL with negative setup slack, nucleotide not run |
+| Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 45,986, 46,766 | `make pnr-<build>-sweep` | not run |
+| Full build | the whole design with 128 or 512 elements | 224,386, 312,035 | `make place-<build>` | placed only |
 
 The full array is only placed, as part of the full build, because its
-116,309 cells (protein) and 198,343 cells (nucleotide) are two to four times
+122,317 cells (protein) and 205,726 cells (nucleotide) are three to six times
 what routing can hold here. The array is routed at 32 or 64 elements
 instead, which exercises the element, its clock gates and the array's ports.
 The other partitions are cut out of the top or of the traceback engine in the
@@ -280,16 +280,11 @@ traceback engine's write channel, which comes from the sweep. A partition's
 cell count differs a little from the same units in the full netlist, because
 constants and unused outputs no longer cross the cut. `make
 synth-<build>-<partition>` runs the flow's synthesis of one partition alone
-and prints its cell count. The protein figures of the four new partitions
-come from it. The nucleotide ones are the sums of the same units in the
-netlists of `make synth-nucleotide` and `make synth-nucleotide-traceback`,
-and the partitions synthesized alone came out 5% to 13% larger than those
-sums in the protein build.
+and prints its cell count, which gives the counts of the table.
 
-The stream units, the traceback sweep and now the protein array are above
-the 30,000 cells we aim for. The protein array has grown since it was
-routed, and 32 elements is the smallest reduced build the package allows (a
-multiple of 32). The boundary manager and the database streamer are joined
+The stream units, the traceback sweep and the protein and nucleotide arrays
+are above the 30,000 cells we aim for. For the protein array, 32 elements is
+the smallest reduced build the package allows (a multiple of 32). The boundary manager and the database streamer are joined
 by the sequence bus (290 bits) and the result bus, so they stay in one
 partition. Unlike the array, the sweep has no element count of its own to
 reduce. Its 32 elements come from the package constant `TbPes`, which also
@@ -348,14 +343,21 @@ writes the table afresh from the same measurements, so the table is not
 edited by hand. Every partition's ports are timed against the clock where it
 reaches one of the partition's flops that no clock gate drives, because the
 budgets come from ideal clocks and hold relative to the clock at the flops
-on both sides. Timed against the clock at the port, a first run of the units
-partition before the split lost its clock tree's insertion delay, about
-470 ps, on every output and missed setup by 230 ps on the job configuration to
-the traceback engine after clock tree synthesis.
+on both sides. Timed against the clock at the port, a partition would lose its
+clock tree's insertion delay (about 470 ps in a partition of the units) on
+every output.
 
 `make layout-report-<build>-<partition>` prints the figures below from the
 run's reports and fails on a missing report or section, a DRC violation, an
 unrouted net or negative slack at either corner.
+
+Every routed run below was made on earlier RTL with an earlier port table.
+The arrays were routed before packed queries, with a table of their own
+timed at the clock port, and the units and the traceback engine before the
+boundary stream's landing ring of 128 beats and before the table had measured
+minimum delays and hold needs, so their hold was checked against 5% of the
+period on partition inputs and 0 on outputs. No partition has been routed on
+the current RTL and table yet.
 
 | Run | Figures | Make target |
 |---|---|---|
@@ -365,23 +367,14 @@ unrouted net or negative slack at either corner.
 | Protein control units, per-bus port table (18,812 cells after synthesis, 22,924 after clock tree synthesis, 34% utilization) | stopped by the kernel for lack of memory in detailed routing, at 11.6 GB, 2 hours 1 minute into routing, when a CI run started beside it. Up to then setup was -28.97 ps after clock tree synthesis and -19.65 ps after global routing (total -26.80 ps, slow corner), on a path from the boundary manager's result input through the hit filter to its result ready output, which the partition times as two port budgets in series. Detailed routing went from 6,027 violations after its first pass to 898 after the second. An earlier run of the same partition was cut off before it finished | `make pnr-protein-control` |
 | Protein traceback engine, first run, per-bus port table (16,143 cells after synthesis) | stopped by us in detailed routing to free memory for other runs, with 4,584 violations after the first pass and 9.1 GB peak. Setup was -342.1 ps after clock tree synthesis and -393.8 ps after global routing (total -23,800 ps, slow corner), from the list's sequence address to the sweep's `pass_i[142]`, whose output delay of 1,330 ps came from the worst bit of the bus. The per-bit table gives that bit 320 ps | `make pnr-protein-engine` |
 | Protein traceback engine, second run, per-bit port table (18,799 cells after routing, 1,708 um^2 of standard cells and 11,542 um^2 of macros) | every net routed (20,913 signal nets), 0 DRC violations at the end of detailed routing (5,244 after its first pass), hold +33.5 ps at the slow corner and +8.1 ps at the fast one, but setup -388.3 ps at the slow corner (total -2,957.5 ps) and -173.1 ps at the fast one. Every failing path runs from the sweep's `rd_req_valid_o` through the engine's read mux (arbiter grant, pick and take) back to the sweep's `rd_req_ready_i`, whose input and output delays (780 and 900 ps) are each what the sweep's own side takes plus the wire allowance. That is one of the port bits whose budgets add up to more than the period (Known issues). 2 hours 19 minutes, 11.7 GB peak, beside a CI run | `make pnr-protein-engine` |
-| Stream units and traceback sweep in both builds, and the control units and traceback engine in the nucleotide build | not run yet | `make pnr-<build>-stream`, `make pnr-<build>-sweep`, `make pnr-nucleotide-control`, `make pnr-nucleotide-engine` |
 
 The array rows come from runs before the report counted routed nets itself,
 and their final report gave no setup slack at the fast corner or hold slack
 beyond the two given. The units partition needed about 16 GB or more in
 detailed routing, which fits the machine only when little else runs, so it
-is now routed as two groups, the stream and control units. The traceback
-engine was never routed whole for the same reason. It has 56,830 cells and
-about twice the core area of the old units partition (19,010 against 9,394
-um^2 of cells and macros at the same 40% utilization), so its sweep is laid
-out apart from the rest.
-
-None of the placement or routing runs on this page has been made on the
-current RTL and constraints. They all predate the traceback boundary
-stream's landing ring of 128 beats and the partition table's measured
-minimum delays and hold needs, so their hold figures were checked against
-5% of the period on partition inputs and 0 on outputs.
+is routed as two groups, the stream and control units. The traceback engine
+has 58,118 cells (protein, `make synth-protein-traceback`), so its sweep is
+laid out apart from the rest.
 
 ## Known issues
 
@@ -414,62 +407,40 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   room hold in that tail goes uncounted. The counter would need the
   side store term of the advance decision, and no test can tell the two
   apart yet, so it is left as it is.
-- The traceback engine misses its budgets: 5,998 um^2 (protein) and 6,142 um^2
-  (nucleotide) of standard cells against 5,000, and 12,841 and 13,006 um^2 of
-  macros against 8,000 (`make synth-<build> area-<build>`). Its element meets its target
-  (99.70 and 102.48 um^2 against 110, `make element_area`), so the miss is the
-  control, about 2,810 um^2 against about 1,500 (`make engine_timing`, by
-  submodule in the architecture document). One round of cuts took the control
-  from about 4,830 um^2. What is left is spread over the readers, the sweep,
-  the fetch and boundary fetch and the walk. These figures predate the
-  boundary stream's landing ring of 128 beats (two `fakeregfile_128x64` in
-  place of two `fakeregfile_64x64`), which adds about 138 um^2 of macros by
-  their footprints, and `make synth` has not been rerun since. The direction
-  RAM stays at 2,048 words. At 1,024 words the macros would meet their budget
-  (about 7,200 um^2), but the widest 1000 x 1000 band then takes 100,610 cycles (`make
-  traceback_cycles` with `TbDirDepth` at 1,024, measured while the walk took
-  two cycles a step), above the target. The trade
-  is tabled in the architecture document, Traceback engine, Cycles.
-- The protein array share after placement is 60.02% against 65% with packed
-  queries (`make place-protein`, 60.22% before them), and 62.2% before
-  placement (`make area-protein`, which fails on it). The nucleotide build has
-  70.56% after placement (71.00% before packed queries). The unit figures
-  below are older, from the release synthesis. In the protein build everything outside the array was 10,763
-  um^2 against 9,458 before placement, and placement grows it by about 920
-  um^2 of buffers and sized-up cells. Besides the
-  traceback engine, these units miss their standard-cell budgets (protein and
-  nucleotide figures against the budget, in um^2): the database streamer (990
-  against 950 in the protein build; 1,102 meets 1,200 in the nucleotide
-  build), the DMA (1,060 and 1,056 against 850), the registers (724 and 724
-  against 450), the command processor (409 and 395 against 350), the hit
-  filter (231 and 231 against 200) and the result writer (152 and 152 against
-  150). Each had a second pass this time. The registers' 1,104 reset flops alone
-  take about 418 um^2, and most of the DMA is the output registers of its five
-  buffered clients and its landing tags. Storing registers inverted (the
-  library's flops have only an inverted output) and loading reset values
-  synchronously would save about 130 um^2 in the registers, command processor,
-  DMA and hit filter, but would break the rule of asynchronous reset, so it
-  was not done. These figures predate the descending stream bursts, which
-  took the DMA mapped on its own from 1,081.9 to 1,209.4 um^2 (two 8-entry
-  burst FIFOs and beat counters, in the architecture document, DMA). `make
-  synth` has not been rerun since.
-- Both builds miss setup after placement on the current RTL, with wires
-  estimated from the placement and after the flow's timing repair (`make
-  place-<build>`): protein by 10.3 ps (total -91.0 ps) and nucleotide by
-  2.5 ps (total -4.6 ps). The nucleotide path runs from the direction RAM's
-  read row register through a buffer tree of more than 100 loads to the walk's
-  direction word. The protein run's path reports were removed before they
-  were read, so its endpoints are not known. Earlier placements gave -18.4
-  ps (traceback element stage registers), -10.0 ps (the DMA's staging RAM
-  write data and landing tags) and -4.4 ps (the boundary manager's refill
-  reservation and look-ahead counters, on the first packed RTL) in the
-  nucleotide build, and -8.0 ps and then +1.4 ps in the protein build, the
-  latter after the walk started registering its selected direction bits (a
-  cycle per step, 97,322 cycles for the widest 1000 x 1000 band in `make
-  traceback_cycles`). This is listed after three placements of the protein
-  build and four of the nucleotide build.
-  The full builds are not routed, and Place and route says which partitions
-  are.
+- The traceback engine misses its budgets: 6,023 um^2 (protein) and 6,160 um^2
+  (nucleotide) of standard cells against 5,000, and 12,932 and 13,097 um^2 of
+  macros against 8,000 (`make synth-<build> area-<build>`). Its element meets
+  its target (99.70 and 102.48 um^2 against 110, `make element_area`), so the
+  miss is the control, about 2,840 um^2 against about 1,500 (`make
+  engine_timing`, by submodule in the architecture document). One round of
+  cuts took the control from about 4,830 um^2. What is left is spread over the
+  readers, the sweep, the fetch and boundary fetch and the walk. The direction
+  RAM stays at 2,048 words (eight `fakeram_256x128`). At 1,024 words the
+  macros would meet their budget (about 7,300 um^2), but the widest 1000 x
+  1000 band then takes 103,240 cycles with every read at 200 cycles and
+  100,187 at random latency (`make traceback_cycles` with `TbDirDepth` and the
+  model's window size at 1,024, in a copy), above the target. The trade is
+  tabled in the architecture document, Traceback engine, Cycles.
+- The protein array share after placement is 60.35% against 65% (`make
+  place-protein`), and 62.1% before placement (`make area-protein`, which
+  fails on it). The nucleotide build has 70.71% after placement. In the
+  protein build everything outside the array is 11,252 um^2 before placement,
+  against 9,937 at the target share. Besides the traceback engine, these units
+  miss their standard-cell budgets (protein and nucleotide figures against the
+  budget, in um^2, `make area-<build>`): the database streamer (981 against
+  950 in the protein build; 1,121 meets 1,200 in the nucleotide build), the
+  boundary manager (1,240 and 1,244 against 1,200), the DMA (1,120 and 1,189
+  against 850), the registers (733 and 736 against 450), the command
+  processor (419 and 414 against 350), the hit filter (327 in both against
+  200) and the result writer (167 in both against 150). Each had a second
+  pass of cuts. The registers' 1,104 reset flops alone take about 418 um^2,
+  and most of the DMA is the output registers of its five buffered clients
+  and its landing tags, beside the two 8-entry burst FIFOs and beat counters
+  of the descending stream bursts.
+  Storing registers inverted (the library's flops have only an inverted
+  output) and loading reset values synchronously would save about 130 um^2 in
+  the registers, command processor, DMA and hit filter, but would break the
+  rule of asynchronous reset, so it was not done.
 - With every read at 200 cycles the banded pass with its reruns takes 20,562
   cycles for the long-gap 1000 x 1000 pair and 22,781 for the widest band, and
   a strip switch costs about 116 cycles against an aim of about 100 (`make
@@ -496,65 +467,61 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   macro halo of 4 um for its power grid.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
-- The layout has not been run again on the current RTL and constraints
-  (`make place-<build>` and the routed partitions), so no placed or routed
-  figure covers the boundary stream's landing ring of 128 beats or checks
-  the measured minimum delays and hold needs of the partition ports. The
-  placed and routed figures in this README come from the earlier runs.
+- The full builds are placed on the current RTL (`make place-<build>`), but
+  no partition has been routed on the current RTL and partition table. Every
+  routed figure in Place and route comes from earlier RTL with an earlier
+  port table, and none of those runs checked the measured minimum delays and
+  hold needs of the partition ports.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
-  out of memory in detailed routing beside other jobs in both of its runs
-  (best: 2,640 violations left after two passes, no negative slack after
-  global routing), so it was split into the control and stream units. No
-  run of the split partitions has finished. The protein control units were
-  stopped by the kernel for lack of memory in detailed routing, when a CI
-  run started beside them, with 898 violations left after two passes and
-  setup at -19.65 ps after global routing, on the per-bus table. The protein
-  traceback engine has been run twice. The first run (per-bus table) missed
-  setup by 393.8 ps after global routing on a port budget that the per-bit
-  table has since cut. The second (per-bit table) routed every net with no
-  DRC violation and met hold, but misses setup by 388.3 ps at the slow corner
-  and 173.1 ps at the fast one, on the sweep's read request handshake, whose
-  ready depends on its valid through the read mux in the same cycle. The
-  fix we intend is in the RTL and not on main yet: a register slice between
-  each of the sweep's read streams and the mux, so that the sweep's ready
-  comes from a flop, and the other sweep port bits of the list below taken
-  from flops. The stream units and the sweep
-  have not been run, nor any partition of the nucleotide build, so no routed
-  figure covers them yet. The sweep is laid out at full size, above the
-  30,000 cells we aim for, because its element count is a package constant
-  and not a parameter.
+  out of memory in detailed routing beside other jobs in both of its runs, so
+  it was split into the control and stream units. The protein control units
+  were then stopped by the kernel for lack of memory in detailed routing, when
+  a CI run started beside them, with 898 violations left after two passes and
+  setup at -19.65 ps after global routing. The protein traceback engine routed
+  every net with no DRC violation and met hold, but missed setup by 388.3 ps
+  at the slow corner and 173.1 ps at the fast one, on the sweep's read request
+  handshake, whose ready depends on its valid through the read mux in the
+  same cycle. The RTL still has that combinational turn, so a route on the
+  current RTL is expected to miss there too. A register slice between each of
+  the sweep's read streams and the mux, so that the sweep's ready comes from a
+  flop, would remove it, and it is not made. The stream units and the sweep
+  have not been routed in either build, nor the control units and traceback
+  engine of the nucleotide build. The sweep is laid out at full size, above
+  the 30,000 cells we aim for, because its element count is a package
+  constant and not a parameter.
 - Partition port budgets add 150 ps per side for the wire between
   partitions, which is an estimate, and the ports of the partitions are
   placed by the flow, not where the neighbouring partition sits. Each
   partition gets its own side of a path plus one allowance. Measured per bit
   (`make port-budgets`), these bits still add up to more than the period
   with both allowances (sum of the table's arrival and need, plus 300 ps):
-  the job stop from the command processor into the boundary manager (1,890
+  the job stop from the command processor into the boundary manager (1,900
   ps), the tap handshake between the array and the boundary manager
-  (`tap_ready` bits 1,760 to 1,890, `tap_on` 1,880, `tap_valid` bits 1,820
-  to 1,880), the select to the array (`tb_sel`, 1,810), and the sweep's
-  `start_i` (2,040), `rd_req_ready_i` bits (1,910 to 2,010), `flush_i`
-  (2,000), `rd_req_valid_o` bits (1,990 and 2,000), `job_cfg_i` bits 380 to
-  388 (1,780 to 1,990) and `pass_i[145]` (1,750). Most are single-bit ports,
+  (`tap_ready` bits 1,770 to 1,890, `tap_on` 1,930, `tap_valid` bits 1,820
+  to 1,900), the select to the array (`tb_sel`, 1,910), and the sweep's
+  `start_i` (2,050), `flush_i` (2,070), `rd_req_ready_i` bits (1,970 to
+  2,060), `rd_req_valid_o` bits (2,040 to 2,060), `job_cfg_i` bits 380 to
+  386 (1,760 to 1,940), `land_valid_i[2]` (1,750) and `rd_req_held_i` bits 1
+  and 2 (1,740). Most are single-bit ports,
   whose arrival and need can still come from different paths through the
   same bit. Each figure is also the later of the two builds, so a row can
-  add the protein arrival to the nucleotide need (the job stop takes 1,435
-  ps in the protein build and 1,571 in the nucleotide build, but 1,590 in
+  add the protein arrival to the nucleotide need (the job stop takes 1,523
+  ps in the protein build and 1,571 in the nucleotide build, but 1,600 in
   the table), and rounding adds up to 20 ps. The select to the array counts
   the engine twice, because its need runs through the array and back into
   the engine over `tb_sub`. The `tb_sel` bits are timed in the protein build
   only, because the nucleotide netlists time no path through them. Budgeted
   per bus before, the sweep's `pass_i` summed to 2,260 ps, and the first
   route of the engine partition missed setup by 393.8 ps on it (Place and
-  route). The control partition's route below still used the per-bus table.
+  route). The control partition's route still used the per-bus table.
   The minimum delays and hold needs also come from ideal clocks, so neither
   side's figure holds the skew between the clock trees of two partitions,
   and the full builds are only placed, so no run checks a boundary path with
   both clock trees in place. The routed arrays and the engine partition,
   whose runs predate the measured minimum (5% of the period on inputs and 0
   on outputs), met hold at the fast corner by only +5.7, +7.3 and +8.1 ps.
-  At the fast corner `make port-budgets` fails on four bits of the DMA's read
+  On the netlists of the current RTL, at the fast corner `make port-budgets` fails on four bits of the DMA's read
   data to the profile loader (`u_profile rd_data_i[124:127]`, protein
   build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
   with a hold time of 50 ps (hold sums -0.2 to -0.8 ps). The DMA is in the
@@ -569,16 +536,14 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   the array +70.3 ps (protein) and +69.4 ps (nucleotide), and the sweep's
   ports at least +27.8 ps.
 - The array partition was routed with a port table of its own, measured on
-  an earlier netlist and timed against the clock at the port, not at its
-  flops, so its inputs gained and its outputs lost its clock insertion delay.
-  On the netlists of `make synth` its inputs arrive up to 27 ps later than
-  that table said (`gap_open_i` 136.3 ps against 130, `gap_ext_i` 133.5
-  against 130 and `tb_sel_i` 357.4 against 330, `make port-budgets`). It now
-  takes the array rows of the partition table, tap ports included, timed at
-  its flops like the other partitions, and has not been routed with them. Its element takes 149.04
-  um^2 (protein) and 60.17 um^2 (nucleotide) of its own cells after routing,
-  with the clock trees, hold buffers and sized-up drivers of a 32- or
-  64-element array whose ports are budgeted as unit boundaries.
+  an earlier netlist before packed queries and timed against the clock at
+  the port, not at its flops, so its inputs gained and its outputs lost its
+  clock insertion delay. It now takes the array rows of the partition table,
+  tap ports included, timed at its flops like the other partitions, and has
+  not been routed with them. In that route its element took 149.04 um^2
+  (protein) and 60.17 um^2 (nucleotide) of its own cells, with the clock
+  trees, hold buffers and sized-up drivers of a 32- or 64-element array
+  whose ports are budgeted as unit boundaries.
 - Packed queries miss their area budget in both builds after two passes of
   cuts (`make synth-<build> area-<build>` before and after the feature).
   Outside the array the protein build grows from 10,796.6 to 11,227.5 um^2
