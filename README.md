@@ -192,7 +192,7 @@ are for this design unless the line says otherwise.
 | Formal proofs | 32 tasks passed, every proof unbounded but the packed collector's round-robin check (bounded, 16 steps) | all pass | `make formal` |
 | Mutants | 69 rows, drawn as 30 across the units with half in control logic and added to since, m36 to m70 on changed lines: 63 killed, m30, m31, m37 and m41 proved equivalent by sby miters, m49 and m70 waived with their reasons (doc/test_plan.rst, Mutants), on this design | 30 one-line faults across the units, half in control logic, every one killed or proved equivalent, at most two waived | `make mutants`, `make mutant_equiv_<id>` |
 | Coverage | every RTL file at 90% or more of lines and branch arms (lowest: traceback top module 96.0% of lines and 97.4% of branch arms, result writer 97.7% of lines), every bin that is not waived hit, every cover property hit, 4 bins waived with their reasons; from the 346 runs of `make test` built with coverage in CI | 90% of lines and branches per unit | `make test COVERAGE=1 coverage-report` (in `.ci/run`) |
-| CI on 8 cores, clean clone, empty HOME | last run on the tree before the write order test's repeat rounds and m70's waiver, 1 hour 56 minutes with other builds beside it for its first hour: lint and elab passed, 32 proofs passed, 358 test runs passed with coverage and 1 failed (`top_protein_write_order`, second seed, whose stimulus no longer made a write response overtake once the traceback's reads changed; the test now repeats its long-pair job until one does, and its six runs pass), coverage report passed, 63 mutants killed, 4 proved equivalent, m49 waived and m70 surviving before its waiver | under 30 minutes | `.ci/run` |
+| CI on 8 cores, clean clone, empty HOME | passed in 1 hour 52 minutes on the tree with the current RTL, tests and mutant table (lint and elab, the proofs, `make test` with coverage, the coverage report and the mutants); the commits since change only the layout flow, the partition table and documents, which `.ci/run` does not use | under 30 minutes | `.ci/run` |
 
 The 1000 x 1000 breakdown (`make traceback_cycles`), with every read at 200
 cycles and B responses 1 to 200 cycles after the last W beat. The count runs
@@ -623,14 +623,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   The waiver of m70 rests on an argument and a probe in a copy of the RTL,
   not on a proof, because the sweep with its read streams is too large for
   the miters.
-- `.ci/run` took 2 hours 16 minutes on a clean clone, with coverage builds,
-  67 mutant rows, the packed top tests and a route of the traceback engine
-  partition sharing the machine for most of its run, against the aim of 30
-  minutes. `make test` with its builds took 128 minutes and the mutants 137,
-  ending last. An earlier run with a placement beside it took 67 minutes on
-  60 rows. Four rows (`m25`, `m29`, `m33` and
-  `m34`) change a class header of their model and so compile the whole model
-  again.
+- `.ci/run` took 1 hour 52 minutes on a clean clone in its last run, against
+  the aim of 30 minutes. In an earlier run timed by part, with other jobs
+  beside it, `make test` with its builds took 128 minutes and the mutants
+  137, ending last. Four rows (`m25`, `m29`, `m33` and `m34`) change a class
+  header of their model and so compile the whole model again.
 - The review table marks three rows as checked in part, each with its reason,
   in the design review: DR-11 and DR-19, whose protein share after placement
   misses 65%, and DR-18, whose budget for the banded pass is reported and not
