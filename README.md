@@ -178,7 +178,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | with every read at 200 cycles, 87,005 cycles near-diagonal, 87,673 with long gaps, 97,612 for the widest band, 87,759 for a transcript of 799 runs; with read latency random up to 200 cycles, 86,390, 86,927, 96,597 and 87,092 | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | not routed on the current RTL and partition table, except as Place and route gives; the earlier runs are listed there | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | on the current RTL and partition table only the 64-element nucleotide array was run, and stopped in detailed routing: after global routing setup -87.07 ps on a port feed-through whose budgets exceed the period, hold +12.96 ps at the fast corner; every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein +7.9 ps and nucleotide +3.4 ps, no failing endpoint (-55.5 and -175.8 ps before the repair); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,706 um^2 of standard cells (array 18,454, traceback engine 6,023) and 19,900 um^2 of macros (traceback engine 12,932, hit filter 2,752); nucleotide 41,735 um^2 of standard cells (array 30,146, traceback engine 6,160) and 19,755 um^2 of macros (traceback engine 13,097, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +226.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -356,11 +356,13 @@ The arrays were routed before packed queries, with a table of their own
 timed at the clock port, and the units and the traceback engine before the
 boundary stream's landing ring of 128 beats and before the table had measured
 minimum delays and hold needs, so their hold was checked against 5% of the
-period on partition inputs and 0 on outputs. No partition has been routed on
-the current RTL and table yet.
+period on partition inputs and 0 on outputs. On the current RTL and table
+only the 64-element nucleotide array has been run, and it was stopped in
+detailed routing (first row).
 
 | Run | Figures | Make target |
 |---|---|---|
+| 64-element nucleotide array, current RTL and partition table (36,577 cells after synthesis) | stopped by us in detailed routing, in its first optimization pass with 7,762 violations after the first pass, at 9.7 GB, 1 hour 10 minutes into the run, to end the session's runs. After global routing setup was -87.07 ps at the slow corner (total -391.80 ps), on the feed-through from `tap_on_i` to `tap_valid_o[4]`, whose input and output delays (480 and 1,130 ps) with the array's own 216 ps add up to more than the period (Known issues, the port bits whose budgets add up to more than the period). Hold was +12.96 ps at the fast corner with no hold violation, against the measured minimum delays and hold needs | `make pnr-nucleotide-small` |
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
 | Protein units before the split (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units`, which the control and stream partitions replace |
@@ -468,10 +470,13 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
 - The full builds are placed on the current RTL (`make place-<build>`), but
-  no partition has been routed on the current RTL and partition table. Every
-  routed figure in Place and route comes from earlier RTL with an earlier
-  port table, and none of those runs checked the measured minimum delays and
-  hold needs of the partition ports.
+  no partition has been routed to the end on the current RTL and partition
+  table. The 64-element nucleotide array was stopped in detailed routing,
+  after global routing with setup at -87.07 ps on the feed-through from
+  `tap_on_i` to `tap_valid_o[4]` and hold at +12.96 ps at the fast corner.
+  Every other routed figure in Place and route comes from earlier RTL with an
+  earlier port table, and none of those runs checked the measured minimum
+  delays and hold needs of the partition ports.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs, so
