@@ -362,7 +362,7 @@ detailed routing (first row).
 
 | Run | Figures | Make target |
 |---|---|---|
-| 64-element nucleotide array, current RTL and partition table (36,577 cells after synthesis) | stopped by us in detailed routing, in its first optimization pass with 7,762 violations after the first pass, at 9.7 GB, 1 hour 10 minutes into the run, to end the session's runs. After global routing setup was -87.07 ps at the slow corner (total -391.80 ps), on the feed-through from `tap_on_i` to `tap_valid_o[4]`, whose input and output delays (480 and 1,130 ps) with the array's own 216 ps add up to more than the period (Known issues, the port bits whose budgets add up to more than the period). Hold was +12.96 ps at the fast corner with no hold violation, against the measured minimum delays and hold needs | `make pnr-nucleotide-small` |
+| 64-element nucleotide array, current RTL and partition table (36,577 cells after synthesis) | stopped by us in detailed routing, in its first optimization pass with 7,762 violations after the first pass, at 9.7 GB, 1 hour 10 minutes into the run, to free the machine. After global routing setup was -87.07 ps at the slow corner (total -391.80 ps), on the feed-through from `tap_on_i` to `tap_valid_o[4]`, whose input and output delays (480 and 1,130 ps) with the array's own 216 ps add up to more than the period (Known issues, the port bits whose budgets add up to more than the period). Hold was +12.96 ps at the fast corner with no hold violation, against the measured minimum delays and hold needs | `make pnr-nucleotide-small` |
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
 | Protein units before the split (44,131 cells after synthesis, 55,856 nets after placement) | failed: detailed routing was stopped by the kernel for lack of memory at 16.0 GB, 51 minutes into the run, when other jobs started beside it. Up to then setup was -4.9 ps after clock tree synthesis and -40.2 ps on one endpoint after global routing (APB address to the interrupt register, slow corner), hold was repaired to its 10 ps margin, and detailed routing had 15,279 violations after its first pass. A second run on the release RTL before the packed units (3 threads) placed and globally routed it with no negative setup or hold slack (+2.32 ps setup after global routing, slow corner, 46% utilization), and detailed routing went from 15,649 violations after its first pass to 2,640 after the second before the kernel stopped it at 16.6 GB, 2 hours 29 minutes into the run, again beside other jobs | `make pnr-protein-units`, which the control and stream partitions replace |
@@ -472,9 +472,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The full builds are placed on the current RTL (`make place-<build>`), but
   no partition has been routed to the end on the current RTL and partition
   table. The 64-element nucleotide array was stopped in detailed routing,
-  after global routing with setup at -87.07 ps on the feed-through from
-  `tap_on_i` to `tap_valid_o[4]` and hold at +12.96 ps at the fast corner.
-  Every other routed figure in Place and route comes from earlier RTL with an
+  with negative setup slack after global routing (Place and route). Every
+  other routed figure in Place and route comes from earlier RTL with an
   earlier port table, and none of those runs checked the measured minimum
   delays and hold needs of the partition ports.
 - The whole design is routed only in partitions, and the full array only at
