@@ -7580,6 +7580,10 @@ proc ports_matching {ports pattern match} {
 # the flops on both sides, which in the chip would share one insertion delay.
 # Against the clock at the port every output would lose the partition's own
 # insertion delay (about 470 ps in a partition of the units) and every input gain it.
+# The flop must drive an output port of the partition through logic alone.
+# A flop whose outputs lead nowhere (the protein build keeps the array's
+# nucleotide score registers, which it never reads) is removed as dead logic
+# at the floorplan, and a reference pin on it would be left dangling.
 proc partition_clock_pin {} {
   set pins {}
   foreach pin [all_registers -clock_pins] {
@@ -7587,10 +7591,26 @@ proc partition_clock_pin {} {
       lappend pins [get_full_name $pin]
     }
   }
-  if {[llength $pins] == 0} {
-    error "constraint.sdc: no flop clocked straight from clk_i"
+  set pins [lsort $pins]
+  # Yosys reads this file in the flow's synthesis for the clock alone and has
+  # no timing graph to trace
+  if {[info commands get_fanout] eq ""} {
+    return [get_pins [lindex $pins 0]]
   }
-  return [get_pins [lindex [lsort $pins] 0]]
+  set outputs {}
+  foreach port [all_outputs] {
+    dict set outputs [get_full_name $port] 1
+  }
+  foreach name $pins {
+    set pin [get_pins $name]
+    set flop_outputs [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == output"]
+    foreach endpoint [get_fanout -from $flop_outputs -endpoints_only -flat] {
+      if {[dict exists $outputs [get_full_name $endpoint]]} {
+        return $pin
+      }
+    }
+  }
+  error "constraint.sdc: no flop clocked straight from clk_i drives an output port"
 }
 
 # Port bits of a table row: a single-bit port by name, a bus bit by its
