@@ -542,7 +542,8 @@ larger, and so did sharing one address stepper between the walker's list and
 data requests. The streamer alone keeps 901.6 ps (protein) and 919.2 ps
 (nucleotide) of slack from register to register at the slow corner with
 ideal clocks, against 862.2 ps and 845.7 ps before, and 408.4 ps and 186.8 ps
-on its port paths with a third of the period for each port.
+on its port paths with a third of the period on each side of every port, a
+budget that no current make target applies.
 
 Strips
 ------
@@ -865,8 +866,9 @@ to move into the RAM, which costs more area than the flops. The DMA alone keeps
 883.3 ps of slack from register to register at the slow corner (832.0 ps
 before), with ideal clocks.
 
-The table predates the descending stream bursts. Mapped the same way, with
-the constraint file's port budget of a third of the period, the DMA went from
+The table predates the descending stream bursts. Mapped the same way, with a
+third of the period on each side of every port (a budget that no current make
+target applies), the DMA went from
 1,081.9 um^2 and 1,860 flops to 1,209.4 um^2 and 1,968 flops with them. The
 108 new flops are the two 8 x 5-bit burst FIFOs with their pointers and counts
 and a beat counter per stream client. Slack went from 972.6 ps to 732.0 ps

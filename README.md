@@ -167,7 +167,7 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932 (100), 0.990 and 0.983 (400), 0.995 and 0.993 (1,000); nucleotide 0.974 and 0.932, 0.994 and 0.983, 0.997 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
 | Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | nucleotide 0.987 and 0.964 (100), 0.997 and 0.991 (400), 0.999 and 0.996 (1,000) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
-| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.585 (100), 0.897 to 0.907 and 0.649 to 0.657 (400), 0.891 to 0.907 and 0.809 to 0.817 (1,000); nucleotide 0.906 to 0.909 and 0.707 to 0.713 (100), 0.928 to 0.930 and 0.719 to 0.720 (400), 0.925 to 0.929 and 0.805 to 0.807 (1,000); only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.585 (100), 0.897 to 0.907 and 0.649 to 0.657 (400), 0.891 to 0.907 and 0.809 to 0.817 (1,000); nucleotide 0.906 to 0.909 and 0.707 to 0.713 (100), 0.928 to 0.930 and 0.719 to 0.720 (400), 0.925 to 0.929 and 0.805 to 0.807 (1,000); only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target, in the job order given below the table (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
 | Protein element area after placement | 128.25 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.38 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 60.35% (18,326 of 30,365 um^2) and nucleotide 70.71% (30,272 of 42,809 um^2), with packed queries; 60.22% and 71.00% in the last placement before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
@@ -243,6 +243,20 @@ results are hits in the protein build, and 0.8% to 1.0% in the nucleotide
 build, about one hit per copy. The figures depend on that share, because hits
 add hit and list records and, once a list is full, replace its root, which can
 hold the array (`STALL_OUT`).
+
+The reduced figures hold for the order in which `make
+top_<build>_packed_throughput` runs its six jobs: back to back after one
+reset, lengths 100, 400 and 1,000, each with the typical threshold and then
+threshold 1. A full run (`_full_<length>`) runs its two jobs in the same way
+after a reset of its own. The first job after a reset takes more advances
+than the same job after another job. In the nucleotide build, with three
+seeds, it took 38,054 to 38,066 advances for 36,000 residue slots at every
+length, against 37,316 to 37,736 for the jobs that follow another job, so
+about 500 more cycles of `BUSY`. Run first after a reset (`make
+top_nucleotide_packed_throughput
+TOP_ARGS_nucleotide_packed_throughput=+throughput_length=<length>`), the
+jobs at lengths 400 and 1,000 with the typical threshold give 0.909 to 0.916
+and 0.912 to 0.917, below 0.92.
 
 ## Place and route
 
@@ -384,7 +398,8 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 
 - The reduced packed throughput run, `top_<build>_packed_throughput`, misses
   0.92 cell updates per cycle per active row in every run but the nucleotide
-  ones at lengths 400 and 1,000 with the typical threshold, so it is kept out
+  ones at lengths 400 and 1,000 with the typical threshold, which meet it only
+  after another job, in the run's own job order (Measured results), so it is kept out
   of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the packed workload of
   Measured results on 20,000 residues (protein) and 36,000 (nucleotide) per
   length, and its figures are in the table there. Every full run of 2,000
