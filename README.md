@@ -355,7 +355,9 @@ when a report section is missing. A bus can be narrower in one build than in the
 its rows may cover bits that one build lacks. `make port-budgets-update`
 writes the table afresh from the same measurements, so the table is not
 edited by hand. Every partition's ports are timed against the clock where it
-reaches one of the partition's flops that no clock gate drives, because the
+reaches one of the partition's flops that no clock gate drives and that
+drives an output port through logic (the flow removes a flop whose outputs
+lead nowhere at the floorplan, with any constraint on its pins), because the
 budgets come from ideal clocks and hold relative to the clock at the flops
 on both sides. Timed against the clock at the port, a partition would lose its
 clock tree's insertion delay (about 470 ps in a partition of the units) on
