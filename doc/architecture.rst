@@ -1558,10 +1558,10 @@ elements, and the worst to an output from the scratch base to the spill's
 write address.
 
 After the cuts of the control (see Area below) and with the partition table's
-budgets, the protein engine keeps +225.4 ps from its inputs, +286.8 ps from
+budgets, the protein engine keeps +195.4 ps from its inputs, +286.8 ps from
 register to register and +98.2 ps to its outputs (``make
-engine_timing-protein``). The nucleotide engine keeps +226.0 ps from its
-inputs, +288.2 ps from register to register and +360.0 ps to its outputs
+engine_timing-protein``). The nucleotide engine keeps +196.0 ps from its
+inputs, +288.2 ps from register to register and +350.0 ps to its outputs
 (``make engine_timing-nucleotide``). No endpoint fails in either build. In
 both builds the worst path from an input starts at the record ready
 (``rec_ready_i``). The worst to an output ends at the select to the array

@@ -181,7 +181,7 @@ are for this design unless the line says otherwise.
 | Routed partitions | on the current RTL and partition table only the 64-element nucleotide array was run, and stopped in detailed routing: after global routing setup -87.07 ps on a port feed-through whose budgets exceed the period, hold +12.96 ps at the fast corner; every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein +7.9 ps and nucleotide +3.4 ps, no failing endpoint (-55.5 and -175.8 ps before the repair); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,706 um^2 of standard cells (array 18,454, traceback engine 6,023) and 19,900 um^2 of macros (traceback engine 12,932, hit filter 2,752); nucleotide 41,735 um^2 of standard cells (array 30,146, traceback engine 6,160) and 19,755 um^2 of macros (traceback engine 13,097, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
-| Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +226.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
+| Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +196.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
 | Worst setup slack, slow corner, before placement | protein +138.8 ps and nucleotide +124.7 ps, no failing endpoint; worst hold slack +37.0 ps in both | at least 0 at 575 MHz | `make synth-<build> timing-<build>` |
 | Protein search use case, 300-residue query against 3,000 sequences of 50 to 600 residues, threshold 300 (first seed) | passed, 14,277 checks: 278 hits (146 saturated) each reported once with its score, the top-64 list and the completion entry as the model gives them, 2,926,225 cycles (99.8 cell updates per cycle), 4 minutes 32 seconds; with the list traced 16,172 checks, 3,736,201 cycles, 5 minutes 6 seconds | every score matches the model or is flagged saturated, every hit reported once, the top-64 list matches | `make top_protein_usecase`, `make top_protein_usecase_traceback` |
 | Longest query against the longest sequence | protein passed (4,381 checks, 12 minutes) and nucleotide passed (1,233 checks, 15 minutes) | all checks pass | `make top_<build>_limits` |
@@ -262,7 +262,8 @@ and 0.912 to 0.917, below 0.92.
 
 The whole design is too large to route on our machine (8 cores and 23 GB
 shared with other jobs), so we route it in partitions, aiming at about 30,000
-cells each. The partitions routed so far took 9 to 12 GB in detailed routing. Every
+cells each. The partitions routed so far took 9 to 12 GB in detailed routing
+with 4 threads, and the protein array 14.3 GB with 8. Every
 partition is a flow variant of its own under `build/orfs`, built from the same
 `syn/config.mk` and `syn/constraint.sdc`, and runs through floorplan,
 placement, clock tree synthesis, global and detailed routing and the final
@@ -270,7 +271,7 @@ reports at the slow (WC) and fast (BC) corners.
 
 | Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
-| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,965, 36,577 | `make pnr-<build>-small` | routed on earlier RTL and constraints |
+| Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,965, 36,577 | `make pnr-<build>-small` | protein routed on the current RTL and table with negative setup slack on two port bits, nucleotide stopped in detailed routing |
 | Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,605, 18,546 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
 | Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 31,832, 35,106 | `make pnr-<build>-stream` | not run |
 | Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,020, 16,012 | `make pnr-<build>-engine` | protein routed on earlier RTL with negative setup slack, nucleotide not run |
@@ -367,17 +368,17 @@ every output.
 run's reports and fails on a missing report or section, a DRC violation, an
 unrouted net or negative slack at either corner.
 
-Every routed run below was made on earlier RTL with an earlier port table.
-The arrays were routed before packed queries, with a table of their own
-timed at the clock port, and the units and the traceback engine before the
-boundary stream's landing ring of 128 beats and before the table had measured
-minimum delays and hold needs, so their hold was checked against 5% of the
-period on partition inputs and 0 on outputs. On the current RTL and table
-only the 64-element nucleotide array has been run, and it was stopped in
-detailed routing (first row).
+The first two runs below are on the current RTL and partition table. Every
+other run was made on earlier RTL with an earlier port table. The arrays
+were then routed before packed queries, with a table of their own timed at
+the clock port, and the units and the traceback engine before the boundary
+stream's landing ring of 128 beats and before the table had measured minimum
+delays and hold needs, so their hold was checked against 5% of the period on
+partition inputs and 0 on outputs.
 
 | Run | Figures | Make target |
 |---|---|---|
+| 32-element protein array, current RTL and partition table (41,965 cells after synthesis, 44,987 after routing) | every net routed (45,889 signal nets), 0 DRC violations. Hold +7.2 ps at the fast corner and +32.1 ps at the slow one, against the measured minimum delays and hold needs of the ports. Setup +33.8 ps at the fast corner, +192.6 ps from register to register at the slow one, but -51.0 ps at the slow corner (total -4,621.9 ps) on 250 endpoints, each on a path from one of two port bits whose budgets add up to more than the period (Known issues): 242 from `tb_sel_i` through the element's select into its diagonal add (`stage_diag_q`, worst -50.95 ps) and 8 on the feed-through from `tap_on_i` to `tap_valid_o` (worst -44.7 ps). Element 151.75 um^2 of its own cells, 204.30 um^2 of array per element with the array's shared cells, 65 clock gates with their trees (11,402 gated sinks, 1,200 tree cells below the gates); 1 hour 58 minutes, 14.3 GB peak, 8 threads | `make pnr-protein-small LAYOUT_THREADS=8` |
 | 64-element nucleotide array, current RTL and partition table (36,577 cells after synthesis) | stopped by us in detailed routing, in its first optimization pass with 7,762 violations after the first pass, at 9.7 GB, 1 hour 10 minutes into the run, to free the machine. After global routing setup was -87.07 ps at the slow corner (total -391.80 ps), on the feed-through from `tap_on_i` to `tap_valid_o[4]`, whose input and output delays (480 and 1,130 ps) with the array's own 216 ps add up to more than the period (Known issues, the port bits whose budgets add up to more than the period). Hold was +12.96 ps at the fast corner with no hold violation, against the measured minimum delays and hold needs | `make pnr-nucleotide-small` |
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
@@ -539,9 +540,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   The minimum delays and hold needs also come from ideal clocks, so neither
   side's figure holds the skew between the clock trees of two partitions,
   and the full builds are only placed, so no run checks a boundary path with
-  both clock trees in place. The routed arrays and the engine partition,
-  whose runs predate the measured minimum (5% of the period on inputs and 0
-  on outputs), met hold at the fast corner by only +5.7, +7.3 and +8.1 ps.
+  both clock trees in place. The protein array routed against the measured
+  minimum delays and hold needs meets hold at the fast corner by +7.2 ps.
+  The earlier routes of the arrays and the engine partition, whose runs
+  predate the measured minimum (5% of the period on inputs and 0 on
+  outputs), met it by only +5.7, +7.3 and +8.1 ps.
   On the netlists of the current RTL, at the fast corner `make port-budgets` fails on four bits of the DMA's read
   data to the profile loader (`u_profile rd_data_i[124:127]`, protein
   build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
@@ -556,15 +559,23 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   boundary manager's refill data), the boundary manager's advance copies to
   the array +70.3 ps (protein) and +69.4 ps (nucleotide), and the sweep's
   ports at least +27.8 ps.
-- The array partition was routed with a port table of its own, measured on
-  an earlier netlist before packed queries and timed against the clock at
-  the port, not at its flops, so its inputs gained and its outputs lost its
-  clock insertion delay. It now takes the array rows of the partition table,
-  tap ports included, timed at its flops like the other partitions, and has
-  not been routed with them. In that route its element took 149.04 um^2
-  (protein) and 60.17 um^2 (nucleotide) of its own cells, with the clock
-  trees, hold buffers and sized-up drivers of a 32- or 64-element array
-  whose ports are budgeted as unit boundaries.
+- The nucleotide array partition was last routed to the end with a port
+  table of its own, measured on an earlier netlist before packed queries and
+  timed against the clock at the port, not at its flops, so its inputs gained
+  and its outputs lost its clock insertion delay. In that route its element
+  took 60.17 um^2 of its own cells. The protein array is routed with the
+  array rows of the partition table (151.75 um^2 of its own cells per
+  element). Both figures carry the clock trees, hold buffers and sized-up
+  drivers of a 32- or 64-element array whose ports are budgeted as unit
+  boundaries.
+- The protein build keeps the array's registered copies of the nucleotide
+  scores (the match, mismatch and N score fields of `uv_array`'s `const_q`
+  registers, marked keep so that synthesis leaves the copies apart), which
+  it never reads: 162 flops with their output inverters at 128 elements and
+  54 in the 32-element array. The layout flow removes them at the floorplan
+  as dead logic, but the synthesis figures (`make synth-protein
+  area-protein`) count them. The floorplan of the routed protein array
+  showed them; the RTL is not changed.
 - Packed queries miss their area budget in both builds after two passes of
   cuts (`make synth-<build> area-<build>` before and after the feature).
   Outside the array the protein build grows from 10,796.6 to 11,227.5 um^2
