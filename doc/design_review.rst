@@ -200,11 +200,12 @@ DR-17 major    Borrowed row: the column code    Array element e selects a stage 
                one cycle, about 2.4 ns          element                          bench's rows) and
                                                                                  ``top_protein_traceback_then_search``.
                                                                                  ``make pnr-protein-small`` times
-                                                                                 the array's side after routing:
-                                                                                 -50.95 ps at the slow corner from
-                                                                                 ``tb_sel_i``, whose two port
-                                                                                 budgets add up to more than the
-                                                                                 period (README, Known issues)
+                                                                                 the array's side after routing,
+                                                                                 where the select from
+                                                                                 ``tb_sel_i`` misses setup because
+                                                                                 its two port budgets add up to
+                                                                                 more than the period (README,
+                                                                                 Known issues)
 DR-18 major    Banded pass of a 1000 x 1000     The strip's bottom row stays on  ``make traceback_cycles``, with
                pair: every strip's top row goes chip in a 1R1W buffer of 128     read latency random up to 200
                through the scratch area, 200 to beats when it fits, and only     cycles, prints the banded pass and

@@ -178,7 +178,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | with every read at 200 cycles, 87,005 cycles near-diagonal, 87,673 with long gaps, 97,612 for the widest band, 87,759 for a transcript of 799 runs; with read latency random up to 200 cycles, 86,390, 86,927, 96,597 and 87,092 | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | on the current RTL and partition table only the 64-element nucleotide array was run, and stopped in detailed routing: after global routing setup -87.07 ps on a port feed-through whose budgets exceed the period, hold +12.96 ps at the fast corner; every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | on the current RTL and partition table the 32-element protein array routed every net with no DRC violation and met hold at both corners, but missed setup at the slow corner on paths from two port bits whose budgets add up to more than the period. The 64-element nucleotide array was stopped in detailed routing. Every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein +7.9 ps and nucleotide +3.4 ps, no failing endpoint (-55.5 and -175.8 ps before the repair); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,706 um^2 of standard cells (array 18,454, traceback engine 6,023) and 19,900 um^2 of macros (traceback engine 12,932, hit filter 2,752); nucleotide 41,735 um^2 of standard cells (array 30,146, traceback engine 6,160) and 19,755 um^2 of macros (traceback engine 13,097, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +196.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -245,9 +245,9 @@ add hit and list records and, once a list is full, replace its root, which can
 hold the array (`STALL_OUT`).
 
 The reduced figures hold for the order in which `make
-top_<build>_packed_throughput` runs its six jobs: back to back after one
-reset, lengths 100, 400 and 1,000, each with the typical threshold and then
-threshold 1. A full run (`_full_<length>`) runs its two jobs in the same way
+top_<build>_packed_throughput` runs its six jobs. They run back to back
+after one reset, at lengths 100, 400 and 1,000, each with the typical
+threshold and then threshold 1. A full run (`_full_<length>`) runs its two jobs in the same way
 after a reset of its own. The first job after a reset takes more advances
 than the same job after another job. In the nucleotide build, with three
 seeds, it took 38,054 to 38,066 advances for 36,000 residue slots at every
@@ -262,8 +262,8 @@ and 0.912 to 0.917, below 0.92.
 
 The whole design is too large to route on our machine (8 cores and 23 GB
 shared with other jobs), so we route it in partitions, aiming at about 30,000
-cells each. The partitions routed so far took 9 to 12 GB in detailed routing
-with 4 threads, and the protein array 14.3 GB with 8. Every
+cells each. The partitions routed so far took 9 to 15 GB in detailed
+routing, depending on the thread count (runs below). Every
 partition is a flow variant of its own under `build/orfs`, built from the same
 `syn/config.mk` and `syn/constraint.sdc`, and runs through floorplan,
 placement, clock tree synthesis, global and detailed routing and the final
@@ -387,7 +387,7 @@ partition inputs and 0 on outputs.
 | Protein traceback engine, first run, per-bus port table (16,143 cells after synthesis) | stopped by us in detailed routing to free memory for other runs, with 4,584 violations after the first pass and 9.1 GB peak. Setup was -342.1 ps after clock tree synthesis and -393.8 ps after global routing (total -23,800 ps, slow corner), from the list's sequence address to the sweep's `pass_i[142]`, whose output delay of 1,330 ps came from the worst bit of the bus. The per-bit table gives that bit 320 ps | `make pnr-protein-engine` |
 | Protein traceback engine, second run, per-bit port table (18,799 cells after routing, 1,708 um^2 of standard cells and 11,542 um^2 of macros) | every net routed (20,913 signal nets), 0 DRC violations at the end of detailed routing (5,244 after its first pass), hold +33.5 ps at the slow corner and +8.1 ps at the fast one, but setup -388.3 ps at the slow corner (total -2,957.5 ps) and -173.1 ps at the fast one. Every failing path runs from the sweep's `rd_req_valid_o` through the engine's read mux (arbiter grant, pick and take) back to the sweep's `rd_req_ready_i`, whose input and output delays (780 and 900 ps) are each what the sweep's own side takes plus the wire allowance. That is one of the port bits whose budgets add up to more than the period (Known issues). 2 hours 19 minutes, 11.7 GB peak, beside a CI run | `make pnr-protein-engine` |
 
-The array rows come from runs before the report counted routed nets itself,
+The two earlier array rows come from runs before the report counted routed nets itself,
 and their final report gave no setup slack at the fast corner or hold slack
 beyond the two given. The units partition needed about 16 GB or more in
 detailed routing, which fits the machine only when little else runs, so it
@@ -401,9 +401,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 
 - The reduced packed throughput run, `top_<build>_packed_throughput`, misses
   0.92 cell updates per cycle per active row in every run but the nucleotide
-  ones at lengths 400 and 1,000 with the typical threshold, which meet it only
-  after another job, in the run's own job order (Measured results), so it is kept out
-  of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the packed workload of
+  ones at lengths 400 and 1,000 with the typical threshold, and those meet it
+  only when they follow another job (Measured results). The run is therefore
+  kept out of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the packed workload of
   Measured results on 20,000 residues (protein) and 36,000 (nucleotide) per
   length, and its figures are in the table there. Every full run of 2,000
   sequences meets the target, so the miss comes from costs per job that so
@@ -487,13 +487,15 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   macro halo of 4 um for its power grid.
 - Each traceback element has three clock gates, 96 in a chain of four, timed
   only with ideal clocks.
-- The full builds are placed on the current RTL (`make place-<build>`), but
-  no partition has been routed to the end on the current RTL and partition
-  table. The 64-element nucleotide array was stopped in detailed routing,
-  with negative setup slack after global routing (Place and route). Every
-  other routed figure in Place and route comes from earlier RTL with an
-  earlier port table, and none of those runs checked the measured minimum
-  delays and hold needs of the partition ports.
+- The full builds are placed on the current RTL (`make place-<build>`). On
+  the current RTL and partition table only the 32-element protein array has
+  been routed to the end, and it misses setup on paths from two port bits
+  whose budgets add up to more than the period. The 64-element nucleotide
+  array was stopped in detailed routing, with negative setup slack after
+  global routing (Place and route). Every other routed figure in Place and
+  route comes from earlier RTL with an earlier port table, and none of those
+  runs checked the measured minimum delays and hold needs of the partition
+  ports.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs, so
@@ -540,11 +542,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   The minimum delays and hold needs also come from ideal clocks, so neither
   side's figure holds the skew between the clock trees of two partitions,
   and the full builds are only placed, so no run checks a boundary path with
-  both clock trees in place. The protein array routed against the measured
-  minimum delays and hold needs meets hold at the fast corner by +7.2 ps.
-  The earlier routes of the arrays and the engine partition, whose runs
-  predate the measured minimum (5% of the period on inputs and 0 on
-  outputs), met it by only +5.7, +7.3 and +8.1 ps.
+  both clock trees in place. Every routed array and the engine partition
+  met hold at the fast corner by less than 10 ps (Place and route). Only
+  the protein array on the current table was checked against the measured
+  minimum, and the earlier runs against 5% of the period on inputs and 0 on
+  outputs.
   On the netlists of the current RTL, at the fast corner `make port-budgets` fails on four bits of the DMA's read
   data to the profile loader (`u_profile rd_data_i[124:127]`, protein
   build), which arrive 49.2 to 49.8 ps after the clock at a RAM macro input
@@ -564,18 +566,17 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   timed against the clock at the port, not at its flops, so its inputs gained
   and its outputs lost its clock insertion delay. In that route its element
   took 60.17 um^2 of its own cells. The protein array is routed with the
-  array rows of the partition table (151.75 um^2 of its own cells per
-  element). Both figures carry the clock trees, hold buffers and sized-up
+  array rows of the partition table, and its element's routed area is in
+  Place and route. Both figures carry the clock trees, hold buffers and sized-up
   drivers of a 32- or 64-element array whose ports are budgeted as unit
   boundaries.
 - The protein build keeps the array's registered copies of the nucleotide
-  scores (the match, mismatch and N score fields of `uv_array`'s `const_q`
-  registers, marked keep so that synthesis leaves the copies apart), which
-  it never reads: 162 flops with their output inverters at 128 elements and
-  54 in the 32-element array. The layout flow removes them at the floorplan
-  as dead logic, but the synthesis figures (`make synth-protein
-  area-protein`) count them. The floorplan of the routed protein array
-  showed them; the RTL is not changed.
+  scores (the match, mismatch and N score fields of the `const_q` registers
+  in `uv_array`), which it does not read. They are marked keep so that
+  synthesis leaves the copies apart, and they come to 162 flops with their
+  output inverters at 128 elements and 54 in the 32-element array. The
+  layout flow removes them at the floorplan as dead logic, but `make
+  synth-protein area-protein` counts them.
 - Packed queries miss their area budget in both builds after two passes of
   cuts (`make synth-<build> area-<build>` before and after the feature).
   Outside the array the protein build grows from 10,796.6 to 11,227.5 um^2
@@ -660,10 +661,11 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
   beside it, `make test` with its builds took 128 minutes and the mutants
   137, ending last. Four rows (`m25`, `m29`, `m33` and `m34`) change a class
   header of their model and so compile the whole model again.
-- The review table marks three rows as checked in part, each with its reason,
+- The review table marks four rows as checked in part, each with its reason,
   in the design review: DR-11 and DR-19, whose protein share after placement
-  misses 65%, and DR-18, whose budget for the banded pass is reported and not
-  checked.
+  misses 65%, DR-18, whose budget for the banded pass is reported and not
+  checked, and DR-17, whose routed array misses setup on the select from the
+  traceback engine.
 - A spill area that is too small is found in strip 0 as each sequence is paired,
   not from the sum of the regions before strip 0, so earlier regions may already
   be written when the job ends with `SPILL_OVERFLOW` (never outside the area).
