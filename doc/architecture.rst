@@ -868,8 +868,8 @@ before), with ideal clocks.
 
 The table predates the descending stream bursts. Mapped the same way, with a
 third of the period on each side of every port (a budget that no current make
-target applies), the DMA went from
-1,081.9 um^2 and 1,860 flops to 1,209.4 um^2 and 1,968 flops with them. The
+target applies), the DMA went from 1,081.9 um^2 and 1,860 flops to 1,209.4
+um^2 and 1,968 flops with them. The
 108 new flops are the two 8 x 5-bit burst FIFOs with their pointers and counts
 and a beat counter per stream client. Slack went from 972.6 ps to 732.0 ps
 from register to register and from 503.8 ps to 309.8 ps from the inputs, so

@@ -7591,6 +7591,9 @@ proc partition_clock_pin {} {
       lappend pins [get_full_name $pin]
     }
   }
+  if {[llength $pins] == 0} {
+    error "constraint.sdc: no flop clocked straight from clk_i"
+  }
   set pins [lsort $pins]
   # Yosys reads this file in the flow's synthesis for the clock alone and has
   # no timing graph to trace
