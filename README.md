@@ -272,7 +272,7 @@ reports at the slow (WC) and fast (BC) corners.
 | Partition | Contents | Cells after synthesis (protein, nucleotide) | Make target | Layout flow |
 |---|---|---|---|---|
 | Array | `uv_array` alone at 32 (protein) or 64 (nucleotide) elements | 41,965, 36,577 | `make pnr-<build>-small` | protein routed on the current RTL and table with negative setup slack on two port bits, nucleotide stopped in detailed routing |
-| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,605, 18,546 | `make pnr-<build>-control` | protein stopped in detailed routing, nucleotide not run |
+| Control units | `uv_swa_top` with only the command processor, registers, profile loader, hit filter, result writer and reset synchronizer | 18,605, 18,546 | `make pnr-<build>-control` | protein stopped in detailed routing on the current RTL and table, nucleotide not run |
 | Stream units | `uv_swa_top` with only the DMA, boundary manager and database streamer | 31,832, 35,106 | `make pnr-<build>-stream` | not run |
 | Traceback engine | `uv_traceback` without its sweep, with the direction RAM macros | 16,020, 16,012 | `make pnr-<build>-engine` | protein routed on earlier RTL with negative setup slack, nucleotide not run |
 | Traceback sweep | `uv_traceback_sweep` at full size, with the engine's 32 elements | 45,986, 46,766 | `make pnr-<build>-sweep` | not run |
@@ -368,7 +368,7 @@ every output.
 run's reports and fails on a missing report or section, a DRC violation, an
 unrouted net or negative slack at either corner.
 
-The first two runs below are on the current RTL and partition table. Every
+The first three runs below are on the current RTL and partition table. Every
 other run was made on earlier RTL with an earlier port table. The arrays
 were then routed before packed queries, with a table of their own timed at
 the clock port, and the units and the traceback engine before the boundary
@@ -379,6 +379,7 @@ partition inputs and 0 on outputs.
 | Run | Figures | Make target |
 |---|---|---|
 | 32-element protein array, current RTL and partition table (41,965 cells after synthesis, 44,987 after routing) | every net routed (45,889 signal nets), 0 DRC violations. Hold +7.2 ps at the fast corner and +32.1 ps at the slow one, against the measured minimum delays and hold needs of the ports. Setup +33.8 ps at the fast corner, +192.6 ps from register to register at the slow one, but -51.0 ps at the slow corner (total -4,621.9 ps) on 250 endpoints, each on a path from one of two port bits whose budgets add up to more than the period (Known issues): 242 from `tb_sel_i` through the element's select into its diagonal add (`stage_diag_q`, worst -50.95 ps) and 8 on the feed-through from `tap_on_i` to `tap_valid_o` (worst -44.7 ps). Element 151.75 um^2 of its own cells, 204.30 um^2 of array per element with the array's shared cells, 65 clock gates with their trees (11,402 gated sinks, 1,200 tree cells below the gates); 1 hour 58 minutes, 14.3 GB peak, 8 threads | `make pnr-protein-small LAYOUT_THREADS=8` |
+| Protein control units, current RTL and partition table (18,605 cells after synthesis, 31% utilization) | stopped by us in detailed routing, in its third pass (5,952 violations after the first pass and 755 after the second), at 12.7 GB peak, 63 minutes into the run with 8 threads, to end the machine's runs. After global routing setup was -36.32 ps at the slow corner on one endpoint, the result ready output to the boundary manager (`u_boundary__result_ready_i`), on the path from the boundary manager's result payload (`u_boundary__result_o[124]`) through the hit filter. The partition times that path as two port budgets in series, each with its wire allowance (Known issues). Hold was repaired to its 10 ps margin at both corners | `make pnr-protein-control LAYOUT_THREADS=8` |
 | 64-element nucleotide array, current RTL and partition table (36,577 cells after synthesis) | stopped by us in detailed routing, in its first optimization pass with 7,762 violations after the first pass, at 9.7 GB, 1 hour 10 minutes into the run, to free the machine. After global routing setup was -87.07 ps at the slow corner (total -391.80 ps), on the feed-through from `tap_on_i` to `tap_valid_o[4]`, whose input and output delays (480 and 1,130 ps) with the array's own 216 ps add up to more than the period (Known issues, the port bits whose budgets add up to more than the period). Hold was +12.96 ps at the fast corner with no hold violation, against the measured minimum delays and hold needs | `make pnr-nucleotide-small` |
 | 32-element protein array (36,072 cells) | every net routed, 0 DRC violations, setup +61.3 ps at the slow corner, hold +5.7 ps at the fast corner and +4.6 ps at the slow one, 33 clock gates with their trees (9,794 gated sinks, 868 tree cells below the gates); 1 hour 1 minute, 10.9 GB peak | `make pnr-protein-small` |
 | 64-element nucleotide array (28,038 cells) | every net routed, 0 DRC violations, setup +276.1 ps at the slow corner, hold +7.3 ps at the fast corner and +24.5 ps at the slow one, 65 clock gates with their trees (7,082 gated sinks, 597 tree cells below the gates); 43 minutes, 9.3 GB peak | `make pnr-nucleotide-small` |
@@ -499,10 +500,14 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The whole design is routed only in partitions, and the full array only at
   32 or 64 elements (see Place and route). The protein units partition ran
   out of memory in detailed routing beside other jobs in both of its runs, so
-  it was split into the control and stream units. The protein control units
-  were then stopped by the kernel for lack of memory in detailed routing, when
-  a CI run started beside them, with 898 violations left after two passes and
-  setup at -19.65 ps after global routing. The protein traceback engine routed
+  it was split into the control and stream units. Neither protein control
+  units run has finished. The first was stopped by the kernel for lack of
+  memory in detailed routing beside a CI run, and the one on the current RTL
+  and table was stopped by us in detailed routing (Place and route). Both
+  missed setup after global routing on the hit filter's result ready, whose
+  path from the boundary manager's result through the hit filter and back
+  the partition times as two port budgets in series, each with its wire
+  allowance, which the per-bit sums below do not cover. The protein traceback engine routed
   every net with no DRC violation and met hold, but missed setup by 388.3 ps
   at the slow corner and 173.1 ps at the fast one, on the sweep's read request
   handshake, whose ready depends on its valid through the read mux in the
