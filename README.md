@@ -178,7 +178,7 @@ are for this design unless the line says otherwise.
 | Traceback element area before placement | 99.70 um^2 protein, 102.48 um^2 nucleotide | at most 110 um^2 | `make element_area` |
 | Traceback element chain slack, four elements, slow corner | protein +352.2 ps, nucleotide +418.6 ps, both register to register, with the slot port budgeted as the sweep's chain registers drive it (110 ps) | at least 0 at 575 MHz | `make element_area` |
 | 1000 x 1000 protein traceback, transcript written | with every read at 200 cycles, 87,005 cycles near-diagonal, 87,673 with long gaps, 97,612 for the widest band, 87,759 for a transcript of 799 runs; with read latency random up to 200 cycles, 86,390, 86,927, 96,597 and 87,092 | within 100,000 cycles | `make traceback_cycles` |
-| Routed partitions | on the current RTL and partition table the 32-element protein array routed every net with no DRC violation and met hold at both corners, but missed setup at the slow corner on paths from two port bits whose budgets add up to more than the period. The 64-element nucleotide array was stopped in detailed routing. Every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
+| Routed partitions | on the current RTL and partition table the 32-element protein array routed every net with no DRC violation and met hold at both corners, but missed setup at the slow corner on paths from two port bits whose budgets add up to more than the period. The protein control units and the 64-element nucleotide array were stopped in detailed routing. Every other routed figure comes from earlier RTL and tables (Place and route) | no violation, no negative slack | `make pnr-<build>-<partition>` |
 | Setup slack after placement and the flow's timing repair after placement, slow corner | protein +7.9 ps and nucleotide +3.4 ps, no failing endpoint (-55.5 and -175.8 ps before the repair); hold +52.5 ps in both | at least 0 | `make place-<build>` |
 | Standard-cell and macro area | protein 29,706 um^2 of standard cells (array 18,454, traceback engine 6,023) and 19,900 um^2 of macros (traceback engine 12,932, hit filter 2,752); nucleotide 41,735 um^2 of standard cells (array 30,146, traceback engine 6,160) and 19,755 um^2 of macros (traceback engine 13,097, hit filter 2,752); every unit against its budget in the architecture document, Measured area and timing | traceback engine 5,000 um^2 of cells and under 8,000 of macros | `make synth-<build> area-<build>` |
 | Traceback engine alone, by submodule | 6,047.84 um^2 of standard cells in the protein build, +98.2 ps of setup slack with the partition table's port budgets (+286.8 ps register to register), of which the 32 elements take about 3,205 and the control about 2,840; nucleotide 6,142.76 um^2, +196.0 ps (+288.2 ps register to register); split by submodule in the architecture document, Traceback engine, Area | control about 1,500 um^2 | `make engine_timing` |
@@ -491,9 +491,9 @@ Each line is a missing feature, a missed target or a weakness, with its reason.
 - The full builds are placed on the current RTL (`make place-<build>`). On
   the current RTL and partition table only the 32-element protein array has
   been routed to the end, and it misses setup on paths from two port bits
-  whose budgets add up to more than the period. The 64-element nucleotide
-  array was stopped in detailed routing, with negative setup slack after
-  global routing (Place and route). Every other routed figure in Place and
+  whose budgets add up to more than the period. The protein control units
+  and the 64-element nucleotide array were stopped in detailed routing, with
+  negative setup slack after global routing (Place and route). Every other routed figure in Place and
   route comes from earlier RTL with an earlier port table, and none of those
   runs checked the measured minimum delays and hold needs of the partition
   ports.
