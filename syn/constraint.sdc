@@ -7594,17 +7594,11 @@ proc partition_clock_pin {} {
   if {[llength $pins] == 0} {
     error "constraint.sdc: no flop clocked straight from clk_i"
   }
-  set pins [lsort $pins]
-  # Yosys reads this file in the flow's synthesis for the clock alone and has
-  # no timing graph to trace
-  if {[info commands get_fanout] eq ""} {
-    return [get_pins [lindex $pins 0]]
-  }
   set outputs {}
   foreach port [all_outputs] {
     dict set outputs [get_full_name $port] 1
   }
-  foreach name $pins {
+  foreach name [lsort $pins] {
     set pin [get_pins $name]
     set flop_outputs [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == output"]
     foreach endpoint [get_fanout -from $flop_outputs -endpoints_only -flat] {
