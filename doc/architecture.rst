@@ -1846,10 +1846,12 @@ entries 2, 1 and 0, then the residues of query 2, entry 1, the residues of
 query 1, entry 0 and the residues of query 0. The residue reads of all queries
 therefore go out in one run as soon as the table has passed its checks, in
 place of one read latency per query, and the only state added is a 4-bit count
-of the address beats still to come. With the typical threshold, ``make
-top_protein_packed_throughput`` measures a ``SETUP`` of 1,144 to 1,965 cycles
-per job and ``make top_nucleotide_packed_throughput`` one of 1,014 to 1,588,
-over its lengths and seeds.
+of the address beats still to come. With the typical threshold (three
+lengths, 30 seeds, README, Measured results), ``make
+top_nucleotide_packed_throughput`` measures a ``SETUP`` of 1,098 to 1,714
+cycles per job and ``make top_protein_packed_throughput`` one of 1,026 to
+4,560. ``SETUP`` also counts the list drain at the end of the job, so the
+protein figure rises with the share of hits.
 
 An address beat at the head waits until the requests ahead of it are out, so
 the beats behind it and the next request must fit in the profile's landing

@@ -1671,12 +1671,9 @@ Tests that fail on their merits are kept out of ``make test`` and listed in
 The list holds ``packed_throughput`` of both builds, the reduced packed
 throughput run. It checks 0.92 cell updates per cycle per active row on jobs
 of about 20,000 (protein) and 36,000 (nucleotide) residues per query, where
-the costs of a pass that do not grow with the database weigh more. Over three
-seeds it gives 0.884 to 0.907 (protein) and 0.906 to 0.930 (nucleotide) with a
-typical threshold, and 0.574 to 0.817 and 0.707 to 0.807 with threshold 1
-(``make top_<build>_packed_throughput``, README, Known issues). Only the
-nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the
-target. Every other test, ``traceback_cycles``,
+the costs of a pass that do not grow with the database weigh more. The
+README gives its figures over 30 seeds and the jobs that meet the target
+(Measured results and Known issues). Every other test, ``traceback_cycles``,
 ``top_<build>_initial_state`` and ``top_<build>_write_order`` included, is in
 ``make test``.
 

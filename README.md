@@ -167,7 +167,7 @@ are for this design unless the line says otherwise.
 | Cell updates per cycle, both strands, 2P query, reduced sets of length 100, 400, 1,000 (first seed) | nucleotide 0.933, 0.942, 0.942 x P | at least 0.92 x P | `make top_nucleotide_throughput_both` |
 | Cell updates per cycle per active row, packed job of eight G-residue queries, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | protein 0.967 and 0.932 (100), 0.990 and 0.983 (400), 0.995 and 0.993 (1,000); nucleotide 0.974 and 0.932, 0.994 and 0.983, 0.997 and 0.993 | at least 0.92 | `make top_<build>_packed_throughput_full_<length>` |
 | Cell updates per cycle per active row, packed job, both strands, 2,000 sequences of length 100, 400, 1,000, typical threshold and threshold 1 (first seed) | nucleotide 0.987 and 0.964 (100), 0.997 and 0.991 (400), 0.999 and 0.996 (1,000) | at least 0.92 | `make top_nucleotide_packed_throughput_both_full_<length>` |
-| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (three seeds) | protein 0.884 to 0.907 and 0.574 to 0.585 (100), 0.897 to 0.907 and 0.649 to 0.657 (400), 0.891 to 0.907 and 0.809 to 0.817 (1,000); nucleotide 0.906 to 0.909 and 0.707 to 0.713 (100), 0.928 to 0.930 and 0.719 to 0.720 (400), 0.925 to 0.929 and 0.805 to 0.807 (1,000); only the nucleotide runs at lengths 400 and 1,000 with the typical threshold meet the target, in the job order given below the table (Known issues) | at least 0.92 | `make top_<build>_packed_throughput` |
+| Cell updates per cycle per active row, packed job, reduced sets of length 100, 400, 1,000, typical threshold and threshold 1 (30 seeds) | protein 0.793 to 0.915 at 0.9% to 11.3% hits with the typical threshold and 0.570 to 0.586 with threshold 1 (100), 0.819 to 0.925 at 1.0% to 34.0% hits and 0.649 to 0.662 (400), 0.865 to 0.914 at 1.3% to 40.6% hits and 0.797 to 0.817 (1,000); nucleotide 0.905 to 0.916 and 0.705 to 0.715 (100), 0.9202 to 0.9331 and 0.714 to 0.723 (400), 0.9186 to 0.9315 and 0.802 to 0.814 (1,000); only the nucleotide job at length 400 with the typical threshold met the target on every seed (job order below the table, Known issues) | at least 0.92 | `make top_<build>_packed_throughput` with the seed names below the table |
 | Protein element area after placement | 128.25 um^2 (own cells, averaged over the array) | at most 180 um^2 | `make place-protein` |
 | Nucleotide element area after placement | 55.38 um^2 (own cells, averaged over the array of the full build) | at most 60 um^2 | `make place-nucleotide` |
 | Array share of standard-cell area after placement | protein 60.35% (18,326 of 30,365 um^2) and nucleotide 70.71% (30,272 of 42,809 um^2), with packed queries; 60.22% and 71.00% in the last placement before them | at least 65%, and packed queries must not lower it | `make place-<build>` |
@@ -238,25 +238,43 @@ mismatch -3 and N -1. Gap open is 6 to 11 and gap extend 1 or 2, drawn per job.
 Each query's typical threshold is drawn from 42 to 64, a third to a half of the
 score of a whole copy, and threshold 1 makes every result a hit. The reduced
 sets are 200, 50 and 20 sequences (protein) and 360, 90 and 36 (nucleotide) at
-lengths 100, 400 and 1,000. With the typical threshold 1.1% to 11.9% of their
-results are hits in the protein build, and 0.8% to 1.0% in the nucleotide
-build, about one hit per copy. The figures depend on that share, because hits
-add hit and list records and, once a list is full, replace its root, which can
-hold the array (`STALL_OUT`).
+lengths 100, 400 and 1,000. With the typical threshold the nucleotide build
+gives about one hit per copy, 0.8% to 1.0% of the results. In the protein
+build the share depends on the drawn matrix and thresholds, and over 30 seeds
+it ran from 0.9% to 40.6%. The protein figures tend to fall as the share
+rises, because every hit adds a list entry and the lists drain at the end of
+the job. That drain counts in `SETUP` (cycles of a job outside its database
+passes). With the typical threshold hits never held the array (`STALL_OUT`
+was 0), so their cost shows in `SETUP` alone. With under 2.5% hits the
+protein figures were 0.892 to 0.915 at length 100 (19 of the 30 seeds), 0.901
+to 0.925 at 400 (8) and 0.898 to 0.911 at 1,000 (4). The lowest came with the
+most hits, 0.793 at 11.3% (100), 0.819 at 34.0% (400) and 0.865 at 40.6%
+(1,000).
 
-The reduced figures hold for the order in which `make
-top_<build>_packed_throughput` runs its six jobs. They run back to back
-after one reset, at lengths 100, 400 and 1,000, each with the typical
-threshold and then threshold 1. A full run (`_full_<length>`) runs its two jobs in the same way
-after a reset of its own. The first job after a reset takes more advances
-than the same job after another job. In the nucleotide build, with three
-seeds, it took 38,054 to 38,066 advances for 36,000 residue slots at every
-length, against 37,316 to 37,736 for the jobs that follow another job, so
-about 500 more cycles of `BUSY`. Run first after a reset (`make
+The reduced figures are over 30 seeds and hold for the order in which `make
+top_<build>_packed_throughput` runs its six jobs. They run back to back after
+one reset, at lengths 100, 400 and 1,000, each with the typical threshold and
+then threshold 1. The target runs the first three seeds by default, and the
+figures were measured with
+
+```
+make top_<build>_packed_throughput TOP_SEED_NAMES="first second third fourth \
+  fifth sixth seventh eighth ninth tenth eleventh twelfth thirteenth \
+  fourteenth fifteenth sixteenth seventeenth eighteenth nineteenth twentieth \
+  twentyfirst twentysecond twentythird twentyfourth twentyfifth twentysixth \
+  twentyseventh twentyeighth twentyninth thirtieth"
+```
+
+A full run (`_full_<length>`) runs its two jobs in the same way after a reset
+of its own. The first job after a reset takes more advances than the same job
+after another job. Run first after a reset (`make
 top_nucleotide_packed_throughput
-TOP_ARGS_nucleotide_packed_throughput=+throughput_length=<length>`), the
-jobs at lengths 400 and 1,000 with the typical threshold give 0.909 to 0.916
-and 0.912 to 0.917, below 0.92.
+TOP_ARGS_nucleotide_packed_throughput=+throughput_length=<length>
+RESULTS=<folder>` with the same seed names), the nucleotide jobs at lengths
+400 and 1,000 with the typical threshold give 0.9087 to 0.9187 and 0.9088 to
+0.9195, below 0.92 on every seed. Over the 30 seeds a nucleotide job run first
+took 38,054 to 38,066 advances for 36,000 residue slots at every length,
+against 37,212 to 37,766 when it follows another job.
 
 ## Place and route
 
@@ -401,19 +419,22 @@ laid out apart from the rest.
 Each line is a missing feature, a missed target or a weakness, with its reason.
 
 - The reduced packed throughput run, `top_<build>_packed_throughput`, misses
-  0.92 cell updates per cycle per active row in every run but the nucleotide
-  ones at lengths 400 and 1,000 with the typical threshold, and those meet it
-  only when they follow another job (Measured results). The run is therefore
-  kept out of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the packed workload of
-  Measured results on 20,000 residues (protein) and 36,000 (nucleotide) per
-  length, and its figures are in the table there. Every full run of 2,000
-  sequences meets the target, so the miss comes from costs per job that so
-  short a job cannot spread: the 2P idle advances that fill and empty the
-  array, the query table and matrix reads, and with threshold 1 the drain of
-  the eight lists, about 13 to 21 cycles per list entry. In the reduced protein
-  runs at length 100 the drain raises `SETUP` from 1,533 to 1,906 cycles with
-  the typical threshold to 12,422 to 12,669 with threshold 1, against a pass
-  of about 20,700 advances. `STALL_IN` is 0 in every run. In the full runs at
+  0.92 cell updates per cycle per active row on most of its jobs. Over 30
+  seeds only the nucleotide job at length 400 with the typical threshold met
+  it on every seed, and only when it followed another job. The same job at
+  1,000 fell below it on 2 seeds, and the protein job at 400 with the typical
+  threshold met it on 2, with 1.0% and 2.3% hits (Measured results). The run
+  is therefore kept out of `make test` in `TOP_KNOWN_FAIL_<build>`. It runs the
+  packed workload of Measured results on 20,000 residues (protein) and 36,000
+  (nucleotide) per length, and its figures are in the table there. Every full
+  run of 2,000 sequences meets the target, so the miss comes from costs per
+  job that so short a job cannot spread: the 2P idle advances that fill and
+  empty the array, the query table and matrix reads, and the drain of the
+  eight lists. The drain takes about 13 to 21 cycles per list entry, so it
+  grows with the share of hits. In the reduced protein runs at length 100
+  `SETUP` is 1,342 to 4,560 cycles with the typical threshold and 12,375 to
+  12,980 with threshold 1, against a pass of 20,452 to 20,828 advances.
+  `STALL_IN` is 0 in every run. In the full runs at
   length 100 (`make top_<build>_packed_throughput_full_100`) `STALL_OUT` is 0
   with the typical threshold, and 1,409 (protein) and 493 (nucleotide) cycles
   with threshold 1.
